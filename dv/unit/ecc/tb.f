@@ -1,0 +1,3 @@
++incdir+../../../rtl/include
+-F ../../../rtl/ecc/files.f
+tb_ecc.sv

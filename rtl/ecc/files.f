@@ -1,0 +1,2 @@
+ard_ecc_dec.v
+ard_ecc_enc.v
