@@ -1,0 +1,3 @@
+ard_dp.v
+ard_dp_wr.v
+ard_dp_rd.v
