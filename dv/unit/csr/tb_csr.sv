@@ -1,0 +1,906 @@
+// Register block unit test
+
+module tb_csr;
+
+  `include "ard_defs.vh"
+  `include "ard_regs.vh"
+
+  localparam NWORD = 1024;
+  localparam CLK_HALF = 5;
+
+  // Access kinds of the register model
+  localparam K_UNDEF = 0;
+  localparam K_RW = 1;
+  localparam K_STATIC = 2;
+  localparam K_CONST = 3;
+  localparam K_STATUS = 4;
+  localparam K_W1C = 5;
+  localparam K_CTRL = 6;
+  localparam K_CNTCTRL = 7;
+  localparam K_COUNT = 8;
+  localparam K_ZERO = 9;
+  localparam K_MRR = 10;
+
+  reg clk;
+  reg rst_n;
+  reg psel;
+  reg penable;
+  reg pwrite;
+  reg [11:0] paddr;
+  reg [31:0] pwdata;
+  reg [3:0] pstrb;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  wire [1:0] csr_bank_org;
+  wire csr_two_ranks;
+  wire [1:0] csr_map;
+  wire csr_bl32;
+  wire csr_ecc_en;
+  wire [4:0] csr_row_bits;
+  wire csr_ref_per_bank;
+  wire [26:0] csr_ecc_base;
+  wire [1:0] csr_page_policy;
+  wire [15:0] csr_page_timer;
+  wire [5:0] csr_wr_hi;
+  wire [5:0] csr_wr_lo;
+  wire [7:0] csr_rank_group;
+  wire [3:0] csr_ref_limit;
+  wire csr_ref_en;
+  wire [15:0] csr_pd_idle;
+  wire [15:0] csr_sr_idle;
+  wire [11:0] csr_age_limit;
+  wire [15:0] csr_qos_class;
+  wire [63:0] csr_qos_max_rd;
+  wire [95:0] csr_qos_deadline;
+  wire [127:0] csr_qos_rate;
+  wire [63:0] csr_qos_depth;
+  wire [511:0] csr_tim_act;
+  wire csr_init_start;
+  wire csr_quiesce_req;
+  wire csr_freq_start;
+  wire [1:0] csr_freq_target;
+  wire [5:0] csr_mrw_count;
+  wire [31:0] csr_mrw_entry;
+
+  reg seq_running;
+  reg seq_init_busy;
+  reg seq_quiesced;
+  reg seq_tim_load;
+  reg [1:0] seq_tim_sel;
+  reg [4:0] seq_mrw_idx;
+  reg seq_mrr_valid;
+  reg [7:0] seq_mrr_data;
+  reg seq_init_done;
+  reg phy_fault;
+  reg txq_rq_empty;
+  reg txq_wq_empty;
+  reg phy_wr_valid;
+  reg dp_rd_cycle;
+
+  ard_csr u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .csr_bank_org    (csr_bank_org),
+      .csr_two_ranks   (csr_two_ranks),
+      .csr_map         (csr_map),
+      .csr_bl32        (csr_bl32),
+      .csr_ecc_en      (csr_ecc_en),
+      .csr_row_bits    (csr_row_bits),
+      .csr_ref_per_bank(csr_ref_per_bank),
+      .csr_ecc_base    (csr_ecc_base),
+      .csr_page_policy (csr_page_policy),
+      .csr_page_timer  (csr_page_timer),
+      .csr_wr_hi       (csr_wr_hi),
+      .csr_wr_lo       (csr_wr_lo),
+      .csr_rank_group  (csr_rank_group),
+      .csr_ref_limit   (csr_ref_limit),
+      .csr_ref_en      (csr_ref_en),
+      .csr_pd_idle     (csr_pd_idle),
+      .csr_sr_idle     (csr_sr_idle),
+      .csr_age_limit   (csr_age_limit),
+      .csr_qos_class   (csr_qos_class),
+      .csr_qos_max_rd  (csr_qos_max_rd),
+      .csr_qos_deadline(csr_qos_deadline),
+      .csr_qos_rate    (csr_qos_rate),
+      .csr_qos_depth   (csr_qos_depth),
+      .csr_tim_act     (csr_tim_act),
+      .csr_init_start  (csr_init_start),
+      .csr_quiesce_req (csr_quiesce_req),
+      .csr_freq_start  (csr_freq_start),
+      .csr_freq_target (csr_freq_target),
+      .csr_mrw_count   (csr_mrw_count),
+      .csr_mrw_entry   (csr_mrw_entry),
+      .seq_running     (seq_running),
+      .seq_init_busy   (seq_init_busy),
+      .seq_quiesced    (seq_quiesced),
+      .seq_tim_load    (seq_tim_load),
+      .seq_tim_sel     (seq_tim_sel),
+      .seq_mrw_idx     (seq_mrw_idx),
+      .seq_mrr_valid   (seq_mrr_valid),
+      .seq_mrr_data    (seq_mrr_data),
+      .seq_init_done   (seq_init_done),
+      .phy_fault       (phy_fault),
+      .txq_rq_empty    (txq_rq_empty),
+      .txq_wq_empty    (txq_wq_empty),
+      .phy_wr_valid    (phy_wr_valid),
+      .dp_rd_cycle     (dp_rd_cycle)
+  );
+
+  // Clock and cycle count
+  integer cycle;
+  initial begin
+    clk = 1'b0;
+    forever #CLK_HALF clk = ~clk;
+  end
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  integer pass_count;
+  integer fail_count;
+  integer seed;
+
+  task automatic check(input cond, input [8*72-1:0] what);
+    if (cond) pass_count = pass_count + 1;
+    else begin
+      fail_count = fail_count + 1;
+      if (fail_count < 30) $display("FAIL @%0d: %0s", cycle, what);
+    end
+  endtask
+
+  task automatic check_eq(input [31:0] got, input [31:0] exp, input [11:0] addr,
+                          input [8*40-1:0] what);
+    if (got === exp) pass_count = pass_count + 1;
+    else begin
+      fail_count = fail_count + 1;
+      if (fail_count < 30)
+        $display(
+            "FAIL @%0d: %0s at 0x%03h: got 0x%08h expected 0x%08h", cycle, what, addr, got, exp
+        );
+    end
+  endtask
+
+  // Register model
+  reg [31:0] model_value[0:NWORD-1];
+  reg [31:0] model_rw_bits[0:NWORD-1];
+  integer model_kind[0:NWORD-1];
+  reg [1:0] model_active_set;
+  reg model_phy_fault;
+  reg model_mrr_valid;
+  reg count_known;
+  reg [7:0] model_mrr_data;
+
+  // Test plan's timing set per field: 575, 400 and 200 MHz
+  function automatic [15:0] tset_reset(input integer set, input integer field);
+    reg [15:0] col[0:2];
+    begin
+      case (field)
+        ARD_T_RCD, ARD_T_RPPB: begin
+          col[0] = 11;
+          col[1] = 8;
+          col[2] = 4;
+        end
+        ARD_T_RPAB: begin
+          col[0] = 13;
+          col[1] = 9;
+          col[2] = 5;
+        end
+        ARD_T_RAS: begin
+          col[0] = 25;
+          col[1] = 17;
+          col[2] = 9;
+        end
+        ARD_T_RC: begin
+          col[0] = 35;
+          col[1] = 24;
+          col[2] = 12;
+        end
+        ARD_T_RRDL, ARD_T_RRDS: begin
+          col[0] = 3;
+          col[1] = 2;
+          col[2] = 1;
+        end
+        ARD_T_FAW: begin
+          col[0] = 12;
+          col[1] = 8;
+          col[2] = 4;
+        end
+        ARD_T_CCDL: begin
+          col[0] = 4;
+          col[1] = 4;
+          col[2] = 4;
+        end
+        ARD_T_CCDS: begin
+          col[0] = 2;
+          col[1] = 2;
+          col[2] = 2;
+        end
+        ARD_T_WTRL: begin
+          col[0] = 6;
+          col[1] = 4;
+          col[2] = 2;
+        end
+        ARD_T_WTRS: begin
+          col[0] = 4;
+          col[1] = 3;
+          col[2] = 2;
+        end
+        ARD_T_RTW: begin
+          col[0] = 12;
+          col[1] = 10;
+          col[2] = 7;
+        end
+        ARD_T_WR: begin
+          col[0] = 20;
+          col[1] = 14;
+          col[2] = 7;
+        end
+        ARD_T_RTP: begin
+          col[0] = 5;
+          col[1] = 3;
+          col[2] = 2;
+        end
+        ARD_T_CCDMW: begin
+          col[0] = 16;
+          col[1] = 16;
+          col[2] = 16;
+        end
+        ARD_T_RKRD, ARD_T_RKWR: begin
+          col[0] = 2;
+          col[1] = 2;
+          col[2] = 2;
+        end
+        ARD_T_RFCAB: begin
+          col[0] = 162;
+          col[1] = 112;
+          col[2] = 56;
+        end
+        ARD_T_RFCPB: begin
+          col[0] = 81;
+          col[1] = 56;
+          col[2] = 28;
+        end
+        ARD_T_PBR2PBR: begin
+          col[0] = 52;
+          col[1] = 36;
+          col[2] = 18;
+        end
+        ARD_T_REFI: begin
+          col[0] = 2244;
+          col[1] = 1561;
+          col[2] = 780;
+        end
+        ARD_T_REFIPB: begin
+          col[0] = 280;
+          col[1] = 195;
+          col[2] = 97;
+        end
+        ARD_T_XP: begin
+          col[0] = 5;
+          col[1] = 3;
+          col[2] = 2;
+        end
+        ARD_T_XSR: begin
+          col[0] = 166;
+          col[1] = 115;
+          col[2] = 58;
+        end
+        ARD_T_SR: begin
+          col[0] = 9;
+          col[1] = 6;
+          col[2] = 3;
+        end
+        ARD_T_MRW: begin
+          col[0] = 6;
+          col[1] = 4;
+          col[2] = 2;
+        end
+        ARD_T_MRD: begin
+          col[0] = 9;
+          col[1] = 6;
+          col[2] = 3;
+        end
+        ARD_T_RDLAT: begin
+          col[0] = 17;
+          col[1] = 13;
+          col[2] = 9;
+        end
+        ARD_T_WDLAT: begin
+          col[0] = 7;
+          col[1] = 5;
+          col[2] = 4;
+        end
+        default: begin
+          col[0] = 0;
+          col[1] = 0;
+          col[2] = 0;
+        end
+      endcase
+      tset_reset = col[set];
+    end
+  endfunction
+
+  task automatic model_define(input [11:0] addr, input integer kind, input [31:0] reset_value,
+                              input [31:0] rw_bits);
+    model_kind[addr>>2] = kind;
+    model_value[addr>>2] = reset_value;
+    model_rw_bits[addr>>2] = rw_bits;
+  endtask
+
+  task automatic model_reset;
+    integer word;
+    integer port;
+    integer set;
+    integer field;
+    for (word = 0; word < NWORD; word = word + 1) begin
+      model_kind[word] = K_UNDEF;
+      model_value[word] = 32'd0;
+      model_rw_bits[word] = 32'd0;
+    end
+    model_define(ARD_REG_ID, K_CONST, ARD_ID_VALUE, 0);
+    model_define(ARD_REG_VERSION, K_CONST, ARD_VERSION_VALUE, 0);
+    model_define(ARD_REG_CTRL, K_CTRL, 0, 32'h0000_0032);
+    model_define(ARD_REG_STATUS, K_STATUS, 0, 0);
+    model_define(ARD_REG_CFG, K_STATIC, ARD_CFG_RESET, 32'h0001_1FF7);
+    model_define(ARD_REG_ECC_BASE, K_STATIC, 32'h01C0_0000, 32'h07FF_FFFF);
+    model_define(ARD_REG_PAGE, K_RW, 32'h0040_0000, 32'hFFFF_0003);
+    model_define(ARD_REG_SCHED, K_RW, ARD_SCHED_RESET, 32'h00FF_3F3F);
+    model_define(ARD_REG_REF, K_RW, ARD_REF_RESET, 32'h0000_010F);
+    model_define(ARD_REG_PWR, K_RW, 0, 32'hFFFF_FFFF);
+    model_define(ARD_REG_AGE, K_RW, ARD_AGE_RESET, 32'h0000_0FFF);
+    model_define(ARD_REG_SEQ, K_RW, 0, 32'h0000_003F);
+    model_define(ARD_REG_INT_STATUS, K_W1C, 0, 32'h0000_0009);
+    model_define(ARD_REG_INT_ENABLE, K_RW, 0, 32'h0000_0009);
+    model_define(ARD_REG_MRR_DATA, K_MRR, 0, 0);
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      model_define(ARD_REG_QOS_BASE + port * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, K_RW, 0,
+                   32'h0000_FF03);
+      model_define(ARD_REG_QOS_BASE + port * ARD_REG_QOS_STRIDE + ARD_QOS_DEADLINE, K_RW, 256,
+                   32'h0000_0FFF);
+      model_define(ARD_REG_QOS_BASE + port * ARD_REG_QOS_STRIDE + ARD_QOS_TOKEN, K_RW,
+                   32'h0010_0000, 32'h00FF_FFFF);
+    end
+    for (set = 0; set < ARD_NSET; set = set + 1) begin
+      for (field = 0; field < ARD_TIM_N; field = field + 1) begin
+        model_define(ARD_REG_TSET_BASE + set * ARD_REG_TSET_STRIDE + field * 4, K_RW, {
+                     16'd0, tset_reset(set, field)}, 32'h0000_FFFF);
+      end
+    end
+    for (field = 0; field < ARD_MRW_N; field = field + 1) begin
+      model_define(ARD_REG_MRW_BASE + field * 4, K_RW, 0, 32'hFFFF_FF07);
+    end
+    for (field = 0; field < 8; field = field + 1) begin
+      model_define(ARD_REG_ECC_CTRL + field * 4, K_ZERO, 0, 0);
+    end
+    model_define(ARD_REG_CNT_CTRL, K_CNTCTRL, 0, 32'h0000_0002);
+    for (field = 1; field < 24; field = field + 1) begin
+      model_define(ARD_REG_CNT_CTRL + field * 4, K_ZERO, 0, 0);
+    end
+    model_define(ARD_REG_CNT_TOTAL_LO, K_COUNT, 0, 0);
+    model_define(ARD_REG_CNT_TOTAL_HI, K_COUNT, 0, 0);
+    model_define(ARD_REG_CNT_RD_DATA, K_COUNT, 0, 0);
+    model_define(ARD_REG_CNT_WR_DATA, K_COUNT, 0, 0);
+    model_active_set = 2'd0;
+    count_known = 1'b0;
+    model_phy_fault = 1'b0;
+    model_mrr_valid = 1'b0;
+    model_mrr_data = 8'd0;
+  endtask
+
+  function automatic [31:0] strobe_bits(input [3:0] strb);
+    strobe_bits = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Expected read value of a word from the model and the inputs
+  function automatic [31:0] model_read(input [11:0] addr);
+    integer word;
+    word = addr >> 2;
+    case (model_kind[word])
+      K_STATUS: begin
+        model_read = (seq_running << ARD_STATUS_RUNNING) | (seq_init_busy << ARD_STATUS_INIT_BUSY) |
+            (seq_quiesced << ARD_STATUS_QUIESCED) | (model_active_set << ARD_STATUS_ACTIVE_SET_LSB) |
+            (model_phy_fault << ARD_STATUS_PHY_FAULT) | (txq_rq_empty << ARD_STATUS_RQ_EMPTY) |
+            (txq_wq_empty << ARD_STATUS_WQ_EMPTY);
+      end
+      K_MRR: model_read = {23'd0, model_mrr_valid, model_mrr_data};
+      K_ZERO, K_UNDEF: model_read = 32'd0;
+      default: model_read = model_value[word];
+    endcase
+  endfunction
+
+  // Apply an accepted write to the model
+  task automatic model_write(input [11:0] addr, input [31:0] data, input [3:0] strb);
+    integer word;
+    reg [31:0] bits;
+    word = addr >> 2;
+    bits = strobe_bits(strb) & model_rw_bits[word];
+    case (model_kind[word])
+      K_RW, K_STATIC, K_CTRL, K_CNTCTRL: begin
+        model_value[word] = (model_value[word] & ~bits) | (data & bits);
+      end
+      K_W1C:   model_value[word] = model_value[word] & ~(data & strobe_bits(strb));
+      default: ;
+    endcase
+    if (addr == ARD_REG_CTRL && strb[0] && data[ARD_CTRL_INIT_START]) begin
+      model_phy_fault = 1'b0;
+      model_mrr_valid = 1'b0;
+    end
+  endtask
+
+  // APB transfers; the access cycle is returned for counter checks
+  integer apb_access_cycle;
+
+  task automatic apb_xfer(input write, input [11:0] addr, input [31:0] data, input [3:0] strb,
+                          output [31:0] rdata, output err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'd0;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    apb_access_cycle = cycle;
+    rdata = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb, input exp_err);
+    reg [31:0] rdata;
+    reg err;
+    apb_xfer(1'b1, addr, data, strb, rdata, err);
+    check(err === exp_err, "write PSLVERR");
+    if (err !== exp_err) $display("  write 0x%03h err %b expected %b", addr, err, exp_err);
+    if (!exp_err) model_write(addr, data, strb);
+  endtask
+
+  task automatic reg_read_check(input [11:0] addr);
+    reg [31:0] rdata;
+    reg err;
+    reg exp_err;
+    exp_err = (addr[1:0] != 2'b00) || (model_kind[addr>>2] == K_UNDEF);
+    apb_xfer(1'b0, addr, 32'd0, 4'd0, rdata, err);
+    check(err === exp_err, "read PSLVERR");
+    if (err !== exp_err) $display("  read 0x%03h err %b expected %b", addr, err, exp_err);
+    if (!exp_err && (model_kind[addr>>2] != K_COUNT || count_known)) begin
+      check_eq(rdata, model_read(addr), addr, "read value");
+    end
+  endtask
+
+  // Compare every output field with the model
+  task automatic check_outputs;
+    integer port;
+    reg [31:0] word;
+    word = model_value[ARD_REG_CFG>>2];
+    check(
+        csr_bank_org === word[ARD_CFG_BANK_ORG_LSB+:2] && csr_two_ranks === word[ARD_CFG_TWO_RANKS] &&
+              csr_map === word[ARD_CFG_MAP_LSB+:2] && csr_bl32 === word[ARD_CFG_BL32] &&
+              csr_ecc_en === word[ARD_CFG_ECC_EN] &&
+              csr_row_bits === word[ARD_CFG_ROW_BITS_LSB+:ARD_CFG_ROW_BITS_W] &&
+              csr_ref_per_bank === word[ARD_CFG_REF_PER_BANK],
+        "CFG outputs");
+    check(csr_ecc_base === model_value[ARD_REG_ECC_BASE>>2][26:0], "ECC_BASE output");
+    word = model_value[ARD_REG_PAGE>>2];
+    check(
+        csr_page_policy === word[ARD_PAGE_POLICY_LSB+:2] && csr_page_timer === word[ARD_PAGE_TIMER_LSB+:16],
+        "PAGE outputs");
+    word = model_value[ARD_REG_SCHED>>2];
+    check(
+        csr_wr_hi === word[ARD_SCHED_WR_HI_LSB+:6] && csr_wr_lo === word[ARD_SCHED_WR_LO_LSB+:6] &&
+              csr_rank_group === word[ARD_SCHED_RANK_GROUP_LSB+:8],
+        "SCHED outputs");
+    word = model_value[ARD_REG_REF>>2];
+    check(csr_ref_limit === word[ARD_REF_LIMIT_LSB+:4] && csr_ref_en === word[ARD_REF_EN],
+          "REF outputs");
+    word = model_value[ARD_REG_PWR>>2];
+    check(
+        csr_pd_idle === word[ARD_PWR_PD_IDLE_LSB+:16] && csr_sr_idle === word[ARD_PWR_SR_IDLE_LSB+:16],
+        "PWR outputs");
+    check(csr_age_limit === model_value[ARD_REG_AGE>>2][11:0], "AGE output");
+    check(csr_mrw_count === model_value[ARD_REG_SEQ>>2][ARD_SEQ_MRW_COUNT_LSB+:6], "SEQ output");
+    word = model_value[ARD_REG_CTRL>>2];
+    check(
+        csr_quiesce_req === word[ARD_CTRL_QUIESCE] && csr_freq_target === word[ARD_CTRL_FREQ_TARGET_LSB+:2],
+        "CTRL outputs");
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      word = model_value[(ARD_REG_QOS_BASE+port*ARD_REG_QOS_STRIDE+ARD_QOS_CFG)>>2];
+      check(
+          csr_qos_class[port*2+:2] === word[ARD_QOS_CLASS_LSB+:2] &&
+                csr_qos_max_rd[port*8+:8] === word[ARD_QOS_MAX_RD_LSB+:8],
+          "QoS CFG outputs");
+      word = model_value[(ARD_REG_QOS_BASE+port*ARD_REG_QOS_STRIDE+ARD_QOS_DEADLINE)>>2];
+      check(csr_qos_deadline[port*12+:12] === word[11:0], "QoS DEADLINE output");
+      word = model_value[(ARD_REG_QOS_BASE+port*ARD_REG_QOS_STRIDE+ARD_QOS_TOKEN)>>2];
+      check(
+          csr_qos_rate[port*16+:16] === word[ARD_QOS_RATE_LSB+:16] &&
+                csr_qos_depth[port*8+:8] === word[ARD_QOS_DEPTH_LSB+:8],
+          "QoS TOKEN outputs");
+    end
+    check(irq === |(model_value[ARD_REG_INT_STATUS>>2] & model_value[ARD_REG_INT_ENABLE>>2]),
+          "irq level");
+  endtask
+
+  // Active set against the model's copy of set s
+  task automatic check_active(input integer set);
+    integer field;
+    reg ok;
+    ok = 1'b1;
+    for (field = 0; field < ARD_TIM_N; field = field + 1) begin
+      if (csr_tim_act[field*16+:16] !== model_value[(ARD_REG_TSET_BASE + set * ARD_REG_TSET_STRIDE + field * 4)>>2][15:0])
+        ok = 1'b0;
+    end
+    check(ok, "active timing set");
+  endtask
+
+  task automatic tim_load(input [1:0] set);
+    @(negedge clk);
+    seq_tim_load = 1'b1;
+    seq_tim_sel  = set;
+    @(negedge clk);
+    seq_tim_load = 1'b0;
+    if (set != 2'd3) model_active_set = set;
+  endtask
+
+  task automatic pulse_input(input integer which);
+    @(negedge clk);
+    case (which)
+      0: phy_fault = 1'b1;
+      1: seq_init_done = 1'b1;
+      default: ;
+    endcase
+    @(negedge clk);
+    phy_fault = 1'b0;
+    seq_init_done = 1'b0;
+    if (which == 0) begin
+      model_value[ARD_REG_INT_STATUS>>2][ARD_INT_PHY_FAULT] = 1'b1;
+      model_phy_fault = 1'b1;
+    end else begin
+      model_value[ARD_REG_INT_STATUS>>2][ARD_INT_INIT_DONE] = 1'b1;
+    end
+  endtask
+
+  // Pulse monitors
+  integer init_pulses;
+  integer freq_pulses;
+  reg init_seen_q;
+  always @(posedge clk) begin
+    if (rst_n && csr_init_start) init_pulses <= init_pulses + 1;
+    if (rst_n && csr_freq_start) freq_pulses <= freq_pulses + 1;
+    init_seen_q <= csr_init_start;
+    if (init_seen_q && csr_init_start) begin
+      fail_count = fail_count + 1;
+      $display("FAIL @%0d: init start longer than one cycle", cycle);
+    end
+  end
+
+  // Event counts in the counting window
+  integer ev_rd;
+  integer ev_wr;
+  reg ev_drive;
+  always @(negedge clk) begin
+    if (ev_drive) begin
+      phy_wr_valid = ($urandom % 3) == 0;
+      dp_rd_cycle  = ($urandom % 2) == 0;
+    end else begin
+      phy_wr_valid = 1'b0;
+      dp_rd_cycle  = 1'b0;
+    end
+  end
+  always @(posedge clk) begin
+    if (phy_wr_valid) ev_wr <= ev_wr + 1;
+    if (dp_rd_cycle) ev_rd <= ev_rd + 1;
+  end
+
+  integer word;
+  integer iter;
+  integer set;
+  integer field;
+  integer unfreeze_cycle;
+  integer freeze_cycle;
+  reg [11:0] addr;
+  reg [31:0] data;
+  reg [31:0] rdata;
+  reg [31:0] hi_word;
+  reg err;
+  reg [3:0] strb;
+
+  initial begin
+    pass_count = 0;
+    fail_count = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_csr: seed %0d", seed);
+    init_pulses = 0;
+    freq_pulses = 0;
+    init_seen_q = 1'b0;
+    ev_rd = 0;
+    ev_wr = 0;
+    ev_drive = 1'b0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    seq_running = 0;
+    seq_init_busy = 0;
+    seq_quiesced = 0;
+    seq_tim_load = 0;
+    seq_tim_sel = 0;
+    seq_mrw_idx = 0;
+    seq_mrr_valid = 0;
+    seq_mrr_data = 0;
+    seq_init_done = 0;
+    phy_fault = 0;
+    txq_rq_empty = 1;
+    txq_wq_empty = 1;
+    phy_wr_valid = 0;
+    dp_rd_cycle = 0;
+    rst_n = 0;
+    model_reset();
+
+    // Reset holds PREADY low
+    repeat (3) @(negedge clk);
+    check(pready === 1'b0, "PREADY low in reset");
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    check(pready === 1'b1, "PREADY high after reset");
+
+    // Reset values and address decode over the whole map
+    $display("tb_csr: reset values and decode of %0d words", NWORD);
+    for (word = 0; word < NWORD; word = word + 1) reg_read_check(word * 4);
+    check_outputs();
+    check_active(0);
+    for (iter = 0; iter < 16; iter = iter + 1)
+    reg_read_check(($urandom % NWORD) * 4 + 1 + ($urandom % 3));
+
+    // Writes to every defined word: ones, zeros, random
+    $display("tb_csr: full-word writes");
+    for (iter = 0; iter < 3; iter = iter + 1) begin
+      for (word = 0; word < NWORD; word = word + 1) begin
+        if (model_kind[word] != K_UNDEF && model_kind[word] != K_CTRL && model_kind[word] != K_CNTCTRL &&
+            model_kind[word] != K_W1C) begin
+          data = (iter == 0) ? 32'hFFFF_FFFF : (iter == 1) ? 32'd0 : $urandom;
+          reg_write(word * 4, data, 4'hF, 1'b0);
+          reg_read_check(word * 4);
+        end
+      end
+      check_outputs();
+    end
+
+    // Byte strobes
+    $display("tb_csr: strobed writes");
+    for (iter = 0; iter < 400; iter = iter + 1) begin
+      word = $urandom % NWORD;
+      if (model_kind[word] == K_RW || model_kind[word] == K_STATIC) begin
+        strb = $urandom;
+        reg_write(word * 4, $urandom, strb, 1'b0);
+        reg_read_check(word * 4);
+      end
+    end
+    check_outputs();
+
+    // Undefined and unaligned writes are refused and change nothing
+    $display("tb_csr: refused writes");
+    for (iter = 0; iter < 200; iter = iter + 1) begin
+      word = $urandom % NWORD;
+      if (model_kind[word] == K_UNDEF) reg_write(word * 4, $urandom, 4'hF, 1'b1);
+      else if (model_kind[word] == K_RW)
+        reg_write(word * 4 + 1 + ($urandom % 3), $urandom, 4'hF, 1'b1);
+    end
+    for (word = 0; word < NWORD; word = word + 1) begin
+      if (model_kind[word] == K_RW || model_kind[word] == K_STATIC) reg_read_check(word * 4);
+    end
+
+    // Static configuration while running
+    $display("tb_csr: static configuration while running");
+    seq_running = 1'b1;
+    reg_write(ARD_REG_CFG, $urandom, 4'hF, 1'b1);
+    reg_write(ARD_REG_ECC_BASE, $urandom, 4'hF, 1'b1);
+    reg_write(ARD_REG_PAGE, $urandom, 4'hF, 1'b0);
+    reg_write(ARD_REG_TSET_BASE + 4, $urandom, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_CFG);
+    reg_read_check(ARD_REG_ECC_BASE);
+    reg_read_check(ARD_REG_STATUS);
+    seq_running = 1'b0;
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b0);
+    check_outputs();
+
+    // Status inputs
+    $display("tb_csr: status");
+    for (iter = 0; iter < 16; iter = iter + 1) begin
+      {seq_running, seq_init_busy, seq_quiesced, txq_rq_empty} = iter[3:0];
+      txq_wq_empty = iter[0] ^ iter[2];
+      reg_read_check(ARD_REG_STATUS);
+    end
+    seq_running = 1'b0;
+
+    // Timing set load
+    $display("tb_csr: timing set load");
+    for (iter = 0; iter < 6; iter = iter + 1) begin
+      for (set = 0; set < ARD_NSET; set = set + 1) begin
+        for (field = 0; field < 4; field = field + 1) begin
+          reg_write(ARD_REG_TSET_BASE + set * ARD_REG_TSET_STRIDE + ($urandom % ARD_TIM_N) * 4,
+                    $urandom, 4'hF, 1'b0);
+        end
+      end
+      set = $urandom % ARD_NSET;
+      tim_load(set);
+      check_active(set);
+      reg_read_check(ARD_REG_STATUS);
+      data = csr_tim_act[15:0];
+      reg_write(ARD_REG_TSET_BASE + set * ARD_REG_TSET_STRIDE, {16'd0, ~data[15:0]}, 4'hF, 1'b0);
+      @(negedge clk);
+      check(csr_tim_act[15:0] === data[15:0], "active copy held until the next load");
+      tim_load(set);
+      check_active(set);
+    end
+
+    // Interrupts
+    $display("tb_csr: interrupts");
+    reg_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF, 1'b0);
+    pulse_input(0);
+    reg_read_check(ARD_REG_INT_STATUS);
+    reg_read_check(ARD_REG_STATUS);
+    check_outputs();
+    check(irq === 1'b0, "irq masked");
+    reg_write(ARD_REG_INT_ENABLE, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_INT_ENABLE);
+    @(negedge clk);
+    check(irq === 1'b1, "irq on phy fault");
+    reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_PHY_FAULT, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_INT_STATUS);
+    check(irq === 1'b0, "irq cleared");
+    pulse_input(1);
+    check(irq === 1'b1, "irq on init done");
+    pulse_input(0);
+    reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_INIT_DONE, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_INT_STATUS);
+    check(irq === 1'b1, "irq held by the other source");
+    reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_INIT_DONE, 4'hF, 1'b0);
+    @(negedge clk);
+    check(irq === 1'b0, "irq masked by enable");
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'h0, 1'b0);
+    reg_read_check(ARD_REG_INT_STATUS);
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_INT_STATUS);
+    check_outputs();
+
+    // Control pulses, mode-register read capture
+    $display("tb_csr: control and mode-register read");
+    @(negedge clk);
+    seq_mrr_valid = 1'b1;
+    seq_mrr_data  = 8'hA5;
+    @(negedge clk);
+    seq_mrr_valid   = 1'b0;
+    model_mrr_valid = 1'b1;
+    model_mrr_data  = 8'hA5;
+    reg_read_check(ARD_REG_MRR_DATA);
+    pulse_input(0);
+    reg_read_check(ARD_REG_STATUS);
+    reg_write(ARD_REG_CTRL, 32'h0000_0037, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_CTRL);
+    reg_read_check(ARD_REG_STATUS);
+    reg_read_check(ARD_REG_MRR_DATA);
+    check_outputs();
+    reg_write(ARD_REG_CTRL, 32'h0000_0005, 4'hE, 1'b0);
+    reg_write(ARD_REG_CTRL, 32'h0000_0004, 4'hF, 1'b0);
+    reg_read_check(ARD_REG_CTRL);
+    check_outputs();
+    repeat (2) @(negedge clk);
+    check(init_pulses == 1, "one init start pulse");
+    check(freq_pulses == 2, "two frequency start pulses");
+
+    // Sequencer table read
+    $display("tb_csr: mode-register table");
+    for (field = 0; field < ARD_MRW_N; field = field + 1) begin
+      reg_write(ARD_REG_MRW_BASE + field * 4, $urandom, 4'hF, 1'b0);
+    end
+    for (field = 0; field < ARD_MRW_N; field = field + 1) begin
+      seq_mrw_idx = field;
+      #1;
+      check(csr_mrw_entry === model_value[(ARD_REG_MRW_BASE+field*4)>>2],
+            "table entry at sequencer index");
+    end
+
+    // Counters
+    $display("tb_csr: counters");
+    reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    repeat (3) @(negedge clk);
+    count_known = 1'b1;
+    reg_read_check(ARD_REG_CNT_TOTAL_LO);
+    reg_read_check(ARD_REG_CNT_TOTAL_HI);
+    reg_read_check(ARD_REG_CNT_RD_DATA);
+    reg_read_check(ARD_REG_CNT_WR_DATA);
+    reg_read_check(ARD_REG_CNT_CTRL);
+    ev_rd = 0;
+    ev_wr = 0;
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    unfreeze_cycle = apb_access_cycle;
+    repeat (3) @(negedge clk);
+    ev_drive = 1'b1;
+    repeat (200 + ($urandom % 100)) @(negedge clk);
+    ev_drive = 1'b0;
+    repeat (3) @(negedge clk);
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    freeze_cycle = apb_access_cycle;
+    repeat (5) @(negedge clk);
+    model_value[ARD_REG_CNT_TOTAL_LO>>2] = freeze_cycle - unfreeze_cycle;
+    model_value[ARD_REG_CNT_RD_DATA>>2] = ev_rd;
+    model_value[ARD_REG_CNT_WR_DATA>>2] = ev_wr;
+    count_known = 1'b1;
+    reg_read_check(ARD_REG_CNT_TOTAL_LO);
+    reg_read_check(ARD_REG_CNT_TOTAL_HI);
+    reg_read_check(ARD_REG_CNT_RD_DATA);
+    reg_read_check(ARD_REG_CNT_WR_DATA);
+    reg_read_check(ARD_REG_CNT_CTRL);
+    $display("tb_csr: counted %0d cycles, %0d read and %0d write data cycles",
+             freeze_cycle - unfreeze_cycle, ev_rd, ev_wr);
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    count_known = 1'b0;
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_LO, 0, 0, rdata, err);
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_HI, 0, 0, hi_word, err);
+    check(rdata > model_value[ARD_REG_CNT_TOTAL_LO>>2] && hi_word == 0,
+          "total counts on when unfrozen");
+    reg_write(ARD_REG_CNT_CTRL, 32'h1, 4'hF, 1'b0);
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_LO, 0, 0, rdata, err);
+    check(rdata < 8, "total cleared");
+    apb_xfer(1'b0, ARD_REG_CNT_RD_DATA, 0, 0, rdata, err);
+    check(rdata == 0, "read data counter cleared");
+
+    // Carry into the upper word, from a lower word preset while frozen
+    $display("tb_csr: total counter carry");
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    @(negedge clk);
+    u_dut.u_cnt.cnt_total_lo_q = 32'hFFFF_FF00;
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    unfreeze_cycle = apb_access_cycle;
+    repeat (300) @(negedge clk);
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    freeze_cycle = apb_access_cycle;
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_LO, 0, 0, rdata, err);
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_HI, 0, 0, hi_word, err);
+    check({hi_word, rdata} == 64'h0000_0000_FFFF_FF00 + (freeze_cycle - unfreeze_cycle),
+          "64-bit total across the carry");
+    $display("tb_csr: total reads 0x%08h_%08h after %0d cycles", hi_word, rdata,
+             freeze_cycle - unfreeze_cycle);
+
+    // Reset in the middle of traffic
+    $display("tb_csr: reset");
+    reg_write(ARD_REG_PAGE, 32'h1234_0002, 4'hF, 1'b0);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #2;
+    check(pready === 1'b0 && csr_page_policy === 2'd0, "asynchronous reset");
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    reg_read_check(ARD_REG_PAGE);
+    reg_read_check(ARD_REG_CFG);
+    check_outputs();
+    check_active(0);
+
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) $fatal(1, "tb_csr failed");
+    $finish;
+  end
+
+endmodule

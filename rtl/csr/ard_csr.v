@@ -1,0 +1,513 @@
+// APB registers
+
+module ard_csr (
+    input              clk,
+    input              rst_n,
+    // APB4
+    input              psel,
+    input              penable,
+    input              pwrite,
+    input      [ 11:0] paddr,
+    input      [ 31:0] pwdata,
+    input      [  3:0] pstrb,
+    output reg [ 31:0] prdata,
+    output reg         pready,
+    output reg         pslverr,
+    output             irq,
+    // Static configuration
+    output reg [  1:0] csr_bank_org,
+    output reg         csr_two_ranks,
+    output reg [  1:0] csr_map,
+    output reg         csr_bl32,
+    output reg         csr_ecc_en,
+    output reg [  4:0] csr_row_bits,
+    output reg         csr_ref_per_bank,
+    output reg [ 26:0] csr_ecc_base,
+    // Run-time settings
+    output reg [  1:0] csr_page_policy,
+    output reg [ 15:0] csr_page_timer,
+    output reg [  5:0] csr_wr_hi,
+    output reg [  5:0] csr_wr_lo,
+    output reg [  7:0] csr_rank_group,
+    output reg [  3:0] csr_ref_limit,
+    output reg         csr_ref_en,
+    output reg [ 15:0] csr_pd_idle,
+    output reg [ 15:0] csr_sr_idle,
+    output reg [ 11:0] csr_age_limit,
+    // Per-port QoS
+    output reg [ 15:0] csr_qos_class,
+    output reg [ 63:0] csr_qos_max_rd,
+    output reg [ 95:0] csr_qos_deadline,
+    output reg [127:0] csr_qos_rate,
+    output reg [ 63:0] csr_qos_depth,
+    // Active timing set
+    output     [511:0] csr_tim_act,
+    // Sequence control
+    output reg         csr_init_start,
+    output reg         csr_quiesce_req,
+    output reg         csr_freq_start,
+    output reg [  1:0] csr_freq_target,
+    output reg [  5:0] csr_mrw_count,
+    output     [ 31:0] csr_mrw_entry,
+    // Sequencer status
+    input              seq_running,
+    input              seq_init_busy,
+    input              seq_quiesced,
+    input              seq_tim_load,
+    input      [  1:0] seq_tim_sel,
+    input      [  4:0] seq_mrw_idx,
+    input              seq_mrr_valid,
+    input      [  7:0] seq_mrr_data,
+    input              seq_init_done,
+    input              phy_fault,
+    input              txq_rq_empty,
+    input              txq_wq_empty,
+    // Counter events
+    input              phy_wr_valid,
+    input              dp_rd_cycle
+);
+
+  // Only the register map and port count of the shared sets are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  `include "ard_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Register groups by address bits 11:7
+  localparam [4:0] GRP_MAIN = 5'h00;
+  localparam [4:0] GRP_QOS = 5'h02;
+  localparam [4:0] GRP_TSET0 = 5'h04;
+  localparam [4:0] GRP_TSET1 = 5'h05;
+  localparam [4:0] GRP_TSET2 = 5'h06;
+  localparam [4:0] GRP_MRW = 5'h08;
+  localparam [4:0] GRP_ECC = 5'h0A;
+  localparam [4:0] GRP_CNT = 5'h0C;
+
+  // Word counts of the sparse groups
+  localparam [4:0] MAIN_WORDS = 5'd15;
+  localparam [4:0] ECC_WORDS = 5'd8;
+  localparam [4:0] CNT_WORDS = 5'd24;
+
+  // Reset values not given by the register map
+  localparam [26:0] ECC_BASE_RESET = 27'h1C0_0000;
+  localparam [15:0] PAGE_TIMER_RESET = 16'd64;
+  localparam [11:0] QOS_DEADLINE_RESET = 12'd256;
+  localparam [7:0] QOS_DEPTH_RESET = 8'd16;
+
+  // Implemented interrupt sources
+  localparam [31:0] INT_BITS = (32'd1 << ARD_INT_PHY_FAULT) | (32'd1 << ARD_INT_INIT_DONE);
+
+  integer port_idx;
+
+  // APB phases
+  wire apb_setup;
+  wire apb_write;
+  wire [11:0] apb_word_addr;
+  wire [4:0] apb_group;
+  wire [4:0] apb_word;
+  wire [2:0] apb_qos_port;
+  wire [1:0] apb_qos_reg;
+  wire [31:0] apb_bits;
+  reg apb_defined;
+  reg apb_static;
+  reg [31:0] apb_rd_word;
+
+  // Register state without a port of its own
+  reg status_phy_fault_q;
+  reg [1:0] status_active_set_q;
+  reg [31:0] int_status_q;
+  reg [31:0] int_enable_q;
+  reg [7:0] mrr_data_q;
+  reg mrr_valid_q;
+  reg cnt_freeze_q;
+  reg cnt_clear_q;
+
+  // Sub-block read ports
+  wire [15:0] tset_rd_data;
+  wire [31:0] mrw_rd_data;
+  wire [31:0] cnt_total_lo;
+  wire [31:0] cnt_total_hi_snap;
+  wire [31:0] cnt_rd_data;
+  wire [31:0] cnt_wr_data;
+
+  // Register words as read
+  wire [31:0] reg_ctrl;
+  wire [31:0] reg_status;
+  wire [31:0] reg_cfg;
+  wire [31:0] reg_ecc_base;
+  wire [31:0] reg_page;
+  wire [31:0] reg_sched;
+  wire [31:0] reg_ref;
+  wire [31:0] reg_pwr;
+  wire [31:0] reg_age;
+  wire [31:0] reg_seq;
+  wire [31:0] reg_mrr;
+  reg [31:0] reg_qos;
+
+  // Decode the address
+  assign apb_setup = psel && !penable;
+  assign apb_write = psel && penable && pwrite && pready && !pslverr;
+  assign apb_word_addr = {paddr[11:2], 2'b00};
+  assign apb_group = paddr[11:7];
+  assign apb_word = paddr[6:2];
+  assign apb_qos_port = paddr[6:4];
+  assign apb_qos_reg = paddr[3:2];
+  assign apb_bits = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  always @(*) begin
+    apb_static = 1'b0;
+    case (apb_group)
+      GRP_MAIN: begin
+        apb_defined = (apb_word < MAIN_WORDS);
+        apb_static  = (apb_word_addr == ARD_REG_CFG) || (apb_word_addr == ARD_REG_ECC_BASE);
+      end
+      GRP_QOS: apb_defined = (apb_qos_reg != 2'd3);
+      GRP_TSET0, GRP_TSET1, GRP_TSET2, GRP_MRW: apb_defined = 1'b1;
+      GRP_ECC: apb_defined = (apb_word < ECC_WORDS);
+      GRP_CNT: apb_defined = (apb_word < CNT_WORDS);
+      default: apb_defined = 1'b0;
+    endcase
+    if (paddr[1:0] != 2'b00) begin
+      apb_defined = 1'b0;
+    end
+  end
+
+  // Assemble register words
+  assign reg_ctrl = ({30'd0, csr_freq_target} << ARD_CTRL_FREQ_TARGET_LSB) |
+      ({31'd0, csr_quiesce_req} << ARD_CTRL_QUIESCE);
+  assign reg_status = ({31'd0, seq_running} << ARD_STATUS_RUNNING) |
+      ({31'd0, seq_init_busy} << ARD_STATUS_INIT_BUSY) |
+      ({31'd0, seq_quiesced} << ARD_STATUS_QUIESCED) |
+      ({30'd0, status_active_set_q} << ARD_STATUS_ACTIVE_SET_LSB) |
+      ({31'd0, status_phy_fault_q} << ARD_STATUS_PHY_FAULT) |
+      ({31'd0, txq_rq_empty} << ARD_STATUS_RQ_EMPTY) |
+      ({31'd0, txq_wq_empty} << ARD_STATUS_WQ_EMPTY);
+  assign reg_cfg = ({30'd0, csr_bank_org} << ARD_CFG_BANK_ORG_LSB) |
+      ({31'd0, csr_two_ranks} << ARD_CFG_TWO_RANKS) |
+      ({30'd0, csr_map} << ARD_CFG_MAP_LSB) |
+      ({31'd0, csr_bl32} << ARD_CFG_BL32) |
+      ({31'd0, csr_ecc_en} << ARD_CFG_ECC_EN) |
+      ({27'd0, csr_row_bits} << ARD_CFG_ROW_BITS_LSB) |
+      ({31'd0, csr_ref_per_bank} << ARD_CFG_REF_PER_BANK);
+  assign reg_ecc_base = {5'd0, csr_ecc_base};
+  assign reg_page = ({30'd0, csr_page_policy} << ARD_PAGE_POLICY_LSB) |
+      ({16'd0, csr_page_timer} << ARD_PAGE_TIMER_LSB);
+  assign reg_sched = ({26'd0, csr_wr_hi} << ARD_SCHED_WR_HI_LSB) |
+      ({26'd0, csr_wr_lo} << ARD_SCHED_WR_LO_LSB) |
+      ({24'd0, csr_rank_group} << ARD_SCHED_RANK_GROUP_LSB);
+  assign reg_ref = ({28'd0, csr_ref_limit} << ARD_REF_LIMIT_LSB) | ({31'd0, csr_ref_en} << ARD_REF_EN);
+  assign reg_pwr = ({16'd0, csr_pd_idle} << ARD_PWR_PD_IDLE_LSB) |
+      ({16'd0, csr_sr_idle} << ARD_PWR_SR_IDLE_LSB);
+  assign reg_age = {20'd0, csr_age_limit};
+  assign reg_seq = {26'd0, csr_mrw_count} << ARD_SEQ_MRW_COUNT_LSB;
+  assign reg_mrr = {23'd0, mrr_valid_q, mrr_data_q};
+
+  always @(*) begin
+    reg_qos = 32'd0;
+    for (port_idx = 0; port_idx < ARD_NPORT; port_idx = port_idx + 1) begin
+      if (apb_qos_port == port_idx[2:0]) begin
+        case (apb_qos_reg)
+          2'd0: begin
+            reg_qos = ({30'd0, csr_qos_class[port_idx*2+:2]} << ARD_QOS_CLASS_LSB) |
+                ({24'd0, csr_qos_max_rd[port_idx*8+:8]} << ARD_QOS_MAX_RD_LSB);
+          end
+          2'd1: reg_qos = {20'd0, csr_qos_deadline[port_idx*12+:12]};
+          default: begin
+            reg_qos = ({16'd0, csr_qos_rate[port_idx*16+:16]} << ARD_QOS_RATE_LSB) |
+                ({24'd0, csr_qos_depth[port_idx*8+:8]} << ARD_QOS_DEPTH_LSB);
+          end
+        endcase
+      end
+    end
+  end
+
+  // Read multiplexer
+  always @(*) begin
+    apb_rd_word = 32'd0;
+    case (apb_group)
+      GRP_MAIN: begin
+        case (apb_word_addr)
+          ARD_REG_ID: apb_rd_word = ARD_ID_VALUE;
+          ARD_REG_VERSION: apb_rd_word = ARD_VERSION_VALUE;
+          ARD_REG_CTRL: apb_rd_word = reg_ctrl;
+          ARD_REG_STATUS: apb_rd_word = reg_status;
+          ARD_REG_CFG: apb_rd_word = reg_cfg;
+          ARD_REG_ECC_BASE: apb_rd_word = reg_ecc_base;
+          ARD_REG_PAGE: apb_rd_word = reg_page;
+          ARD_REG_SCHED: apb_rd_word = reg_sched;
+          ARD_REG_REF: apb_rd_word = reg_ref;
+          ARD_REG_PWR: apb_rd_word = reg_pwr;
+          ARD_REG_AGE: apb_rd_word = reg_age;
+          ARD_REG_SEQ: apb_rd_word = reg_seq;
+          ARD_REG_INT_STATUS: apb_rd_word = int_status_q;
+          ARD_REG_INT_ENABLE: apb_rd_word = int_enable_q;
+          ARD_REG_MRR_DATA: apb_rd_word = reg_mrr;
+          default: apb_rd_word = 32'd0;
+        endcase
+      end
+      GRP_QOS: apb_rd_word = reg_qos;
+      GRP_TSET0, GRP_TSET1, GRP_TSET2: apb_rd_word = {16'd0, tset_rd_data};
+      GRP_MRW: apb_rd_word = mrw_rd_data;
+      GRP_CNT: begin
+        case (apb_word_addr)
+          ARD_REG_CNT_CTRL: apb_rd_word = {30'd0, cnt_freeze_q, 1'b0};
+          ARD_REG_CNT_TOTAL_LO: apb_rd_word = cnt_total_lo;
+          ARD_REG_CNT_TOTAL_HI: apb_rd_word = cnt_total_hi_snap;
+          ARD_REG_CNT_RD_DATA: apb_rd_word = cnt_rd_data;
+          ARD_REG_CNT_WR_DATA: apb_rd_word = cnt_wr_data;
+          default: apb_rd_word = 32'd0;
+        endcase
+      end
+      default: apb_rd_word = 32'd0;
+    endcase
+  end
+
+  // Answer in the access phase from registers loaded in the setup phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= 32'd0;
+    end else begin
+      pready  <= 1'b1;
+      pslverr <= apb_setup && (!apb_defined || (pwrite && apb_static && seq_running));
+      prdata  <= (apb_setup && !pwrite && apb_defined) ? apb_rd_word : 32'd0;
+    end
+  end
+
+  // Control pulses and levels
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_init_start  <= 1'b0;
+      csr_freq_start  <= 1'b0;
+      csr_quiesce_req <= 1'b0;
+      csr_freq_target <= 2'd0;
+    end else begin
+      csr_init_start <= 1'b0;
+      csr_freq_start <= 1'b0;
+      if (apb_write && (paddr == ARD_REG_CTRL)) begin
+        csr_init_start <= pwdata[ARD_CTRL_INIT_START] && pstrb[0];
+        csr_freq_start <= pwdata[ARD_CTRL_FREQ_START] && pstrb[0];
+        if (pstrb[0]) begin
+          csr_quiesce_req <= pwdata[ARD_CTRL_QUIESCE];
+          csr_freq_target <= pwdata[ARD_CTRL_FREQ_TARGET_LSB+:2];
+        end
+      end
+    end
+  end
+
+  // Static configuration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_bank_org     <= ARD_CFG_RESET[ARD_CFG_BANK_ORG_LSB+:2];
+      csr_two_ranks    <= ARD_CFG_RESET[ARD_CFG_TWO_RANKS];
+      csr_map          <= ARD_CFG_RESET[ARD_CFG_MAP_LSB+:2];
+      csr_bl32         <= ARD_CFG_RESET[ARD_CFG_BL32];
+      csr_ecc_en       <= ARD_CFG_RESET[ARD_CFG_ECC_EN];
+      csr_row_bits     <= ARD_CFG_RESET[ARD_CFG_ROW_BITS_LSB+:ARD_CFG_ROW_BITS_W];
+      csr_ref_per_bank <= ARD_CFG_RESET[ARD_CFG_REF_PER_BANK];
+      csr_ecc_base     <= ECC_BASE_RESET;
+    end else if (apb_write) begin
+      if (paddr == ARD_REG_CFG) begin
+        if (pstrb[0]) begin
+          csr_bank_org  <= pwdata[ARD_CFG_BANK_ORG_LSB+:2];
+          csr_two_ranks <= pwdata[ARD_CFG_TWO_RANKS];
+          csr_map       <= pwdata[ARD_CFG_MAP_LSB+:2];
+          csr_bl32      <= pwdata[ARD_CFG_BL32];
+          csr_ecc_en    <= pwdata[ARD_CFG_ECC_EN];
+        end
+        if (pstrb[1]) begin
+          csr_row_bits <= pwdata[ARD_CFG_ROW_BITS_LSB+:ARD_CFG_ROW_BITS_W];
+        end
+        if (pstrb[2]) begin
+          csr_ref_per_bank <= pwdata[ARD_CFG_REF_PER_BANK];
+        end
+      end
+      if (paddr == ARD_REG_ECC_BASE) begin
+        csr_ecc_base <= (csr_ecc_base & ~apb_bits[26:0]) | (pwdata[26:0] & apb_bits[26:0]);
+      end
+    end
+  end
+
+  // Run-time settings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_page_policy <= 2'd0;
+      csr_page_timer  <= PAGE_TIMER_RESET;
+      csr_wr_hi       <= ARD_SCHED_RESET[ARD_SCHED_WR_HI_LSB+:6];
+      csr_wr_lo       <= ARD_SCHED_RESET[ARD_SCHED_WR_LO_LSB+:6];
+      csr_rank_group  <= ARD_SCHED_RESET[ARD_SCHED_RANK_GROUP_LSB+:8];
+      csr_ref_limit   <= ARD_REF_RESET[ARD_REF_LIMIT_LSB+:4];
+      csr_ref_en      <= ARD_REF_RESET[ARD_REF_EN];
+      csr_pd_idle     <= 16'd0;
+      csr_sr_idle     <= 16'd0;
+      csr_age_limit   <= ARD_AGE_RESET[11:0];
+      csr_mrw_count   <= 6'd0;
+    end else if (apb_write) begin
+      case (paddr)
+        ARD_REG_PAGE: begin
+          if (pstrb[0]) csr_page_policy <= pwdata[ARD_PAGE_POLICY_LSB+:2];
+          csr_page_timer <= (csr_page_timer & ~apb_bits[31:16]) | (pwdata[31:16] & apb_bits[31:16]);
+        end
+        ARD_REG_SCHED: begin
+          if (pstrb[0]) csr_wr_hi <= pwdata[ARD_SCHED_WR_HI_LSB+:6];
+          if (pstrb[1]) csr_wr_lo <= pwdata[ARD_SCHED_WR_LO_LSB+:6];
+          if (pstrb[2]) csr_rank_group <= pwdata[ARD_SCHED_RANK_GROUP_LSB+:8];
+        end
+        ARD_REG_REF: begin
+          if (pstrb[0]) csr_ref_limit <= pwdata[ARD_REF_LIMIT_LSB+:4];
+          if (pstrb[1]) csr_ref_en <= pwdata[ARD_REF_EN];
+        end
+        ARD_REG_PWR: begin
+          csr_pd_idle <= (csr_pd_idle & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
+          csr_sr_idle <= (csr_sr_idle & ~apb_bits[31:16]) | (pwdata[31:16] & apb_bits[31:16]);
+        end
+        ARD_REG_AGE: begin
+          csr_age_limit <= (csr_age_limit & ~apb_bits[11:0]) | (pwdata[11:0] & apb_bits[11:0]);
+        end
+        ARD_REG_SEQ: begin
+          if (pstrb[0]) csr_mrw_count <= pwdata[ARD_SEQ_MRW_COUNT_LSB+:6];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Per-port QoS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (port_idx = 0; port_idx < ARD_NPORT; port_idx = port_idx + 1) begin
+        csr_qos_class[port_idx*2+:2]      <= ARD_CLASS_BE;
+        csr_qos_max_rd[port_idx*8+:8]     <= 8'd0;
+        csr_qos_deadline[port_idx*12+:12] <= QOS_DEADLINE_RESET;
+        csr_qos_rate[port_idx*16+:16]     <= 16'd0;
+        csr_qos_depth[port_idx*8+:8]      <= QOS_DEPTH_RESET;
+      end
+    end else if (apb_write && (apb_group == GRP_QOS)) begin
+      for (port_idx = 0; port_idx < ARD_NPORT; port_idx = port_idx + 1) begin
+        if (apb_qos_port == port_idx[2:0]) begin
+          case (apb_qos_reg)
+            2'd0: begin
+              if (pstrb[0]) csr_qos_class[port_idx*2+:2] <= pwdata[ARD_QOS_CLASS_LSB+:2];
+              if (pstrb[1]) csr_qos_max_rd[port_idx*8+:8] <= pwdata[ARD_QOS_MAX_RD_LSB+:8];
+            end
+            2'd1: begin
+              csr_qos_deadline[port_idx*12+:12] <=
+                  (csr_qos_deadline[port_idx*12+:12] & ~apb_bits[11:0]) | (pwdata[11:0] & apb_bits[11:0]);
+            end
+            2'd2: begin
+              csr_qos_rate[port_idx*16+:16] <=
+                  (csr_qos_rate[port_idx*16+:16] & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
+              if (pstrb[2]) csr_qos_depth[port_idx*8+:8] <= pwdata[ARD_QOS_DEPTH_LSB+:8];
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Interrupts, set wins over a clear in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status_q <= 32'd0;
+      int_enable_q <= 32'd0;
+    end else begin
+      if (apb_write && (paddr == ARD_REG_INT_ENABLE)) begin
+        int_enable_q <= ((int_enable_q & ~apb_bits) | (pwdata & apb_bits)) & INT_BITS;
+      end
+      int_status_q <= ((apb_write && (paddr == ARD_REG_INT_STATUS)) ?
+                       (int_status_q & ~(pwdata & apb_bits)) : int_status_q) |
+          ({31'd0, phy_fault} << ARD_INT_PHY_FAULT) |
+          ({31'd0, seq_init_done} << ARD_INT_INIT_DONE);
+    end
+  end
+
+  assign irq = |(int_status_q & int_enable_q);
+
+  // Status and mode-register read capture, cleared by an initialization start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_phy_fault_q  <= 1'b0;
+      status_active_set_q <= 2'd0;
+      mrr_data_q          <= 8'd0;
+      mrr_valid_q         <= 1'b0;
+    end else begin
+      if (csr_init_start) begin
+        status_phy_fault_q <= 1'b0;
+        mrr_valid_q        <= 1'b0;
+      end
+      if (phy_fault) begin
+        status_phy_fault_q <= 1'b1;
+      end
+      if (seq_tim_load && (seq_tim_sel != 2'd3)) begin
+        status_active_set_q <= seq_tim_sel;
+      end
+      if (seq_mrr_valid) begin
+        mrr_data_q  <= seq_mrr_data;
+        mrr_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Counter control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_freeze_q <= 1'b0;
+      cnt_clear_q  <= 1'b0;
+    end else begin
+      cnt_clear_q <= 1'b0;
+      if (apb_write && (paddr == ARD_REG_CNT_CTRL) && pstrb[0]) begin
+        cnt_freeze_q <= pwdata[ARD_CNT_FREEZE];
+        cnt_clear_q  <= pwdata[ARD_CNT_CLEAR];
+      end
+    end
+  end
+
+  // Timing sets
+  ard_csr_tset u_tset (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tset_wr_en   (apb_write && (apb_group >= GRP_TSET0) && (apb_group <= GRP_TSET2)),
+      .tset_wr_set  (paddr[8:7]),
+      .tset_wr_field(apb_word),
+      .tset_wr_data (pwdata[15:0]),
+      .tset_wr_strb (pstrb[1:0]),
+      .tset_rd_set  (paddr[8:7]),
+      .tset_rd_field(apb_word),
+      .tset_rd_data (tset_rd_data),
+      .seq_tim_load (seq_tim_load),
+      .seq_tim_sel  (seq_tim_sel),
+      .csr_tim_act  (csr_tim_act)
+  );
+
+  // Mode-register table
+  ard_csr_mrw u_mrw (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mrw_wr_en    (apb_write && (apb_group == GRP_MRW)),
+      .mrw_wr_idx   (apb_word),
+      .mrw_wr_data  (pwdata),
+      .mrw_wr_strb  (pstrb),
+      .mrw_rd_idx   (apb_word),
+      .mrw_rd_data  (mrw_rd_data),
+      .seq_mrw_idx  (seq_mrw_idx),
+      .csr_mrw_entry(csr_mrw_entry)
+  );
+
+  // Counters
+  ard_csr_cnt u_cnt (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cnt_clear          (cnt_clear_q),
+      .cnt_freeze         (cnt_freeze_q),
+      .cnt_lo_read        (apb_setup && !pwrite && (paddr == ARD_REG_CNT_TOTAL_LO)),
+      .phy_wr_valid       (phy_wr_valid),
+      .dp_rd_cycle        (dp_rd_cycle),
+      .cnt_total_lo_q     (cnt_total_lo),
+      .cnt_total_hi_snap_q(cnt_total_hi_snap),
+      .cnt_rd_data_q      (cnt_rd_data),
+      .cnt_wr_data_q      (cnt_wr_data)
+  );
+
+endmodule
