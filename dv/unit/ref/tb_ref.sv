@@ -1,0 +1,375 @@
+// Refresh unit testbench
+
+module tb_ref;
+
+  `include "ard_defs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [ARD_TIM_BUS_W-1:0] csr_tim_act;
+  logic csr_ref_en;
+  logic [3:0] csr_ref_limit;
+  logic csr_ref_per_bank;
+  logic csr_two_ranks;
+  logic [1:0] csr_bank_org;
+  logic seq_running;
+  logic [1:0] bnk_ev_valid;
+  logic [7:0] bnk_ev_code;
+  logic [1:0] bnk_ev_rank;
+  logic [7:0] bnk_ev_bank;
+  logic [1:0] txq_rank_pending;
+  wire [1:0] ref_req;
+  wire [1:0] ref_urgent;
+  wire ref_pb;
+  wire [7:0] ref_bank;
+
+  ard_ref dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_tim_act(csr_tim_act),
+      .csr_ref_en(csr_ref_en),
+      .csr_ref_limit(csr_ref_limit),
+      .csr_ref_per_bank(csr_ref_per_bank),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_bank_org(csr_bank_org),
+      .seq_running(seq_running),
+      .bnk_ev_valid(bnk_ev_valid),
+      .bnk_ev_code(bnk_ev_code),
+      .bnk_ev_rank(bnk_ev_rank),
+      .bnk_ev_bank(bnk_ev_bank),
+      .txq_rank_pending(txq_rank_pending),
+      .ref_req(ref_req),
+      .ref_urgent(ref_urgent),
+      .ref_pb(ref_pb),
+      .ref_bank(ref_bank)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int unsigned rnd_state = 32'h2545_f491;
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+
+  // Seeded generator shared by every process
+  function automatic int unsigned rnd();
+    rnd_state ^= rnd_state << 13;
+    rnd_state ^= rnd_state >> 17;
+    rnd_state ^= rnd_state << 5;
+    return rnd_state;
+  endfunction
+
+  task automatic check(input bit cond, input string what);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  // Reference model state
+  bit mdl_started;
+  bit mdl_prev_running;
+  bit mdl_pb;
+  int mdl_elapsed[2];
+  int mdl_credit[2];
+  int mdl_next_bank[2];
+  bit mdl_req[2];
+  bit mdl_urgent[2];
+  int mdl_first_tick[2];
+  int mdl_start_cyc;
+  int max_credit[2];
+  int min_credit[2];
+  int urgent_cycles[2];
+  int refreshes[2];
+
+  // Stimulus controls
+  int interval_ab = 60;
+  int interval_pb = 16;
+  int busy_pct = 50;
+  bit sch_on = 1;
+  bit sch_lazy = 0;
+  int sch_wait[2];
+  int bank_seen[2][8];
+
+  function automatic int limit_of();
+    return (csr_ref_limit > 8) ? 8 : int'(csr_ref_limit);
+  endfunction
+
+  function automatic int interval_of();
+    return csr_ref_per_bank ? interval_pb : interval_ab;
+  endfunction
+
+  task automatic model_reset();
+    mdl_started = 0;
+    mdl_prev_running = 0;
+    mdl_pb = 0;
+    for (int r = 0; r < 2; r++) begin
+      mdl_elapsed[r] = 0;
+      mdl_credit[r] = 0;
+      mdl_next_bank[r] = 0;
+      mdl_req[r] = 0;
+      mdl_urgent[r] = 0;
+      mdl_first_tick[r] = -1;
+      sch_wait[r] = 0;
+    end
+  endtask
+
+  // Advance the model over the cycle that just ended
+  task automatic model_step();
+    int lim;
+    int period;
+    bit present;
+    lim = limit_of();
+    period = interval_of();
+    for (int r = 0; r < 2; r++) begin
+      present = (r == 0) || csr_two_ranks;
+      if (mdl_started && csr_ref_en && present) begin
+        mdl_elapsed[r]++;
+        if (r == 0 ? (mdl_elapsed[r] % period == 0) :
+            (mdl_elapsed[r] >= period / 2 && (mdl_elapsed[r] - period / 2) % period == 0)) begin
+          mdl_credit[r]++;
+          if (mdl_first_tick[r] < 0) mdl_first_tick[r] = cyc - mdl_start_cyc;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_ev_valid[s] && bnk_ev_rank[s] == 1'(r) &&
+            (bnk_ev_code[s*4+:4] == ARD_CMD_REFAB || bnk_ev_code[s*4+:4] == ARD_CMD_REFPB)) begin
+          mdl_credit[r]--;
+          refreshes[r]++;
+          if (bnk_ev_code[s*4+:4] == ARD_CMD_REFPB) begin
+            mdl_next_bank[r] = (int'(bnk_ev_bank[s*4+:3]) + 1) % 8;
+          end
+        end
+      end
+      if (mdl_credit[r] > max_credit[r]) max_credit[r] = mdl_credit[r];
+      if (mdl_credit[r] < min_credit[r]) min_credit[r] = mdl_credit[r];
+      mdl_req[r] = mdl_started && csr_ref_en && present &&
+          (mdl_credit[r] > 0 || (!txq_rank_pending[r] && mdl_credit[r] > -lim));
+      mdl_urgent[r] = mdl_started && csr_ref_en && present && mdl_credit[r] > 0 &&
+          mdl_credit[r] >= lim;
+    end
+    if (seq_running && !mdl_prev_running && !mdl_started) begin
+      mdl_started   = 1;
+      mdl_start_cyc = cyc;
+    end
+    mdl_prev_running = seq_running;
+    mdl_pb = csr_ref_per_bank;
+  endtask
+
+  // Compare outputs, then step the model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        check(ref_req[r] == mdl_req[r], $sformatf(
+              "rank %0d req %b want %b (credit %0d)", r, ref_req[r], mdl_req[r], mdl_credit[r]));
+        check(ref_urgent[r] == mdl_urgent[r], $sformatf(
+              "rank %0d urgent %b want %b (credit %0d)",
+              r,
+              ref_urgent[r],
+              mdl_urgent[r],
+              mdl_credit[r]
+              ));
+        if (ref_urgent[r]) urgent_cycles[r]++;
+        if (csr_ref_per_bank) begin
+          check(ref_bank[r*4+:4] == 4'(mdl_next_bank[r]), $sformatf(
+                "rank %0d bank %0d want %0d", r, ref_bank[r*4+:4], mdl_next_bank[r]));
+        end
+      end
+      check(ref_pb == mdl_pb, "per-bank flag");
+      model_step();
+    end
+  end
+
+  // Scheduler stand-in: refresh when urgent, or when the rank is idle
+  always @(negedge clk) begin
+    cyc++;
+    bnk_ev_valid = '0;
+    bnk_ev_code  = '0;
+    bnk_ev_rank  = '0;
+    bnk_ev_bank  = '0;
+    for (int r = 0; r < 2; r++) begin
+      if ((rnd() % 100) < 3) txq_rank_pending[r] = ((rnd() % 100) < busy_pct);
+      if (sch_wait[r] > 0) sch_wait[r]--;
+      if (rst_n && sch_on && ref_req[r] && sch_wait[r] == 0 &&
+          (ref_urgent[r] || (!sch_lazy && !txq_rank_pending[r]) || (rnd() % 100) < 2)) begin
+        bnk_ev_valid[r] = 1'b1;
+        bnk_ev_code[r*4+:4] = csr_ref_per_bank ? ARD_CMD_REFPB : ARD_CMD_REFAB;
+        bnk_ev_rank[r] = 1'(r);
+        bnk_ev_bank[r*4+:4] = csr_ref_per_bank ? ref_bank[r*4+:4] : 4'd0;
+        if (csr_ref_per_bank && csr_bank_org != 2'd0 && (rnd() % 2) == 0) begin
+          bnk_ev_bank[r*4+3] = 1'b1;
+        end
+        if (csr_ref_per_bank) bank_seen[r][ref_bank[r*4+:3]]++;
+
+        // Refresh recovery keeps the next refresh of the rank away
+        sch_wait[r] = 4 + int'(rnd() % 4);
+      end
+    end
+  end
+
+  task automatic configure(input bit per_bank, input bit two_ranks, input int limit,
+                           input logic [1:0] org);
+    csr_ref_per_bank = per_bank;
+    csr_two_ranks = two_ranks;
+    csr_ref_limit = 4'(limit);
+    csr_bank_org = org;
+    csr_tim_act = '0;
+    csr_tim_act[ARD_T_REFI*ARD_TIM_W+:ARD_TIM_W] = 16'(interval_ab);
+    csr_tim_act[ARD_T_REFIPB*ARD_TIM_W+:ARD_TIM_W] = 16'(interval_pb);
+  endtask
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 1'b0;
+    seq_running = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int r = 0; r < 2; r++) begin
+      max_credit[r] = 0;
+      min_credit[r] = 0;
+      urgent_cycles[r] = 0;
+      refreshes[r] = 0;
+      for (int b = 0; b < 8; b++) bank_seen[r][b] = 0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    seq_running = 1'b1;
+  endtask
+
+  task automatic report(input string name);
+    $display(
+        "tb_ref: %s: credit rank0 %0d..%0d rank1 %0d..%0d, refreshes %0d/%0d, %0d passed, %0d failed",
+        name, min_credit[0], max_credit[0], min_credit[1], max_credit[1], refreshes[0],
+        refreshes[1], passed, failed);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rnd_state = seed * 32'h9e37_79b9 + 32'h2545_f491;
+    $display("tb_ref: seed %0d", seed);
+    seq_running = 1'b0;
+    csr_ref_en = 1'b1;
+    txq_rank_pending = 2'b00;
+    configure(1'b0, 1'b1, 8, 2'd2);
+
+    // Rank stagger: first interval ends after one interval on rank 0, half on rank 1
+    sch_on   = 0;
+    busy_pct = 100;
+    restart();
+    repeat (interval_ab * 3) @(posedge clk);
+    check(mdl_first_tick[0] == interval_ab, $sformatf("rank 0 first interval %0d", mdl_first_tick[0]
+          ));
+    check(mdl_first_tick[1] == interval_ab / 2, $sformatf(
+          "rank 1 first interval %0d", mdl_first_tick[1]));
+    report("stagger");
+
+    // Postponement while busy until urgent, no refresh at all
+    repeat (interval_ab * 8) @(posedge clk);
+    check(max_credit[0] >= 8 && max_credit[1] >= 8, "credit reaches the limit");
+    check(urgent_cycles[0] > 0 && urgent_cycles[1] > 0, "urgent at the limit");
+    report("postpone to urgent");
+
+    // Busy ranks refreshed only when urgent keep the credit at the limit
+    sch_on   = 1;
+    sch_lazy = 1;
+    restart();
+    repeat (interval_ab * 30) @(posedge clk);
+    check(max_credit[0] <= 8 && max_credit[1] <= 8, "credit stays within the limit");
+    check(refreshes[0] > 10 && refreshes[1] > 10, "urgent refreshes issued");
+    report("busy ranks");
+
+    // Idle ranks pull in down to the limit
+    busy_pct = 0;
+    sch_lazy = 0;
+    restart();
+    repeat (interval_ab * 20) @(posedge clk);
+    check(min_credit[0] == -8 && min_credit[1] == -8, "pull-in reaches the limit");
+    report("idle pull-in");
+
+    // Mixed load with a smaller limit and an out-of-range limit
+    busy_pct = 50;
+    configure(1'b0, 1'b1, 3, 2'd1);
+    restart();
+    repeat (interval_ab * 40) @(posedge clk);
+    check(max_credit[0] <= 3 && min_credit[0] >= -3, "limit 3 holds on rank 0");
+    report("limit 3");
+    configure(1'b0, 1'b1, 13, 2'd1);
+    restart();
+    repeat (interval_ab * 40) @(posedge clk);
+    check(max_credit[0] <= 8 && min_credit[0] >= -8, "limit clamps at 8");
+    report("limit 13");
+
+    // Limit 0 refreshes only what is owed, and every owed refresh is urgent
+    configure(1'b0, 1'b1, 0, 2'd2);
+    restart();
+    repeat (interval_ab * 20) @(posedge clk);
+    check(max_credit[0] <= 1 && min_credit[0] == 0 && urgent_cycles[0] > 0, "limit 0");
+    report("limit 0");
+
+    // Per-bank mode rotates over eight targets
+    configure(1'b1, 1'b1, 8, 2'd2);
+    restart();
+    repeat (interval_pb * 200) @(posedge clk);
+    for (int r = 0; r < 2; r++) begin
+      for (int b = 0; b < 8; b++) begin
+        check(bank_seen[r][b] > 10, $sformatf("rank %0d bank %0d refreshed", r, b));
+      end
+    end
+    report("per-bank BG");
+    configure(1'b1, 1'b1, 4, 2'd0);
+    restart();
+    busy_pct = 90;
+    sch_lazy = 1;
+    repeat (interval_pb * 200) @(posedge clk);
+    check(max_credit[0] <= 4 && refreshes[0] > 100, "per-bank 8B at limit 4");
+    report("per-bank 8B busy");
+    sch_lazy = 0;
+    busy_pct = 50;
+
+    // One rank only
+    configure(1'b0, 1'b0, 8, 2'd2);
+    restart();
+    repeat (interval_ab * 20) @(posedge clk);
+    check(refreshes[1] == 0 && max_credit[1] == 0, "rank 1 absent");
+    report("one rank");
+
+    // Refresh disabled, then enabled again
+    configure(1'b0, 1'b1, 8, 2'd2);
+    restart();
+    repeat (interval_ab * 3) @(posedge clk);
+    @(negedge clk);
+    csr_ref_en = 1'b0;
+    repeat (interval_ab * 5) @(posedge clk);
+    @(negedge clk);
+    csr_ref_en = 1'b1;
+    repeat (interval_ab * 5) @(posedge clk);
+    report("enable off and on");
+
+    // Quiesce drops seq_running without restarting the intervals
+    @(negedge clk);
+    seq_running = 1'b0;
+    repeat (interval_ab * 2 + 7) @(posedge clk);
+    @(negedge clk);
+    seq_running = 1'b1;
+    repeat (interval_ab * 5) @(posedge clk);
+    report("quiesce");
+
+    // Reset in mid-run restarts from the next rise of seq_running
+    repeat (17) @(posedge clk);
+    restart();
+    repeat (interval_ab * 5) @(posedge clk);
+    check(mdl_first_tick[0] == interval_ab, "restart after reset");
+    report("reset in mid-run");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ref failed");
+    $finish;
+  end
+
+endmodule
