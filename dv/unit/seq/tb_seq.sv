@@ -1,0 +1,424 @@
+// Sequencer unit testbench
+
+module tb_seq;
+
+  `include "ard_defs.vh"
+  `include "ard_regs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic csr_init_start;
+  logic csr_quiesce_req;
+  logic [5:0] csr_mrw_count;
+  logic [31:0] csr_mrw_entry;
+  logic [ARD_TIM_BUS_W-1:0] csr_tim_act;
+  logic csr_two_ranks;
+  logic phy_init_done;
+  logic phy_mrr_valid;
+  logic [7:0] phy_mrr_data;
+  logic txq_rq_empty;
+  logic txq_wq_empty;
+  logic bnk_idle;
+  wire seq_running;
+  wire seq_init_busy;
+  wire seq_quiesced;
+  wire seq_init_done;
+  wire seq_tim_load;
+  wire [1:0] seq_tim_sel;
+  wire [4:0] seq_mrw_idx;
+  wire seq_mrr_valid;
+  wire [7:0] seq_mrr_data;
+  wire phy_init_start;
+  wire phy_freq_req;
+  wire [1:0] phy_freq_set;
+  wire seq_own;
+  wire seq_cmd_valid;
+  wire [3:0] seq_cmd_code;
+  wire [0:0] seq_cmd_rank;
+  wire [7:0] seq_cmd_ma;
+  wire [7:0] seq_cmd_op;
+
+  ard_seq dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_init_start(csr_init_start),
+      .csr_quiesce_req(csr_quiesce_req),
+      .csr_mrw_count(csr_mrw_count),
+      .csr_mrw_entry(csr_mrw_entry),
+      .csr_tim_act(csr_tim_act),
+      .csr_two_ranks(csr_two_ranks),
+      .phy_init_done(phy_init_done),
+      .phy_mrr_valid(phy_mrr_valid),
+      .phy_mrr_data(phy_mrr_data),
+      .txq_rq_empty(txq_rq_empty),
+      .txq_wq_empty(txq_wq_empty),
+      .bnk_idle(bnk_idle),
+      .seq_running(seq_running),
+      .seq_init_busy(seq_init_busy),
+      .seq_quiesced(seq_quiesced),
+      .seq_init_done(seq_init_done),
+      .seq_tim_load(seq_tim_load),
+      .seq_tim_sel(seq_tim_sel),
+      .seq_mrw_idx(seq_mrw_idx),
+      .seq_mrr_valid(seq_mrr_valid),
+      .seq_mrr_data(seq_mrr_data),
+      .phy_init_start(phy_init_start),
+      .phy_freq_req(phy_freq_req),
+      .phy_freq_set(phy_freq_set),
+      .seq_own(seq_own),
+      .seq_cmd_valid(seq_cmd_valid),
+      .seq_cmd_code(seq_cmd_code),
+      .seq_cmd_rank(seq_cmd_rank),
+      .seq_cmd_ma(seq_cmd_ma),
+      .seq_cmd_op(seq_cmd_op)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int unsigned rnd_state = 32'h7f4a_7c15;
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+
+  // Seeded generator shared by every process
+  function automatic int unsigned rnd();
+    rnd_state ^= rnd_state << 13;
+    rnd_state ^= rnd_state >> 17;
+    rnd_state ^= rnd_state << 5;
+    return rnd_state;
+  endfunction
+
+  task automatic check(input bit cond, input string what);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  // Register model: MRW table, timing set 0 and the active copy
+  logic [31:0] table_mem[0:31];
+  int set0_mrw;
+  int set0_mrd;
+  bit loaded;
+
+  assign csr_mrw_entry = table_mem[seq_mrw_idx];
+
+  always @(posedge clk) begin
+    if (seq_tim_load) begin
+      check(seq_tim_sel == 2'd0, "initialization loads set 0");
+      csr_tim_act <= '0;
+      csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrw);
+      csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrd);
+      loaded <= 1'b1;
+    end
+  end
+
+  // PHY model: init handshake and mode-register read values
+  int init_delay;
+  int mrr_due;
+  logic [7:0] mrr_value;
+  bit init_seen;
+  always @(negedge clk) begin
+    cyc++;
+    phy_mrr_valid = 1'b0;
+    if (!phy_init_start) begin
+      phy_init_done = 1'b0;
+      init_delay = 3 + int'(rnd() % 20);
+    end else if (init_delay > 0) begin
+      init_delay--;
+    end else begin
+      phy_init_done = 1'b1;
+    end
+    if (mrr_due > 0) begin
+      mrr_due--;
+      if (mrr_due == 0) begin
+        phy_mrr_valid = 1'b1;
+        phy_mrr_data  = mrr_value;
+      end
+    end
+  end
+
+  // Expected command stream
+  typedef struct {
+    logic [3:0] code;
+    logic rank;
+    logic [7:0] ma;
+    logic [7:0] op;
+    int gap;
+  } cmd_t;
+  cmd_t want[$];
+  int last_cmd_cyc;
+  int last_gap;
+  logic [3:0] last_code;
+  int cmds_seen;
+  int done_pulses;
+  int mrr_pending;
+  logic [7:0] last_mrr;
+  bit last_mrr_ok;
+  int mrr_returned_cyc;
+
+  function automatic logic [7:0] mrr_reply(input logic rank, input logic [7:0] ma);
+    return ma ^ {7'd0, rank} ^ 8'h5a;
+  endfunction
+
+  // Build the table and the stream it must produce
+  task automatic build_table(input int count, input bit two_ranks);
+    int used;
+    used = (count > 32) ? 32 : count;
+    want.delete();
+    for (int i = 0; i < 32; i++) begin
+      logic [1:0] mask;
+      bit is_mrr;
+      logic [7:0] ma;
+      logic [7:0] op;
+      logic [7:0] wait_cycles;
+      mask = 2'(rnd());
+      is_mrr = (rnd() % 4) == 0;
+      ma = 8'(rnd());
+      op = 8'(rnd());
+      wait_cycles = ((rnd() % 3) == 0) ? 8'(rnd() % 40) : 8'd0;
+      table_mem[i] = '0;
+      table_mem[i][ARD_MRW_RANK_LSB+:2] = mask;
+      table_mem[i][ARD_MRW_IS_MRR] = is_mrr;
+      table_mem[i][ARD_MRW_MA_LSB+:8] = ma;
+      table_mem[i][ARD_MRW_OP_LSB+:8] = op;
+      table_mem[i][ARD_MRW_WAIT_LSB+:8] = wait_cycles;
+      table_mem[i][7:3] = 5'(rnd());
+      if (i < used) begin
+        for (int r = 0; r < 2; r++) begin
+          if (mask[r] && (r == 0 || two_ranks)) begin
+            cmd_t c;
+            c.code = is_mrr ? ARD_CMD_MRR : ARD_CMD_MRW;
+            c.rank = 1'(r);
+            c.ma   = ma;
+            c.op   = is_mrr ? 8'd0 : op;
+            c.gap  = (int'(wait_cycles) > set0_mrd) ? int'(wait_cycles) : set0_mrd;
+            want.push_back(c);
+          end
+        end
+      end
+    end
+    csr_mrw_count = 6'(count);
+    csr_two_ranks = two_ranks;
+  endtask
+
+  // Check each command against the stream and its spacing
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(!phy_freq_req && phy_freq_set == 2'd0, "no frequency request");
+      check(!(seq_running && seq_init_busy), "running and busy exclusive");
+      if (seq_cmd_valid) begin
+        cmds_seen++;
+        check(seq_own, "command only while owning the slot");
+        check(loaded, "command after the timing set load");
+        check(mrr_pending == 0, "command after the previous MRR value");
+        if (want.size() == 0) begin
+          check(1'b0, "command beyond the table");
+        end else begin
+          check(
+              seq_cmd_code == want[0].code && seq_cmd_rank[0] == want[0].rank &&
+                    seq_cmd_ma == want[0].ma && seq_cmd_op == want[0].op,
+              $sformatf(
+              "command %0d rank %0d ma %h op %h want %0d rank %0d ma %h op %h",
+              seq_cmd_code,
+              seq_cmd_rank,
+              seq_cmd_ma,
+              seq_cmd_op,
+              want[0].code,
+              want[0].rank,
+              want[0].ma,
+              want[0].op
+              ));
+          if (last_cmd_cyc >= 0) begin
+            check(cyc - last_cmd_cyc >= last_gap, $sformatf(
+                  "gap %0d want at least %0d", cyc - last_cmd_cyc, last_gap));
+            if (last_code == ARD_CMD_MRW && seq_cmd_code == ARD_CMD_MRW) begin
+              check(cyc - last_cmd_cyc >= set0_mrw, "tMRW between mode-register writes");
+            end
+          end
+          last_cmd_cyc = cyc;
+          last_gap = want[0].gap;
+          last_code = seq_cmd_code;
+          if (seq_cmd_code == ARD_CMD_MRR) begin
+            mrr_pending = 1;
+            mrr_value = mrr_reply(seq_cmd_rank[0], seq_cmd_ma);
+            mrr_due = 4 + int'(rnd() % 30);
+          end
+          void'(want.pop_front());
+        end
+      end
+      if (phy_mrr_valid) begin
+        mrr_pending = 0;
+        last_mrr = phy_mrr_data;
+        last_mrr_ok = 1;
+        mrr_returned_cyc = cyc;
+      end
+      if (seq_init_done) begin
+        done_pulses++;
+        check(want.size() == 0, "every table command issued before done");
+        check(mrr_pending == 0, "MRR value returned before done");
+        if (last_cmd_cyc >= 0) begin
+          check(cyc - last_cmd_cyc >= last_gap, "last entry's wait before done");
+        end
+      end
+    end
+  end
+
+  // Wait for done and check the final state
+  task automatic init_and_check(input string name, input int count, input bit two_ranks);
+    int guard;
+    int pulses_before;
+    build_table(count, two_ranks);
+    loaded = 0;
+    last_cmd_cyc = -1;
+    last_mrr_ok = 0;
+    pulses_before = done_pulses;
+    @(negedge clk);
+    csr_init_start = 1'b1;
+    @(negedge clk);
+    csr_init_start = 1'b0;
+    guard = 0;
+    while (done_pulses == pulses_before && guard < 20000) begin
+      @(posedge clk);
+      if (guard == 3)
+        check(!seq_running && seq_init_busy, "busy and stopped during initialization");
+      guard++;
+    end
+    @(posedge clk);
+    check(seq_running == !csr_quiesce_req && !seq_init_busy && !seq_own, $sformatf(
+          "%s: running after init", name));
+    check(done_pulses == pulses_before + 1, $sformatf("%s: one done pulse", name));
+    check(want.size() == 0, $sformatf("%s: table walked", name));
+    if (last_mrr_ok) begin
+      check(seq_mrr_valid && seq_mrr_data == last_mrr, $sformatf("%s: MRR value captured", name));
+    end else begin
+      check(!seq_mrr_valid, $sformatf("%s: no MRR value", name));
+    end
+    $display("tb_seq: %s: %0d commands, %0d passed, %0d failed", name, cmds_seen, passed, failed);
+  endtask
+
+  // Quiesce with traffic that drains after a while
+  task automatic quiesce_and_check(input int drain_cycles);
+    @(negedge clk);
+    txq_rq_empty = 1'b0;
+    bnk_idle = 1'b0;
+    csr_quiesce_req = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(!seq_running, "running drops on quiesce");
+    repeat (drain_cycles) begin
+      @(posedge clk);
+      check(!seq_quiesced, "not quiesced while traffic remains");
+    end
+    @(negedge clk);
+    txq_rq_empty = 1'b1;
+    @(posedge clk);
+    check(!seq_quiesced, "not quiesced while banks are busy");
+    @(negedge clk);
+    bnk_idle = 1'b1;
+    repeat (3) @(posedge clk);
+    check(seq_quiesced && !seq_running, "quiesced once drained");
+    @(negedge clk);
+    csr_quiesce_req = 1'b0;
+    repeat (2) @(posedge clk);
+    check(!seq_quiesced && seq_running, "running again after release");
+    $display("tb_seq: quiesce: %0d passed, %0d failed", passed, failed);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rnd_state = seed * 32'h9e37_79b9 + 32'h7f4a_7c15;
+    $display("tb_seq: seed %0d", seed);
+    csr_init_start = 1'b0;
+    csr_quiesce_req = 1'b0;
+    csr_mrw_count = '0;
+    csr_two_ranks = 1'b1;
+    txq_rq_empty = 1'b1;
+    txq_wq_empty = 1'b1;
+    bnk_idle = 1'b1;
+    phy_init_done = 1'b0;
+    phy_mrr_data = '0;
+    mrr_due = 0;
+    mrr_pending = 0;
+    set0_mrw = 6;
+    set0_mrd = 9;
+
+    // Short gaps before the load catch use of a stale active set
+    csr_tim_act = '0;
+    csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] = 16'd1;
+    csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] = 16'd1;
+    for (int i = 0; i < 32; i++) table_mem[i] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    check(!seq_running && !phy_init_start && !seq_own, "idle after reset");
+
+    // Initialization with an empty table, then full tables
+    init_and_check("empty table", 0, 1'b1);
+    quiesce_and_check(10);
+
+    // Second initialization drains traffic first
+    @(negedge clk);
+    txq_wq_empty = 1'b0;
+    set0_mrw = 4;
+    set0_mrd = 12;
+    fork
+      init_and_check("two ranks, 12 entries", 12, 1'b1);
+      begin
+        repeat (20) @(posedge clk);
+        check(!phy_init_start, "init waits for the drain");
+        @(negedge clk);
+        txq_wq_empty = 1'b1;
+      end
+    join
+    init_and_check("one rank, 20 entries", 20, 1'b0);
+    quiesce_and_check(30);
+    set0_mrw = 14;
+    set0_mrd = 5;
+    init_and_check("full table clamps at 32", 45, 1'b1);
+
+    // Re-initialization requested during a quiesce
+    @(negedge clk);
+    csr_quiesce_req = 1'b1;
+    repeat (5) @(posedge clk);
+    check(seq_quiesced, "quiesced before re-init");
+    init_and_check("re-init while quiesced", 8, 1'b1);
+    repeat (3) @(posedge clk);
+    check(!seq_running && seq_quiesced, "quiesce request still honoured after re-init");
+    @(negedge clk);
+    csr_quiesce_req = 1'b0;
+    repeat (3) @(posedge clk);
+    check(seq_running, "running after release");
+
+    // Reset in mid-sequence returns to idle
+    build_table(16, 1'b1);
+    @(negedge clk);
+    csr_init_start = 1'b1;
+    @(negedge clk);
+    csr_init_start = 1'b0;
+    repeat (60) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    check(!seq_running && !seq_own && !seq_init_busy && !phy_init_start, "reset in mid-sequence");
+    mrr_pending = 0;
+    mrr_due = 0;
+    init_and_check("init after reset", 10, 1'b1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_seq failed");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "tb_seq: timeout");
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+ard_seq.v
