@@ -1,0 +1,1 @@
+ard_phy.v
