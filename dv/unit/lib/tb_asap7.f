@@ -1,0 +1,7 @@
+../../../rtl/lib/asap7/ard_ram_1r1w.v
+fakeregfile_128x64.v
+../../../rtl/lib/ard_sync.v
+../../../rtl/lib/ard_rst_sync.v
+../../sva/ard_lib_sva.sv
+tb_lib_ram.sv
+tb_lib.sv
