@@ -1,0 +1,118 @@
+// QoS and insert arbiter checker
+
+module ard_qos_sva (
+    input         clk,
+    input         rst_n,
+    input         seq_running,
+    input [  7:0] axi_rd_valid,
+    input [  7:0] axi_wr_valid,
+    input [ 15:0] csr_qos_class,
+    input         txq_rd_ins_ready,
+    input         txq_wr_ins_ready,
+    input [  1:0] txq_rd_rel_cnt,
+    input [  1:0] txq_wr_rel_cnt,
+    input [  7:0] qos_rd_ready,
+    input [  7:0] qos_wr_ready,
+    input         qos_rd_ins_valid,
+    input [  2:0] qos_rd_ins_port,
+    input [ 65:0] rd_ins_data,
+    input         qos_wr_ins_valid,
+    input [  2:0] qos_wr_ins_port,
+    input [129:0] wr_ins_data,
+    input [  6:0] rq_free_q,
+    input [  5:0] wq_free_q
+);
+
+  function automatic logic [2:0] onehot_index(input logic [7:0] v);
+    for (int i = 0; i < 8; i++) if (v[i]) return 3'(i);
+    return 3'd0;
+  endfunction
+
+  wire [2:0] rd_idx = onehot_index(qos_rd_ready);
+  wire rd_rt = csr_qos_class[rd_idx*2+:2] == 2'd2;
+
+  // Grants
+  a_rd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(qos_rd_ready));
+  a_wr_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(qos_wr_ready));
+  a_rd_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (qos_rd_ready & ~axi_rd_valid) == 8'd0);
+  a_wr_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (qos_wr_ready & ~axi_wr_valid) == 8'd0);
+  a_rd_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_running |-> qos_rd_ready == 8'd0);
+  a_wr_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_running |-> qos_wr_ready == 8'd0);
+
+  // Insert registers
+  a_rd_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ready != 8'd0 |=> qos_rd_ins_valid && qos_rd_ins_port == $past(
+      rd_idx
+  ));
+  a_wr_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ready != 8'd0 |=> qos_wr_ins_valid && qos_wr_ins_port == $past(
+      onehot_index(qos_wr_ready)
+  ));
+  a_rd_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && !txq_rd_ins_ready |-> qos_rd_ready == 8'd0);
+  a_wr_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && !txq_wr_ins_ready |-> qos_wr_ready == 8'd0);
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && $stable(
+      qos_rd_ins_port
+  ) && $stable(
+      rd_ins_data
+  ));
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && $stable(
+      qos_wr_ins_port
+  ) && $stable(
+      wr_ins_data
+  ));
+
+  // Queue credits
+  a_rq_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_free_q <= 7'd64);
+  a_wq_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_free_q <= 6'd32);
+  a_rq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 7'(txq_rd_rel_cnt) <= 7'd64 - rq_free_q);
+  a_wq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 6'(txq_wr_rel_cnt) <= 6'd32 - wq_free_q);
+  a_rd_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ready != 8'd0 |-> (rd_rt ? rq_free_q != 7'd0 : rq_free_q > 7'd4));
+  a_wr_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ready != 8'd0 |-> wq_free_q != 6'd0);
+
+endmodule
+
+bind ard_qos ard_qos_sva u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .seq_running     (seq_running),
+    .axi_rd_valid    (axi_rd_valid),
+    .axi_wr_valid    (axi_wr_valid),
+    .csr_qos_class   (csr_qos_class),
+    .txq_rd_ins_ready(txq_rd_ins_ready),
+    .txq_wr_ins_ready(txq_wr_ins_ready),
+    .txq_rd_rel_cnt  (txq_rd_rel_cnt),
+    .txq_wr_rel_cnt  (txq_wr_rel_cnt),
+    .qos_rd_ready    (qos_rd_ready),
+    .qos_wr_ready    (qos_wr_ready),
+    .qos_rd_ins_valid(qos_rd_ins_valid),
+    .qos_rd_ins_port (qos_rd_ins_port),
+    .rd_ins_data     (rd_ins_data),
+    .qos_wr_ins_valid(qos_wr_ins_valid),
+    .qos_wr_ins_port (qos_wr_ins_port),
+    .wr_ins_data     (wr_ins_data),
+    .rq_free_q       (rq_free_q),
+    .wq_free_q       (wq_free_q)
+);

@@ -1,0 +1,888 @@
+// QoS unit test
+
+module tb_qos;
+
+  localparam int NPORT = 8;
+  localparam int RQ_N = 64;
+  localparam int WQ_N = 32;
+  localparam int RT_RSV = 4;
+  localparam int CLASS_BE = 0;
+  localparam int CLASS_LL = 1;
+  localparam int CLASS_RT = 2;
+  localparam int AGE_MAX = 4095;
+
+  logic                clk;
+  logic                rst_n;
+  logic                seq_running;
+  logic [   NPORT-1:0] axi_rd_valid;
+  logic [NPORT*33-1:0] axi_rd_addr;
+  logic [ NPORT*7-1:0] axi_rd_rbl;
+  logic [   NPORT-1:0] axi_wr_valid;
+  logic [NPORT*33-1:0] axi_wr_addr;
+  logic [ NPORT*7-1:0] axi_wr_wbl;
+  logic [NPORT*64-1:0] axi_wr_mask;
+  logic [   NPORT-1:0] axi_rd_done;
+  logic [   NPORT-1:0] map_rd_rank;
+  logic [ NPORT*4-1:0] map_rd_bank;
+  logic [NPORT*18-1:0] map_rd_row;
+  logic [ NPORT*6-1:0] map_rd_col;
+  logic [   NPORT-1:0] map_wr_rank;
+  logic [ NPORT*4-1:0] map_wr_bank;
+  logic [NPORT*18-1:0] map_wr_row;
+  logic [ NPORT*6-1:0] map_wr_col;
+  logic [ NPORT*2-1:0] csr_qos_class;
+  logic [ NPORT*8-1:0] csr_qos_max_rd;
+  logic [NPORT*12-1:0] csr_qos_deadline;
+  logic [NPORT*16-1:0] csr_qos_rate;
+  logic [ NPORT*8-1:0] csr_qos_depth;
+  logic [        11:0] csr_age_limit;
+  logic                txq_rd_ins_ready;
+  logic                txq_wr_ins_ready;
+  logic                txq_rd_alloc_valid;
+  logic [         5:0] txq_rd_alloc_idx;
+  logic [         2:0] txq_rd_alloc_port;
+  logic                txq_wr_alloc_valid;
+  logic [         4:0] txq_wr_alloc_idx;
+  logic [         2:0] txq_wr_alloc_port;
+  logic [         1:0] txq_rd_rel_cnt;
+  logic [         1:0] txq_wr_rel_cnt;
+  logic [   NPORT-1:0] qos_rd_ready;
+  logic [   NPORT-1:0] qos_wr_ready;
+  logic                qos_rd_ins_valid;
+  logic [         2:0] qos_rd_ins_port;
+  logic [         1:0] qos_rd_ins_class;
+  logic [        27:0] qos_rd_ins_laddr;
+  logic                qos_rd_ins_rank;
+  logic [         3:0] qos_rd_ins_bank;
+  logic [        17:0] qos_rd_ins_row;
+  logic [         5:0] qos_rd_ins_col;
+  logic [         6:0] qos_rd_ins_rbl;
+  logic                qos_wr_ins_valid;
+  logic [         2:0] qos_wr_ins_port;
+  logic [         1:0] qos_wr_ins_class;
+  logic [        27:0] qos_wr_ins_laddr;
+  logic                qos_wr_ins_rank;
+  logic [         3:0] qos_wr_ins_bank;
+  logic [        17:0] qos_wr_ins_row;
+  logic [         5:0] qos_wr_ins_col;
+  logic [         6:0] qos_wr_ins_wbl;
+  logic [        63:0] qos_wr_ins_mask;
+  logic [    64*8-1:0] qos_rq_age;
+  logic [        63:0] qos_rq_due;
+  logic [        63:0] qos_rq_aged;
+  logic [    32*8-1:0] qos_wq_age;
+  logic [        31:0] qos_wq_aged;
+
+  ard_qos dut (.*);
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int n_pass = 0;
+  int n_fail = 0;
+  int seed = 1;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      if (n_fail <= 20) $error("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Reference model state
+  int m_level[NPORT];
+  int m_out[NPORT];
+  bit m_tok_ok[NPORT];
+  bit m_lim_ok[NPORT];
+  int m_rq_free;
+  int m_wq_free;
+  int m_rd_ptr[3];
+  int m_wr_ptr[3];
+  bit m_rd_ins_valid;
+  bit m_wr_ins_valid;
+  logic [65:0] m_rd_ins;
+  logic [129:0] m_wr_ins;
+  int m_rd_ins_port;
+  int m_wr_ins_port;
+  int m_rq_age[RQ_N];
+  int m_rq_port[RQ_N];
+  int m_wq_age[WQ_N];
+  bit m_rq_due[RQ_N];
+  bit m_rq_aged[RQ_N];
+  bit m_wq_aged[WQ_N];
+  int exp_rd_grant;
+  int exp_wr_grant;
+
+  // Environment state standing in for the port logic and the queues
+  bit rq_used[RQ_N];
+  bit wq_used[WQ_N];
+  int rq_count;
+  int wq_count;
+  int env_rd_pending[NPORT];
+  int ready_pct;
+  int req_pct;
+  int rel_pct;
+  int done_pct;
+  bit queues_hold;
+
+  // Measurement counters
+  int rd_grants[NPORT];
+  int wr_grants[NPORT];
+  int max_seen_out[NPORT];
+
+  function automatic int port_class(input int p);
+    int c;
+    c = int'(csr_qos_class[p*2+:2]);
+    if (c == CLASS_RT || c == CLASS_LL) return c;
+    return CLASS_BE;
+  endfunction
+
+  function automatic int rate_of(input int p);
+    return int'(csr_qos_rate[p*16+:16]);
+  endfunction
+
+  function automatic int depth_of(input int p);
+    return int'(csr_qos_depth[p*8+:8]);
+  endfunction
+
+  // Regulator and limit checks are taken at the clock edge
+  function automatic bit token_ok(input int p);
+    return m_tok_ok[p];
+  endfunction
+
+  // Pick one port: classes in priority order, then a circular search from
+  // the class pointer
+  function automatic int pick(input bit [NPORT-1:0] offer, input int ptr[3]);
+    int order[3];
+    order = '{CLASS_RT, CLASS_LL, CLASS_BE};
+    foreach (order[o]) begin
+      for (int k = 0; k < NPORT; k++) begin
+        int p;
+        p = (ptr[order[o]] + k) % NPORT;
+        if (offer[p] && port_class(p) == order[o]) return p;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic model_eval();
+    bit [NPORT-1:0] rd_offer;
+    bit [NPORT-1:0] wr_offer;
+    bit rd_load;
+    bit wr_load;
+    rd_load = !m_rd_ins_valid || txq_rd_ins_ready;
+    wr_load = !m_wr_ins_valid || txq_wr_ins_ready;
+    for (int p = 0; p < NPORT; p++) begin
+      bit credit;
+      credit = (port_class(p) == CLASS_RT) ? (m_rq_free >= 1) : (m_rq_free > RT_RSV);
+      rd_offer[p] = seq_running && rd_load && axi_rd_valid[p] && token_ok(p) && m_lim_ok[p] &&
+          credit;
+      wr_offer[p] = seq_running && wr_load && axi_wr_valid[p] && token_ok(p) && m_wq_free >= 1;
+    end
+    exp_rd_grant = pick(rd_offer, m_rd_ptr);
+    exp_wr_grant = pick(wr_offer, m_wr_ptr);
+  endtask
+
+  task automatic model_commit();
+    int p;
+    // Regulators
+    for (p = 0; p < NPORT; p++) begin
+      int cap;
+      cap = depth_of(p) * 256;
+      if (rate_of(p) == 0) begin
+        m_level[p] = cap;
+      end else begin
+        m_level[p] = m_level[p] + rate_of(p);
+        if (m_level[p] > cap) m_level[p] = cap;
+        if (exp_rd_grant == p) m_level[p] -= 256;
+        if (exp_wr_grant == p) m_level[p] -= 256;
+      end
+      if (exp_rd_grant == p) m_out[p]++;
+      if (axi_rd_done[p]) m_out[p]--;
+      m_tok_ok[p] = rate_of(p) == 0 || m_level[p] >= 256;
+      m_lim_ok[p] = int'(csr_qos_max_rd[p*8+:8]) == 0 || m_out[p] < int'(csr_qos_max_rd[p*8+:8]);
+    end
+    // Pointers and insert registers
+    if (exp_rd_grant >= 0) begin
+      p = exp_rd_grant;
+      m_rd_ptr[port_class(p)] = (p + 1) % NPORT;
+      m_rd_ins_valid = 1;
+      m_rd_ins_port = p;
+      m_rd_ins = {
+        csr_qos_class[p*2+:2],
+        axi_rd_addr[p*33+5+:28],
+        map_rd_rank[p],
+        map_rd_bank[p*4+:4],
+        map_rd_row[p*18+:18],
+        map_rd_col[p*6+:6],
+        axi_rd_rbl[p*7+:7]
+      };
+    end else if (txq_rd_ins_ready) begin
+      m_rd_ins_valid = 0;
+    end
+    if (exp_wr_grant >= 0) begin
+      p = exp_wr_grant;
+      m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
+      m_wr_ins_valid = 1;
+      m_wr_ins_port = p;
+      m_wr_ins = {
+        csr_qos_class[p*2+:2],
+        axi_wr_addr[p*33+5+:28],
+        map_wr_rank[p],
+        map_wr_bank[p*4+:4],
+        map_wr_row[p*18+:18],
+        map_wr_col[p*6+:6],
+        axi_wr_wbl[p*7+:7],
+        axi_wr_mask[p*64+:64]
+      };
+    end else if (txq_wr_ins_ready) begin
+      m_wr_ins_valid = 0;
+    end
+    // Credits
+    m_rq_free = m_rq_free - (exp_rd_grant >= 0 ? 1 : 0) + int'(txq_rd_rel_cnt);
+    m_wq_free = m_wq_free - (exp_wr_grant >= 0 ? 1 : 0) + int'(txq_wr_rel_cnt);
+    // Entry ages
+    for (int e = 0; e < RQ_N; e++) begin
+      if (txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) begin
+        m_rq_age[e]  = 0;
+        m_rq_port[e] = int'(txq_rd_alloc_port);
+      end else if (m_rq_age[e] < AGE_MAX) begin
+        m_rq_age[e]++;
+      end
+      m_rq_aged[e] = m_rq_age[e] >= int'(csr_age_limit);
+      m_rq_due[e] = port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
+          == CLASS_RT && m_rq_age[e] >= int'(csr_qos_deadline[m_rq_port[e]*12+:12]);
+    end
+    for (int e = 0; e < WQ_N; e++) begin
+      if (txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e) m_wq_age[e] = 0;
+      else if (m_wq_age[e] < AGE_MAX) m_wq_age[e]++;
+      m_wq_aged[e] = m_wq_age[e] >= int'(csr_age_limit);
+    end
+  endtask
+
+  task automatic compare_outputs();
+    logic [NPORT-1:0] exp_rd_ready;
+    logic [NPORT-1:0] exp_wr_ready;
+    exp_rd_ready = (exp_rd_grant >= 0) ? (8'd1 << exp_rd_grant) : 8'd0;
+    exp_wr_ready = (exp_wr_grant >= 0) ? (8'd1 << exp_wr_grant) : 8'd0;
+    check(qos_rd_ready == exp_rd_ready, $sformatf(
+          "read grant %b, model %b", qos_rd_ready, exp_rd_ready));
+    check(qos_wr_ready == exp_wr_ready, $sformatf(
+          "write grant %b, model %b", qos_wr_ready, exp_wr_ready));
+    check(qos_rd_ins_valid == m_rd_ins_valid, "read insert valid");
+    if (m_rd_ins_valid) begin
+      check(
+          int'(qos_rd_ins_port) == m_rd_ins_port && {qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank,
+            qos_rd_ins_bank, qos_rd_ins_row, qos_rd_ins_col, qos_rd_ins_rbl} == m_rd_ins,
+          "read insert fields");
+    end
+    check(qos_wr_ins_valid == m_wr_ins_valid, "write insert valid");
+    if (m_wr_ins_valid) begin
+      check(
+          int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
+            qos_wr_ins_bank, qos_wr_ins_row, qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} == m_wr_ins,
+          "write insert fields");
+    end
+  endtask
+
+  task automatic compare_ages();
+    bit ok;
+    ok = 1;
+    for (int e = 0; e < RQ_N; e++) begin
+      int view;
+      view = (m_rq_age[e] > 255) ? 255 : m_rq_age[e];
+      if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != m_rq_aged[e] || qos_rq_due[e] != m_rq_due[e]) begin
+        ok = 0;
+        if (n_fail < 5)
+          $display(
+              "entry %0d age %0d/%0d aged %0d/%0d due %0d/%0d",
+              e,
+              qos_rq_age[e*8+:8],
+              view,
+              qos_rq_aged[e],
+              m_rq_aged[e],
+              qos_rq_due[e],
+              m_rq_due[e]
+          );
+      end
+    end
+    for (int e = 0; e < WQ_N; e++) begin
+      int view;
+      view = (m_wq_age[e] > 255) ? 255 : m_wq_age[e];
+      if (int'(qos_wq_age[e*8+:8]) != view || qos_wq_aged[e] != m_wq_aged[e]) ok = 0;
+    end
+    check(ok, "entry age, aged and due flags");
+  endtask
+
+  task automatic new_read(input int p);
+    // Return-buffer space bounds a port's reads in flight
+    axi_rd_valid[p] = ($urandom_range(0, 99) < req_pct) && env_rd_pending[p] < 40;
+    axi_rd_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffc0;
+    axi_rd_rbl[p*7+:7] = 7'($urandom());
+    map_rd_rank[p] = 1'($urandom());
+    map_rd_bank[p*4+:4] = 4'($urandom());
+    map_rd_row[p*18+:18] = 18'($urandom());
+    map_rd_col[p*6+:6] = 6'($urandom());
+  endtask
+
+  task automatic new_write(input int p);
+    axi_wr_valid[p] = ($urandom_range(0, 99) < req_pct);
+    axi_wr_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffe0;
+    axi_wr_wbl[p*7+:7] = 7'($urandom());
+    axi_wr_mask[p*64+:64] = {$urandom(), $urandom()};
+    map_wr_rank[p] = 1'($urandom());
+    map_wr_bank[p*4+:4] = 4'($urandom());
+    map_wr_row[p*18+:18] = 18'($urandom());
+    map_wr_col[p*6+:6] = 6'($urandom());
+  endtask
+
+  function automatic int take_free_rq();
+    int start;
+    start = $urandom_range(0, RQ_N - 1);
+    for (int k = 0; k < RQ_N; k++) begin
+      if (!rq_used[(start+k)%RQ_N]) begin
+        rq_used[(start+k)%RQ_N] = 1;
+        return (start + k) % RQ_N;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int take_free_wq();
+    int start;
+    start = $urandom_range(0, WQ_N - 1);
+    for (int k = 0; k < WQ_N; k++) begin
+      if (!wq_used[(start+k)%WQ_N]) begin
+        wq_used[(start+k)%WQ_N] = 1;
+        return (start + k) % WQ_N;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Advance the environment after a clock edge
+  task automatic env_update(input logic [NPORT-1:0] rd_taken, input logic [NPORT-1:0] wr_taken,
+                            input bit rd_inserted, input int rd_port, input bit wr_inserted,
+                            input int wr_port);
+    int freed;
+    // Port requests: next one after a handshake, idle ones may start
+    for (int p = 0; p < NPORT; p++) begin
+      if (rd_taken[p]) begin
+        env_rd_pending[p]++;
+        new_read(p);
+      end else if (!axi_rd_valid[p]) begin
+        new_read(p);
+      end
+      if (wr_taken[p] || !axi_wr_valid[p]) new_write(p);
+    end
+    // Read completions
+    for (int p = 0; p < NPORT; p++) begin
+      axi_rd_done[p] = env_rd_pending[p] > 0 && $urandom_range(0, 99) < done_pct;
+      if (axi_rd_done[p]) env_rd_pending[p]--;
+    end
+    // Queue allocation one cycle after the insert handshake
+    txq_rd_alloc_valid = 0;
+    if (rd_inserted) begin
+      int idx;
+      idx = take_free_rq();
+      check(idx >= 0, "read insert with a free queue entry");
+      if (idx >= 0) begin
+        rq_count++;
+        txq_rd_alloc_valid = 1;
+        txq_rd_alloc_idx   = 6'(idx);
+        txq_rd_alloc_port  = 3'(rd_port);
+      end
+    end
+    txq_wr_alloc_valid = 0;
+    if (wr_inserted) begin
+      int idx;
+      idx = take_free_wq();
+      check(idx >= 0, "write insert with a free queue entry");
+      if (idx >= 0) begin
+        wq_count++;
+        txq_wr_alloc_valid = 1;
+        txq_wr_alloc_idx   = 5'(idx);
+        txq_wr_alloc_port  = 3'(wr_port);
+      end
+    end
+    // Queue releases, up to three a cycle
+    freed = 0;
+    if (!queues_hold) begin
+      for (int e = 0; e < RQ_N && freed < 3; e++) begin
+        if (rq_used[e] && !(txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) && $urandom_range(
+                0, 999
+            ) < rel_pct) begin
+          rq_used[e] = 0;
+          freed++;
+        end
+      end
+    end
+    rq_count -= freed;
+    txq_rd_rel_cnt = 2'(freed);
+    freed = 0;
+    if (!queues_hold) begin
+      for (int e = 0; e < WQ_N && freed < 3; e++) begin
+        if (wq_used[e] && !(txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e) && $urandom_range(
+                0, 999
+            ) < rel_pct) begin
+          wq_used[e] = 0;
+          freed++;
+        end
+      end
+    end
+    wq_count -= freed;
+    txq_wr_rel_cnt   = 2'(freed);
+    txq_rd_ins_ready = ($urandom_range(0, 99) < ready_pct);
+    txq_wr_ins_ready = ($urandom_range(0, 99) < ready_pct);
+  endtask
+
+  // Run cycles with the model checking every output
+  task automatic run(input int cycles);
+    logic [NPORT-1:0] rd_taken;
+    logic [NPORT-1:0] wr_taken;
+    bit rd_ins;
+    bit wr_ins;
+    int rd_port;
+    int wr_port;
+    for (int c = 0; c < cycles; c++) begin
+      #7;
+      model_eval();
+      compare_outputs();
+      rd_taken = qos_rd_ready;
+      wr_taken = qos_wr_ready;
+      rd_ins   = qos_rd_ins_valid && txq_rd_ins_ready;
+      wr_ins   = qos_wr_ins_valid && txq_wr_ins_ready;
+      rd_port  = int'(qos_rd_ins_port);
+      wr_port  = int'(qos_wr_ins_port);
+      for (int p = 0; p < NPORT; p++) begin
+        if (rd_taken[p]) rd_grants[p]++;
+        if (wr_taken[p]) wr_grants[p]++;
+        if (int'(csr_qos_max_rd[p*8+:8]) != 0) begin
+          check(m_out[p] + int'(rd_taken[p]) <= int'(csr_qos_max_rd[p*8+:8]), $sformatf(
+                "outstanding reads of port %0d within limit: %0d + %0d, limit %0d",
+                p,
+                m_out[p],
+                rd_taken[p],
+                csr_qos_max_rd[p*8+:8]
+                ));
+        end
+        if (m_out[p] + int'(rd_taken[p]) > max_seen_out[p])
+          max_seen_out[p] = m_out[p] + int'(rd_taken[p]);
+      end
+      if (rd_taken != 0 && port_class(exp_rd_grant) != CLASS_RT) begin
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > RT_RSV,
+              "shared read entries left for real-time");
+      end
+      @(posedge clk);
+      #1;
+      cycle++;
+      model_commit();
+      compare_ages();
+      env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port);
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int p = 0; p < NPORT; p++) begin
+      rd_grants[p] = 0;
+      wr_grants[p] = 0;
+      max_seen_out[p] = 0;
+    end
+  endtask
+
+  task automatic set_port(input int p, input int cls, input int rate, input int depth,
+                          input int max_rd, input int deadline);
+    csr_qos_class[p*2+:2] = 2'(cls);
+    csr_qos_rate[p*16+:16] = 16'(rate);
+    csr_qos_depth[p*8+:8] = 8'(depth);
+    csr_qos_max_rd[p*8+:8] = 8'(max_rd);
+    csr_qos_deadline[p*12+:12] = 12'(deadline);
+  endtask
+
+  task automatic idle_ports();
+    axi_rd_valid = '0;
+    axi_wr_valid = '0;
+  endtask
+
+  // Drain the queues and outstanding reads between phases
+  task automatic drain();
+    int saved_req;
+    saved_req = req_pct;
+    req_pct   = 0;
+    idle_ports();
+    queues_hold = 0;
+    rel_pct = 500;
+    done_pct = 50;
+    ready_pct = 100;
+    run(300);
+    req_pct = saved_req;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    seq_running = 1'b0;
+    axi_rd_valid = '0;
+    axi_wr_valid = '0;
+    axi_rd_done = '0;
+    txq_rd_ins_ready = 1'b1;
+    txq_wr_ins_ready = 1'b1;
+    txq_rd_alloc_valid = 1'b0;
+    txq_wr_alloc_valid = 1'b0;
+    txq_rd_alloc_idx = '0;
+    txq_wr_alloc_idx = '0;
+    txq_rd_alloc_port = '0;
+    txq_wr_alloc_port = '0;
+    txq_rd_rel_cnt = '0;
+    txq_wr_rel_cnt = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      m_level[p] = 0;
+      m_out[p] = 0;
+      m_tok_ok[p] = 0;
+      m_lim_ok[p] = 1;
+      env_rd_pending[p] = 0;
+    end
+    for (int c = 0; c < 3; c++) begin
+      m_rd_ptr[c] = 0;
+      m_wr_ptr[c] = 0;
+    end
+    m_rq_free = RQ_N;
+    m_wq_free = WQ_N;
+    m_rd_ins_valid = 0;
+    m_wr_ins_valid = 0;
+    for (int e = 0; e < RQ_N; e++) begin
+      m_rq_age[e]  = 0;
+      m_rq_port[e] = 0;
+      m_rq_due[e]  = 0;
+      m_rq_aged[e] = 0;
+      rq_used[e]   = 0;
+    end
+    for (int e = 0; e < WQ_N; e++) begin
+      m_wq_age[e]  = 0;
+      m_wq_aged[e] = 0;
+      wq_used[e]   = 0;
+    end
+    rq_count = 0;
+    wq_count = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // Phases
+  task automatic phase_random(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      for (int p = 0; p < NPORT; p++) begin
+        int rate;
+        rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(16, 300);
+        set_port(p, $urandom_range(0, 3), rate, $urandom_range(1, 8), $urandom_range(0, 6),
+                 $urandom_range(0, 60));
+      end
+      csr_age_limit = 12'($urandom_range(0, 300));
+      req_pct = $urandom_range(30, 100);
+      ready_pct = $urandom_range(40, 100);
+      rel_pct = $urandom_range(20, 200);
+      done_pct = $urandom_range(5, 60);
+      queues_hold = ($urandom_range(0, 3) == 0);
+      seq_running = ($urandom_range(0, 7) != 0);
+      run(1500);
+      seq_running = 1'b1;
+      drain();
+    end
+    $display("tb_qos: random traffic against the model done, %0d failed so far", n_fail);
+  endtask
+
+  task automatic phase_fair();
+    int total;
+    // Five best-effort ports saturate an always-ready queue
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    req_pct = 100;
+    ready_pct = 100;
+    rel_pct = 1000;
+    done_pct = 100;
+    queues_hold = 0;
+    idle_ports();
+    clear_counts();
+    for (int p = 0; p < NPORT; p++) if (p != 1 && p != 4 && p != 6) new_read(p);
+    for (int p = 0; p < NPORT; p++) if (p != 1 && p != 4 && p != 6) new_write(p);
+    for (int c = 0; c < 1000; c++) begin
+      run(1);
+      for (int p = 0; p < NPORT; p++) begin
+        if (p == 1 || p == 4 || p == 6) begin
+          axi_rd_valid[p] = 0;
+          axi_wr_valid[p] = 0;
+        end
+      end
+    end
+    total = 0;
+    for (int p = 0; p < NPORT; p++) total += rd_grants[p];
+    for (int p = 0; p < NPORT; p++) begin
+      if (p == 1 || p == 4 || p == 6) begin
+        check(rd_grants[p] == 0, "idle port gets nothing");
+      end else begin
+        check(rd_grants[p] >= total / 5 - 1 && rd_grants[p] <= total / 5 + 1, $sformatf(
+              "round-robin share of port %0d: %0d of %0d", p, rd_grants[p], total));
+        check(wr_grants[p] >= 190, $sformatf("write share of port %0d: %0d", p, wr_grants[p]));
+      end
+    end
+    check(total >= 990, "one read grant per cycle under saturation");
+    $display("tb_qos: fairness done, %0d read grants", total);
+    drain();
+  endtask
+
+  task automatic phase_priority();
+    // Real-time port 5 is regulated to half the cycles, low-latency ports
+    // 2 and 7 take the rest, best-effort port 0 starves
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    set_port(5, CLASS_RT, 128, 2, 0, 100);
+    set_port(2, CLASS_LL, 0, 1, 0, 0);
+    set_port(7, CLASS_LL, 0, 1, 0, 0);
+    req_pct   = 100;
+    ready_pct = 100;
+    rel_pct   = 1000;
+    done_pct  = 100;
+    idle_ports();
+    clear_counts();
+    foreach (rd_grants[p]) if (p == 0 || p == 2 || p == 5 || p == 7) new_read(p);
+    for (int c = 0; c < 2000; c++) begin
+      run(1);
+      for (int p = 0; p < NPORT; p++)
+      if (!(p == 0 || p == 2 || p == 5 || p == 7)) axi_rd_valid[p] = 0;
+      axi_wr_valid = '0;
+    end
+    check(rd_grants[0] == 0, $sformatf("best-effort starves under higher classes: %0d", rd_grants[0]
+          ));
+    check(rd_grants[5] >= 995 && rd_grants[5] <= 1003, $sformatf(
+          "real-time share at rate 1/2: %0d", rd_grants[5]));
+    check(rd_grants[2] + rd_grants[7] >= 1990 - rd_grants[5], "low-latency ports take the rest");
+    check(rd_grants[2] - rd_grants[7] <= 1 && rd_grants[7] - rd_grants[2] <= 1,
+          "low-latency round-robin");
+    $display("tb_qos: priority done, RT %0d LL %0d/%0d BE %0d", rd_grants[5], rd_grants[2],
+             rd_grants[7], rd_grants[0]);
+    drain();
+  endtask
+
+  task automatic phase_rates();
+    int rates  [4];
+    int depths [4];
+    int window;
+    rates  = '{32, 77, 100, 40};
+    depths = '{4, 1, 8, 2};
+    window = 4000;
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    for (int k = 0; k < 4; k++)
+      set_port(k * 2 + 1, k == 3 ? CLASS_RT : CLASS_BE, rates[k], depths[k], 0, 0);
+    req_pct   = 100;
+    ready_pct = 100;
+    rel_pct   = 1000;
+    done_pct  = 100;
+    idle_ports();
+    // Let the buckets fill, then measure
+    run(2000);
+    clear_counts();
+    for (int p = 1; p < NPORT; p += 2) begin
+      new_read(p);
+      new_write(p);
+      axi_rd_valid[p] = 1;
+      axi_wr_valid[p] = 1;
+    end
+    for (int c = 0; c < window; c++) begin
+      run(1);
+      for (int p = 0; p < NPORT; p += 2) begin
+        axi_rd_valid[p] = 0;
+        axi_wr_valid[p] = 0;
+      end
+      for (int p = 1; p < NPORT; p += 2) begin
+        axi_rd_valid[p] = 1;
+        axi_wr_valid[p] = 1;
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      int got;
+      int expect_n;
+      got = rd_grants[k*2+1] + wr_grants[k*2+1];
+      // A one-token bucket overflows while it waits, so the port gets one
+      // access every whole number of cycles
+      if (depths[k] == 1) expect_n = window / ((256 + rates[k] - 1) / rates[k]);
+      else expect_n = (window * rates[k]) / 256;
+      check(got >= expect_n - 1 && got <= expect_n + depths[k] + 2, $sformatf(
+            "regulated port %0d: %0d accesses in %0d cycles, rate allows %0d",
+            k * 2 + 1,
+            got,
+            window,
+            expect_n
+            ));
+      $display("tb_qos: rate %0d/256 depth %0d gave %0d accesses, expected %0d", rates[k],
+               depths[k], got, expect_n);
+    end
+    drain();
+  endtask
+
+  task automatic phase_limit();
+    // Port 3 may have three reads outstanding, completions are slow
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    set_port(3, CLASS_LL, 0, 1, 3, 0);
+    req_pct   = 100;
+    ready_pct = 100;
+    rel_pct   = 1000;
+    done_pct  = 3;
+    idle_ports();
+    clear_counts();
+    new_read(3);
+    for (int c = 0; c < 2000; c++) begin
+      run(1);
+      axi_wr_valid = '0;
+      for (int p = 0; p < NPORT; p++) if (p != 3) axi_rd_valid[p] = 0;
+    end
+    check(max_seen_out[3] == 3, $sformatf("outstanding limit reached exactly: %0d", max_seen_out[3]
+          ));
+    check(rd_grants[3] > 20, "limited port keeps going as reads complete");
+    $display("tb_qos: outstanding limit done, %0d grants", rd_grants[3]);
+    drain();
+  endtask
+
+  task automatic phase_credits();
+    // The queues never release: best-effort reads stop with the real-time
+    // reserve left, real-time reads then use it, writes fill all 32
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    req_pct = 100;
+    ready_pct = 100;
+    done_pct = 100;
+    queues_hold = 1;
+    idle_ports();
+    clear_counts();
+    new_read(0);
+    new_read(1);
+    new_write(0);
+    for (int c = 0; c < 200; c++) begin
+      run(1);
+      for (int p = 2; p < NPORT; p++) begin
+        axi_rd_valid[p] = 0;
+        axi_wr_valid[p] = 0;
+      end
+      axi_wr_valid[1] = 0;
+    end
+    check(rd_grants[0] + rd_grants[1] == RQ_N - RT_RSV, $sformatf(
+          "best-effort reads stop at %0d", rd_grants[0] + rd_grants[1]));
+    check(wr_grants[0] == WQ_N, $sformatf("writes stop at %0d", wr_grants[0]));
+    set_port(6, CLASS_RT, 0, 1, 0, 0);
+    new_read(6);
+    axi_rd_valid[6] = 1;
+    for (int c = 0; c < 100; c++) begin
+      run(1);
+      for (int p = 2; p < NPORT; p++) if (p != 6) axi_rd_valid[p] = 0;
+      axi_wr_valid = '0;
+    end
+    check(rd_grants[6] == RT_RSV, $sformatf("real-time reads use the reserve: %0d", rd_grants[6]));
+    check(rq_count == RQ_N, "read queue full");
+    $display("tb_qos: credits done");
+    queues_hold = 0;
+    drain();
+  endtask
+
+  task automatic phase_deadline();
+    int due_cycle;
+    int aged_cycle;
+    int start;
+    // One real-time read, deadline 37, age limit 90
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    set_port(4, CLASS_RT, 0, 1, 0, 37);
+    csr_age_limit = 12'd90;
+    req_pct = 0;
+    rel_pct = 0;
+    queues_hold = 1;
+    idle_ports();
+    run(5);
+    new_read(4);
+    axi_rd_valid[4] = 1;
+    due_cycle = -1;
+    aged_cycle = -1;
+    start = -1;
+    for (int c = 0; c < 200; c++) begin
+      run(1);
+      if (start < 0 && txq_rd_alloc_valid) start = cycle;
+      if (start >= 0) begin
+        if (due_cycle < 0 && qos_rq_due[txq_rd_alloc_idx]) due_cycle = cycle;
+        if (aged_cycle < 0 && qos_rq_aged[txq_rd_alloc_idx]) aged_cycle = cycle;
+      end
+    end
+    // The entry is 0 cycles old in the cycle after its allocation
+    check(due_cycle - start == 1 + 37, $sformatf("due after %0d cycles", due_cycle - start));
+    check(aged_cycle - start == 1 + 90, $sformatf("aged after %0d cycles", aged_cycle - start));
+    $display("tb_qos: deadline done, due %0d aged %0d cycles after allocation", due_cycle - start,
+             aged_cycle - start);
+    queues_hold = 0;
+    drain();
+  endtask
+
+  task automatic phase_reset();
+    // Reset in mid-traffic, then requests present in the first cycle after it
+    for (int p = 0; p < NPORT; p++)
+      set_port(p, $urandom_range(0, 2), $urandom_range(0, 1) * 90, 3, 4, 20);
+    req_pct = 100;
+    ready_pct = 70;
+    rel_pct = 100;
+    done_pct = 30;
+    queues_hold = 0;
+    run(500);
+    reset_all();
+    seq_running = 1'b1;
+    for (int p = 0; p < NPORT; p++) begin
+      new_read(p);
+      new_write(p);
+    end
+    // Regulator state restarts empty, so the first offer is one cycle later
+    run(2);
+    check(qos_rd_ins_valid && qos_wr_ins_valid, "requests taken right after reset");
+    run(500);
+    $display("tb_qos: reset in mid-traffic done");
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_qos: seed %0d", seed);
+    csr_qos_class = '0;
+    csr_qos_max_rd = '0;
+    csr_qos_deadline = '0;
+    csr_qos_rate = '0;
+    csr_qos_depth = {NPORT{8'd1}};
+    csr_age_limit = 12'd256;
+    axi_rd_addr = '0;
+    axi_rd_rbl = '0;
+    axi_wr_addr = '0;
+    axi_wr_wbl = '0;
+    axi_wr_mask = '0;
+    map_rd_rank = '0;
+    map_rd_bank = '0;
+    map_rd_row = '0;
+    map_rd_col = '0;
+    map_wr_rank = '0;
+    map_wr_bank = '0;
+    map_wr_row = '0;
+    map_wr_col = '0;
+    req_pct = 0;
+    ready_pct = 100;
+    rel_pct = 0;
+    done_pct = 0;
+    queues_hold = 0;
+    reset_all();
+
+    seq_running = 1'b1;
+    phase_deadline();
+    phase_fair();
+    phase_priority();
+    phase_rates();
+    phase_limit();
+    phase_credits();
+    phase_reset();
+    phase_random(6);
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "tb_qos failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,305 @@
+// Quality of service and insert arbiter
+
+module ard_qos (
+    input             clk,
+    input             rst_n,
+    input             seq_running,
+    input  [     7:0] axi_rd_valid,
+    // Bits below 32 B are not part of a line address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [8*33-1:0] axi_rd_addr,
+    input  [8*33-1:0] axi_wr_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [ 8*7-1:0] axi_rd_rbl,
+    input  [     7:0] axi_wr_valid,
+    input  [ 8*7-1:0] axi_wr_wbl,
+    input  [8*64-1:0] axi_wr_mask,
+    input  [     7:0] axi_rd_done,
+    input  [     7:0] map_rd_rank,
+    input  [ 8*4-1:0] map_rd_bank,
+    input  [8*18-1:0] map_rd_row,
+    input  [ 8*6-1:0] map_rd_col,
+    input  [     7:0] map_wr_rank,
+    input  [ 8*4-1:0] map_wr_bank,
+    input  [8*18-1:0] map_wr_row,
+    input  [ 8*6-1:0] map_wr_col,
+    input  [ 8*2-1:0] csr_qos_class,
+    input  [ 8*8-1:0] csr_qos_max_rd,
+    input  [8*12-1:0] csr_qos_deadline,
+    input  [8*16-1:0] csr_qos_rate,
+    input  [ 8*8-1:0] csr_qos_depth,
+    input  [    11:0] csr_age_limit,
+    input             txq_rd_ins_ready,
+    input             txq_wr_ins_ready,
+    input             txq_rd_alloc_valid,
+    input  [     5:0] txq_rd_alloc_idx,
+    input  [     2:0] txq_rd_alloc_port,
+    input             txq_wr_alloc_valid,
+    input  [     4:0] txq_wr_alloc_idx,
+    // Write entries have no deadline, so their owner is not kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [     2:0] txq_wr_alloc_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [     1:0] txq_rd_rel_cnt,
+    input  [     1:0] txq_wr_rel_cnt,
+    output [     7:0] qos_rd_ready,
+    output [     7:0] qos_wr_ready,
+    output            qos_rd_ins_valid,
+    output [     2:0] qos_rd_ins_port,
+    output [     1:0] qos_rd_ins_class,
+    output [    27:0] qos_rd_ins_laddr,
+    output            qos_rd_ins_rank,
+    output [     3:0] qos_rd_ins_bank,
+    output [    17:0] qos_rd_ins_row,
+    output [     5:0] qos_rd_ins_col,
+    output [     6:0] qos_rd_ins_rbl,
+    output            qos_wr_ins_valid,
+    output [     2:0] qos_wr_ins_port,
+    output [     1:0] qos_wr_ins_class,
+    output [    27:0] qos_wr_ins_laddr,
+    output            qos_wr_ins_rank,
+    output [     3:0] qos_wr_ins_bank,
+    output [    17:0] qos_wr_ins_row,
+    output [     5:0] qos_wr_ins_col,
+    output [     6:0] qos_wr_ins_wbl,
+    output [    63:0] qos_wr_ins_mask,
+    output [64*8-1:0] qos_rq_age,
+    output [    63:0] qos_rq_due,
+    output [    63:0] qos_rq_aged,
+    output [32*8-1:0] qos_wq_age,
+    output [    31:0] qos_wq_aged
+);
+
+  // Only part of the shared definitions is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RD_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
+  localparam WR_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
+  localparam RQ_FREE_W = ARD_RQ_W + 1;
+  localparam WQ_FREE_W = ARD_WQ_W + 1;
+  localparam OUT_W = 8;
+
+  reg     [          RQ_FREE_W-1:0] rq_free_q;
+  reg     [          WQ_FREE_W-1:0] wq_free_q;
+  wire                              rq_free_any;
+  wire                              rq_free_shared;
+  wire                              wq_free_any;
+  wire                              rd_load;
+  wire                              wr_load;
+  wire    [          ARD_NPORT-1:0] bucket_ok;
+  wire    [          ARD_NPORT-1:0] rd_limit_ok;
+  reg     [          ARD_NPORT-1:0] rd_offer;
+  reg     [          ARD_NPORT-1:0] wr_offer;
+  wire    [          ARD_NPORT-1:0] rd_grant;
+  wire    [          ARD_NPORT-1:0] wr_grant;
+  reg     [ARD_NPORT*RD_DATA_W-1:0] rd_data_in;
+  reg     [ARD_NPORT*WR_DATA_W-1:0] wr_data_in;
+  wire    [          RD_DATA_W-1:0] rd_ins_data;
+  wire    [          WR_DATA_W-1:0] wr_ins_data;
+  wire    [        ARD_RQ_N*12-1:0] rq_age_next;
+  // Write entries carry no deadline, so their next age is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [        ARD_WQ_N*12-1:0] wq_age_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer                           port;
+  genvar gport;
+
+  // Count free queue entries
+  // An entry is taken at the grant, so the request waiting in the insert
+  // register is already counted.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_free_q <= ARD_RQ_N[RQ_FREE_W-1:0];
+      wq_free_q <= ARD_WQ_N[WQ_FREE_W-1:0];
+    end else begin
+      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |rd_grant} + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
+      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
+    end
+  end
+
+  assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
+  assign rq_free_shared = (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
+  assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
+
+  // Count outstanding reads per port
+  // The limit check is registered for both grant outcomes to keep the
+  // compare off the arbiter path.
+  generate
+    for (gport = 0; gport < ARD_NPORT; gport = gport + 1) begin : g_out
+      reg  [OUT_W-1:0] count_q;
+      reg              limit_ok_q;
+      wire [OUT_W-1:0] count_kept;
+      wire [OUT_W-1:0] count_added;
+      wire [OUT_W-1:0] count_max;
+
+      assign count_kept  = count_q - {{(OUT_W - 1) {1'b0}}, axi_rd_done[gport]};
+      assign count_added = count_kept + {{(OUT_W - 1) {1'b0}}, 1'b1};
+      assign count_max   = csr_qos_max_rd[gport*OUT_W+:OUT_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q    <= {OUT_W{1'b0}};
+          limit_ok_q <= 1'b1;
+        end else if (rd_grant[gport]) begin
+          count_q    <= count_added;
+          limit_ok_q <= (count_max == {OUT_W{1'b0}}) || (count_added < count_max);
+        end else begin
+          count_q    <= count_kept;
+          limit_ok_q <= (count_max == {OUT_W{1'b0}}) || (count_kept < count_max);
+        end
+      end
+
+      assign rd_limit_ok[gport] = limit_ok_q;
+    end
+  endgenerate
+
+  // Regulate every port
+  generate
+    for (gport = 0; gport < ARD_NPORT; gport = gport + 1) begin : g_bucket
+      ard_qos_bucket u_bucket (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .csr_rate     (csr_qos_rate[gport*16+:16]),
+          .csr_depth    (csr_qos_depth[gport*8+:8]),
+          .bucket_charge({1'b0, rd_grant[gport]} + {1'b0, wr_grant[gport]}),
+          .bucket_ok    (bucket_ok[gport])
+      );
+    end
+  endgenerate
+
+  // Offer eligible ports while the insert register can load
+  assign rd_load = !qos_rd_ins_valid || txq_rd_ins_ready;
+  assign wr_load = !qos_wr_ins_valid || txq_wr_ins_ready;
+
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      rd_offer[port] = seq_running && rd_load && axi_rd_valid[port] && bucket_ok[port] && rd_limit_ok[port] &&
+                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_any : rq_free_shared);
+      wr_offer[port] = seq_running && wr_load && axi_wr_valid[port] && bucket_ok[port] && wq_free_any;
+    end
+  end
+
+  ard_qos_arb u_rd_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (rd_offer),
+      .csr_qos_class(csr_qos_class),
+      .arb_grant    (rd_grant)
+  );
+
+  ard_qos_arb u_wr_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (wr_offer),
+      .csr_qos_class(csr_qos_class),
+      .arb_grant    (wr_grant)
+  );
+
+  assign qos_rd_ready = rd_grant;
+  assign qos_wr_ready = wr_grant;
+
+  // Gather each port's request fields
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      rd_data_in[port*RD_DATA_W+:RD_DATA_W] = {
+        csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
+        axi_rd_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
+        map_rd_rank[port],
+        map_rd_bank[port*ARD_BANK_W+:ARD_BANK_W],
+        map_rd_row[port*ARD_ROW_W+:ARD_ROW_W],
+        map_rd_col[port*ARD_COL_W+:ARD_COL_W],
+        axi_rd_rbl[port*ARD_RBL_W+:ARD_RBL_W]
+      };
+      wr_data_in[port*WR_DATA_W+:WR_DATA_W] = {
+        csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
+        axi_wr_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
+        map_wr_rank[port],
+        map_wr_bank[port*ARD_BANK_W+:ARD_BANK_W],
+        map_wr_row[port*ARD_ROW_W+:ARD_ROW_W],
+        map_wr_col[port*ARD_COL_W+:ARD_COL_W],
+        axi_wr_wbl[port*ARD_WBL_W+:ARD_WBL_W],
+        axi_wr_mask[port*ARD_MASK_W+:ARD_MASK_W]
+      };
+    end
+  end
+
+  // Register the winners
+  ard_qos_ins #(
+      .DATA_W(RD_DATA_W)
+  ) u_rd_ins (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ins_grant  (rd_grant),
+      .ins_data_in(rd_data_in),
+      .ins_ready  (txq_rd_ins_ready),
+      .ins_valid  (qos_rd_ins_valid),
+      .ins_port   (qos_rd_ins_port),
+      .ins_data   (rd_ins_data)
+  );
+
+  ard_qos_ins #(
+      .DATA_W(WR_DATA_W)
+  ) u_wr_ins (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ins_grant  (wr_grant),
+      .ins_data_in(wr_data_in),
+      .ins_ready  (txq_wr_ins_ready),
+      .ins_valid  (qos_wr_ins_valid),
+      .ins_port   (qos_wr_ins_port),
+      .ins_data   (wr_ins_data)
+  );
+
+  assign {qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
+          qos_rd_ins_col, qos_rd_ins_rbl} = rd_ins_data;
+  assign {qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
+          qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} = wr_ins_data;
+
+  // Age the queue entries
+  ard_qos_age #(
+      .ENTRIES(ARD_RQ_N),
+      .IDX_W  (ARD_RQ_W)
+  ) u_rq_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (txq_rd_alloc_valid),
+      .alloc_idx    (txq_rd_alloc_idx),
+      .csr_age_limit(csr_age_limit),
+      .age_view     (qos_rq_age),
+      .age_aged     (qos_rq_aged),
+      .age_next     (rq_age_next)
+  );
+
+  ard_qos_due #(
+      .ENTRIES(ARD_RQ_N),
+      .IDX_W  (ARD_RQ_W)
+  ) u_rq_due (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (txq_rd_alloc_valid),
+      .alloc_idx       (txq_rd_alloc_idx),
+      .alloc_port      (txq_rd_alloc_port),
+      .age_next        (rq_age_next),
+      .csr_qos_class   (csr_qos_class),
+      .csr_qos_deadline(csr_qos_deadline),
+      .age_due         (qos_rq_due)
+  );
+
+  ard_qos_age #(
+      .ENTRIES(ARD_WQ_N),
+      .IDX_W  (ARD_WQ_W)
+  ) u_wq_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (txq_wr_alloc_valid),
+      .alloc_idx    (txq_wr_alloc_idx),
+      .csr_age_limit(csr_age_limit),
+      .age_view     (qos_wq_age),
+      .age_aged     (qos_wq_aged),
+      .age_next     (wq_age_next)
+  );
+
+endmodule
