@@ -1,0 +1,7 @@
++incdir+../../../rtl/include
+-F ../../../rtl/sch/files.f
+-F ../../../rtl/bnk/files.f
+../../sva/ard_sch_sva.sv
+../../sva/ard_bnk_sva.sv
+schbnk_timing_chk.sv
+tb_schbnk.sv

@@ -1,0 +1,1266 @@
+// Scheduler and bank unit testbench
+
+module tb_schbnk;
+
+  `include "ard_defs.vh"
+
+  localparam int NRQ = ARD_RQ_N;
+  localparam int NWQ = ARD_WQ_N;
+
+  // Loop bounds held in variables keep the per-entry loops rolled in compiled simulators
+  int n_rq = NRQ;
+  int n_wq = NWQ;
+  localparam int DUE_BOUND = 400;
+  localparam int DRAIN_LIMIT = 20000;
+
+  // Test plan timing set at 575 MHz, in ARD_T_* order
+  localparam int TIM575[0:29] = '{
+      11,
+      11,
+      13,
+      25,
+      35,
+      3,
+      3,
+      12,
+      4,
+      2,
+      6,
+      4,
+      12,
+      20,
+      5,
+      16,
+      2,
+      2,
+      162,
+      81,
+      52,
+      2244,
+      280,
+      5,
+      166,
+      9,
+      6,
+      9,
+      17,
+      7
+  };
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = ~clk;
+
+  int seed;
+  bit verbose;
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  longint cyc = 0;
+
+  // Configuration. The sequencer controls change on the clock edge, as the sequencer's flops do.
+  logic seq_running_set;
+  logic seq_own_set;
+  logic seq_running;
+  logic seq_own;
+  logic [1:0] csr_page_policy;
+  logic [15:0] csr_page_timer;
+  logic [5:0] csr_wr_hi;
+  logic [5:0] csr_wr_lo;
+  logic [7:0] csr_rank_group;
+  logic csr_two_ranks;
+  logic [1:0] csr_bank_org;
+  logic csr_bl32;
+  logic csr_ref_per_bank;
+  logic [ARD_TIM_BUS_W-1:0] csr_tim_act;
+
+  always @(posedge clk) begin
+    seq_running <= seq_running_set;
+    seq_own <= seq_own_set;
+  end
+
+  // Queue model state, driven to the scheduler as registered outputs
+  logic [NRQ-1:0] rq_valid, rq_ready, rq_hit, rq_rank, rq_due, rq_aged;
+  logic [ NRQ*4-1:0] rq_bank;
+  logic [NRQ*18-1:0] rq_row;
+  logic [ NRQ*6-1:0] rq_col;
+  logic [ NRQ*2-1:0] rq_class;
+  logic [ NRQ*7-1:0] rq_rbl;
+  logic [ NRQ*8-1:0] rq_age;
+  logic [NWQ-1:0] wq_valid, wq_ready, wq_hit, wq_rank, wq_aged, wq_lock, wq_blocks;
+  logic [NWQ*4-1:0] wq_bank;
+  logic [NWQ*18-1:0] wq_row;
+  logic [NWQ*6-1:0] wq_col;
+  logic [NWQ*2-1:0] wq_class;
+  logic [NWQ*7-1:0] wq_wbl;
+  logic [NWQ*64-1:0] wq_mask;
+  logic [NWQ*8-1:0] wq_age;
+  logic rd_dep_wr;
+
+  // Model-side bookkeeping
+  int rq_age_full[NRQ];
+  int rq_wait_wr[NRQ];
+  int rq_unready[NRQ];
+  int rq_due_at[NRQ];
+  bit rq_issued[NRQ];
+  longint rq_id[NRQ];
+  int wq_age_full[NWQ];
+  int wq_wait_rd[NWQ];
+  int wq_unready[NWQ];
+  int wq_lock_left[NWQ];
+  bit wq_issued[NWQ];
+  longint wq_id[NWQ];
+  longint inserted, issued, drops;
+  int rt_deadline;
+  int age_limit;
+  int max_due_wait;
+  int lock_rate;
+  logic [NWQ-1:0] wq_busy_seen;
+  bit late_lock;
+  int late_locks;
+  logic [NWQ-1:0] late_next = '0;
+  logic [NWQ-1:0] wq_lock_late = '0;
+  wire [NWQ-1:0] wq_lock_all = wq_lock | wq_lock_late;
+
+  always @(posedge clk) wq_lock_late <= late_next;
+
+  // Refresh source
+  logic [1:0] ref_req, ref_urgent;
+  logic ref_pb;
+  logic [7:0] ref_bank;
+  int ref_owed[2];
+  int ref_timer[2];
+  int ref_next_bank[2];
+  int ref_limit;
+  bit ref_enable;
+  int max_owed;
+
+  // DUT wiring
+  wire sch_col_valid, sch_col_wr, sch_col_ap;
+  wire [5:0] sch_col_idx;
+  wire sch_col_rank;
+  wire [3:0] sch_col_bank;
+  wire [17:0] sch_col_row;
+  wire [5:0] sch_col_colad;
+  wire [8:0] sch_col_tag;
+  wire [6:0] sch_col_wbl;
+  wire [63:0] sch_col_mask;
+  wire [1:0] sch_row_valid, sch_row_urgent;
+  wire [7:0] sch_row_code, sch_row_bank;
+  wire [35:0] sch_row_row;
+  wire [63:0] sch_rq_busy;
+  wire [31:0] sch_wq_busy;
+  wire sch_pipe_busy;
+  wire [1:0] bnk_slot_valid, bnk_slot_rank, bnk_slot_ap;
+  wire [7:0] bnk_slot_code, bnk_slot_bank;
+  wire [35:0] bnk_slot_row;
+  wire [11:0] bnk_slot_col;
+  wire [17:0] bnk_slot_tag;
+  wire bnk_wr_issue_valid;
+  wire [6:0] bnk_wr_issue_wbl;
+  wire [63:0] bnk_wr_issue_mask;
+  wire [1:0] bnk_ev_valid, bnk_ev_rank, bnk_ev_ap;
+  wire [7:0] bnk_ev_code, bnk_ev_bank;
+  wire [35:0] bnk_ev_row;
+  wire bnk_col_issue_valid, bnk_col_issue_wr, bnk_col_drop_valid, bnk_col_drop_wr;
+  wire [5:0] bnk_col_issue_idx, bnk_col_drop_idx;
+  wire [31:0] bnk_open;
+  wire [32*18-1:0] bnk_open_row;
+  wire bnk_idle;
+  wire [31:0] bnk_rd_soon, bnk_wr_soon, bnk_act_soon, bnk_pre_soon, bnk_rowtmr_soon;
+  wire [1:0] bnk_prea_soon, bnk_pbr_soon;
+
+  ard_sch u_sch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_running(seq_running),
+      .csr_page_policy(csr_page_policy),
+      .csr_page_timer(csr_page_timer),
+      .csr_wr_hi(csr_wr_hi),
+      .csr_wr_lo(csr_wr_lo),
+      .csr_rank_group(csr_rank_group),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_bank_org(csr_bank_org),
+      .csr_bl32(csr_bl32),
+      .txq_rq_valid(rq_valid),
+      .txq_rq_ready(rq_ready),
+      .txq_rq_hit(rq_hit),
+      .txq_rq_rank(rq_rank),
+      .txq_rq_bank(rq_bank),
+      .txq_rq_row(rq_row),
+      .txq_rq_col(rq_col),
+      .txq_rq_class(rq_class),
+      .txq_rq_rbl(rq_rbl),
+      .txq_wq_valid(wq_valid),
+      .txq_wq_ready(wq_ready),
+      .txq_wq_hit(wq_hit),
+      .txq_wq_rank(wq_rank),
+      .txq_wq_bank(wq_bank),
+      .txq_wq_row(wq_row),
+      .txq_wq_col(wq_col),
+      .txq_wq_class(wq_class),
+      .txq_wq_wbl(wq_wbl),
+      .txq_wq_mask(wq_mask),
+      .txq_wq_blocks_rd(wq_blocks),
+      .txq_rd_dep_wr(rd_dep_wr),
+      .qos_rq_age(rq_age),
+      .qos_rq_due(rq_due),
+      .qos_rq_aged(rq_aged),
+      .qos_wq_age(wq_age),
+      .qos_wq_aged(wq_aged),
+      .ref_req(ref_req),
+      .ref_urgent(ref_urgent),
+      .ref_pb(ref_pb),
+      .ref_bank(ref_bank),
+      .bnk_open(bnk_open),
+      .bnk_open_row(bnk_open_row),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(bnk_col_drop_wr),
+      .bnk_col_drop_idx(bnk_col_drop_idx),
+      .bnk_ev_valid(bnk_ev_valid),
+      .bnk_ev_code(bnk_ev_code),
+      .bnk_ev_rank(bnk_ev_rank),
+      .bnk_ev_bank(bnk_ev_bank),
+      .bnk_rd_soon(bnk_rd_soon),
+      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_act_soon(bnk_act_soon),
+      .bnk_pre_soon(bnk_pre_soon),
+      .bnk_rowtmr_soon(bnk_rowtmr_soon),
+      .bnk_prea_soon(bnk_prea_soon),
+      .bnk_pbr_soon(bnk_pbr_soon),
+      .sch_col_valid(sch_col_valid),
+      .sch_col_wr(sch_col_wr),
+      .sch_col_idx(sch_col_idx),
+      .sch_col_rank(sch_col_rank),
+      .sch_col_bank(sch_col_bank),
+      .sch_col_row(sch_col_row),
+      .sch_col_colad(sch_col_colad),
+      .sch_col_ap(sch_col_ap),
+      .sch_col_tag(sch_col_tag),
+      .sch_col_wbl(sch_col_wbl),
+      .sch_col_mask(sch_col_mask),
+      .sch_row_valid(sch_row_valid),
+      .sch_row_code(sch_row_code),
+      .sch_row_bank(sch_row_bank),
+      .sch_row_row(sch_row_row),
+      .sch_row_urgent(sch_row_urgent),
+      .sch_rq_busy(sch_rq_busy),
+      .sch_wq_busy(sch_wq_busy),
+      .sch_pipe_busy(sch_pipe_busy)
+  );
+
+  ard_bnk u_bnk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_tim_act(csr_tim_act),
+      .csr_bank_org(csr_bank_org),
+      .csr_bl32(csr_bl32),
+      .csr_ref_per_bank(csr_ref_per_bank),
+      .seq_own(seq_own),
+      .sch_col_valid(sch_col_valid),
+      .sch_col_wr(sch_col_wr),
+      .sch_col_idx(sch_col_idx),
+      .sch_col_rank(sch_col_rank),
+      .sch_col_bank(sch_col_bank),
+      .sch_col_row(sch_col_row),
+      .sch_col_colad(sch_col_colad),
+      .sch_col_ap(sch_col_ap),
+      .sch_col_tag(sch_col_tag),
+      .sch_col_wbl(sch_col_wbl),
+      .sch_col_mask(sch_col_mask),
+      .sch_row_valid(sch_row_valid),
+      .sch_row_code(sch_row_code),
+      .sch_row_bank(sch_row_bank),
+      .sch_row_row(sch_row_row),
+      .sch_row_urgent(sch_row_urgent),
+      .sch_pipe_busy(sch_pipe_busy),
+      .txq_wq_lock(wq_lock_all),
+      .bnk_slot_valid(bnk_slot_valid),
+      .bnk_slot_code(bnk_slot_code),
+      .bnk_slot_rank(bnk_slot_rank),
+      .bnk_slot_bank(bnk_slot_bank),
+      .bnk_slot_row(bnk_slot_row),
+      .bnk_slot_col(bnk_slot_col),
+      .bnk_slot_ap(bnk_slot_ap),
+      .bnk_slot_tag(bnk_slot_tag),
+      .bnk_wr_issue_valid(bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl(bnk_wr_issue_wbl),
+      .bnk_wr_issue_mask(bnk_wr_issue_mask),
+      .bnk_ev_valid(bnk_ev_valid),
+      .bnk_ev_code(bnk_ev_code),
+      .bnk_ev_rank(bnk_ev_rank),
+      .bnk_ev_bank(bnk_ev_bank),
+      .bnk_ev_row(bnk_ev_row),
+      .bnk_ev_ap(bnk_ev_ap),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(bnk_col_drop_wr),
+      .bnk_col_drop_idx(bnk_col_drop_idx),
+      .bnk_open(bnk_open),
+      .bnk_open_row(bnk_open_row),
+      .bnk_idle(bnk_idle),
+      .bnk_rd_soon(bnk_rd_soon),
+      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_act_soon(bnk_act_soon),
+      .bnk_pre_soon(bnk_pre_soon),
+      .bnk_rowtmr_soon(bnk_rowtmr_soon),
+      .bnk_prea_soon(bnk_prea_soon),
+      .bnk_pbr_soon(bnk_pbr_soon)
+  );
+
+  schbnk_timing_chk u_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim(csr_tim_act),
+      .bank_org(csr_bank_org),
+      .bl32(csr_bl32),
+      .slot_valid(bnk_slot_valid),
+      .slot_code(bnk_slot_code),
+      .slot_rank(bnk_slot_rank),
+      .slot_bank(bnk_slot_bank),
+      .slot_row(bnk_slot_row),
+      .slot_ap(bnk_slot_ap)
+  );
+
+  // Xorshift generator, so that every simulator draws the same sequence from one seed
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int rnd(input int n);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return (n <= 1) ? 0 : int'(rng_state % n);
+  endfunction
+
+  task automatic error(input string what);
+    errors++;
+    $display("[%0t] ERROR: %s", $time, what);
+  endtask
+
+  // Command trace for directed checks
+  longint last_cmd_cyc[16];
+  int trace_code[$];
+  int trace_rank[$];
+  int trace_bank[$];
+  int trace_row[$];
+  bit trace_ap[$];
+  longint trace_cyc[$];
+  longint trace_tag[$];
+  longint rq_issue_cyc[NRQ];
+  longint id_issue_cyc[longint];
+  longint wq_issue_cyc[NWQ];
+
+  // Traffic generator
+  int gen_mode;  // 0 off, 1 sequential reads, 2 random 2:1, 3 local mix
+  int gen_rows;
+  longint gen_count;
+  longint seq_addr;
+  int rt_percent;
+  int raw_percent;
+  int ranks;
+
+  function automatic int free_rq();
+    for (int i = 0; i < n_rq; i++) if (!rq_valid[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int free_wq();
+    for (int i = 0; i < n_wq; i++) if (!wq_valid[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic bit bank_hit(input int r, input int b, input int row);
+    return bnk_open[r*16+b] && (bnk_open_row[(r*16+b)*18+:18] == row);
+  endfunction
+
+  // Insert a read, with RAW ordering against queued writes
+  task automatic put_read(input int i, input int r, input int b, input int row, input int col,
+                          input int cls, input int unready);
+    rq_valid[i] = 1;
+    rq_rank[i] = r[0];
+    rq_bank[i*4+:4] = b[3:0];
+    rq_row[i*18+:18] = row[17:0];
+    rq_col[i*6+:6] = col[5:0];
+    rq_class[i*2+:2] = cls[1:0];
+    rq_rbl[i*7+:7] = i[6:0];
+    rq_hit[i] = bank_hit(r, b, row);
+    rq_age_full[i] = 0;
+    rq_due_at[i] = -1;
+    rq_issued[i] = 0;
+    rq_unready[i] = unready;
+    rq_wait_wr[i] = -1;
+    for (int w = 0; w < n_wq; w++) begin
+      if (wq_valid[w] && !wq_issued[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
+          wq_row[w*18+:18] == row[17:0] && wq_col[w*6+:6] == col[5:0])
+        rq_wait_wr[i] = w;
+    end
+    rq_id[i] = inserted;
+    inserted++;
+  endtask
+
+  // Insert a write, with WAR ordering against waiting reads
+  task automatic put_write(input int i, input int r, input int b, input int row, input int col,
+                           input int cls, input bit partial);
+    wq_valid[i] = 1;
+    wq_rank[i] = r[0];
+    wq_bank[i*4+:4] = b[3:0];
+    wq_row[i*18+:18] = row[17:0];
+    wq_col[i*6+:6] = col[5:0];
+    wq_class[i*2+:2] = cls[1:0];
+    wq_wbl[i*7+:7] = i[6:0];
+    wq_mask[i*64+:64] = partial ? 64'h0000_0000_FFFF_00FF : {64{1'b1}};
+    wq_hit[i] = bank_hit(r, b, row);
+    wq_age_full[i] = 0;
+    wq_issued[i] = 0;
+    wq_unready[i] = 0;
+    wq_lock_left[i] = 0;
+    wq_wait_rd[i] = -1;
+    for (int q = 0; q < n_rq; q++) begin
+      if (rq_valid[q] && !rq_issued[q] && rq_rank[q] == r[0] && rq_bank[q*4+:4] == b[3:0] &&
+          rq_row[q*18+:18] == row[17:0] && rq_col[q*6+:6] == col[5:0])
+        wq_wait_rd[i] = q;
+    end
+    wq_id[i] = inserted;
+    inserted++;
+  endtask
+
+  task automatic gen_step();
+    int i;
+    int r, b, row, col;
+    bit do_read;
+    if (gen_mode == 0) return;
+    if (gen_mode == 1) begin
+      i = free_rq();
+      if (i >= 0) begin
+        b   = int'(seq_addr % 16);
+        col = int'((seq_addr / 16) % 32) * 2;
+        row = int'(seq_addr / 512) % 16384;
+        put_read(i, 0, b, row, col, ARD_CLASS_BE, 0);
+        seq_addr++;
+      end
+      return;
+    end
+    // Keep the 2:1 order, waiting for space in the queue the next access needs
+    do_read = (gen_count % 3) != 2;
+    if (do_read ? (free_rq() < 0) : (free_wq() < 0)) return;
+    gen_count++;
+    r   = (ranks == 2) ? rnd(2) : 0;
+    b   = rnd((csr_bank_org == ARD_ORG_8B) ? 8 : 16);
+    row = rnd(gen_rows);
+    col = rnd(32) * 2;
+    if (do_read) begin
+      i = free_rq();
+      if (i >= 0) begin
+        if (gen_mode == 3 && rnd(100) < raw_percent) begin
+          for (int w = 0; w < n_wq; w++) begin
+            if (wq_valid[w] && !wq_issued[w]) begin
+              r   = wq_rank[w];
+              b   = wq_bank[w*4+:4];
+              row = wq_row[w*18+:18];
+              col = wq_col[w*6+:6];
+              break;
+            end
+          end
+        end
+        put_read(i, r, b, row, col, (rnd(100) < rt_percent) ? ARD_CLASS_RT : (rnd(4
+                 ) == 0) ? ARD_CLASS_LL : ARD_CLASS_BE, (gen_mode == 3 && rnd(8) == 0) ? rnd(20
+                 ) : 0);
+      end
+    end else begin
+      i = free_wq();
+      if (i >= 0) put_write(i, r, b, row, col, ARD_CLASS_BE, gen_mode == 3 && rnd(4) == 0);
+    end
+  endtask
+
+  // Check and retire one issued column command
+  task automatic col_slot(input int code, input int r, input int b, input int row, input int col,
+                          input bit ap, input int tag);
+    int i;
+    if (code == ARD_CMD_RD) begin
+      i = tag & 7'h7f;
+      if ((tag >> 7) != ARD_TAG_PORT) error("read tag kind");
+      if (!rq_valid[i] || rq_issued[i]) error($sformatf("RD for read entry %0d not waiting", i));
+      else if (rq_rank[i] != r[0] || rq_bank[i*4+:4] != b[3:0] || rq_row[i*18+:18] != row[17:0] ||
+               rq_col[i*6+:6] != col[5:0])
+        error($sformatf("RD fields differ from read entry %0d", i));
+      else if (!rq_ready[i]) error($sformatf("RD for read entry %0d that is not ready", i));
+      rq_issued[i] = 1;
+      rq_issue_cyc[i] = cyc;
+      id_issue_cyc[rq_id[i]] = cyc;
+      if (rq_due_at[i] >= 0 && rq_age_full[i] - rq_due_at[i] > max_due_wait)
+        max_due_wait = rq_age_full[i] - rq_due_at[i];
+      for (int w = 0; w < n_wq; w++) if (wq_wait_rd[w] == i) wq_wait_rd[w] = -1;
+    end else begin
+      if (!bnk_wr_issue_valid) error("WR without a write issue to the data path");
+      i = bnk_wr_issue_wbl;
+      if (!wq_valid[i] || wq_issued[i]) error($sformatf("WR for write entry %0d not waiting", i));
+      else if (wq_rank[i] != r[0] || wq_bank[i*4+:4] != b[3:0] || wq_row[i*18+:18] != row[17:0] ||
+               wq_col[i*6+:6] != col[5:0])
+        error($sformatf("WR fields differ from write entry %0d", i));
+      else if (wq_lock_all[i]) error($sformatf("WR for locked write entry %0d", i));
+      if (bnk_wr_issue_mask != wq_mask[i*64+:64]) error("write mask differs");
+      if ((code == ARD_CMD_MWR) != (csr_bl32 ? (wq_mask[i*64+:64] != {64{1'b1}}) :
+                                    (wq_mask[i*64+:32] != {32{1'b1}})))
+        error("WR and MWR choice");
+      wq_issued[i] = 1;
+      wq_issue_cyc[i] = cyc;
+      id_issue_cyc[wq_id[i]] = cyc;
+      for (int q = 0; q < n_rq; q++) if (rq_wait_wr[q] == i) rq_wait_wr[q] = -1;
+    end
+    issued++;
+  endtask
+
+  // Queue model, refresh source and checks, once per cycle
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      if (bnk_slot_valid != 2'b00 || sch_col_valid || sch_row_valid != 2'b00 || bnk_idle)
+        error("command or candidate while in reset");
+    end else begin
+      cyc <= cyc + 1;
+
+      // Record the slots
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_slot_valid[s]) begin
+          int code;
+          int r;
+          int b;
+          code = bnk_slot_code[s*4+:4];
+          r = bnk_slot_rank[s];
+          b = bnk_slot_bank[s*4+:4];
+          trace_code.push_back(code);
+          trace_rank.push_back(r);
+          trace_bank.push_back(b);
+          trace_row.push_back(bnk_slot_row[s*18+:18]);
+          trace_ap.push_back(bnk_slot_ap[s]);
+          trace_cyc.push_back(cyc);
+          trace_tag.push_back(bnk_slot_tag[s*9+:9]);
+          if (code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR)
+            col_slot(code, r, b, bnk_slot_row[s*18+:18], bnk_slot_col[s*6+:6], bnk_slot_ap[s],
+                     bnk_slot_tag[s*9+:9]);
+          if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) begin
+            ref_owed[r]--;
+            if (code == ARD_CMD_REFPB && b != ref_bank[r*4+:4]) error("REFPB to the wrong bank");
+            if (code == ARD_CMD_REFPB) ref_next_bank[r] = (ref_next_bank[r] + 1) % 8;
+          end
+          if (seq_own) error("command while the sequencer owns the slots");
+        end
+      end
+      if (bnk_wr_issue_valid && !(bnk_slot_valid[0] && (bnk_slot_code[3:0] == ARD_CMD_WR ||
+          bnk_slot_code[3:0] == ARD_CMD_MWR)))
+        error("write issue without WR in slot 0");
+
+      // Free entries on issue, check the reported index
+      if (bnk_col_issue_valid) begin
+        if (bnk_col_issue_wr) begin
+          if (!wq_issued[bnk_col_issue_idx[4:0]] || !wq_valid[bnk_col_issue_idx[4:0]])
+            error("issue report for a write entry that did not issue");
+          wq_valid[bnk_col_issue_idx[4:0]] = 0;
+        end else begin
+          if (!rq_issued[bnk_col_issue_idx] || !rq_valid[bnk_col_issue_idx])
+            error("issue report for a read entry that did not issue");
+          rq_valid[bnk_col_issue_idx] = 0;
+        end
+      end
+      if (bnk_col_drop_valid) drops++;
+      if (bnk_col_drop_valid) begin
+        if (bnk_col_drop_wr ? wq_issued[bnk_col_drop_idx[4:0]] : rq_issued[bnk_col_drop_idx])
+          error("drop report for an issued entry");
+      end
+
+      // Follow row events into the hit flags
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_ev_valid[s]) begin
+          int code;
+          int r;
+          int b;
+          code = bnk_ev_code[s*4+:4];
+          r = bnk_ev_rank[s];
+          b = bnk_ev_bank[s*4+:4];
+          for (int q = 0; q < n_rq; q++) begin
+            if (rq_valid[q] && rq_rank[q] == r[0]) begin
+              if (code == ARD_CMD_ACT && rq_bank[q*4+:4] == b[3:0])
+                rq_hit[q] = (rq_row[q*18+:18] == bnk_ev_row[s*18+:18]);
+              if ((code == ARD_CMD_PRE && rq_bank[q*4+:4] == b[3:0]) || code == ARD_CMD_PREA ||
+                  ((code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR) &&
+                   bnk_ev_ap[s] && rq_bank[q*4+:4] == b[3:0]))
+                rq_hit[q] = 0;
+            end
+          end
+          for (int w = 0; w < n_wq; w++) begin
+            if (wq_valid[w] && wq_rank[w] == r[0]) begin
+              if (code == ARD_CMD_ACT && wq_bank[w*4+:4] == b[3:0])
+                wq_hit[w] = (wq_row[w*18+:18] == bnk_ev_row[s*18+:18]);
+              if ((code == ARD_CMD_PRE && wq_bank[w*4+:4] == b[3:0]) || code == ARD_CMD_PREA ||
+                  ((code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR) &&
+                   bnk_ev_ap[s] && wq_bank[w*4+:4] == b[3:0]))
+                wq_hit[w] = 0;
+            end
+          end
+        end
+      end
+
+      // Age entries and raise due and aged flags
+      rd_dep_wr = 0;
+      wq_blocks = '0;
+      for (int q = 0; q < n_rq; q++) begin
+        if (rq_valid[q]) begin
+          rq_age_full[q]++;
+          if (rq_unready[q] > 0) rq_unready[q]--;
+          rq_ready[q] = (rq_unready[q] == 0) && (rq_wait_wr[q] < 0);
+          if (rq_wait_wr[q] >= 0) begin
+            rd_dep_wr = 1;
+            wq_blocks[rq_wait_wr[q]] = 1;
+          end
+          rq_due[q] = (rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline;
+          if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
+          if (rq_due[q] && !rq_issued[q] && rq_age_full[q] - rq_due_at[q] > DUE_BOUND &&
+              rq_age_full[q] - rq_due_at[q] == DUE_BOUND + 1)
+          begin
+            error($sformatf("due real-time read %0d waits over %0d cycles", q, DUE_BOUND));
+            if (verbose) dump_state();
+          end
+          rq_aged[q] = rq_age_full[q] >= age_limit;
+          rq_age[q*8+:8] = (rq_age_full[q] > 255) ? 8'hff : rq_age_full[q][7:0];
+        end else begin
+          rq_ready[q] = 0;
+          rq_due[q]   = 0;
+          rq_aged[q]  = 0;
+        end
+      end
+      for (int w = 0; w < n_wq; w++) begin
+        if (wq_valid[w]) begin
+          wq_age_full[w]++;
+          if (wq_lock_left[w] > 0) wq_lock_left[w]--;
+          else if (lock_rate > 0 && !wq_busy_seen[w] && !wq_issued[w] && rnd(1000) < lock_rate)
+            wq_lock_left[w] = 1 + rnd(6);
+          wq_lock[w] = (wq_lock_left[w] > 0);
+          wq_ready[w] = !wq_lock[w] && (wq_wait_rd[w] < 0);
+          wq_aged[w] = wq_age_full[w] >= age_limit;
+          wq_age[w*8+:8] = (wq_age_full[w] > 255) ? 8'hff : wq_age_full[w][7:0];
+        end else begin
+          wq_ready[w] = 0;
+          wq_lock[w]  = 0;
+          wq_aged[w]  = 0;
+        end
+      end
+
+      // Refresh source: one credit per interval, urgent at the limit
+      for (int r = 0; r < 2; r++) begin
+        if (ref_enable && (r == 0 || csr_two_ranks)) begin
+          ref_timer[r]++;
+          if (ref_timer[r] >= (ref_pb ? TIM575[ARD_T_REFIPB] : TIM575[ARD_T_REFI])) begin
+            ref_timer[r] = 0;
+            ref_owed[r]++;
+          end
+        end
+        if (ref_owed[r] > max_owed) max_owed = ref_owed[r];
+        if (ref_owed[r] > 8) error($sformatf("rank %0d owes %0d refreshes", r, ref_owed[r]));
+        ref_req[r] = ref_owed[r] > 0;
+        ref_urgent[r] = ref_owed[r] >= ref_limit;
+        ref_bank[r*4+:4] = ref_next_bank[r][3:0];
+      end
+
+      // A merge decision sees the busy flags a cycle late, as the queue's own register does
+      wq_busy_seen = sch_wq_busy;
+
+      // Lock a write for the cycle in which it is the column candidate, against the queue's own
+      // rule, so that the bank unit's final lock check must drop it
+      late_next = '0;
+      if (late_lock && u_sch.u_col.s2_go && u_sch.u_col.s1_wr_q && rnd(4) == 0) begin
+        late_next[u_sch.u_col.s2_wq_idx] = 1;
+        late_locks++;
+      end
+      gen_step();
+    end
+  end
+
+  // Load one timing set
+  task automatic set_timing();
+    csr_tim_act = '0;
+    for (int f = 0; f < 30; f++) csr_tim_act[f*16+:16] = TIM575[f][15:0];
+  endtask
+
+  task automatic clear_queues();
+    rq_valid = '0;
+    rq_ready = '0;
+    rq_hit = '0;
+    rq_rank = '0;
+    rq_due = '0;
+    rq_aged = '0;
+    rq_bank = '0;
+    rq_row = '0;
+    rq_col = '0;
+    rq_class = '0;
+    rq_rbl = '0;
+    rq_age = '0;
+    wq_valid = '0;
+    wq_ready = '0;
+    wq_hit = '0;
+    wq_rank = '0;
+    wq_aged = '0;
+    wq_lock = '0;
+    wq_blocks = '0;
+    wq_bank = '0;
+    wq_row = '0;
+    wq_col = '0;
+    wq_class = '0;
+    wq_wbl = '0;
+    wq_mask = '0;
+    wq_age = '0;
+    rd_dep_wr = 0;
+    for (int q = 0; q < n_rq; q++) begin
+      rq_wait_wr[q] = -1;
+      rq_unready[q] = 0;
+      rq_issued[q]  = 0;
+      rq_due_at[q]  = -1;
+    end
+    for (int w = 0; w < n_wq; w++) begin
+      wq_wait_rd[w] = -1;
+      wq_lock_left[w] = 0;
+      wq_issued[w] = 0;
+    end
+  endtask
+
+  // Reset with a configuration
+  task automatic start(input int org, input int nranks, input int policy, input bit per_bank);
+    rst_n = 0;
+    gen_mode = 0;
+    seq_running_set = 0;
+    seq_own_set = 0;
+    csr_page_policy = policy[1:0];
+    csr_page_timer = 16'd40;
+    csr_wr_hi = 6'd24;
+    csr_wr_lo = 6'd8;
+    csr_rank_group = 8'd16;
+    csr_two_ranks = (nranks == 2);
+    ranks = nranks;
+    csr_bank_org = org[1:0];
+    csr_bl32 = 1;
+    csr_ref_per_bank = per_bank;
+    ref_pb = per_bank;
+    set_timing();
+    clear_queues();
+    ref_req = 0;
+    ref_urgent = 0;
+    ref_bank = 0;
+    ref_enable = 0;
+    ref_limit = 8;
+    max_owed = 0;
+    for (int r = 0; r < 2; r++) begin
+      ref_owed[r] = 0;
+      ref_timer[r] = (r == 1) ? TIM575[ARD_T_REFI] / 2 : 0;
+      ref_next_bank[r] = 0;
+    end
+    rt_deadline = 64;
+    age_limit = 256;
+    max_due_wait = 0;
+    lock_rate = 0;
+    inserted = 0;
+    issued = 0;
+    drops = 0;
+    late_lock = 0;
+    late_locks = 0;
+    gen_rows = 4;
+    rt_percent = 0;
+    raw_percent = 0;
+    seq_addr = 0;
+    gen_count = 0;
+    trace_code.delete();
+    trace_rank.delete();
+    trace_bank.delete();
+    trace_row.delete();
+    trace_ap.delete();
+    trace_cyc.delete();
+    trace_tag.delete();
+    id_issue_cyc.delete();
+    u_chk.clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    #1;
+    seq_running_set = 1;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+    #1;
+  endtask
+
+  // Print the queue and bank state after a hang
+  task automatic dump_state();
+    $display("  write mode %0d, rank %0d, open banks %h", u_sch.u_col.wr_mode_q,
+             u_sch.u_col.cur_rank_q, bnk_open);
+    for (int q = 0; q < n_rq; q++)
+      if (rq_valid[q])
+        $display(
+            "  rd %2d r%0d b%2d row %0d hit %0d ready %0d due %0d wait %0d busy %0d",
+            q,
+            rq_rank[q],
+            rq_bank[q*4+:4],
+            rq_row[q*18+:18],
+            rq_hit[q],
+            rq_ready[q],
+            rq_due[q],
+            rq_wait_wr[q],
+            sch_rq_busy[q]
+        );
+    for (int w = 0; w < n_wq; w++)
+      if (wq_valid[w])
+        $display(
+            "  wr %2d r%0d b%2d row %0d hit %0d ready %0d blocks %0d wait %0d busy %0d",
+            w,
+            wq_rank[w],
+            wq_bank[w*4+:4],
+            wq_row[w*18+:18],
+            wq_hit[w],
+            wq_ready[w],
+            wq_blocks[w],
+            wq_wait_rd[w],
+            sch_wq_busy[w]
+        );
+    for (int b = 0; b < 32; b++)
+      if (bnk_open[b]) $display("  bank %0d open row %0d", b, bnk_open_row[b*18+:18]);
+  endtask
+
+  // Stop traffic and wait for both queues to empty
+  task automatic drain();
+    int n;
+    gen_mode = 0;
+    n = 0;
+    while ((rq_valid != 0 || wq_valid != 0) && n < DRAIN_LIMIT) begin
+      @(negedge clk);
+      n++;
+    end
+    #1;
+    if (rq_valid != 0 || wq_valid != 0) begin
+      error($sformatf(
+            "queues not drained: %0d reads %0d writes", $countones(rq_valid), $countones(wq_valid)
+            ));
+      dump_state();
+    end
+    if (inserted != issued) error($sformatf("inserted %0d, issued %0d", inserted, issued));
+    n = 0;
+    while (!bnk_idle && n < 1000) begin
+      @(negedge clk);
+      n++;
+    end
+    #1;
+    if (!bnk_idle) error("bank unit not idle after the queues drained");
+  endtask
+
+  // Close a test and count it
+  task automatic finish(input string name);
+    int errs;
+    errs = errors + u_chk.errors;
+    if (errs == 0) begin
+      passed++;
+      $display("PASS %s (%0d commands checked)", name, trace_code.size());
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errs);
+    end
+    errors = 0;
+    u_chk.errors = 0;
+  endtask
+
+  function automatic int find_cmd(input int code, input int r, input int b, input longint after);
+    for (int k = 0; k < trace_code.size(); k++) begin
+      if (trace_code[k] == code && trace_rank[k] == r && trace_bank[k] == b && trace_cyc[k] > after)
+        return k;
+    end
+    return -1;
+  endfunction
+
+  // Insert from a test, holding the generator off until an entry is free
+  task automatic put_read_now(output int i, input int r, input int b, input int row, input int col,
+                              input int cls);
+    int mode;
+    mode = gen_mode;
+    gen_mode = 0;
+    i = free_rq();
+    while (i < 0) begin
+      wait_cycles(1);
+      i = free_rq();
+    end
+    put_read(i, r, b, row, col, cls, 0);
+    gen_mode = mode;
+  endtask
+
+  task automatic put_write_now(output int i, input int r, input int b, input int row, input int col,
+                               input bit partial);
+    int mode;
+    mode = gen_mode;
+    gen_mode = 0;
+    i = free_wq();
+    while (i < 0) begin
+      wait_cycles(1);
+      i = free_wq();
+    end
+    put_write(i, r, b, row, col, ARD_CLASS_BE, partial);
+    gen_mode = mode;
+  endtask
+
+  // Measure data-bus use over a window of steady traffic
+  task automatic measure(input string name, input int mode, input int cycles, input int target);
+    longint rd0, wr0;
+    real util;
+    gen_mode = mode;
+    wait_cycles(2000);
+    rd0 = u_chk.n_rd;
+    wr0 = u_chk.n_wr;
+    wait_cycles(cycles);
+    util = 100.0 * real'((u_chk.n_rd - rd0 + u_chk.n_wr - wr0) * 4) / real'(cycles);
+    $display("  %s: data-bus utilization %0.1f%% (%0d reads, %0d writes, target %0d%%)", name,
+             util, u_chk.n_rd - rd0, u_chk.n_wr - wr0, target);
+    if (util < target) error($sformatf("%s utilization below %0d%%", name, target));
+    drain();
+  endtask
+
+  // Directed: a partial write then a read of the same line on an idle controller
+  task automatic test_direction();
+    int w, q;
+    $display("TEST direction: read waiting on a write below the watermark");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    put_write_now(w, 0, 3, 7, 10, 1);
+    put_read_now(q, 0, 3, 7, 10, ARD_CLASS_BE);
+    wait_cycles(200);
+    if (!wq_issued[w]) error("blocking write never issued");
+    if (!rq_issued[q]) error("dependent read never issued");
+    else if (rq_issue_cyc[q] < wq_issue_cyc[w]) error("read passed the write it depends on");
+    // Write-then-read and read-then-rewrite streams with other reads eligible
+    for (int n = 0; n < 40; n++) begin
+      int b;
+      b = rnd(16);
+      put_write_now(w, 0, b, 1, 2 * n, 0);
+      put_read_now(q, 0, b, 1, 2 * n, ARD_CLASS_BE);
+      put_read_now(q, 0, (b + 1) % 16, 1, 2 * n + 1, ARD_CLASS_BE);
+      wait_cycles(6);
+    end
+    for (int n = 0; n < 40; n++) begin
+      int b;
+      b = rnd(16);
+      put_read_now(q, 0, b, 2, 2 * n, ARD_CLASS_BE);
+      put_write_now(w, 0, b, 2, 2 * n, 1);
+      put_read_now(q, 0, (b + 3) % 16, 2, 2 * n + 1, ARD_CLASS_BE);
+      wait_cycles(6);
+    end
+    drain();
+    finish("direction");
+  endtask
+
+  // Directed: a hit read on an idle controller reaches the slot two cycles after its entry
+  task automatic test_latency();
+    int q, k;
+    longint t_ins;
+    $display("TEST idle page-hit pick latency");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    put_read_now(q, 0, 9, 3, 0, ARD_CLASS_BE);
+    wait_cycles(100);
+    put_read_now(q, 0, 9, 3, 2, ARD_CLASS_BE);
+    t_ins = cyc;
+    wait_cycles(20);
+    k = find_cmd(ARD_CMD_RD, 0, 9, t_ins - 1);
+    if (k < 0) error("hit read not issued");
+    else begin
+      // The entry is visible from cycle t_ins, so its RD must be in the slot at t_ins + 2
+      $display("  RD in the slot %0d cycles after the entry appears", trace_cyc[k] - t_ins);
+      if (trace_cyc[k] - t_ins != 2) error("pick pipeline adds cycles on an idle queue");
+    end
+    drain();
+    finish("latency");
+  endtask
+
+  // Directed: a due read on rank 1 ends rank 0's group
+  task automatic test_rank_group();
+    int q, rt;
+    longint t_due;
+    int others_after;
+    $display("TEST rank group ended by a due real-time read");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    csr_rank_group = 8'd64;
+    rt_deadline = 30;
+    // Open the rows first so every entry is a hit
+    put_read_now(q, 0, 0, 5, 0, ARD_CLASS_BE);
+    put_read_now(q, 1, 2, 9, 0, ARD_CLASS_BE);
+    wait_cycles(80);
+    for (int n = 0; n < 48; n++) put_read_now(q, 0, n % 4, 5, 2 * (n % 32) + 2, ARD_CLASS_BE);
+    put_read_now(rt, 1, 2, 9, 4, ARD_CLASS_RT);
+    wait_cycles(rt_deadline + 1);
+    t_due = cyc;
+    wait_cycles(60);
+    if (!rq_issued[rt]) error("due read on the other rank not issued");
+    else begin
+      others_after = 0;
+      for (int k = 0; k < n_rq; k++)
+      if (rq_valid[k] && !rq_issued[k] && rq_rank[k] == 0) others_after++;
+      $display("  due read issued %0d cycles after its deadline, %0d rank 0 reads still queued",
+               rq_issue_cyc[rt] - t_due, others_after);
+      if (rq_issue_cyc[rt] - t_due > 20) error("rank group not ended promptly");
+      if (others_after == 0) error("rank 0 ran out of work, so the group end was not tested");
+    end
+    drain();
+    finish("rank_group");
+  endtask
+
+  // Directed: two due reads to different rows of one bank
+  task automatic test_two_due();
+    int a, b2;
+    longint t0, id_a, id_b;
+    $display("TEST two due real-time reads to different rows of one bank");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    rt_deadline = 1;
+    gen_rows = 64;
+    rt_percent = 0;
+    gen_mode = 2;
+    wait_cycles(300);
+    put_read_now(a, 0, 6, 100, 0, ARD_CLASS_RT);
+    id_a = rq_id[a];
+    put_read_now(b2, 0, 6, 200, 2, ARD_CLASS_RT);
+    id_b = rq_id[b2];
+    t0   = cyc;
+    wait_cycles(DUE_BOUND);
+    if (!id_issue_cyc.exists(id_a) || !id_issue_cyc.exists(id_b)) begin
+      error("a due read to a shared bank was not served");
+      for (int k = 0; k < trace_code.size(); k++)
+      if (trace_cyc[k] >= t0 && trace_bank[k] == 6)
+        $display("  cycle %0d code %0d row %0d", trace_cyc[k] - t0, trace_code[k], trace_row[k]);
+      dump_state();
+    end else
+      $display(
+          "  served %0d and %0d cycles after insertion",
+          id_issue_cyc[id_a] - t0,
+          id_issue_cyc[id_b] - t0
+      );
+    drain();
+    finish("two_due");
+  endtask
+
+  // Directed: a due read that waits keeps its row open against aged misses to its bank
+  task automatic test_due_ban();
+    int q, w, d;
+    longint t0, id_d;
+    $display("TEST due read keeps its bank while it waits for its blocker");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 1;
+    rt_deadline = 1;
+    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_write_now(w, 0, 5, 10, 4, 0);
+    wq_lock_left[w] = 300;
+    put_read_now(d, 0, 5, 10, 4, ARD_CLASS_RT);
+    id_d = rq_id[d];
+    for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
+    t0 = cyc;
+    wait_cycles(250);
+    for (int k = 0; k < trace_code.size(); k++) begin
+      if (trace_cyc[k] > t0 && trace_bank[k] == 5 && trace_code[k] == ARD_CMD_PRE &&
+          !id_issue_cyc.exists(
+              id_d
+          ))
+        error("bank of a waiting due read closed for other entries");
+    end
+    drain();
+    if (!id_issue_cyc.exists(id_d)) error("due read not issued");
+    finish("due_ban");
+  endtask
+
+  // Directed: open, closed and idle-timer page policies
+  task automatic test_page_policies();
+    int q, k, p;
+    $display("TEST page policies");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    put_read_now(q, 0, 4, 11, 0, ARD_CLASS_BE);
+    wait_cycles(300);
+    if (!rq_issued[q]) error("open policy: read not issued");
+    if (find_cmd(ARD_CMD_PRE, 0, 4, 0) >= 0) error("open policy closed a row without a miss");
+    if (!bnk_open[4]) error("open policy: bank not left open");
+    put_read_now(q, 0, 4, 12, 0, ARD_CLASS_BE);
+    wait_cycles(100);
+    if (find_cmd(ARD_CMD_PRE, 0, 4, 0) < 0) error("open policy: miss did not close the row");
+    drain();
+    finish("page_open");
+
+    start(ARD_ORG_BG, 1, ARD_PAGE_CLOSED, 0);
+    put_read_now(q, 0, 5, 11, 0, ARD_CLASS_BE);
+    put_read_now(q, 0, 5, 11, 2, ARD_CLASS_BE);
+    wait_cycles(200);
+    k = 0;
+    for (int n = 0; n < trace_code.size(); n++) begin
+      if (trace_code[n] == ARD_CMD_RD) begin
+        k++;
+        if (k == 1 && trace_ap[n]) error("closed policy: ap on a read with another hit queued");
+        if (k == 2 && !trace_ap[n]) error("closed policy: no ap on the last hit");
+      end
+    end
+    if (k != 2) error("closed policy: reads not issued");
+    if (bnk_open[5]) error("closed policy: bank left open");
+    drain();
+    finish("page_closed");
+
+    start(ARD_ORG_BG, 1, ARD_PAGE_TIMER, 0);
+    csr_page_timer = 16'd50;
+    put_read_now(q, 0, 7, 11, 0, ARD_CLASS_BE);
+    wait_cycles(300);
+    k = find_cmd(ARD_CMD_RD, 0, 7, 0);
+    p = find_cmd(ARD_CMD_PRE, 0, 7, 0);
+    if (k < 0 || p < 0) error("timer policy: no read or no precharge");
+    else begin
+      $display("  precharge %0d cycles after the read", trace_cyc[p] - trace_cyc[k]);
+      if (trace_cyc[p] - trace_cyc[k] < 50 || trace_cyc[p] - trace_cyc[k] > 60)
+        error("timer policy: precharge not near the programmed idle time");
+    end
+    drain();
+    finish("page_timer");
+  endtask
+
+  // Refresh in both modes with background traffic
+  task automatic test_refresh(input bit per_bank, input int nranks);
+    $display("TEST refresh, %s, %0d rank(s)", per_bank ? "per-bank" : "all-bank", nranks);
+    start(ARD_ORG_BG, nranks, ARD_PAGE_OPEN, per_bank);
+    ref_enable = 1;
+    ref_limit = 4;
+    gen_rows = 8;
+    gen_mode = 3;
+    rt_percent = 5;
+    raw_percent = 5;
+    wait_cycles(per_bank ? 6000 : 12000);
+    drain();
+    $display("  %0d REFAB, %0d REFPB, most owed %0d", u_chk.n_refab, u_chk.n_refpb, max_owed);
+    if (u_chk.n_refab + u_chk.n_refpb == 0) error("no refresh issued");
+    finish(per_bank ? "refresh_per_bank" : "refresh_all_bank");
+  endtask
+
+  // Random mixed traffic with locks, dependencies and due reads
+  task automatic test_random(input int org, input int nranks, input int policy, input bit bl32);
+    $display("TEST random mix, organization %0d, %0d rank(s), page policy %0d, BL%0d", org, nranks,
+             policy, bl32 ? 32 : 16);
+    start(org, nranks, policy, 0);
+    csr_bl32 = bl32;
+    ref_enable = 1;
+    gen_rows = 6;
+    lock_rate = 20;
+    rt_percent = 10;
+    raw_percent = 10;
+    gen_mode = 3;
+    wait_cycles(4000);
+    // Hand the slots to the sequencer for a while, then quiesce: the queues must drain
+    seq_own_set = 1;
+    wait_cycles(150);
+    seq_own_set = 0;
+    seq_running_set = 0;
+    drain();
+    seq_running_set = 1;
+    gen_mode = 3;
+    wait_cycles(4000);
+    drain();
+    $display("  %0d commands, %0d entries, %0d dropped picks, longest due wait %0d",
+             trace_code.size(), issued, drops, max_due_wait);
+    finish("random");
+  endtask
+
+  // A write locked while it is the column candidate is dropped and issued later
+  task automatic test_late_lock();
+    $display("TEST write locked in the check cycle");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    gen_rows  = 4;
+    gen_mode  = 2;
+    late_lock = 1;
+    wait_cycles(4000);
+    late_lock = 0;
+    drain();
+    $display("  %0d late locks, %0d dropped picks", late_locks, drops);
+    if (late_locks == 0 || drops == 0) error("no late lock reached the check");
+    finish("late_lock");
+  endtask
+
+  // Reset in the middle of traffic, then run again from a clean start
+  task automatic test_reset_mid();
+    $display("TEST reset in mid-traffic");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    gen_rows = 6;
+    gen_mode = 3;
+    rt_percent = 10;
+    raw_percent = 10;
+    wait_cycles(1500 + rnd(100));
+    $display("  reset with %0d reads and %0d writes queued", $countones(rq_valid), $countones(
+                                                                                       wq_valid));
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    gen_rows   = 6;
+    gen_mode   = 3;
+    wait_cycles(2000);
+    drain();
+    finish("reset_mid");
+  endtask
+
+  // Random traffic under a timing set in which tFAW binds before tRRD
+  task automatic test_faw();
+    $display("TEST random mix with a binding four-activate window");
+    start(ARD_ORG_BG, 1, ARD_PAGE_CLOSED, 0);
+    csr_tim_act[ARD_T_FAW*16+:16] = 16'd20;
+    csr_tim_act[ARD_T_RRDL*16+:16] = 16'd2;
+    csr_tim_act[ARD_T_RRDS*16+:16] = 16'd1;
+    gen_rows = 64;
+    gen_mode = 2;
+    wait_cycles(6000);
+    drain();
+    $display("  %0d activates in %0d commands", u_chk.n_act, trace_code.size());
+    finish("faw");
+  endtask
+
+  // Utilization of sequential and random streams
+  task automatic test_utilization();
+    $display("TEST data-bus utilization, one rank, BG, BL32, per-bank refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 1);
+    ref_enable = 1;
+    measure("sequential 64 B reads", 1, 6000, 85);
+    finish("util_sequential");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 1);
+    ref_enable = 1;
+    gen_rows   = 16384;
+    measure("random 64 B reads and writes 2:1", 2, 6000, 60);
+    finish("util_random");
+  endtask
+
+  string only;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_schbnk: seed %0d", seed);
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    verbose = $test$plusargs("verbose");
+    if (only == "all" || only == "direction") test_direction();
+    if (only == "all" || only == "latency") test_latency();
+    if (only == "all" || only == "rank_group") test_rank_group();
+    if (only == "all" || only == "two_due") test_two_due();
+    if (only == "all" || only == "due_ban") test_due_ban();
+    if (only == "all" || only == "page") test_page_policies();
+    if (only == "all" || only == "refresh") begin
+      test_refresh(0, 2);
+      test_refresh(1, 1);
+    end
+    if (only == "all" || only == "random") begin
+      test_random(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 1);
+      test_random(ARD_ORG_16B, 2, ARD_PAGE_CLOSED, 1);
+      test_random(ARD_ORG_8B, 1, ARD_PAGE_TIMER, 1);
+      test_random(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+      test_faw();
+      test_reset_mid();
+      test_late_lock();
+    end
+    if (only == "all" || only == "util") test_utilization();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_schbnk failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ard_bnk_cnt.v
+ard_bnk.v

@@ -1,0 +1,424 @@
+// Scheduler
+
+module ard_sch (
+    clk,
+    rst_n,
+    seq_running,
+    csr_page_policy,
+    csr_page_timer,
+    csr_wr_hi,
+    csr_wr_lo,
+    csr_rank_group,
+    csr_two_ranks,
+    csr_bank_org,
+    csr_bl32,
+    txq_rq_valid,
+    txq_rq_ready,
+    txq_rq_hit,
+    txq_rq_rank,
+    txq_rq_bank,
+    txq_rq_row,
+    txq_rq_col,
+    txq_rq_class,
+    txq_rq_rbl,
+    txq_wq_valid,
+    txq_wq_ready,
+    txq_wq_hit,
+    txq_wq_rank,
+    txq_wq_bank,
+    txq_wq_row,
+    txq_wq_col,
+    txq_wq_class,
+    txq_wq_wbl,
+    txq_wq_mask,
+    txq_wq_blocks_rd,
+    txq_rd_dep_wr,
+    qos_rq_age,
+    qos_rq_due,
+    qos_rq_aged,
+    qos_wq_age,
+    qos_wq_aged,
+    ref_req,
+    ref_urgent,
+    ref_pb,
+    ref_bank,
+    bnk_open,
+    bnk_open_row,
+    bnk_col_issue_valid,
+    bnk_col_issue_wr,
+    bnk_col_issue_idx,
+    bnk_col_drop_valid,
+    bnk_col_drop_wr,
+    bnk_col_drop_idx,
+    bnk_ev_valid,
+    bnk_ev_code,
+    bnk_ev_rank,
+    bnk_ev_bank,
+    bnk_rd_soon,
+    bnk_wr_soon,
+    bnk_act_soon,
+    bnk_pre_soon,
+    bnk_rowtmr_soon,
+    bnk_prea_soon,
+    bnk_pbr_soon,
+    sch_col_valid,
+    sch_col_wr,
+    sch_col_idx,
+    sch_col_rank,
+    sch_col_bank,
+    sch_col_row,
+    sch_col_colad,
+    sch_col_ap,
+    sch_col_tag,
+    sch_col_wbl,
+    sch_col_mask,
+    sch_row_valid,
+    sch_row_code,
+    sch_row_bank,
+    sch_row_row,
+    sch_row_urgent,
+    sch_rq_busy,
+    sch_wq_busy,
+    sch_pipe_busy
+);
+
+  // Shared definitions, of which each unit uses a part
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NRB = ARD_NRANK * ARD_NBANK;
+  localparam RB_W = ARD_RANK_W + ARD_BANK_W;
+  localparam ENT_N = ARD_RQ_N + ARD_WQ_N;
+  localparam ENT_PAD = 128;
+  localparam IDLE_W = 16;
+  localparam [IDLE_W-1:0] CLOSED_IDLE = 16'd4;
+
+  input clk;
+  input rst_n;
+  // Scheduling goes on while admission is off, so that a quiesce drains the queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  input seq_running;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [1:0] csr_page_policy;
+  input [IDLE_W-1:0] csr_page_timer;
+  input [5:0] csr_wr_hi;
+  input [5:0] csr_wr_lo;
+  input [7:0] csr_rank_group;
+  input csr_two_ranks;
+  input [1:0] csr_bank_org;
+  input csr_bl32;
+
+  input [ARD_RQ_N-1:0] txq_rq_valid;
+  input [ARD_RQ_N-1:0] txq_rq_ready;
+  input [ARD_RQ_N-1:0] txq_rq_hit;
+  input [ARD_RQ_N*ARD_RANK_W-1:0] txq_rq_rank;
+  input [ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  input [ARD_RQ_N*ARD_ROW_W-1:0] txq_rq_row;
+  input [ARD_RQ_N*ARD_COL_W-1:0] txq_rq_col;
+  input [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
+  input [ARD_RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  input [ARD_WQ_N-1:0] txq_wq_valid;
+  input [ARD_WQ_N-1:0] txq_wq_ready;
+  input [ARD_WQ_N-1:0] txq_wq_hit;
+  input [ARD_WQ_N*ARD_RANK_W-1:0] txq_wq_rank;
+  input [ARD_WQ_N*ARD_BANK_W-1:0] txq_wq_bank;
+  input [ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
+  input [ARD_WQ_N*ARD_COL_W-1:0] txq_wq_col;
+  input [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
+  input [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
+  input [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  input txq_rd_dep_wr;
+  input [ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
+  input [ARD_RQ_N-1:0] qos_rq_due;
+  input [ARD_RQ_N-1:0] qos_rq_aged;
+  input [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
+  input [ARD_WQ_N-1:0] qos_wq_aged;
+
+  input [ARD_NRANK-1:0] ref_req;
+  input [ARD_NRANK-1:0] ref_urgent;
+  input ref_pb;
+  input [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
+
+  input [NRB-1:0] bnk_open;
+  input [NRB*ARD_ROW_W-1:0] bnk_open_row;
+  input bnk_col_issue_valid;
+  input bnk_col_issue_wr;
+  input [ARD_RQ_W-1:0] bnk_col_issue_idx;
+  input bnk_col_drop_valid;
+  input bnk_col_drop_wr;
+  input [ARD_RQ_W-1:0] bnk_col_drop_idx;
+  input [ARD_NRANK-1:0] bnk_ev_valid;
+  input [ARD_NRANK*ARD_CMD_W-1:0] bnk_ev_code;
+  input [ARD_NRANK*ARD_RANK_W-1:0] bnk_ev_rank;
+  input [ARD_NRANK*ARD_BANK_W-1:0] bnk_ev_bank;
+  input [NRB-1:0] bnk_rd_soon;
+  input [NRB-1:0] bnk_wr_soon;
+  input [NRB-1:0] bnk_act_soon;
+  input [NRB-1:0] bnk_pre_soon;
+  input [NRB-1:0] bnk_rowtmr_soon;
+  input [ARD_NRANK-1:0] bnk_prea_soon;
+  input [ARD_NRANK-1:0] bnk_pbr_soon;
+
+  output sch_col_valid;
+  output sch_col_wr;
+  output [ARD_RQ_W-1:0] sch_col_idx;
+  output [ARD_RANK_W-1:0] sch_col_rank;
+  output [ARD_BANK_W-1:0] sch_col_bank;
+  output [ARD_ROW_W-1:0] sch_col_row;
+  output [ARD_COL_W-1:0] sch_col_colad;
+  output sch_col_ap;
+  output [ARD_TAG_W-1:0] sch_col_tag;
+  output [ARD_WBL_W-1:0] sch_col_wbl;
+  output [ARD_MASK_W-1:0] sch_col_mask;
+  output [ARD_NRANK-1:0] sch_row_valid;
+  output [ARD_NRANK*ARD_CMD_W-1:0] sch_row_code;
+  output [ARD_NRANK*ARD_BANK_W-1:0] sch_row_bank;
+  output [ARD_NRANK*ARD_ROW_W-1:0] sch_row_row;
+  output [ARD_NRANK-1:0] sch_row_urgent;
+  output [ARD_RQ_N-1:0] sch_rq_busy;
+  output [ARD_WQ_N-1:0] sch_wq_busy;
+  output sch_pipe_busy;
+
+  integer e;
+  integer b;
+  integer s;
+  genvar g;
+
+  // Split the rank and bank of every entry into bit planes
+  wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
+  wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
+  wire [ENT_N-1:0] ent_due = {{ARD_WQ_N{1'b0}}, qos_rq_due};
+  reg [RB_W*ENT_N-1:0] rb_plane;
+  always @* begin
+    for (e = 0; e < ARD_RQ_N; e = e + 1) begin
+      for (b = 0; b < ARD_BANK_W; b = b + 1) rb_plane[b*ENT_N+e] = txq_rq_bank[e*ARD_BANK_W+b];
+      rb_plane[ARD_BANK_W*ENT_N+e] = txq_rq_rank[e];
+    end
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      for (b = 0; b < ARD_BANK_W; b = b + 1)
+      rb_plane[b*ENT_N+ARD_RQ_N+e] = txq_wq_bank[e*ARD_BANK_W+b];
+      rb_plane[ARD_BANK_W*ENT_N+ARD_RQ_N+e] = txq_wq_rank[e];
+    end
+  end
+
+  // Summarize waiting entries per bank
+  wire [NRB*ENT_PAD-1:0] bank_hit_vec;
+  wire [NRB-1:0] bank_due_hit;
+  wire [NRB-1:0] bank_due_miss;
+  wire [NRB-1:0] bank_pend;
+  generate
+    for (g = 0; g < NRB; g = g + 1) begin : g_bank_sum
+      localparam [RB_W-1:0] RB = g;
+      wire [ENT_N-1:0] match = ent_valid &
+          (rb_plane[0*ENT_N+:ENT_N] ^ {ENT_N{!RB[0]}}) & (rb_plane[1*ENT_N+:ENT_N] ^ {ENT_N{!RB[1]}}) &
+          (rb_plane[2*ENT_N+:ENT_N] ^ {ENT_N{!RB[2]}}) & (rb_plane[3*ENT_N+:ENT_N] ^ {ENT_N{!RB[3]}}) &
+          (rb_plane[4*ENT_N+:ENT_N] ^ {ENT_N{!RB[4]}});
+      assign bank_hit_vec[g*ENT_PAD+:ENT_PAD] = {{(ENT_PAD - ENT_N) {1'b0}}, match & ent_hit};
+      assign bank_due_hit[g] = |(match & ent_due & ent_hit);
+      assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
+      assign bank_pend[g] = |match;
+    end
+  endgenerate
+
+  wire [NRB-1:0] bank_hit_any;
+  wire [NRB-1:0] bank_hit_multi;
+  generate
+    for (g = 0; g < NRB; g = g + 1) begin : g_bank_hits
+      ard_sch_any2 #(
+          .N(ENT_PAD)
+      ) u_hits (
+          .req  (bank_hit_vec[g*ENT_PAD+:ENT_PAD]),
+          .any  (bank_hit_any[g]),
+          .multi(bank_hit_multi[g])
+      );
+    end
+  endgenerate
+
+  reg [NRB-1:0] bank_hit_any_q;
+  reg [NRB-1:0] bank_hit_multi_q;
+  reg [NRB-1:0] bank_due_hit_q;
+  reg [NRB-1:0] bank_due_miss_q;
+  reg [NRB-1:0] bank_pend_q;
+  reg due_rd_any_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_hit_any_q <= {NRB{1'b0}};
+      bank_hit_multi_q <= {NRB{1'b0}};
+      bank_due_hit_q <= {NRB{1'b0}};
+      bank_due_miss_q <= {NRB{1'b0}};
+      bank_pend_q <= {NRB{1'b0}};
+      due_rd_any_q <= 1'b0;
+    end else begin
+      bank_hit_any_q <= bank_hit_any;
+      bank_hit_multi_q <= bank_hit_multi;
+      bank_due_hit_q <= bank_due_hit;
+      bank_due_miss_q <= bank_due_miss;
+      bank_pend_q <= bank_pend;
+      due_rd_any_q <= |(txq_rq_valid & qos_rq_due);
+    end
+  end
+
+  // Count idle cycles of every open bank
+  reg [NRB-1:0] bank_touch;
+  always @* begin
+    bank_touch = {NRB{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      if (bnk_ev_valid[s] && (bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT ||
+                              bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_RD ||
+                              bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_WR ||
+                              bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_MWR))
+        bank_touch[{bnk_ev_rank[s], bnk_ev_bank[s*ARD_BANK_W+:ARD_BANK_W]}] = 1'b1;
+    end
+  end
+
+  reg [NRB*IDLE_W-1:0] idle_cnt_q;
+  reg [NRB-1:0] bank_idle_close;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cnt_q <= {(NRB * IDLE_W) {1'b0}};
+    end else begin
+      for (b = 0; b < NRB; b = b + 1) begin
+        if (bank_touch[b] || !bnk_open[b]) idle_cnt_q[b*IDLE_W+:IDLE_W] <= {IDLE_W{1'b0}};
+        else if (idle_cnt_q[b*IDLE_W+:IDLE_W] != {IDLE_W{1'b1}})
+          idle_cnt_q[b*IDLE_W+:IDLE_W] <= idle_cnt_q[b*IDLE_W+:IDLE_W] + 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    for (b = 0; b < NRB; b = b + 1) begin
+      case (csr_page_policy)
+        ARD_PAGE_CLOSED: bank_idle_close[b] = idle_cnt_q[b*IDLE_W+:IDLE_W] >= CLOSED_IDLE;
+        ARD_PAGE_TIMER:  bank_idle_close[b] = idle_cnt_q[b*IDLE_W+:IDLE_W] >= csr_page_timer;
+        default:         bank_idle_close[b] = 1'b0;
+      endcase
+    end
+  end
+
+  // Column picker
+  wire col_pipe_busy;
+  wire wr_pref;
+  ard_sch_col u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_page_policy(csr_page_policy),
+      .csr_wr_hi(csr_wr_hi),
+      .csr_wr_lo(csr_wr_lo),
+      .csr_rank_group(csr_rank_group),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_bl32(csr_bl32),
+      .txq_rq_valid(txq_rq_valid),
+      .txq_rq_ready(txq_rq_ready),
+      .txq_rq_hit(txq_rq_hit),
+      .txq_rq_rank(txq_rq_rank),
+      .txq_rq_bank(txq_rq_bank),
+      .txq_rq_row(txq_rq_row),
+      .txq_rq_col(txq_rq_col),
+      .txq_rq_class(txq_rq_class),
+      .txq_rq_rbl(txq_rq_rbl),
+      .txq_wq_valid(txq_wq_valid),
+      .txq_wq_ready(txq_wq_ready),
+      .txq_wq_hit(txq_wq_hit),
+      .txq_wq_rank(txq_wq_rank),
+      .txq_wq_bank(txq_wq_bank),
+      .txq_wq_row(txq_wq_row),
+      .txq_wq_col(txq_wq_col),
+      .txq_wq_class(txq_wq_class),
+      .txq_wq_wbl(txq_wq_wbl),
+      .txq_wq_mask(txq_wq_mask),
+      .txq_wq_blocks_rd(txq_wq_blocks_rd),
+      .txq_rd_dep_wr(txq_rd_dep_wr),
+      .qos_rq_age(qos_rq_age),
+      .qos_rq_due(qos_rq_due),
+      .qos_rq_aged(qos_rq_aged),
+      .qos_wq_age(qos_wq_age),
+      .qos_wq_aged(qos_wq_aged),
+      .bnk_rd_soon(bnk_rd_soon),
+      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(bnk_col_drop_wr),
+      .bnk_col_drop_idx(bnk_col_drop_idx),
+      .sch_hit_multi(bank_hit_multi_q),
+      .sch_due_rd_any(due_rd_any_q),
+      .sch_col_valid(sch_col_valid),
+      .sch_col_wr(sch_col_wr),
+      .sch_col_idx(sch_col_idx),
+      .sch_col_rank(sch_col_rank),
+      .sch_col_bank(sch_col_bank),
+      .sch_col_row(sch_col_row),
+      .sch_col_colad(sch_col_colad),
+      .sch_col_ap(sch_col_ap),
+      .sch_col_tag(sch_col_tag),
+      .sch_col_wbl(sch_col_wbl),
+      .sch_col_mask(sch_col_mask),
+      .sch_rq_busy(sch_rq_busy),
+      .sch_wq_busy(sch_wq_busy),
+      .sch_col_pipe_busy(col_pipe_busy),
+      .sch_wr_pref(wr_pref)
+  );
+
+  // Row sub-controllers, one per rank, so that one rank precharges, activates and refreshes
+  // while the other transfers data (the packet-buffer thesis, section 6.2)
+  generate
+    for (g = 0; g < ARD_NRANK; g = g + 1) begin : g_rank
+      ard_sch_row #(
+          .RANK(g)
+      ) u_row (
+          .clk(clk),
+          .rst_n(rst_n),
+          .csr_bank_org(csr_bank_org),
+          .txq_rq_valid(txq_rq_valid),
+          .txq_rq_ready(txq_rq_ready),
+          .txq_rq_hit(txq_rq_hit),
+          .txq_rq_rank(txq_rq_rank),
+          .txq_rq_bank(txq_rq_bank),
+          .txq_rq_row(txq_rq_row),
+          .txq_rq_class(txq_rq_class),
+          .txq_wq_valid(txq_wq_valid),
+          .txq_wq_ready(txq_wq_ready),
+          .txq_wq_hit(txq_wq_hit),
+          .txq_wq_rank(txq_wq_rank),
+          .txq_wq_bank(txq_wq_bank),
+          .txq_wq_row(txq_wq_row),
+          .txq_wq_class(txq_wq_class),
+          .txq_wq_blocks_rd(txq_wq_blocks_rd),
+          .qos_rq_age(qos_rq_age),
+          .qos_rq_due(qos_rq_due),
+          .qos_rq_aged(qos_rq_aged),
+          .qos_wq_age(qos_wq_age),
+          .qos_wq_aged(qos_wq_aged),
+          .sch_due_rd_any(due_rd_any_q),
+          .sch_wr_pref(wr_pref),
+          .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_pend(bank_pend_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_idle_close(bank_idle_close[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_open(bnk_open[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_open_row(bnk_open_row[g*ARD_NBANK*ARD_ROW_W+:ARD_NBANK*ARD_ROW_W]),
+          .bank_act_soon(bnk_act_soon[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_pre_soon(bnk_pre_soon[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_rowtmr_soon(bnk_rowtmr_soon[g*ARD_NBANK+:ARD_NBANK]),
+          .rank_prea_soon(bnk_prea_soon[g]),
+          .rank_pbr_soon(bnk_pbr_soon[g]),
+          .ref_req(ref_req[g]),
+          .ref_urgent(ref_urgent[g]),
+          .ref_pb(ref_pb),
+          .ref_bank(ref_bank[g*ARD_BANK_W+:ARD_BANK_W]),
+          .row_valid(sch_row_valid[g]),
+          .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
+          .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),
+          .row_row(sch_row_row[g*ARD_ROW_W+:ARD_ROW_W]),
+          .row_urgent(sch_row_urgent[g])
+      );
+    end
+  endgenerate
+
+  assign sch_pipe_busy = col_pipe_busy;
+
+endmodule

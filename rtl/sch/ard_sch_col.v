@@ -1,0 +1,506 @@
+// Column command picker
+
+module ard_sch_col (
+    clk,
+    rst_n,
+    csr_page_policy,
+    csr_wr_hi,
+    csr_wr_lo,
+    csr_rank_group,
+    csr_two_ranks,
+    csr_bl32,
+    txq_rq_valid,
+    txq_rq_ready,
+    txq_rq_hit,
+    txq_rq_rank,
+    txq_rq_bank,
+    txq_rq_row,
+    txq_rq_col,
+    txq_rq_class,
+    txq_rq_rbl,
+    txq_wq_valid,
+    txq_wq_ready,
+    txq_wq_hit,
+    txq_wq_rank,
+    txq_wq_bank,
+    txq_wq_row,
+    txq_wq_col,
+    txq_wq_class,
+    txq_wq_wbl,
+    txq_wq_mask,
+    txq_wq_blocks_rd,
+    txq_rd_dep_wr,
+    qos_rq_age,
+    qos_rq_due,
+    qos_rq_aged,
+    qos_wq_age,
+    qos_wq_aged,
+    bnk_rd_soon,
+    bnk_wr_soon,
+    bnk_col_issue_valid,
+    bnk_col_issue_wr,
+    bnk_col_issue_idx,
+    bnk_col_drop_valid,
+    bnk_col_drop_wr,
+    bnk_col_drop_idx,
+    sch_hit_multi,
+    sch_due_rd_any,
+    sch_col_valid,
+    sch_col_wr,
+    sch_col_idx,
+    sch_col_rank,
+    sch_col_bank,
+    sch_col_row,
+    sch_col_colad,
+    sch_col_ap,
+    sch_col_tag,
+    sch_col_wbl,
+    sch_col_mask,
+    sch_rq_busy,
+    sch_wq_busy,
+    sch_col_pipe_busy,
+    sch_wr_pref
+);
+
+  // Shared definitions, of which each unit uses a part
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NRB = ARD_NRANK * ARD_NBANK;
+  localparam RB_W = ARD_RANK_W + ARD_BANK_W;
+  localparam GRP_N = 8;
+  localparam GRP_W = 3;
+  localparam RQ_GRPS = ARD_RQ_N / GRP_N;
+  localparam WQ_GRPS = ARD_WQ_N / GRP_N;
+  localparam KEY_W = 2 + ARD_AGE_W;
+  localparam HOLD_W = 2;
+  localparam CNT_WQ_W = ARD_WQ_W + 1;
+  localparam GROUP_CNT_W = 8;
+  localparam GRP_CNT_W = 4;
+
+  input clk;
+  input rst_n;
+  input [1:0] csr_page_policy;
+  input [5:0] csr_wr_hi;
+  input [5:0] csr_wr_lo;
+  input [GROUP_CNT_W-1:0] csr_rank_group;
+  input csr_two_ranks;
+  input csr_bl32;
+
+  input [ARD_RQ_N-1:0] txq_rq_valid;
+  input [ARD_RQ_N-1:0] txq_rq_ready;
+  input [ARD_RQ_N-1:0] txq_rq_hit;
+  input [ARD_RQ_N*ARD_RANK_W-1:0] txq_rq_rank;
+  input [ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  input [ARD_RQ_N*ARD_ROW_W-1:0] txq_rq_row;
+  input [ARD_RQ_N*ARD_COL_W-1:0] txq_rq_col;
+  input [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
+  input [ARD_RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  input [ARD_WQ_N-1:0] txq_wq_valid;
+  input [ARD_WQ_N-1:0] txq_wq_ready;
+  input [ARD_WQ_N-1:0] txq_wq_hit;
+  input [ARD_WQ_N*ARD_RANK_W-1:0] txq_wq_rank;
+  input [ARD_WQ_N*ARD_BANK_W-1:0] txq_wq_bank;
+  input [ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
+  input [ARD_WQ_N*ARD_COL_W-1:0] txq_wq_col;
+  input [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
+  input [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
+  input [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  input txq_rd_dep_wr;
+  input [ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
+  input [ARD_RQ_N-1:0] qos_rq_due;
+  input [ARD_RQ_N-1:0] qos_rq_aged;
+  input [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
+  input [ARD_WQ_N-1:0] qos_wq_aged;
+
+  input [NRB-1:0] bnk_rd_soon;
+  input [NRB-1:0] bnk_wr_soon;
+  input bnk_col_issue_valid;
+  input bnk_col_issue_wr;
+  input [ARD_RQ_W-1:0] bnk_col_issue_idx;
+  input bnk_col_drop_valid;
+  input bnk_col_drop_wr;
+  input [ARD_RQ_W-1:0] bnk_col_drop_idx;
+  input [NRB-1:0] sch_hit_multi;
+  input sch_due_rd_any;
+
+  output reg sch_col_valid;
+  output reg sch_col_wr;
+  output reg [ARD_RQ_W-1:0] sch_col_idx;
+  output reg [ARD_RANK_W-1:0] sch_col_rank;
+  output reg [ARD_BANK_W-1:0] sch_col_bank;
+  output reg [ARD_ROW_W-1:0] sch_col_row;
+  output reg [ARD_COL_W-1:0] sch_col_colad;
+  output reg sch_col_ap;
+  output reg [ARD_TAG_W-1:0] sch_col_tag;
+  output reg [ARD_WBL_W-1:0] sch_col_wbl;
+  output reg [ARD_MASK_W-1:0] sch_col_mask;
+  output [ARD_RQ_N-1:0] sch_rq_busy;
+  output [ARD_WQ_N-1:0] sch_wq_busy;
+  output sch_col_pipe_busy;
+  output sch_wr_pref;
+
+  integer e;
+  integer k;
+  genvar g;
+
+  // Direction, rank group and spacing state
+  reg wr_mode_q;
+  reg cur_rank_q;
+  reg [GROUP_CNT_W-1:0] group_cnt_q;
+  reg [HOLD_W-1:0] hold_q;
+  reg [ARD_RQ_N-1:0] rq_sel_busy_q;
+  reg [ARD_WQ_N-1:0] wq_sel_busy_q;
+
+  // Stage one results
+  reg s1_wr_q;
+  reg [RQ_GRPS-1:0] s1_rq_valid_q;
+  reg [RQ_GRPS*GRP_W-1:0] s1_rq_idx_q;
+  reg [RQ_GRPS*KEY_W-1:0] s1_rq_key_q;
+  reg [WQ_GRPS-1:0] s1_wq_valid_q;
+  reg [WQ_GRPS*GRP_W-1:0] s1_wq_idx_q;
+  reg [WQ_GRPS*KEY_W-1:0] s1_wq_key_q;
+  reg [ARD_RQ_N-1:0] s1_rq_onehot_q;
+  reg [ARD_WQ_N-1:0] s1_wq_onehot_q;
+
+  // Queue summaries for the direction and rank decisions
+  reg [ARD_NRANK-1:0] rd_avail_rank_q;
+  reg [ARD_NRANK-1:0] wr_avail_rank_q;
+  reg [ARD_NRANK-1:0] due_rd_avail_rank_q;
+  reg blocker_avail_q;
+  reg dep_q;
+  reg [WQ_GRPS*GRP_CNT_W-1:0] wq_grp_count_q;
+
+  // Qualify read entries
+  reg [ARD_RQ_N-1:0] rq_avail;
+  reg [ARD_RQ_N-1:0] rq_elig;
+  reg [ARD_RQ_N*KEY_W-1:0] rq_key;
+  reg [RB_W-1:0] rq_rb;
+  reg rq_rank_ok;
+  always @* begin
+    for (e = 0; e < ARD_RQ_N; e = e + 1) begin
+      rq_rb = {txq_rq_rank[e], txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
+      rq_rank_ok = !csr_two_ranks || (txq_rq_rank[e] == cur_rank_q);
+      rq_avail[e] = txq_rq_valid[e] && txq_rq_ready[e] && txq_rq_hit[e] && !rq_sel_busy_q[e];
+      rq_elig[e] = rq_avail[e] && !wr_mode_q && rq_rank_ok && bnk_rd_soon[rq_rb];
+      rq_key[e*KEY_W+:KEY_W] = {
+        qos_rq_due[e],
+        qos_rq_aged[e] || (txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_LL),
+        qos_rq_age[e*ARD_AGE_W+:ARD_AGE_W]
+      };
+    end
+  end
+
+  // Qualify write entries
+  reg [ARD_WQ_N-1:0] wq_avail;
+  reg [ARD_WQ_N-1:0] wq_elig;
+  reg [ARD_WQ_N*KEY_W-1:0] wq_key;
+  reg [RB_W-1:0] wq_rb;
+  reg wq_rank_ok;
+  always @* begin
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      wq_rb = {txq_wq_rank[e], txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
+      wq_rank_ok = !csr_two_ranks || (txq_wq_rank[e] == cur_rank_q);
+      wq_avail[e] = txq_wq_valid[e] && txq_wq_ready[e] && txq_wq_hit[e] && !wq_sel_busy_q[e];
+      wq_elig[e] = wq_avail[e] && wr_mode_q && wq_rank_ok && bnk_wr_soon[wq_rb] &&
+          (!sch_due_rd_any || txq_wq_blocks_rd[e]);
+      wq_key[e*KEY_W+:KEY_W] = {
+        sch_due_rd_any && txq_wq_blocks_rd[e],
+        qos_wq_aged[e] || (txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_LL),
+        qos_wq_age[e*ARD_AGE_W+:ARD_AGE_W]
+      };
+    end
+  end
+
+  // Pick a winner per group of eight
+  wire [RQ_GRPS-1:0] s1_rq_valid;
+  wire [RQ_GRPS*GRP_W-1:0] s1_rq_idx;
+  wire [RQ_GRPS*KEY_W-1:0] s1_rq_key;
+  wire [WQ_GRPS-1:0] s1_wq_valid;
+  wire [WQ_GRPS*GRP_W-1:0] s1_wq_idx;
+  wire [WQ_GRPS*KEY_W-1:0] s1_wq_key;
+
+  generate
+    for (g = 0; g < RQ_GRPS; g = g + 1) begin : g_rq_grp
+      ard_sch_pick #(
+          .N(GRP_N),
+          .IDX_W(GRP_W),
+          .KEY_W(KEY_W)
+      ) u_pick (
+          .req_valid(rq_elig[g*GRP_N+:GRP_N]),
+          .req_key(rq_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
+          .pick_valid(s1_rq_valid[g]),
+          .pick_idx(s1_rq_idx[g*GRP_W+:GRP_W]),
+          .pick_key(s1_rq_key[g*KEY_W+:KEY_W])
+      );
+    end
+    for (g = 0; g < WQ_GRPS; g = g + 1) begin : g_wq_grp
+      ard_sch_pick #(
+          .N(GRP_N),
+          .IDX_W(GRP_W),
+          .KEY_W(KEY_W)
+      ) u_pick (
+          .req_valid(wq_elig[g*GRP_N+:GRP_N]),
+          .req_key(wq_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
+          .pick_valid(s1_wq_valid[g]),
+          .pick_idx(s1_wq_idx[g*GRP_W+:GRP_W]),
+          .pick_key(s1_wq_key[g*KEY_W+:KEY_W])
+      );
+    end
+  endgenerate
+
+  // Mark stage one winners for the busy export
+  reg [ARD_RQ_N-1:0] s1_rq_onehot;
+  reg [ARD_WQ_N-1:0] s1_wq_onehot;
+  always @* begin
+    s1_rq_onehot = {ARD_RQ_N{1'b0}};
+    s1_wq_onehot = {ARD_WQ_N{1'b0}};
+    for (k = 0; k < RQ_GRPS; k = k + 1) begin
+      if (s1_rq_valid[k]) s1_rq_onehot[{k[GRP_W-1:0], s1_rq_idx[k*GRP_W+:GRP_W]}] = 1'b1;
+    end
+    for (k = 0; k < WQ_GRPS; k = k + 1) begin
+      if (s1_wq_valid[k]) s1_wq_onehot[{k[GRP_W-2:0], s1_wq_idx[k*GRP_W+:GRP_W]}] = 1'b1;
+    end
+  end
+
+  // Summarize the queues
+  wire [ARD_WQ_N-1:0] wq_avail_now = wq_avail & (txq_wq_blocks_rd | {ARD_WQ_N{!sch_due_rd_any}});
+  wire [ARD_NRANK-1:0] rd_avail_rank = {|(rq_avail & txq_rq_rank), |(rq_avail & ~txq_rq_rank)};
+  wire [ARD_NRANK-1:0] wr_avail_rank = {
+    |(wq_avail_now & txq_wq_rank), |(wq_avail_now & ~txq_wq_rank)
+  };
+  wire [ARD_NRANK-1:0] due_rd_avail_rank = {
+    |(rq_avail & qos_rq_due & txq_rq_rank), |(rq_avail & qos_rq_due & ~txq_rq_rank)
+  };
+  reg [WQ_GRPS*GRP_CNT_W-1:0] wq_grp_count;
+  always @* begin
+    for (k = 0; k < WQ_GRPS; k = k + 1) begin
+      wq_grp_count[k*GRP_CNT_W+:GRP_CNT_W] = {GRP_CNT_W{1'b0}};
+      for (e = 0; e < GRP_N; e = e + 1) begin
+        wq_grp_count[k*GRP_CNT_W+:GRP_CNT_W] = wq_grp_count[k*GRP_CNT_W+:GRP_CNT_W] +
+            {{(GRP_CNT_W - 1) {1'b0}}, txq_wq_valid[k*GRP_N+e]};
+      end
+    end
+  end
+
+  // Register stage one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_wr_q <= 1'b0;
+      s1_rq_valid_q <= {RQ_GRPS{1'b0}};
+      s1_wq_valid_q <= {WQ_GRPS{1'b0}};
+      s1_rq_onehot_q <= {ARD_RQ_N{1'b0}};
+      s1_wq_onehot_q <= {ARD_WQ_N{1'b0}};
+      rd_avail_rank_q <= {ARD_NRANK{1'b0}};
+      wr_avail_rank_q <= {ARD_NRANK{1'b0}};
+      due_rd_avail_rank_q <= {ARD_NRANK{1'b0}};
+      blocker_avail_q <= 1'b0;
+      dep_q <= 1'b0;
+      wq_grp_count_q <= {(WQ_GRPS * GRP_CNT_W) {1'b0}};
+    end else begin
+      s1_wr_q <= wr_mode_q;
+      s1_rq_valid_q <= s1_rq_valid;
+      s1_wq_valid_q <= s1_wq_valid;
+      s1_rq_onehot_q <= s1_rq_onehot;
+      s1_wq_onehot_q <= s1_wq_onehot;
+      rd_avail_rank_q <= rd_avail_rank;
+      wr_avail_rank_q <= wr_avail_rank;
+      due_rd_avail_rank_q <= due_rd_avail_rank;
+      blocker_avail_q <= |(wq_avail & txq_wq_blocks_rd);
+      dep_q <= txq_rd_dep_wr;
+      wq_grp_count_q <= wq_grp_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_rq_idx_q <= s1_rq_idx;
+    s1_rq_key_q <= s1_rq_key;
+    s1_wq_idx_q <= s1_wq_idx;
+    s1_wq_key_q <= s1_wq_key;
+  end
+
+  // Recheck group winners against the current entry state
+  reg [ RQ_GRPS-1:0] s2_rq_valid;
+  reg [ WQ_GRPS-1:0] s2_wq_valid;
+  reg [ARD_RQ_W-1:0] s2_rq_entry;
+  reg [ARD_WQ_W-1:0] s2_wq_entry;
+  always @* begin
+    for (k = 0; k < RQ_GRPS; k = k + 1) begin
+      s2_rq_entry = {k[GRP_W-1:0], s1_rq_idx_q[k*GRP_W+:GRP_W]};
+      s2_rq_valid[k] = s1_rq_valid_q[k] && !s1_wr_q && txq_rq_valid[s2_rq_entry] &&
+          txq_rq_ready[s2_rq_entry] && txq_rq_hit[s2_rq_entry] && !rq_sel_busy_q[s2_rq_entry];
+    end
+    for (k = 0; k < WQ_GRPS; k = k + 1) begin
+      s2_wq_entry = {k[GRP_W-2:0], s1_wq_idx_q[k*GRP_W+:GRP_W]};
+      s2_wq_valid[k] = s1_wq_valid_q[k] && s1_wr_q && txq_wq_valid[s2_wq_entry] &&
+          txq_wq_ready[s2_wq_entry] && txq_wq_hit[s2_wq_entry] && !wq_sel_busy_q[s2_wq_entry];
+    end
+  end
+
+  // Pick among the group winners
+  wire s2_rq_pick_valid;
+  wire [GRP_W-1:0] s2_rq_pick_grp;
+  wire s2_wq_pick_valid;
+  wire [GRP_W-2:0] s2_wq_pick_grp;
+
+  ard_sch_pick #(
+      .N(RQ_GRPS),
+      .IDX_W(GRP_W),
+      .KEY_W(KEY_W)
+  ) u_rq_final (
+      .req_valid(s2_rq_valid),
+      .req_key(s1_rq_key_q),
+      .pick_valid(s2_rq_pick_valid),
+      .pick_idx(s2_rq_pick_grp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_key()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ard_sch_pick #(
+      .N(WQ_GRPS),
+      .IDX_W(GRP_W - 1),
+      .KEY_W(KEY_W)
+  ) u_wq_final (
+      .req_valid(s2_wq_valid),
+      .req_key(s1_wq_key_q),
+      .pick_valid(s2_wq_pick_valid),
+      .pick_idx(s2_wq_pick_grp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_key()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Select the winning entry and its fields
+  wire s2_go = (hold_q == {HOLD_W{1'b0}}) && (s1_wr_q ? s2_wq_pick_valid : s2_rq_pick_valid);
+  wire [ARD_RQ_W-1:0] s2_rq_idx = {s2_rq_pick_grp, s1_rq_idx_q[s2_rq_pick_grp*GRP_W+:GRP_W]};
+  wire [ARD_WQ_W-1:0] s2_wq_idx = {s2_wq_pick_grp, s1_wq_idx_q[s2_wq_pick_grp*GRP_W+:GRP_W]};
+  wire [ARD_RANK_W-1:0] s2_rank = s1_wr_q ? txq_wq_rank[s2_wq_idx] : txq_rq_rank[s2_rq_idx];
+  wire [ARD_BANK_W-1:0] s2_bank = s1_wr_q ? txq_wq_bank[s2_wq_idx*ARD_BANK_W+:ARD_BANK_W] :
+      txq_rq_bank[s2_rq_idx*ARD_BANK_W+:ARD_BANK_W];
+  wire [ARD_ROW_W-1:0] s2_row = s1_wr_q ? txq_wq_row[s2_wq_idx*ARD_ROW_W+:ARD_ROW_W] :
+      txq_rq_row[s2_rq_idx*ARD_ROW_W+:ARD_ROW_W];
+  wire [ARD_COL_W-1:0] s2_col = s1_wr_q ? txq_wq_col[s2_wq_idx*ARD_COL_W+:ARD_COL_W] :
+      txq_rq_col[s2_rq_idx*ARD_COL_W+:ARD_COL_W];
+  wire [RB_W-1:0] s2_rb = {s2_rank, s2_bank};
+
+  // Register the column candidate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_col_valid <= 1'b0;
+      sch_col_wr <= 1'b0;
+    end else begin
+      sch_col_valid <= s2_go;
+      if (s2_go) sch_col_wr <= s1_wr_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_go) begin
+      sch_col_idx <= s1_wr_q ? {1'b0, s2_wq_idx} : s2_rq_idx;
+      sch_col_rank <= s2_rank;
+      sch_col_bank <= s2_bank;
+      sch_col_row <= s2_row;
+      sch_col_colad <= s2_col;
+      // Every hit of a bank is to its open row, so a single hit is the last one to that row
+      sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) && !sch_hit_multi[s2_rb];
+      sch_col_tag <= {ARD_TAG_PORT, txq_rq_rbl[s2_rq_idx*ARD_RBL_W+:ARD_RBL_W]};
+      sch_col_wbl <= txq_wq_wbl[s2_wq_idx*ARD_WBL_W+:ARD_WBL_W];
+      sch_col_mask <= txq_wq_mask[s2_wq_idx*ARD_MASK_W+:ARD_MASK_W];
+    end
+  end
+
+  // Hold picked entries until the bank unit answers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_sel_busy_q <= {ARD_RQ_N{1'b0}};
+      wq_sel_busy_q <= {ARD_WQ_N{1'b0}};
+    end else begin
+      if (bnk_col_issue_valid && !bnk_col_issue_wr) rq_sel_busy_q[bnk_col_issue_idx] <= 1'b0;
+      if (bnk_col_issue_valid && bnk_col_issue_wr)
+        wq_sel_busy_q[bnk_col_issue_idx[ARD_WQ_W-1:0]] <= 1'b0;
+      if (bnk_col_drop_valid && !bnk_col_drop_wr) rq_sel_busy_q[bnk_col_drop_idx] <= 1'b0;
+      if (bnk_col_drop_valid && bnk_col_drop_wr)
+        wq_sel_busy_q[bnk_col_drop_idx[ARD_WQ_W-1:0]] <= 1'b0;
+      if (s2_go && !s1_wr_q) rq_sel_busy_q[s2_rq_idx] <= 1'b1;
+      if (s2_go && s1_wr_q) wq_sel_busy_q[s2_wq_idx] <= 1'b1;
+    end
+  end
+
+  assign sch_rq_busy = rq_sel_busy_q | s1_rq_onehot_q;
+  assign sch_wq_busy = wq_sel_busy_q | s1_wq_onehot_q;
+  assign sch_col_pipe_busy = (|s1_rq_valid_q) || (|s1_wq_valid_q) || (|rq_sel_busy_q) ||
+      (|wq_sel_busy_q) || sch_col_valid;
+
+  // Space picks by one burst, the shortest gap between column commands
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= {HOLD_W{1'b0}};
+    end else if (s2_go) begin
+      hold_q <= csr_bl32 ? 2'd3 : 2'd1;
+    end else if (hold_q != {HOLD_W{1'b0}}) begin
+      hold_q <= hold_q - 2'd1;
+    end
+  end
+
+  // Count queued writes
+  reg [CNT_WQ_W-1:0] wq_count;
+  always @* begin
+    wq_count = {CNT_WQ_W{1'b0}};
+    for (k = 0; k < WQ_GRPS; k = k + 1) begin
+      wq_count = wq_count + {{(CNT_WQ_W - GRP_CNT_W) {1'b0}}, wq_grp_count_q[k*GRP_CNT_W+:GRP_CNT_W]};
+    end
+  end
+
+  // Choose the direction. Reads are preferred and writes go in batches between the watermarks
+  // (the SDRAM controller tutorial, command generator policies).
+  wire rd_avail_any = |rd_avail_rank_q;
+  wire wr_avail_any = |wr_avail_rank_q;
+  wire wq_at_hi = wq_count >= csr_wr_hi;
+  wire wq_at_lo = wq_count <= csr_wr_lo;
+  wire dep_serve = dep_q && blocker_avail_q;
+  wire due_stop = sch_due_rd_any && !blocker_avail_q;
+  wire wr_enter = wr_avail_any && (wq_at_hi || !rd_avail_any || dep_serve) && !due_stop;
+  wire wr_leave = !wr_avail_any || (rd_avail_any && wq_at_lo && !dep_serve) || due_stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_mode_q <= 1'b0;
+    end else if (wr_mode_q) begin
+      wr_mode_q <= !wr_leave;
+    end else begin
+      wr_mode_q <= wr_enter;
+    end
+  end
+
+  // Ask the row sub-controllers to favor writes when a drain is due
+  assign sch_wr_pref = wr_mode_q || wq_at_hi;
+
+  // Group column commands by rank
+  wire [ARD_NRANK-1:0] dir_avail_rank = wr_mode_q ? wr_avail_rank_q : rd_avail_rank_q;
+  wire other_rank = !cur_rank_q;
+  wire [GROUP_CNT_W-1:0] group_size = (csr_rank_group == {GROUP_CNT_W{1'b0}}) ?
+      {{(GROUP_CNT_W - 1) {1'b0}}, 1'b1} : csr_rank_group;
+  wire due_other = !wr_mode_q && due_rd_avail_rank_q[other_rank] &&
+      !due_rd_avail_rank_q[cur_rank_q];
+  wire rank_switch = csr_two_ranks && dir_avail_rank[other_rank] &&
+      (!dir_avail_rank[cur_rank_q] || group_cnt_q >= group_size || due_other);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_rank_q  <= 1'b0;
+      group_cnt_q <= {GROUP_CNT_W{1'b0}};
+    end else if (!csr_two_ranks) begin
+      cur_rank_q  <= 1'b0;
+      group_cnt_q <= {GROUP_CNT_W{1'b0}};
+    end else if (rank_switch) begin
+      cur_rank_q  <= other_rank;
+      group_cnt_q <= {GROUP_CNT_W{1'b0}};
+    end else if (s2_go && group_cnt_q != {GROUP_CNT_W{1'b1}}) begin
+      group_cnt_q <= group_cnt_q + {{(GROUP_CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+endmodule

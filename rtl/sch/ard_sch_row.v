@@ -1,0 +1,386 @@
+// Row command sub-controller of one rank
+
+module ard_sch_row (
+    clk,
+    rst_n,
+    csr_bank_org,
+    txq_rq_valid,
+    txq_rq_ready,
+    txq_rq_hit,
+    txq_rq_rank,
+    txq_rq_bank,
+    txq_rq_row,
+    txq_rq_class,
+    txq_wq_valid,
+    txq_wq_ready,
+    txq_wq_hit,
+    txq_wq_rank,
+    txq_wq_bank,
+    txq_wq_row,
+    txq_wq_class,
+    txq_wq_blocks_rd,
+    qos_rq_age,
+    qos_rq_due,
+    qos_rq_aged,
+    qos_wq_age,
+    qos_wq_aged,
+    sch_due_rd_any,
+    sch_wr_pref,
+    bank_hit_any,
+    bank_due_hit,
+    bank_due_miss,
+    bank_pend,
+    bank_idle_close,
+    bank_open,
+    bank_open_row,
+    bank_act_soon,
+    bank_pre_soon,
+    bank_rowtmr_soon,
+    rank_prea_soon,
+    rank_pbr_soon,
+    ref_req,
+    ref_urgent,
+    ref_pb,
+    ref_bank,
+    row_valid,
+    row_code,
+    row_bank,
+    row_row,
+    row_urgent
+);
+
+  // Shared definitions, of which each unit uses a part
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter RANK = 0;
+
+  localparam GRP_N = 8;
+  localparam GRP_W = 3;
+  localparam ENT_N = ARD_RQ_N + ARD_WQ_N;
+  localparam ENT_W = ARD_RQ_W + 1;
+  localparam GRPS = ENT_N / GRP_N;
+  localparam GRPS_PAD = 16;
+  localparam GSEL_W = 4;
+  localparam KEY_W = 3 + ARD_AGE_W;
+
+  input clk;
+  input rst_n;
+  input [1:0] csr_bank_org;
+
+  input [ARD_RQ_N-1:0] txq_rq_valid;
+  input [ARD_RQ_N-1:0] txq_rq_ready;
+  input [ARD_RQ_N-1:0] txq_rq_hit;
+  input [ARD_RQ_N*ARD_RANK_W-1:0] txq_rq_rank;
+  input [ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  input [ARD_RQ_N*ARD_ROW_W-1:0] txq_rq_row;
+  input [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
+  input [ARD_WQ_N-1:0] txq_wq_valid;
+  input [ARD_WQ_N-1:0] txq_wq_ready;
+  input [ARD_WQ_N-1:0] txq_wq_hit;
+  input [ARD_WQ_N*ARD_RANK_W-1:0] txq_wq_rank;
+  input [ARD_WQ_N*ARD_BANK_W-1:0] txq_wq_bank;
+  input [ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
+  input [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
+  input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  input [ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
+  input [ARD_RQ_N-1:0] qos_rq_due;
+  input [ARD_RQ_N-1:0] qos_rq_aged;
+  input [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
+  input [ARD_WQ_N-1:0] qos_wq_aged;
+  input sch_due_rd_any;
+  input sch_wr_pref;
+
+  input [ARD_NBANK-1:0] bank_hit_any;
+  input [ARD_NBANK-1:0] bank_due_hit;
+  input [ARD_NBANK-1:0] bank_due_miss;
+  input [ARD_NBANK-1:0] bank_pend;
+  input [ARD_NBANK-1:0] bank_idle_close;
+  input [ARD_NBANK-1:0] bank_open;
+  input [ARD_NBANK*ARD_ROW_W-1:0] bank_open_row;
+  input [ARD_NBANK-1:0] bank_act_soon;
+  input [ARD_NBANK-1:0] bank_pre_soon;
+  input [ARD_NBANK-1:0] bank_rowtmr_soon;
+  input rank_prea_soon;
+  input rank_pbr_soon;
+
+  input ref_req;
+  input ref_urgent;
+  input ref_pb;
+  input [ARD_BANK_W-1:0] ref_bank;
+
+  output reg row_valid;
+  output reg [ARD_CMD_W-1:0] row_code;
+  output reg [ARD_BANK_W-1:0] row_bank;
+  output reg [ARD_ROW_W-1:0] row_row;
+  output reg row_urgent;
+
+  integer e;
+  integer k;
+  genvar g;
+
+  // Banks a pending refresh needs
+  wire pair_org = (csr_bank_org != ARD_ORG_8B);
+  wire [ARD_NBANK-1:0] all_banks = pair_org ? {ARD_NBANK{1'b1}} : {{(ARD_NBANK / 2) {1'b0}},
+      {(ARD_NBANK / 2) {1'b1}}};
+  wire [ARD_BANK_W-1:0] pair_bank = ref_bank ^ 4'd8;
+  reg [ARD_NBANK-1:0] ref_need;
+  always @* begin
+    if (!ref_pb) begin
+      ref_need = all_banks;
+    end else begin
+      ref_need = {ARD_NBANK{1'b0}};
+      ref_need[ref_bank] = 1'b1;
+      if (pair_org) ref_need[pair_bank] = 1'b1;
+    end
+  end
+
+  // Flatten both queues into one entry list
+  reg [ENT_N-1:0] ent_valid;
+  reg [ENT_N-1:0] ent_ready;
+  reg [ENT_N-1:0] ent_hit;
+  reg [ENT_N-1:0] ent_rank;
+  reg [ENT_N*ARD_BANK_W-1:0] ent_bank;
+  reg [ENT_N*ARD_ROW_W-1:0] ent_row;
+  reg [ENT_N-1:0] ent_due;
+  reg [ENT_N-1:0] ent_aged;
+  reg [ENT_N-1:0] ent_ll;
+  reg [ENT_N*ARD_AGE_W-1:0] ent_age;
+  always @* begin
+    for (e = 0; e < ARD_RQ_N; e = e + 1) begin
+      ent_valid[e] = txq_rq_valid[e];
+      ent_ready[e] = txq_rq_ready[e];
+      ent_hit[e] = txq_rq_hit[e];
+      ent_rank[e] = txq_rq_rank[e];
+      ent_bank[e*ARD_BANK_W+:ARD_BANK_W] = txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W];
+      ent_row[e*ARD_ROW_W+:ARD_ROW_W] = txq_rq_row[e*ARD_ROW_W+:ARD_ROW_W];
+      ent_due[e] = qos_rq_due[e];
+      ent_aged[e] = qos_rq_aged[e];
+      ent_ll[e] = txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_LL;
+      ent_age[e*ARD_AGE_W+:ARD_AGE_W] = qos_rq_age[e*ARD_AGE_W+:ARD_AGE_W];
+    end
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      ent_valid[ARD_RQ_N+e] = txq_wq_valid[e];
+      ent_ready[ARD_RQ_N+e] = txq_wq_ready[e];
+      ent_hit[ARD_RQ_N+e] = txq_wq_hit[e];
+      ent_rank[ARD_RQ_N+e] = txq_wq_rank[e];
+      ent_bank[(ARD_RQ_N+e)*ARD_BANK_W+:ARD_BANK_W] = txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W];
+      ent_row[(ARD_RQ_N+e)*ARD_ROW_W+:ARD_ROW_W] = txq_wq_row[e*ARD_ROW_W+:ARD_ROW_W];
+      ent_due[ARD_RQ_N+e] = sch_due_rd_any && txq_wq_blocks_rd[e];
+      ent_aged[ARD_RQ_N+e] = qos_wq_aged[e];
+      ent_ll[ARD_RQ_N+e] = txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_LL;
+      ent_age[(ARD_RQ_N+e)*ARD_AGE_W+:ARD_AGE_W] = qos_wq_age[e*ARD_AGE_W+:ARD_AGE_W];
+    end
+  end
+
+  // Qualify entries that need a row change in this rank. A due read or its blocker opens its
+  // row even while it waits, because the ban on its bank may hold back the entries it waits for.
+  reg [ENT_N-1:0] ent_elig;
+  reg [ENT_N*KEY_W-1:0] ent_key;
+  reg [ARD_BANK_W-1:0] eb;
+  reg ent_ban;
+  reg ent_pre_ok;
+  reg ent_act_ok;
+  always @* begin
+    for (e = 0; e < ENT_N; e = e + 1) begin
+      eb = ent_bank[e*ARD_BANK_W+:ARD_BANK_W];
+      ent_ban = bank_due_hit[eb] || (bank_due_miss[eb] && !ent_due[e]);
+      ent_pre_ok = bank_open[eb] && bank_pre_soon[eb] &&
+          (!bank_hit_any[eb] || ent_due[e] || ent_aged[e]);
+      ent_act_ok = !bank_open[eb] && bank_act_soon[eb] && !(ref_req && ref_urgent && ref_need[eb]);
+      ent_elig[e] = ent_valid[e] && (ent_ready[e] || ent_due[e]) && !ent_hit[e] &&
+          (ent_rank[e] == RANK[0]) && !ent_ban && (ent_pre_ok || ent_act_ok);
+      ent_key[e*KEY_W+:KEY_W] = {
+        ent_due[e],
+        ent_aged[e] || ent_ll[e],
+        (e >= ARD_RQ_N) == sch_wr_pref,
+        ent_age[e*ARD_AGE_W+:ARD_AGE_W]
+      };
+    end
+  end
+
+  // Pick a winner per group of eight
+  wire [GRPS-1:0] r1_valid;
+  wire [GRPS*GRP_W-1:0] r1_idx;
+  wire [GRPS*KEY_W-1:0] r1_key;
+  generate
+    for (g = 0; g < GRPS; g = g + 1) begin : g_grp
+      ard_sch_pick #(
+          .N(GRP_N),
+          .IDX_W(GRP_W),
+          .KEY_W(KEY_W)
+      ) u_pick (
+          .req_valid(ent_elig[g*GRP_N+:GRP_N]),
+          .req_key(ent_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
+          .pick_valid(r1_valid[g]),
+          .pick_idx(r1_idx[g*GRP_W+:GRP_W]),
+          .pick_key(r1_key[g*KEY_W+:KEY_W])
+      );
+    end
+  endgenerate
+
+  // Take the bank and row of each group winner
+  reg [GRPS*ARD_BANK_W-1:0] r1_bank;
+  reg [GRPS*ARD_ROW_W-1:0] r1_row;
+  reg [ENT_W-1:0] r1_ent;
+  always @* begin
+    for (k = 0; k < GRPS; k = k + 1) begin
+      r1_ent = {k[GSEL_W-1:0], r1_idx[k*GRP_W+:GRP_W]};
+      r1_bank[k*ARD_BANK_W+:ARD_BANK_W] = ent_bank[r1_ent*ARD_BANK_W+:ARD_BANK_W];
+      r1_row[k*ARD_ROW_W+:ARD_ROW_W] = ent_row[r1_ent*ARD_ROW_W+:ARD_ROW_W];
+    end
+  end
+
+  reg [GRPS-1:0] r1_valid_q;
+  reg [GRPS*ARD_BANK_W-1:0] r1_bank_q;
+  reg [GRPS*ARD_ROW_W-1:0] r1_row_q;
+  reg [GRPS*KEY_W-1:0] r1_key_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= {GRPS{1'b0}};
+    end else begin
+      r1_valid_q <= r1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_bank_q <= r1_bank;
+    r1_row_q  <= r1_row;
+    r1_key_q  <= r1_key;
+  end
+
+  // Rotate the groups each cycle so that equal keys take turns
+  reg [GSEL_W-1:0] rot_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rot_q <= {GSEL_W{1'b0}};
+    else rot_q <= rot_q + 1'b1;
+  end
+
+  wire [GRPS_PAD-1:0] pad_valid = {{(GRPS_PAD - GRPS) {1'b0}}, r1_valid_q};
+  wire [GRPS_PAD*KEY_W-1:0] pad_key = {{((GRPS_PAD - GRPS) * KEY_W) {1'b0}}, r1_key_q};
+  wire [GRPS_PAD-1:0] rot_valid;
+  wire [GRPS_PAD*KEY_W-1:0] rot_key;
+  generate
+    for (g = 0; g < GRPS_PAD; g = g + 1) begin : g_rot
+      localparam [GSEL_W-1:0] SLOT = g;
+      wire [GSEL_W-1:0] src = SLOT + rot_q;
+      assign rot_valid[g] = pad_valid[src];
+      assign rot_key[g*KEY_W+:KEY_W] = pad_key[src*KEY_W+:KEY_W];
+    end
+  endgenerate
+
+  // Pick the rank winner
+  wire r2_valid;
+  wire [GSEL_W-1:0] r2_slot;
+  wire [KEY_W-1:0] r2_key;
+  ard_sch_pick #(
+      .N(GRPS_PAD),
+      .IDX_W(GSEL_W),
+      .KEY_W(KEY_W)
+  ) u_final (
+      .req_valid(rot_valid),
+      .req_key(rot_key),
+      .pick_valid(r2_valid),
+      .pick_idx(r2_slot),
+      .pick_key(r2_key)
+  );
+
+  wire [GSEL_W-1:0] r2_grp = r2_slot + rot_q;
+  wire [GRPS_PAD*ARD_BANK_W-1:0] pad_bank = {{((GRPS_PAD - GRPS) * ARD_BANK_W) {1'b0}}, r1_bank_q};
+  wire [GRPS_PAD*ARD_ROW_W-1:0] pad_row = {{((GRPS_PAD - GRPS) * ARD_ROW_W) {1'b0}}, r1_row_q};
+  wire [ARD_BANK_W-1:0] r2_bank = pad_bank[r2_grp*ARD_BANK_W+:ARD_BANK_W];
+  wire [ARD_ROW_W-1:0] r2_row = pad_row[r2_grp*ARD_ROW_W+:ARD_ROW_W];
+  wire r2_open = bank_open[r2_bank];
+
+  // Skip a winner whose hit flag lags an activate of its own row
+  wire r2_stale = r2_open && (bank_open_row[r2_bank*ARD_ROW_W+:ARD_ROW_W] == r2_row);
+  wire r2_ref_block = !r2_open && ref_req && ref_urgent && ref_need[r2_bank];
+  // Recheck the due-read ban with summaries one cycle newer than stage one saw
+  wire r2_ban = bank_due_hit[r2_bank] || (bank_due_miss[r2_bank] && !r2_key[KEY_W-1]);
+  wire entry_go = r2_valid && !r2_stale && !r2_ref_block && !r2_ban;
+  wire entry_urgent = r2_key[KEY_W-1];
+
+  // Prepare the refresh command
+  wire [ARD_NBANK-1:0] ref_open = bank_open & ref_need;
+  wire ref_any_open = |ref_open;
+  wire ref_pair_tmr = !pair_org || bank_rowtmr_soon[pair_bank];
+  reg [ARD_BANK_W-1:0] ref_pre_bank;
+  always @* begin
+    ref_pre_bank = ref_bank;
+    if (!bank_open[ref_bank]) ref_pre_bank = pair_bank;
+  end
+
+  reg [ARD_CMD_W-1:0] ref_code;
+  reg [ARD_BANK_W-1:0] ref_cmd_bank;
+  reg ref_ready;
+  always @* begin
+    if (!ref_pb) begin
+      ref_code = ref_any_open ? ARD_CMD_PREA : ARD_CMD_REFAB;
+      ref_cmd_bank = {ARD_BANK_W{1'b0}};
+      ref_ready = ref_any_open ? rank_prea_soon : &(bank_rowtmr_soon | ~all_banks);
+    end else if (ref_any_open) begin
+      ref_code = ARD_CMD_PRE;
+      ref_cmd_bank = ref_pre_bank;
+      ref_ready = bank_pre_soon[ref_pre_bank];
+    end else begin
+      ref_code = ARD_CMD_REFPB;
+      ref_cmd_bank = ref_bank;
+      ref_ready = bank_rowtmr_soon[ref_bank] && ref_pair_tmr && rank_pbr_soon;
+    end
+  end
+
+  // Refresh early only where no entry waits, or when the banks are already closed
+  wire ref_allowed = ref_req && (ref_urgent || !(|(bank_pend & ref_need)) ||
+      (!ref_any_open && !(r2_valid && ref_need[r2_bank])));
+
+  // Close idle banks under the timer and closed policies
+  reg idle_valid;
+  reg [ARD_BANK_W-1:0] idle_bank;
+  always @* begin
+    idle_valid = 1'b0;
+    idle_bank  = {ARD_BANK_W{1'b0}};
+    for (k = ARD_NBANK - 1; k >= 0; k = k - 1) begin
+      if (bank_idle_close[k] && bank_open[k] && !bank_hit_any[k] && bank_pre_soon[k]) begin
+        idle_valid = 1'b1;
+        idle_bank  = k[ARD_BANK_W-1:0];
+      end
+    end
+  end
+
+  // Register the row candidate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid  <= 1'b0;
+      row_code   <= ARD_CMD_NOP;
+      row_bank   <= {ARD_BANK_W{1'b0}};
+      row_row    <= {ARD_ROW_W{1'b0}};
+      row_urgent <= 1'b0;
+    end else if (ref_allowed && ref_urgent && ref_ready) begin
+      row_valid  <= 1'b1;
+      row_code   <= ref_code;
+      row_bank   <= ref_cmd_bank;
+      row_urgent <= 1'b1;
+    end else if (entry_go) begin
+      row_valid  <= 1'b1;
+      row_code   <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
+      row_bank   <= r2_bank;
+      row_row    <= r2_row;
+      row_urgent <= entry_urgent;
+    end else if (ref_allowed && ref_ready) begin
+      row_valid  <= 1'b1;
+      row_code   <= ref_code;
+      row_bank   <= ref_cmd_bank;
+      row_urgent <= ref_urgent;
+    end else if (idle_valid) begin
+      row_valid  <= 1'b1;
+      row_code   <= ARD_CMD_PRE;
+      row_bank   <= idle_bank;
+      row_urgent <= 1'b0;
+    end else begin
+      row_valid  <= 1'b0;
+      row_urgent <= 1'b0;
+    end
+  end
+
+endmodule
