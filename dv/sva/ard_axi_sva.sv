@@ -1,0 +1,275 @@
+// AXI port checkers
+
+module ard_axi_sva (
+    input             clk,
+    input             rst_n,
+    input             csr_bl32,
+    input [      7:0] s_awready,
+    input [      7:0] s_wready,
+    input [      7:0] s_arready,
+    input [      7:0] s_wvalid,
+    input [      7:0] s_bvalid,
+    input [      7:0] s_bready,
+    input [  8*8-1:0] s_bid,
+    input [  8*2-1:0] s_bresp,
+    input [      7:0] s_rvalid,
+    input [      7:0] s_rready,
+    input [  8*8-1:0] s_rid,
+    input [8*128-1:0] s_rdata,
+    input [  8*2-1:0] s_rresp,
+    input [      7:0] s_rlast,
+    input [      7:0] axi_rd_valid,
+    input [      7:0] qos_rd_ready,
+    input [ 8*33-1:0] axi_rd_addr,
+    input [  8*7-1:0] axi_rd_rbl,
+    input [      7:0] axi_wr_valid,
+    input [      7:0] qos_wr_ready,
+    input [ 8*33-1:0] axi_wr_addr,
+    input [  8*7-1:0] axi_wr_wbl,
+    input [ 8*64-1:0] axi_wr_mask,
+    input             txq_mrg_valid,
+    input             txq_fwd_valid,
+    input             axi_merge_done,
+    input             axi_fwd_done
+);
+
+  // No port accepts a transfer in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> (s_awready == 8'd0) && (s_wready == 8'd0) && (s_arready == 8'd0));
+
+  genvar port;
+  generate
+    for (port = 0; port < 8; port = port + 1) begin : g_port
+      a_b_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_bvalid[port] && !s_bready[port] |=> s_bvalid[port] && $stable(
+          s_bid[port*8+:8]
+      ) && $stable(
+          s_bresp[port*2+:2]
+      ));
+
+      a_r_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_rvalid[port] && !s_rready[port] |=> s_rvalid[port] && $stable(
+          s_rid[port*8+:8]
+      ) && $stable(
+          s_rdata[port*128+:128]
+      ) && $stable(
+          s_rresp[port*2+:2]
+      ) && $stable(
+          s_rlast[port]
+      ));
+
+      a_rd_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axi_rd_valid[port] && !qos_rd_ready[port] |=> axi_rd_valid[port] &&
+          $stable(
+          axi_rd_addr[port*33+:33]
+      ) && $stable(
+          axi_rd_rbl[port*7+:7]
+      ));
+
+      a_wr_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axi_wr_valid[port] && !qos_wr_ready[port] |=> axi_wr_valid[port] &&
+          $stable(
+          axi_wr_addr[port*33+:33]
+      ) && $stable(
+          axi_wr_wbl[port*7+:7]
+      ) && $stable(
+          axi_wr_mask[port*64+:64]
+      ));
+
+      a_rd_req_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axi_rd_valid[port] |-> (axi_rd_addr[port*33+:5] == 5'd0) && (!csr_bl32 || !axi_rd_addr[port*33+5]));
+
+      a_wr_req_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axi_wr_valid[port] |-> (axi_wr_addr[port*33+:5] == 5'd0) && (!csr_bl32 || !axi_wr_addr[port*33+5]));
+
+      a_wr_mask_in_access :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axi_wr_valid[port] && !csr_bl32 |-> (axi_wr_mask[port*64+32+:32] == 32'd0));
+
+      a_rd_ready_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) qos_rd_ready[port] |-> axi_rd_valid[port]);
+
+      a_wr_ready_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ready[port] |-> axi_wr_valid[port]);
+    end
+  endgenerate
+
+  // One copy of each kind in flight
+  logic merge_busy_q;
+  logic fwd_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_busy_q <= 1'b0;
+      fwd_busy_q   <= 1'b0;
+    end else begin
+      if (txq_mrg_valid) merge_busy_q <= 1'b1;
+      else if (axi_merge_done) merge_busy_q <= 1'b0;
+      if (txq_fwd_valid) fwd_busy_q <= 1'b1;
+      else if (axi_fwd_done) fwd_busy_q <= 1'b0;
+    end
+  end
+
+  a_merge_one :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_mrg_valid |-> !merge_busy_q || axi_merge_done);
+
+  a_merge_done :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_merge_done |-> merge_busy_q);
+
+  a_fwd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_fwd_valid |-> !fwd_busy_q || axi_fwd_done);
+
+  a_fwd_done :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_fwd_done |-> fwd_busy_q);
+
+endmodule
+
+// Port FIFO checker
+module ard_axi_fifo_sva (
+    input clk,
+    input rst_n,
+    input push,
+    input full
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && full));
+
+endmodule
+
+// Free list checker
+module ard_axi_alloc_sva #(
+    parameter NLINE  = 128,
+    parameter LINE_W = 7
+) (
+    input              clk,
+    input              rst_n,
+    input [ NLINE-1:0] alloc_free_map_q,
+    input [  LINE_W:0] alloc_free_cnt_q,
+    input [ NLINE-1:0] free_set,
+    input              alloc_valid,
+    input [LINE_W-1:0] alloc_line,
+    input [  LINE_W:0] alloc_reserve
+);
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_set & alloc_free_map_q) == '0);
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      alloc_free_map_q
+  ) == alloc_free_cnt_q);
+
+  // Free lines always cover what ports below their quota are owed
+  a_quota_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_free_cnt_q >= alloc_reserve);
+
+  a_alloc_free_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_free_map_q[alloc_line]);
+
+endmodule
+
+// Return buffer checker
+module ard_axi_rbuf_sva (
+    input           clk,
+    input           rst_n,
+    input           csr_bl32,
+    input [    7:0] rp_free_valid,
+    input [8*7-1:0] rp_free_line,
+    input [    7:0] rp_rb_valid,
+    input [8*7-1:0] rp_rb_line,
+    input [  511:0] rb_valid_q
+);
+
+  genvar port;
+  genvar other;
+  generate
+    for (port = 0; port < 8; port = port + 1) begin : g_port
+      // A line returns to the free list only with all its beats written
+      a_free_complete :
+      assert property (@(posedge clk) disable iff (!rst_n) rp_free_valid[port] |-> rb_valid_q[{
+        rp_free_line[port*7+:7], (csr_bl32?2'd3 : 2'd1)
+      }]);
+
+      // and never while a read of it waits for its slice
+      for (other = 0; other < 8; other = other + 1) begin : g_other
+        a_free_not_read :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(rp_free_valid[port] && rp_rb_valid[other] &&
+            (rp_free_line[port*7+:7] == rp_rb_line[other*7+:7])));
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind ard_axi_rbuf ard_axi_rbuf_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .csr_bl32     (csr_bl32),
+    .rp_free_valid(rp_free_valid),
+    .rp_free_line (rp_free_line),
+    .rp_rb_valid  (rp_rb_valid),
+    .rp_rb_line   (rp_rb_line),
+    .rb_valid_q   (rb_valid_q)
+);
+
+bind ard_axi ard_axi_sva u_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_bl32      (csr_bl32),
+    .s_awready     (s_awready),
+    .s_wready      (s_wready),
+    .s_arready     (s_arready),
+    .s_wvalid      (s_wvalid),
+    .s_bvalid      (s_bvalid),
+    .s_bready      (s_bready),
+    .s_bid         (s_bid),
+    .s_bresp       (s_bresp),
+    .s_rvalid      (s_rvalid),
+    .s_rready      (s_rready),
+    .s_rid         (s_rid),
+    .s_rdata       (s_rdata),
+    .s_rresp       (s_rresp),
+    .s_rlast       (s_rlast),
+    .axi_rd_valid  (axi_rd_valid),
+    .qos_rd_ready  (qos_rd_ready),
+    .axi_rd_addr   (axi_rd_addr),
+    .axi_rd_rbl    (axi_rd_rbl),
+    .axi_wr_valid  (axi_wr_valid),
+    .qos_wr_ready  (qos_wr_ready),
+    .axi_wr_addr   (axi_wr_addr),
+    .axi_wr_wbl    (axi_wr_wbl),
+    .axi_wr_mask   (axi_wr_mask),
+    .txq_mrg_valid (txq_mrg_valid),
+    .txq_fwd_valid (txq_fwd_valid),
+    .axi_merge_done(axi_merge_done),
+    .axi_fwd_done  (axi_fwd_done)
+);
+
+bind ard_axi_fifo ard_axi_fifo_sva u_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full)
+);
+
+bind ard_axi_alloc ard_axi_alloc_sva #(
+    .NLINE (NLINE),
+    .LINE_W(LINE_W)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .alloc_free_map_q(alloc_free_map_q),
+    .alloc_free_cnt_q(alloc_free_cnt_q),
+    .free_set        (free_set),
+    .alloc_valid     (alloc_valid),
+    .alloc_line      (alloc_line),
+    .alloc_reserve   (alloc_reserve)
+);

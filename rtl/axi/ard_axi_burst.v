@@ -1,0 +1,45 @@
+// Burst check
+
+module ard_axi_burst (
+    input  [32:0] burst_addr,
+    input  [ 7:0] burst_len,
+    input  [ 2:0] burst_size,
+    input  [ 1:0] burst_type,
+    input  [33:0] map_data_limit,
+    output [ 1:0] burst_resp,
+    output        burst_wrap,
+    output [11:0] burst_wmask
+);
+
+  // Only part of the shared set is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Shifts and one page-offset add, so the check fits one cycle
+  wire [11:0] burst_low_mask = ~(12'hfff << burst_size);
+  wire [11:0] burst_aligned = burst_addr[11:0] & ~burst_low_mask;
+  wire [12:0] burst_last_lo = ({1'b0, burst_aligned} + ({5'd0, burst_len} << burst_size)) |
+      {1'b0, burst_low_mask};
+  wire burst_len_wrap_ok = (burst_len == 8'd1) || (burst_len == 8'd3) || (burst_len == 8'd7) ||
+      (burst_len == 8'd15);
+
+  // Highest byte the burst touches
+  wire [33:0] burst_top_incr = {1'b0, burst_addr[32:12], burst_last_lo[11:0]};
+  wire [33:0] burst_top_wrap = {1'b0, burst_addr | {21'd0, burst_wmask}};
+  wire [33:0] burst_top = burst_wrap ? burst_top_wrap : burst_top_incr;
+
+  // Protocol errors answer SLVERR, addresses past the limit DECERR
+  wire burst_slverr = (burst_type != ARD_AXI_INCR && burst_type != ARD_AXI_WRAP) ||
+      (burst_size > 3'd4) || (!burst_wrap && burst_last_lo[12]) ||
+      (burst_wrap && (!burst_len_wrap_ok || (burst_addr[11:0] != burst_aligned)));
+  wire burst_decerr = (burst_top >= map_data_limit);
+
+  assign burst_resp = burst_slverr ? ARD_RESP_SLVERR :
+      (burst_decerr ? ARD_RESP_DECERR : ARD_RESP_OKAY);
+  assign burst_wrap = (burst_type == ARD_AXI_WRAP);
+
+  // Wrap lengths are one less than a power of two
+  assign burst_wmask = ({4'd0, burst_len} << burst_size) | burst_low_mask;
+
+endmodule
