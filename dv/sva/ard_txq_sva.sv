@@ -1,0 +1,206 @@
+// Transaction queue checker
+
+module ard_txq_sva (
+    input        clk,
+    input        rst_n,
+    input        qos_rd_ins_valid,
+    input [ 2:0] qos_rd_ins_port,
+    input [27:0] qos_rd_ins_laddr,
+    input [ 6:0] qos_rd_ins_rbl,
+    input        qos_wr_ins_valid,
+    input [ 2:0] qos_wr_ins_port,
+    input [27:0] qos_wr_ins_laddr,
+    input [ 6:0] qos_wr_ins_wbl,
+    input [63:0] qos_wr_ins_mask,
+    input        txq_rd_ins_ready,
+    input        txq_wr_ins_ready,
+    input        bnk_col_issue_valid,
+    input        bnk_col_issue_wr,
+    input [ 5:0] bnk_col_issue_idx,
+    input        axi_merge_done,
+    input        axi_fwd_done,
+    input        txq_rd_alloc_valid,
+    input [ 5:0] txq_rd_alloc_idx,
+    input        txq_wr_alloc_valid,
+    input [ 4:0] txq_wr_alloc_idx,
+    input [ 1:0] txq_rd_rel_cnt,
+    input [ 1:0] txq_wr_rel_cnt,
+    input [ 7:0] txq_wr_vis,
+    input        txq_fwd_valid,
+    input        txq_mrg_valid,
+    input        txq_free_valid,
+    input        txq_rq_empty,
+    input        txq_wq_empty,
+    input [63:0] txq_rq_valid,
+    input [63:0] txq_rq_ready,
+    input [31:0] txq_wq_valid,
+    input [31:0] txq_wq_ready,
+    input [31:0] txq_wq_lock,
+    input        txq_rd_dep_wr,
+    input [31:0] txq_wq_blocks_rd,
+    input [63:0] rq_dep_valid_q,
+    input [31:0] wq_young_q,
+    input [31:0] wq_pred_valid_q,
+    input        fwd_active_q,
+    input [ 4:0] fwd_idx_q,
+    input        mrg_active_q,
+    input [ 4:0] mrg_idx_q,
+    input [ 5:0] rq_next_idx_q,
+    input        rq_next_valid_q,
+    input [ 4:0] wq_next_idx_q,
+    input        wq_next_valid_q
+);
+
+  reg fwd_open_q;
+  reg mrg_open_q;
+
+  // Count copies in flight from the outside view
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_open_q <= 1'b0;
+      mrg_open_q <= 1'b0;
+    end else begin
+      if (txq_fwd_valid) fwd_open_q <= 1'b1;
+      else if (axi_fwd_done) fwd_open_q <= 1'b0;
+      if (txq_mrg_valid) mrg_open_q <= 1'b1;
+      else if (axi_merge_done) mrg_open_q <= 1'b0;
+    end
+  end
+
+  // Insert handshakes
+  a_rd_ins_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && $stable(qos_rd_ins_laddr)
+      && $stable(qos_rd_ins_port) && $stable(qos_rd_ins_rbl));
+  a_wr_ins_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && $stable(qos_wr_ins_laddr)
+      && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask));
+
+  // Free pointers never name a valid entry
+  a_rq_free_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rq_next_valid_q |-> !txq_rq_valid[rq_next_idx_q]);
+  a_wq_free_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wq_next_valid_q |-> !txq_wq_valid[wq_next_idx_q]);
+
+  // Allocations land in valid entries
+  a_rd_alloc_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txq_rd_alloc_valid |-> txq_rq_valid[txq_rd_alloc_idx]);
+  a_wr_alloc_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txq_wr_alloc_valid |-> txq_wq_valid[txq_wr_alloc_idx]);
+
+  // Only ready entries issue
+  a_rd_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bnk_col_issue_valid && !bnk_col_issue_wr |-> txq_rq_ready[bnk_col_issue_idx]);
+  a_wr_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bnk_col_issue_valid && bnk_col_issue_wr |->
+      txq_wq_ready[bnk_col_issue_idx[4:0]] && !txq_wq_lock[bnk_col_issue_idx[4:0]]);
+
+  // Flags stay inside valid entries
+  a_rq_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (txq_rq_ready & ~txq_rq_valid) == 64'd0);
+  a_wq_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (txq_wq_ready & ~txq_wq_valid) == 32'd0);
+  a_wq_flags_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((txq_wq_lock | txq_wq_blocks_rd | wq_young_q | wq_pred_valid_q) & ~txq_wq_valid) == 32'd0);
+  a_ready_not_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (txq_wq_ready & txq_wq_lock) == 32'd0);
+  a_rd_ready_no_dep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txq_rq_ready & rq_dep_valid_q) == 64'd0);
+  a_dep_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txq_rd_dep_wr == |(txq_rq_valid & rq_dep_valid_q));
+  a_empty_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txq_rq_empty -> txq_rq_valid == 64'd0) && (txq_wq_empty -> txq_wq_valid == 32'd0));
+
+  // Locks only while a copy slot holds the entry
+  a_lock_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $countones(txq_wq_lock) <= (32'(fwd_active_q) + 32'(mrg_active_q)));
+  a_fwd_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_active_q && txq_wq_valid[fwd_idx_q] |-> txq_wq_lock[fwd_idx_q]);
+  a_mrg_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mrg_active_q |-> txq_wq_lock[mrg_idx_q] && txq_wq_valid[mrg_idx_q]);
+  a_fwd_copy_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_open_q |-> fwd_active_q);
+  a_mrg_copy_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_open_q |-> mrg_active_q);
+
+  // One copy of each kind in flight
+  a_one_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_fwd_valid |-> !fwd_open_q);
+  a_one_mrg :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_mrg_valid |-> !mrg_open_q);
+  a_copy_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(txq_mrg_valid && txq_free_valid));
+
+  // Pulses and counts in range
+  a_vis_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(txq_wr_vis));
+  a_rel_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txq_rd_rel_cnt <= 2'd2 && txq_wr_rel_cnt <= 2'd2);
+
+endmodule
+
+bind ard_txq ard_txq_sva u_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .qos_rd_ins_valid   (qos_rd_ins_valid),
+    .qos_rd_ins_port    (qos_rd_ins_port),
+    .qos_rd_ins_laddr   (qos_rd_ins_laddr),
+    .qos_rd_ins_rbl     (qos_rd_ins_rbl),
+    .qos_wr_ins_valid   (qos_wr_ins_valid),
+    .qos_wr_ins_port    (qos_wr_ins_port),
+    .qos_wr_ins_laddr   (qos_wr_ins_laddr),
+    .qos_wr_ins_wbl     (qos_wr_ins_wbl),
+    .qos_wr_ins_mask    (qos_wr_ins_mask),
+    .txq_rd_ins_ready   (txq_rd_ins_ready),
+    .txq_wr_ins_ready   (txq_wr_ins_ready),
+    .bnk_col_issue_valid(bnk_col_issue_valid),
+    .bnk_col_issue_wr   (bnk_col_issue_wr),
+    .bnk_col_issue_idx  (bnk_col_issue_idx),
+    .axi_merge_done     (axi_merge_done),
+    .axi_fwd_done       (axi_fwd_done),
+    .txq_rd_alloc_valid (txq_rd_alloc_valid),
+    .txq_rd_alloc_idx   (txq_rd_alloc_idx),
+    .txq_wr_alloc_valid (txq_wr_alloc_valid),
+    .txq_wr_alloc_idx   (txq_wr_alloc_idx),
+    .txq_rd_rel_cnt     (txq_rd_rel_cnt),
+    .txq_wr_rel_cnt     (txq_wr_rel_cnt),
+    .txq_wr_vis         (txq_wr_vis),
+    .txq_fwd_valid      (txq_fwd_valid),
+    .txq_mrg_valid      (txq_mrg_valid),
+    .txq_free_valid     (txq_free_valid),
+    .txq_rq_empty       (txq_rq_empty),
+    .txq_wq_empty       (txq_wq_empty),
+    .txq_rq_valid       (txq_rq_valid),
+    .txq_rq_ready       (txq_rq_ready),
+    .txq_wq_valid       (txq_wq_valid),
+    .txq_wq_ready       (txq_wq_ready),
+    .txq_wq_lock        (txq_wq_lock),
+    .txq_rd_dep_wr      (txq_rd_dep_wr),
+    .txq_wq_blocks_rd   (txq_wq_blocks_rd),
+    .rq_dep_valid_q     (rq_dep_valid_q),
+    .wq_young_q         (wq_young_q),
+    .wq_pred_valid_q    (wq_pred_valid_q),
+    .fwd_active_q       (fwd_active_q),
+    .fwd_idx_q          (fwd_idx_q),
+    .mrg_active_q       (mrg_active_q),
+    .mrg_idx_q          (mrg_idx_q),
+    .rq_next_idx_q      (rq_next_idx_q),
+    .rq_next_valid_q    (rq_next_valid_q),
+    .wq_next_idx_q      (wq_next_idx_q),
+    .wq_next_valid_q    (wq_next_valid_q)
+);

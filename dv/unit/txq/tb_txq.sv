@@ -1,0 +1,1271 @@
+// Transaction queue unit testbench
+
+module tb_txq;
+
+  localparam RQ_N = 64;
+  localparam WQ_N = 32;
+  localparam NBUF = 128;
+  localparam NLINE = 256;
+  localparam RAND_LINES = 8;
+  localparam DRAIN_LIMIT = 20000;
+
+  // Clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT inputs
+  reg csr_bl32;
+  reg qos_rd_ins_valid;
+  reg [2:0] qos_rd_ins_port;
+  reg [1:0] qos_rd_ins_class;
+  reg [27:0] qos_rd_ins_laddr;
+  reg qos_rd_ins_rank;
+  reg [3:0] qos_rd_ins_bank;
+  reg [17:0] qos_rd_ins_row;
+  reg [5:0] qos_rd_ins_col;
+  reg [6:0] qos_rd_ins_rbl;
+  reg qos_wr_ins_valid;
+  reg [2:0] qos_wr_ins_port;
+  reg [1:0] qos_wr_ins_class;
+  reg [27:0] qos_wr_ins_laddr;
+  reg qos_wr_ins_rank;
+  reg [3:0] qos_wr_ins_bank;
+  reg [17:0] qos_wr_ins_row;
+  reg [5:0] qos_wr_ins_col;
+  reg [6:0] qos_wr_ins_wbl;
+  reg [63:0] qos_wr_ins_mask;
+  reg [31:0] bnk_open;
+  reg [32*18-1:0] bnk_open_row;
+  reg [1:0] bnk_ev_valid;
+  reg [7:0] bnk_ev_code;
+  reg [1:0] bnk_ev_rank;
+  reg [7:0] bnk_ev_bank;
+  reg [35:0] bnk_ev_row;
+  reg [1:0] bnk_ev_ap;
+  reg bnk_col_issue_valid;
+  reg bnk_col_issue_wr;
+  reg [5:0] bnk_col_issue_idx;
+  reg bnk_col_drop_valid;
+  reg bnk_col_drop_wr;
+  reg [5:0] bnk_col_drop_idx;
+  reg [63:0] sch_rq_busy;
+  reg [31:0] sch_wq_busy;
+  reg axi_merge_done;
+  reg axi_fwd_done;
+
+  // DUT outputs
+  wire txq_rd_ins_ready;
+  wire txq_wr_ins_ready;
+  wire txq_rd_alloc_valid;
+  wire [5:0] txq_rd_alloc_idx;
+  wire [2:0] txq_rd_alloc_port;
+  wire txq_wr_alloc_valid;
+  wire [4:0] txq_wr_alloc_idx;
+  wire [2:0] txq_wr_alloc_port;
+  wire [1:0] txq_rd_rel_cnt;
+  wire [1:0] txq_wr_rel_cnt;
+  wire [7:0] txq_wr_vis;
+  wire txq_fwd_valid;
+  wire [6:0] txq_fwd_wbl;
+  wire [6:0] txq_fwd_rbl;
+  wire txq_mrg_valid;
+  wire [6:0] txq_mrg_src;
+  wire [6:0] txq_mrg_dst;
+  wire [63:0] txq_mrg_mask;
+  wire txq_free_valid;
+  wire [6:0] txq_free_wbl;
+  wire txq_rq_empty;
+  wire txq_wq_empty;
+  wire [1:0] txq_rank_pending;
+  wire [63:0] txq_rq_valid;
+  wire [63:0] txq_rq_ready;
+  wire [63:0] txq_rq_hit;
+  wire [63:0] txq_rq_rank;
+  wire [64*4-1:0] txq_rq_bank;
+  wire [64*18-1:0] txq_rq_row;
+  wire [64*6-1:0] txq_rq_col;
+  wire [64*2-1:0] txq_rq_class;
+  wire [64*7-1:0] txq_rq_rbl;
+  wire [31:0] txq_wq_valid;
+  wire [31:0] txq_wq_ready;
+  wire [31:0] txq_wq_hit;
+  wire [31:0] txq_wq_rank;
+  wire [32*4-1:0] txq_wq_bank;
+  wire [32*18-1:0] txq_wq_row;
+  wire [32*6-1:0] txq_wq_col;
+  wire [32*2-1:0] txq_wq_class;
+  wire [32*7-1:0] txq_wq_wbl;
+  wire [32*64-1:0] txq_wq_mask;
+  wire [31:0] txq_wq_lock;
+  wire txq_rd_dep_wr;
+  wire [31:0] txq_wq_blocks_rd;
+
+  ard_txq dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_bl32           (csr_bl32),
+      .qos_rd_ins_valid   (qos_rd_ins_valid),
+      .qos_rd_ins_port    (qos_rd_ins_port),
+      .qos_rd_ins_class   (qos_rd_ins_class),
+      .qos_rd_ins_laddr   (qos_rd_ins_laddr),
+      .qos_rd_ins_rank    (qos_rd_ins_rank),
+      .qos_rd_ins_bank    (qos_rd_ins_bank),
+      .qos_rd_ins_row     (qos_rd_ins_row),
+      .qos_rd_ins_col     (qos_rd_ins_col),
+      .qos_rd_ins_rbl     (qos_rd_ins_rbl),
+      .qos_wr_ins_valid   (qos_wr_ins_valid),
+      .qos_wr_ins_port    (qos_wr_ins_port),
+      .qos_wr_ins_class   (qos_wr_ins_class),
+      .qos_wr_ins_laddr   (qos_wr_ins_laddr),
+      .qos_wr_ins_rank    (qos_wr_ins_rank),
+      .qos_wr_ins_bank    (qos_wr_ins_bank),
+      .qos_wr_ins_row     (qos_wr_ins_row),
+      .qos_wr_ins_col     (qos_wr_ins_col),
+      .qos_wr_ins_wbl     (qos_wr_ins_wbl),
+      .qos_wr_ins_mask    (qos_wr_ins_mask),
+      .bnk_open           (bnk_open),
+      .bnk_open_row       (bnk_open_row),
+      .bnk_ev_valid       (bnk_ev_valid),
+      .bnk_ev_code        (bnk_ev_code),
+      .bnk_ev_rank        (bnk_ev_rank),
+      .bnk_ev_bank        (bnk_ev_bank),
+      .bnk_ev_row         (bnk_ev_row),
+      .bnk_ev_ap          (bnk_ev_ap),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr   (bnk_col_issue_wr),
+      .bnk_col_issue_idx  (bnk_col_issue_idx),
+      .bnk_col_drop_valid (bnk_col_drop_valid),
+      .bnk_col_drop_wr    (bnk_col_drop_wr),
+      .bnk_col_drop_idx   (bnk_col_drop_idx),
+      .sch_rq_busy        (sch_rq_busy),
+      .sch_wq_busy        (sch_wq_busy),
+      .axi_merge_done     (axi_merge_done),
+      .axi_fwd_done       (axi_fwd_done),
+      .txq_rd_ins_ready   (txq_rd_ins_ready),
+      .txq_wr_ins_ready   (txq_wr_ins_ready),
+      .txq_rd_alloc_valid (txq_rd_alloc_valid),
+      .txq_rd_alloc_idx   (txq_rd_alloc_idx),
+      .txq_rd_alloc_port  (txq_rd_alloc_port),
+      .txq_wr_alloc_valid (txq_wr_alloc_valid),
+      .txq_wr_alloc_idx   (txq_wr_alloc_idx),
+      .txq_wr_alloc_port  (txq_wr_alloc_port),
+      .txq_rd_rel_cnt     (txq_rd_rel_cnt),
+      .txq_wr_rel_cnt     (txq_wr_rel_cnt),
+      .txq_wr_vis         (txq_wr_vis),
+      .txq_fwd_valid      (txq_fwd_valid),
+      .txq_fwd_wbl        (txq_fwd_wbl),
+      .txq_fwd_rbl        (txq_fwd_rbl),
+      .txq_mrg_valid      (txq_mrg_valid),
+      .txq_mrg_src        (txq_mrg_src),
+      .txq_mrg_dst        (txq_mrg_dst),
+      .txq_mrg_mask       (txq_mrg_mask),
+      .txq_free_valid     (txq_free_valid),
+      .txq_free_wbl       (txq_free_wbl),
+      .txq_rq_empty       (txq_rq_empty),
+      .txq_wq_empty       (txq_wq_empty),
+      .txq_rank_pending   (txq_rank_pending),
+      .txq_rq_valid       (txq_rq_valid),
+      .txq_rq_ready       (txq_rq_ready),
+      .txq_rq_hit         (txq_rq_hit),
+      .txq_rq_rank        (txq_rq_rank),
+      .txq_rq_bank        (txq_rq_bank),
+      .txq_rq_row         (txq_rq_row),
+      .txq_rq_col         (txq_rq_col),
+      .txq_rq_class       (txq_rq_class),
+      .txq_rq_rbl         (txq_rq_rbl),
+      .txq_wq_valid       (txq_wq_valid),
+      .txq_wq_ready       (txq_wq_ready),
+      .txq_wq_hit         (txq_wq_hit),
+      .txq_wq_rank        (txq_wq_rank),
+      .txq_wq_bank        (txq_wq_bank),
+      .txq_wq_row         (txq_wq_row),
+      .txq_wq_col         (txq_wq_col),
+      .txq_wq_class       (txq_wq_class),
+      .txq_wq_wbl         (txq_wq_wbl),
+      .txq_wq_mask        (txq_wq_mask),
+      .txq_wq_lock        (txq_wq_lock),
+      .txq_rd_dep_wr      (txq_rd_dep_wr),
+      .txq_wq_blocks_rd   (txq_wq_blocks_rd)
+  );
+
+  // Loop bounds kept in variables so that loops stay loops in every simulator
+  int rq_n = RQ_N;
+  int wq_n = WQ_N;
+  int nbuf = NBUF;
+  int nline = NLINE;
+  int nbyte = 64;
+  int nbank = 16;
+  int nrank = 2;
+
+  // Scoreboard counters
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Seeded generator, the same in every simulator
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    rnd = (range == 0) ? 0 : rng_state % range;
+  endfunction
+
+  // Line geometry: two ranks, two banks, two rows per bank among the random lines
+  function automatic bit [27:0] line_laddr(input int line);
+    line_laddr = csr_bl32 ? 28'(line * 2) : 28'(line);
+  endfunction
+
+  function automatic bit line_rank(input int line);
+    line_rank = line[0];
+  endfunction
+
+  function automatic bit [3:0] line_bank(input int line);
+    line_bank = 4'((line >> 1) & 1);
+  endfunction
+
+  function automatic bit [17:0] line_row(input int line);
+    line_row = 18'(line >> 2);
+  endfunction
+
+  function automatic int access_bytes();
+    access_bytes = csr_bl32 ? 64 : 32;
+  endfunction
+
+  // Data model: every byte holds the version of the write that produced it
+  int wbuf[NBUF][64];
+  bit wbl_used[NBUF];
+  bit rbl_used[NBUF];
+  int rd_expect[NBUF][64];
+  int rd_line[NBUF];
+  int ref_mem[NLINE][64];
+  int dram[NLINE][64];
+  int version = 0;
+
+  // Entry bookkeeping from the DUT's allocation reports
+  int rq_rbl_of[RQ_N];
+  bit rq_known[RQ_N];
+  int wq_line_of[WQ_N];
+  int wq_wbl_of[WQ_N];
+  bit [63:0] wq_mask_of[WQ_N];
+  bit wq_known[WQ_N];
+  int line_writes[NLINE][$];
+
+  // Credits as the insert arbiter counts them
+  int rd_credit;
+  int wr_credit;
+  int rd_rel_seen = 0;
+  int wr_rel_seen = 0;
+
+  // Pending inserts (held until accepted)
+  bit rd_pend;
+  int rd_pend_line;
+  int rd_pend_rbl;
+  bit wr_pend;
+  int wr_pend_line;
+  int wr_pend_wbl;
+  bit [63:0] wr_pend_mask;
+
+  // Inserts accepted in the previous cycle
+  bit acc_rd;
+  int acc_rd_rbl;
+  int acc_rd_line;
+  int acc_rd_port;
+  bit acc_wr;
+  int acc_wr_wbl;
+  int acc_wr_line;
+  int acc_wr_port;
+  bit [63:0] acc_wr_mask;
+
+  // Scripted inserts and picks
+  bit script_mode = 1'b0;
+  int script_rd_q[$];
+  int script_wr_q[$];
+  bit [63:0] script_wr_mask_q[$];
+  bit pick_en = 1'b1;
+  bit rows_en = 1'b1;
+  bit force_pick = 1'b0;
+  bit force_pick_wr;
+  int force_pick_idx;
+  bit force_pick_drop;
+  bit force_pick_missed = 1'b0;
+  int copy_delay_fixed = 0;
+  int last_rd_alloc_idx;
+  int last_wr_alloc_idx;
+  bit last_wr_merged;
+  bit last_rd_fwd;
+  int rd_accepted_cycle;
+  int wr_accepted_cycle;
+  int rd_ins_count = 0;
+  int wr_ins_count = 0;
+  int fwd_count = 0;
+  int merge_count = 0;
+  int adopt_count = 0;
+  int rd_done_count = 0;
+  int wr_issue_count = 0;
+  int vis_count = 0;
+  int drop_lock_count = 0;
+  int hold_wr_count = 0;
+  int hold_rd_count = 0;
+
+  // Traffic mix
+  int p_rd = 40;
+  int p_wr = 35;
+  int rand_lines = RAND_LINES;
+  int copy_delay_max = 6;
+
+  // Copy models
+  bit fwd_busy;
+  int fwd_timer;
+  int fwd_wbl;
+  int fwd_rbl;
+  int fwd_recent;
+  bit mrg_busy;
+  int mrg_timer;
+  int mrg_src;
+  int mrg_dst;
+  bit [63:0] mrg_mask;
+  int mrg_recent;
+
+  // Pick pipeline: stage 1 and stage 2 (the bank check)
+  bit p1_valid;
+  bit p1_wr;
+  int p1_idx;
+  bit p1_drop;
+  int p1_buf;
+  bit [63:0] p1_mask;
+  bit p2_valid;
+  bit p2_wr;
+  int p2_idx;
+  bit p2_drop;
+  int p2_buf;
+  bit [63:0] p2_mask;
+
+  // Bank model
+  bit open_q[2][16];
+  int open_row_q[2][16];
+
+  // Find a free buffer line
+  function automatic int find_free(input bit is_wr);
+    int start;
+    start = rnd(NBUF);
+    for (int k = 0; k < nbuf; k++) begin
+      int b;
+      b = (start + k) % NBUF;
+      if (is_wr ? !wbl_used[b] : !rbl_used[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  // Choose a write mask from the usual shapes
+  function automatic bit [63:0] pick_mask();
+    bit [63:0] m;
+    int kind;
+    kind = rnd(6);
+    case (kind)
+      0, 1: m = {64{1'b1}};
+      2: m = {32'h0, 32'hffff_ffff};
+      3: m = {32'hffff_ffff, 32'h0};
+      4: m = 64'h1 << rnd(64);
+      default: m = {32'(rnd(32'hffff_ffff)), 32'(rnd(32'hffff_ffff))};
+    endcase
+    if (!csr_bl32) m[63:32] = 32'h0;
+    if (m == 64'h0) m = 64'h1;
+    return m;
+  endfunction
+
+  // Start a read access: reserve its line and record what it must return
+  task automatic make_read(input int line);
+    int b;
+    b = find_free(1'b0);
+    rbl_used[b] = 1'b1;
+    rd_pend = 1'b1;
+    rd_pend_line = line;
+    rd_pend_rbl = b;
+    qos_rd_ins_valid = 1'b1;
+    qos_rd_ins_port = 3'(rnd(8));
+    qos_rd_ins_class = 2'(rnd(3));
+    qos_rd_ins_laddr = line_laddr(line);
+    qos_rd_ins_rank = line_rank(line);
+    qos_rd_ins_bank = line_bank(line);
+    qos_rd_ins_row = line_row(line);
+    qos_rd_ins_col = 6'(line);
+    qos_rd_ins_rbl = 7'(b);
+  endtask
+
+  // Start a write access: fill its buffer line with a new version
+  task automatic make_write(input int line, input bit [63:0] mask);
+    int b;
+    b = find_free(1'b1);
+    wbl_used[b] = 1'b1;
+    version++;
+    for (int i = 0; i < nbyte; i++) wbuf[b][i] = mask[i] ? version : -1;
+    wr_pend = 1'b1;
+    wr_pend_line = line;
+    wr_pend_wbl = b;
+    wr_pend_mask = mask;
+    qos_wr_ins_valid = 1'b1;
+    qos_wr_ins_port = 3'(rnd(8));
+    qos_wr_ins_class = 2'(rnd(3));
+    qos_wr_ins_laddr = line_laddr(line);
+    qos_wr_ins_rank = line_rank(line);
+    qos_wr_ins_bank = line_bank(line);
+    qos_wr_ins_row = line_row(line);
+    qos_wr_ins_col = 6'(line);
+    qos_wr_ins_wbl = 7'(b);
+    qos_wr_ins_mask = mask;
+  endtask
+
+  // Does a read entry of this line wait for a write
+  function automatic bit line_read_waits(input int line);
+    for (int r = 0; r < rq_n; r++) begin
+      if (txq_rq_valid[r] && !txq_rq_ready[r] && rq_known[r] && rd_line[rq_rbl_of[r]] == line)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Remove an issued write from its line order
+  task automatic retire_write(input int idx);
+    int line;
+    line = wq_line_of[idx];
+    check(line_writes[line].size() > 0 && line_writes[line][0] == idx,
+          $sformatf("write entry %0d issued out of line order", idx));
+    if (line_writes[line].size() > 0 && line_writes[line][0] == idx) begin
+      void'(line_writes[line].pop_front());
+    end else begin
+      foreach (line_writes[line][k]) begin
+        if (line_writes[line][k] == idx) begin
+          line_writes[line].delete(k);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Compare returned bytes with the reference
+  task automatic check_read(input int rbl, input int src_kind, input int src);
+    bit ok;
+    int bad;
+    ok = 1'b1;
+    bad = -1;
+    for (int i = 0; i < access_bytes(); i++) begin
+      int got;
+      got = (src_kind == 0) ? dram[src][i] : wbuf[src][i];
+      if (got != rd_expect[rbl][i]) begin
+        ok = 1'b0;
+        if (bad < 0) bad = i;
+      end
+    end
+    check(ok, $sformatf("read rbl %0d line %0d %s: byte %0d is version %0d, expected %0d", rbl,
+                        rd_line[rbl], src_kind == 0 ? "from DRAM" : "forwarded", bad,
+                        (bad < 0) ? 0 : ((src_kind == 0) ? dram[src][bad] : wbuf[src][bad]),
+                        (bad < 0) ? 0 : rd_expect[rbl][bad]));
+    rbl_used[rbl] = 1'b0;
+    rd_done_count++;
+  endtask
+
+  // Process the DUT's registered reports of the previous cycle
+  task automatic step_reports();
+    int hits;
+
+    // Read insert outcome
+    hits = int'(txq_rd_alloc_valid) + int'(txq_fwd_valid);
+    check(hits == int'(acc_rd), $sformatf("read insert outcome count %0d", hits));
+    if (acc_rd && txq_rd_alloc_valid) begin
+      int idx;
+      idx = txq_rd_alloc_idx;
+      check(!rq_known[idx], $sformatf("read entry %0d allocated twice", idx));
+      rq_known[idx] = 1'b1;
+      rq_rbl_of[idx] = acc_rd_rbl;
+      last_rd_alloc_idx = idx;
+      last_rd_fwd = 1'b0;
+      check(txq_rd_alloc_port == 3'(acc_rd_port) && txq_rq_rbl[idx*7+:7] == 7'(acc_rd_rbl) &&
+            txq_rq_row[idx*18+:18] == line_row(acc_rd_line) &&
+            txq_rq_bank[idx*4+:4] == line_bank(acc_rd_line) &&
+            txq_rq_rank[idx] == line_rank(acc_rd_line),
+            "read entry fields");
+    end
+    if (acc_rd && txq_fwd_valid) begin
+      int youngest;
+      check(!fwd_busy, "second forward while one is in flight");
+      check(txq_fwd_rbl == 7'(acc_rd_rbl), "forward return line");
+      youngest = line_writes[acc_rd_line].size() > 0 ? line_writes[acc_rd_line][$] : -1;
+      check(youngest >= 0 && txq_fwd_wbl == 7'(wq_wbl_of[youngest]),
+            "forward not from the youngest write of the line");
+      if (youngest >= 0) begin
+        check(csr_bl32 ? (&wq_mask_of[youngest]) : (&wq_mask_of[youngest][31:0]),
+              "forward from a write that does not cover the read");
+      end
+      fwd_busy = 1'b1;
+      fwd_timer = copy_delay_fixed > 0 ? copy_delay_fixed : 1 + rnd(copy_delay_max);
+      fwd_wbl = txq_fwd_wbl;
+      fwd_rbl = txq_fwd_rbl;
+      fwd_count++;
+      last_rd_fwd = 1'b1;
+    end
+
+    // Write insert outcome
+    hits = int'(txq_wr_alloc_valid) + int'(txq_mrg_valid) + int'(txq_free_valid);
+    check(hits == int'(acc_wr), $sformatf("write insert outcome count %0d", hits));
+    check(txq_wr_vis == (acc_wr ? (8'h1 << acc_wr_port) : 8'h0), "write visibility pulse");
+    if (txq_wr_vis != 8'h0) vis_count++;
+    if (acc_wr && txq_wr_alloc_valid) begin
+      int idx;
+      idx = txq_wr_alloc_idx;
+      check(!wq_known[idx], $sformatf("write entry %0d allocated twice", idx));
+      wq_known[idx] = 1'b1;
+      wq_line_of[idx] = acc_wr_line;
+      wq_wbl_of[idx] = acc_wr_wbl;
+      wq_mask_of[idx] = acc_wr_mask;
+      line_writes[acc_wr_line].push_back(idx);
+      last_wr_alloc_idx = idx;
+      last_wr_merged = 1'b0;
+      check(txq_wr_alloc_port == 3'(acc_wr_port) && txq_wq_wbl[idx*7+:7] == 7'(acc_wr_wbl) &&
+            txq_wq_mask[idx*64+:64] == acc_wr_mask && txq_wq_row[idx*18+:18] ==
+            line_row(acc_wr_line), "write entry fields");
+    end
+    if (acc_wr && (txq_mrg_valid || txq_free_valid)) begin
+      int youngest;
+      youngest = line_writes[acc_wr_line].size() > 0 ? line_writes[acc_wr_line][$] : -1;
+      last_wr_merged = 1'b1;
+      check(youngest >= 0, "merge into a line without a queued write");
+      if (youngest >= 0) begin
+        if (txq_mrg_valid) begin
+          check(!mrg_busy, "second merge copy while one is in flight");
+          check(txq_mrg_dst == 7'(wq_wbl_of[youngest]) && txq_mrg_src == 7'(acc_wr_wbl) &&
+                txq_mrg_mask == acc_wr_mask, "merge copy not into the youngest write");
+          check((wq_mask_of[youngest] & ~acc_wr_mask) != 64'h0, "copy merge of a covering write");
+          wq_mask_of[youngest] = wq_mask_of[youngest] | acc_wr_mask;
+          mrg_busy = 1'b1;
+          mrg_timer = copy_delay_fixed > 0 ? copy_delay_fixed : 1 + rnd(copy_delay_max);
+          mrg_src = txq_mrg_src;
+          mrg_dst = txq_mrg_dst;
+          mrg_mask = txq_mrg_mask;
+          merge_count++;
+        end else begin
+          check(txq_free_wbl == 7'(wq_wbl_of[youngest]), "adopting merge not into the youngest");
+          check((wq_mask_of[youngest] & ~acc_wr_mask) == 64'h0, "adopting merge does not cover");
+          check(wbl_used[txq_free_wbl], "freed write line not in use");
+          wbl_used[txq_free_wbl] = 1'b0;
+          wq_wbl_of[youngest] = acc_wr_wbl;
+          wq_mask_of[youngest] = acc_wr_mask;
+          adopt_count++;
+        end
+        mrg_recent = 3;
+      end
+    end
+
+    // Count releases from the next cycle on, as a registered arbiter sees them
+    rd_credit += rd_rel_seen;
+    wr_credit += wr_rel_seen;
+    rd_rel_seen = txq_rd_rel_cnt;
+    wr_rel_seen = txq_wr_rel_cnt;
+    check(rd_credit <= RQ_N && wr_credit <= WQ_N, "credit count above queue size");
+  endtask
+
+  // Check row-hit flags against the bank model
+  task automatic step_hit_check();
+    bit ok;
+    ok = 1'b1;
+    for (int r = 0; r < rq_n; r++) begin
+      if (txq_rq_valid[r]) begin
+        int rk;
+        int bk;
+        rk = txq_rq_rank[r];
+        bk = txq_rq_bank[r*4+:4];
+        if (txq_rq_hit[r] != (open_q[rk][bk] && open_row_q[rk][bk] == int'(txq_rq_row[r*18+:18]))) begin
+          ok = 1'b0;
+          if (failed < 4)
+            $display("  read entry %0d rank %0d bank %0d row %0d hit %0d, bank open %0d row %0d",
+                     r, rk, bk, txq_rq_row[r*18+:18], txq_rq_hit[r], open_q[rk][bk],
+                     open_row_q[rk][bk]);
+        end
+      end
+    end
+    for (int w = 0; w < wq_n; w++) begin
+      if (txq_wq_valid[w]) begin
+        int rk;
+        int bk;
+        rk = txq_wq_rank[w];
+        bk = txq_wq_bank[w*4+:4];
+        if (txq_wq_hit[w] != (open_q[rk][bk] && open_row_q[rk][bk] == int'(txq_wq_row[w*18+:18]))) begin
+          ok = 1'b0;
+          if (failed < 4)
+            $display("  write entry %0d rank %0d bank %0d row %0d hit %0d, bank open %0d row %0d",
+                     w, rk, bk, txq_wq_row[w*18+:18], txq_wq_hit[w], open_q[rk][bk],
+                     open_row_q[rk][bk]);
+        end
+      end
+    end
+    if (txq_rq_valid != 64'h0 || txq_wq_valid != 32'h0) check(ok, "row-hit flag");
+  endtask
+
+  // Finish copies after their delay
+  task automatic step_copies();
+    axi_fwd_done = 1'b0;
+    axi_merge_done = 1'b0;
+    if (fwd_recent > 0) fwd_recent--;
+    if (mrg_recent > 0) mrg_recent--;
+    if (fwd_busy) begin
+      fwd_timer--;
+      if (fwd_timer == 0) begin
+        check(wbl_used[fwd_wbl], "forward from a freed write line");
+        check_read(fwd_rbl, 1, fwd_wbl);
+        fwd_busy = 1'b0;
+        fwd_recent = 3;
+        axi_fwd_done = 1'b1;
+      end
+    end
+    if (mrg_busy) begin
+      mrg_timer--;
+      if (mrg_timer == 0) begin
+        check(wbl_used[mrg_src] && wbl_used[mrg_dst], "merge copy with a freed line");
+        for (int i = 0; i < nbyte; i++) if (mrg_mask[i]) wbuf[mrg_dst][i] = wbuf[mrg_src][i];
+        wbl_used[mrg_src] = 1'b0;
+        mrg_busy = 1'b0;
+        mrg_recent = 3;
+        axi_merge_done = 1'b1;
+      end
+    end
+  endtask
+
+  // Bank check of stage 2, then the new stage-1 pick
+  task automatic step_pick(output bit slot0_used);
+    bit issue;
+    slot0_used = 1'b0;
+    bnk_col_issue_valid = 1'b0;
+    bnk_col_issue_wr = 1'b0;
+    bnk_col_issue_idx = 6'h0;
+    bnk_col_drop_valid = 1'b0;
+    bnk_col_drop_wr = 1'b0;
+    bnk_col_drop_idx = 6'h0;
+    bnk_ev_valid = 2'b00;
+    bnk_ev_code = 8'h0;
+    bnk_ev_rank = 2'b00;
+    bnk_ev_bank = 8'h0;
+    bnk_ev_row = 36'h0;
+    bnk_ev_ap = 2'b00;
+
+    // Stage 2: final check and issue
+    if (p2_valid) begin
+      int rk;
+      int bk;
+      int row;
+      if (p2_wr) begin
+        rk = txq_wq_rank[p2_idx];
+        bk = txq_wq_bank[p2_idx*4+:4];
+        row = txq_wq_row[p2_idx*18+:18];
+        check(txq_wq_valid[p2_idx], "picked write entry vanished");
+        issue = !txq_wq_lock[p2_idx] && !p2_drop;
+        if (txq_wq_lock[p2_idx]) drop_lock_count++;
+      end else begin
+        rk = txq_rq_rank[p2_idx];
+        bk = txq_rq_bank[p2_idx*4+:4];
+        row = txq_rq_row[p2_idx*18+:18];
+        check(txq_rq_valid[p2_idx], "picked read entry vanished");
+        issue = !p2_drop;
+      end
+      // Scripted picks ignore the row state
+      if (!script_mode && (!open_q[rk][bk] || open_row_q[rk][bk] != row)) issue = 1'b0;
+      if (issue) begin
+        bnk_col_issue_valid = 1'b1;
+        bnk_col_issue_wr = p2_wr;
+        bnk_col_issue_idx = 6'(p2_idx);
+        if (p2_wr) begin
+          int line;
+          line = wq_line_of[p2_idx];
+          check(wq_known[p2_idx] && wbl_used[p2_buf], "write issue without a live line");
+          check(p2_buf == wq_wbl_of[p2_idx] && p2_mask == wq_mask_of[p2_idx],
+                "write issued with a stale line or mask");
+          for (int i = 0; i < nbyte; i++) if (p2_mask[i]) dram[line][i] = wbuf[p2_buf][i];
+          wbl_used[p2_buf] = 1'b0;
+          retire_write(p2_idx);
+          wq_known[p2_idx] = 1'b0;
+          wr_issue_count++;
+        end else begin
+          check(rq_known[p2_idx] && rq_rbl_of[p2_idx] == p2_buf, "read issue bookkeeping");
+          check_read(p2_buf, 0, rd_line[p2_buf]);
+          rq_known[p2_idx] = 1'b0;
+        end
+        if (!script_mode && rnd(8) == 0 && open_q[rk][bk]) begin
+          bnk_ev_valid[0] = 1'b1;
+          bnk_ev_code[3:0] = p2_wr ? 4'd3 : 4'd2;
+          bnk_ev_rank[0] = 1'(rk);
+          bnk_ev_bank[3:0] = 4'(bk);
+          bnk_ev_ap[0] = 1'b1;
+          slot0_used = 1'b1;
+        end
+      end else begin
+        bnk_col_drop_valid = 1'b1;
+        bnk_col_drop_wr = p2_wr;
+        bnk_col_drop_idx = 6'(p2_idx);
+      end
+    end
+
+    // Busy marks for this cycle
+    sch_rq_busy = 64'h0;
+    sch_wq_busy = 32'h0;
+    if (p1_valid) begin
+      if (p1_wr) sch_wq_busy[p1_idx] = 1'b1;
+      else sch_rq_busy[p1_idx] = 1'b1;
+    end
+    if (p2_valid) begin
+      if (p2_wr) sch_wq_busy[p2_idx] = 1'b1;
+      else sch_rq_busy[p2_idx] = 1'b1;
+    end
+
+    // Advance the pipeline
+    p2_valid = p1_valid;
+    p2_wr = p1_wr;
+    p2_idx = p1_idx;
+    p2_drop = p1_drop;
+    p2_buf = p1_buf;
+    p2_mask = p1_mask;
+    p1_valid = 1'b0;
+
+    // Stage 1: pick from the registered entry state
+    if (force_pick) begin
+      force_pick = 1'b0;
+      if (force_pick_wr ? (txq_wq_ready[force_pick_idx] && !sch_wq_busy[force_pick_idx])
+                        : (txq_rq_ready[force_pick_idx] && !sch_rq_busy[force_pick_idx])) begin
+        p1_valid = 1'b1;
+        p1_wr = force_pick_wr;
+        p1_idx = force_pick_idx;
+        p1_drop = force_pick_drop;
+      end else begin
+        force_pick_missed = 1'b1;
+      end
+    end else if (pick_en) begin
+      int cand[$];
+      for (int r = 0; r < rq_n; r++)
+        if (txq_rq_ready[r] && txq_rq_hit[r] && !sch_rq_busy[r]) cand.push_back(r);
+      for (int w = 0; w < wq_n; w++)
+        if (txq_wq_ready[w] && txq_wq_hit[w] && !sch_wq_busy[w]) cand.push_back(RQ_N + w);
+      if (cand.size() > 0 && rnd(4) != 0) begin
+        int c;
+        c = cand[rnd(cand.size())];
+        p1_valid = 1'b1;
+        p1_wr = c >= RQ_N;
+        p1_idx = p1_wr ? c - RQ_N : c;
+        p1_drop = rnd(6) == 0;
+      end
+    end
+    if (p1_valid) begin
+      p1_buf = p1_wr ? int'(txq_wq_wbl[p1_idx*7+:7]) : int'(txq_rq_rbl[p1_idx*7+:7]);
+      p1_mask = p1_wr ? txq_wq_mask[p1_idx*64+:64] : 64'h0;
+    end
+  endtask
+
+  // Row commands for banks with waiting entries
+  task automatic step_rows(input bit slot0_used);
+    int rk;
+    int bk;
+    if (rows_en && rnd(3) == 0) begin
+      rk = rnd(2);
+      bk = rnd(2);
+      if (rnd(300) == 0) begin
+        bnk_ev_valid[1] = 1'b1;
+        bnk_ev_code[7:4] = rnd(2) != 0 ? 4'd6 : 4'd7;
+        bnk_ev_rank[1] = 1'(rk);
+      end else if (!open_q[rk][bk]) begin
+        int want;
+        want = -1;
+        for (int r = 0; r < rq_n && want < 0; r++)
+          if (txq_rq_valid[r] && txq_rq_rank[r] == 1'(rk) && txq_rq_bank[r*4+:4] == 4'(bk))
+            want = txq_rq_row[r*18+:18];
+        for (int w = 0; w < wq_n && want < 0; w++)
+          if (txq_wq_valid[w] && txq_wq_rank[w] == 1'(rk) && txq_wq_bank[w*4+:4] == 4'(bk))
+            want = txq_wq_row[w*18+:18];
+        if (want < 0 && rnd(4) == 0) want = rnd(4);
+        if (want >= 0) begin
+          bnk_ev_valid[1] = 1'b1;
+          bnk_ev_code[7:4] = 4'd1;
+          bnk_ev_rank[1] = 1'(rk);
+          bnk_ev_bank[7:4] = 4'(bk);
+          bnk_ev_row[35:18] = 18'(want);
+        end
+      end else begin
+        bit need;
+        bit serve;
+        need = 1'b0;
+        serve = 1'b0;
+        for (int r = 0; r < rq_n; r++) begin
+          if (txq_rq_valid[r] && txq_rq_rank[r] == 1'(rk) && txq_rq_bank[r*4+:4] == 4'(bk)) begin
+            if (int'(txq_rq_row[r*18+:18]) == open_row_q[rk][bk]) serve = 1'b1;
+            else need = 1'b1;
+          end
+        end
+        for (int w = 0; w < wq_n; w++) begin
+          if (txq_wq_valid[w] && txq_wq_rank[w] == 1'(rk) && txq_wq_bank[w*4+:4] == 4'(bk)) begin
+            if (int'(txq_wq_row[w*18+:18]) == open_row_q[rk][bk]) serve = 1'b1;
+            else need = 1'b1;
+          end
+        end
+        if ((need && (!serve || rnd(8) == 0)) || rnd(40) == 0) begin
+          bnk_ev_valid[1] = 1'b1;
+          bnk_ev_code[7:4] = 4'd5;
+          bnk_ev_rank[1] = 1'(rk);
+          bnk_ev_bank[7:4] = 4'(bk);
+        end
+      end
+      if (slot0_used && bnk_ev_bank[3:0] == bnk_ev_bank[7:4] && bnk_ev_rank[0] == bnk_ev_rank[1])
+        bnk_ev_valid[1] = 1'b0;
+    end
+  endtask
+
+  // Apply this cycle's events to the bank model
+  task automatic apply_events();
+    for (int s = 0; s < nrank; s++) begin
+      if (bnk_ev_valid[s]) begin
+        int rk;
+        int bk;
+        int code;
+        rk = bnk_ev_rank[s];
+        bk = bnk_ev_bank[s*4+:4];
+        code = bnk_ev_code[s*4+:4];
+        case (code)
+          1: begin
+            open_q[rk][bk] = 1'b1;
+            open_row_q[rk][bk] = bnk_ev_row[s*18+:18];
+          end
+          5: open_q[rk][bk] = 1'b0;
+          2, 3, 4: if (bnk_ev_ap[s]) open_q[rk][bk] = 1'b0;
+          6, 7: for (int b = 0; b < nbank; b++) open_q[rk][b] = 1'b0;
+          default: ;
+        endcase
+      end
+    end
+  endtask
+
+  // Drive the open-bank state as of the end of the previous cycle
+  task automatic drive_open();
+    for (int rk = 0; rk < nrank; rk++) begin
+      for (int bk = 0; bk < nbank; bk++) begin
+        bnk_open[rk*16+bk] = open_q[rk][bk];
+        bnk_open_row[(rk*16+bk)*18+:18] = 18'(open_row_q[rk][bk]);
+      end
+    end
+  endtask
+
+  // Offer new inserts
+  task automatic step_inserts();
+    if (!rd_pend) begin
+      qos_rd_ins_valid = 1'b0;
+      if (script_mode) begin
+        if (script_rd_q.size() > 0 && rd_credit > 0) make_read(script_rd_q.pop_front());
+      end else if (rnd(100) < p_rd && rd_credit > 0 && find_free(1'b0) >= 0) begin
+        make_read(rnd(rand_lines));
+      end
+    end
+    if (!wr_pend) begin
+      qos_wr_ins_valid = 1'b0;
+      if (script_mode) begin
+        if (script_wr_q.size() > 0 && wr_credit > 0)
+          make_write(script_wr_q.pop_front(), script_wr_mask_q.pop_front());
+      end else if (rnd(100) < p_wr && wr_credit > 0 && find_free(1'b1) >= 0) begin
+        make_write(rnd(rand_lines), pick_mask());
+      end
+    end
+  endtask
+
+  // Sample the handshakes, then apply accepted inserts to the reference in insert order
+  task automatic step_accept();
+    bit same_line;
+    acc_rd = 1'b0;
+    acc_wr = 1'b0;
+    same_line = qos_rd_ins_valid && qos_wr_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr;
+
+    // Hold causes
+    if (qos_rd_ins_valid && !txq_rd_ins_ready) begin
+      hold_rd_count++;
+      check(fwd_busy || fwd_recent > 0 || txq_fwd_valid, "read insert held without a forward");
+    end
+    if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
+      hold_wr_count++;
+      check(same_line || line_read_waits(wr_pend_line) || mrg_busy || mrg_recent > 0,
+            "write insert held without cause");
+    end
+    if (qos_wr_ins_valid && txq_wr_ins_ready) begin
+      check(!same_line && !line_read_waits(wr_pend_line),
+            "write accepted while a read of its line waits");
+    end
+
+    // Read goes first within a cycle
+    if (qos_rd_ins_valid && txq_rd_ins_ready) begin
+      acc_rd = 1'b1;
+      acc_rd_rbl = rd_pend_rbl;
+      acc_rd_line = rd_pend_line;
+      acc_rd_port = qos_rd_ins_port;
+      rd_line[rd_pend_rbl] = rd_pend_line;
+      for (int i = 0; i < nbyte; i++) rd_expect[rd_pend_rbl][i] = ref_mem[rd_pend_line][i];
+      rd_pend = 1'b0;
+      rd_credit--;
+      rd_ins_count++;
+      rd_accepted_cycle = cycle;
+    end
+    if (qos_wr_ins_valid && txq_wr_ins_ready) begin
+      acc_wr = 1'b1;
+      acc_wr_wbl = wr_pend_wbl;
+      acc_wr_line = wr_pend_line;
+      acc_wr_port = qos_wr_ins_port;
+      acc_wr_mask = wr_pend_mask;
+      for (int i = 0; i < nbyte; i++) if (wr_pend_mask[i]) ref_mem[wr_pend_line][i] = version_of(wr_pend_wbl, i);
+      wr_pend = 1'b0;
+      wr_credit--;
+      wr_ins_count++;
+      wr_accepted_cycle = cycle;
+    end
+  endtask
+
+  function automatic int version_of(input int b, input int i);
+    version_of = wbuf[b][i];
+  endfunction
+
+  // One testbench cycle
+  task automatic tb_cycle();
+    bit slot0_used;
+    @(posedge clk);
+    #1;
+    cycle++;
+    step_copies();
+    step_reports();
+    step_hit_check();
+    drive_open();
+    step_pick(slot0_used);
+    step_rows(slot0_used);
+    apply_events();
+    step_inserts();
+    #1;
+    step_accept();
+  endtask
+
+  task automatic run_cycles(input int n);
+    repeat (n) tb_cycle();
+  endtask
+
+  // Wait until everything has drained
+  task automatic drain(input string name);
+    int n;
+    n = 0;
+    script_mode = 1'b0;
+    pick_en = 1'b1;
+    rows_en = 1'b1;
+    p_rd = 0;
+    p_wr = 0;
+    while ((rd_pend || wr_pend || txq_rq_valid != 64'h0 || txq_wq_valid != 32'h0 || fwd_busy ||
+            mrg_busy || !txq_rq_empty || !txq_wq_empty || p1_valid || p2_valid ||
+            rd_credit + rd_rel_seen != RQ_N || wr_credit + wr_rel_seen != WQ_N) && n < DRAIN_LIMIT) begin
+      tb_cycle();
+      n++;
+    end
+    check(n < DRAIN_LIMIT, $sformatf("%s: queues did not drain (deadlock)", name));
+    tb_cycle();
+    check(rd_credit == RQ_N && wr_credit == WQ_N,
+          $sformatf("%s: credits %0d/%0d after drain", name, rd_credit, wr_credit));
+    for (int b = 0; b < nbuf; b++) begin
+      check(!wbl_used[b], $sformatf("%s: write line %0d never freed", name, b));
+      check(!rbl_used[b], $sformatf("%s: read %0d never answered", name, b));
+    end
+    for (int l = 0; l < nline; l++) begin
+      bit ok;
+      ok = 1'b1;
+      for (int i = 0; i < nbyte; i++) if (dram[l][i] != ref_mem[l][i]) ok = 1'b0;
+      check(ok, $sformatf("%s: line %0d holds the wrong final data", name, l));
+      check(line_writes[l].size() == 0, $sformatf("%s: line %0d write order list", name, l));
+    end
+    check(txq_rank_pending == 2'b00 && !txq_rd_dep_wr && txq_wq_blocks_rd == 32'h0,
+          $sformatf("%s: summary flags after drain", name));
+    $display("[%0d] %s drained after %0d cycles: %0d reads (%0d forwarded), %0d writes (%0d copy merges, %0d adopted), %0d lock drops, holds rd %0d wr %0d; %0d passed, %0d failed",
+             cycle, name, n, rd_ins_count, fwd_count, wr_ins_count, merge_count, adopt_count,
+             drop_lock_count, hold_rd_count, hold_wr_count, passed, failed);
+  endtask
+
+  // Scripted helpers
+  task automatic wait_accept_wr(input int line, input bit [63:0] mask);
+    int n;
+    n = 0;
+    script_wr_q.push_back(line);
+    script_wr_mask_q.push_back(mask);
+    while ((script_wr_q.size() > 0 || wr_pend) && n < 200) begin
+      tb_cycle();
+      n++;
+    end
+    tb_cycle();
+    check(n < 200, "scripted write never accepted");
+  endtask
+
+  task automatic wait_accept_rd(input int line);
+    int n;
+    n = 0;
+    script_rd_q.push_back(line);
+    while ((script_rd_q.size() > 0 || rd_pend) && n < 200) begin
+      tb_cycle();
+      n++;
+    end
+    tb_cycle();
+    check(n < 200, "scripted read never accepted");
+  endtask
+
+  task automatic pick_now(input bit is_wr, input int idx, input bit drop);
+    force_pick = 1'b1;
+    force_pick_wr = is_wr;
+    force_pick_idx = idx;
+    force_pick_drop = drop;
+    force_pick_missed = 1'b0;
+  endtask
+
+  // Directed: merge, forward and pick on one entry in every cycle order
+  task automatic directed_orders();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int offset = -3; offset <= 4; offset++) begin
+        int target;
+        script_mode = 1'b1;
+        pick_en = 1'b0;
+        copy_delay_max = 5;
+        wait_accept_wr(3, {64{1'b1}});
+        target = last_wr_alloc_idx;
+        run_cycles(2);
+        for (int t = -3; t <= 5; t++) begin
+          if (t == 0) begin
+            if (kind < 3) pick_now(1'b1, target, 1'b0);
+            else script_rd_q.push_back(3);
+          end
+          if (t == offset) begin
+            case (kind)
+              0, 3: begin
+                script_wr_q.push_back(3);
+                script_wr_mask_q.push_back(64'h0000_0000_0000_00f0);
+              end
+              1, 4: begin
+                script_wr_q.push_back(3);
+                script_wr_mask_q.push_back({64{1'b1}});
+              end
+              default: script_rd_q.push_back(3);
+            endcase
+          end
+          tb_cycle();
+        end
+        drain($sformatf("order kind %0d offset %0d", kind, offset));
+      end
+    end
+  endtask
+
+  // Directed: W4 must merge only into the youngest write of the line
+  task automatic directed_youngest();
+    int w1;
+    int w2;
+    int w1_wbl;
+    $display("[%0d] directed: merge only into the youngest write", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    copy_delay_max = 1;
+    wait_accept_wr(5, 64'h0000_0000_0000_000f);
+    w1 = last_wr_alloc_idx;
+    w1_wbl = wq_wbl_of[w1];
+    run_cycles(2);
+    pick_now(1'b1, w1, 1'b1);
+    tb_cycle();
+    script_wr_q.push_back(5);
+    script_wr_mask_q.push_back(64'h0000_0000_0000_00f0);
+    run_cycles(2);
+    check(!last_wr_merged && last_wr_alloc_idx != w1, "W2 must become a new entry behind busy W1");
+    check(!force_pick_missed, "W1 pick");
+    w2 = last_wr_alloc_idx;
+    copy_delay_fixed = 12;
+    run_cycles(2);
+    wait_accept_wr(5, 64'h0000_0000_0000_0f00);
+    check(last_wr_merged && mrg_busy && mrg_dst == wq_wbl_of[w2], "W3 must merge into W2");
+    wait_accept_wr(5, 64'h0000_0000_0000_f000);
+    check(!last_wr_merged && last_wr_alloc_idx != w1 && last_wr_alloc_idx != w2,
+          "W4 must become a new entry, not merge into W1");
+    check(wq_wbl_of[w1] == w1_wbl && wq_mask_of[w1] == 64'hf, "W1 must be untouched");
+    copy_delay_fixed = 0;
+    drain("youngest merge");
+  endtask
+
+  // Directed: both queues full
+  task automatic directed_full();
+    $display("[%0d] directed: queues full", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    rows_en = 1'b0;
+    for (int i = 0; i < wq_n; i++) begin
+      script_wr_q.push_back(64 + i);
+      script_wr_mask_q.push_back(64'h0000_0000_ffff_0000);
+    end
+    for (int i = 0; i < rq_n; i++) script_rd_q.push_back(128 + i);
+    run_cycles(RQ_N + 8);
+    check(txq_wq_valid == 32'hffff_ffff && txq_rq_valid == {64{1'b1}}, "queues not full");
+    check(rd_credit == 0 && wr_credit == 0, "credits not used up");
+    check(txq_wq_ready == 32'hffff_ffff && txq_rq_ready == {64{1'b1}}, "independent entries ready");
+    script_wr_q.push_back(64);
+    script_wr_mask_q.push_back(64'h0000_0000_0000_ffff);
+    run_cycles(4);
+    check(script_wr_q.size() == 1, "insert offered without a credit");
+    script_wr_q.delete();
+    script_wr_mask_q.delete();
+    drain("queues full");
+  endtask
+
+  // Directed: hold rule and forward hold
+  task automatic directed_hold();
+    int w1;
+    int held;
+    $display("[%0d] directed: hold rule", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    copy_delay_max = 1;
+    wait_accept_wr(9, 64'h0000_0000_00ff_ff00);
+    w1 = last_wr_alloc_idx;
+    wait_accept_rd(9);
+    check(!last_rd_fwd && !txq_rq_ready[last_rd_alloc_idx], "read must wait for the partial write");
+    check(txq_rd_dep_wr && txq_wq_blocks_rd[w1], "dependency flags");
+    script_wr_q.push_back(9);
+    script_wr_mask_q.push_back({64{1'b1}});
+    held = 0;
+    for (int i = 0; i < 10; i++) begin
+      tb_cycle();
+      if (wr_pend && qos_wr_ins_valid && !txq_wr_ins_ready) held++;
+    end
+    check(held == 10 && wr_pend, "write must be held while a read of its line waits");
+    pick_now(1'b1, w1, 1'b0);
+    run_cycles(12);
+    check(!force_pick_missed, "W1 pick");
+    check(!wr_pend && script_wr_q.size() == 0, "held write must enter after the blocking write");
+
+    // Forward, then a second read on a locked line, then a read held for the copy slot
+    drain("hold rule");
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    copy_delay_fixed = 10;
+    wait_accept_wr(11, {64{1'b1}});
+    wait_accept_wr(13, {64{1'b1}});
+    run_cycles(2);
+    wait_accept_rd(11);
+    check(last_rd_fwd, "covering write must forward");
+    wait_accept_rd(11);
+    check(!last_rd_fwd, "read must not forward from a locked write");
+    script_rd_q.push_back(13);
+    run_cycles(3);
+    check(rd_pend && !txq_rd_ins_ready, "second forward must be held");
+    copy_delay_fixed = 0;
+    drain("forward hold");
+  endtask
+
+  // Random traffic phase
+  task automatic random_phase(input string name, input int cycles, input int lines);
+    script_mode = 1'b0;
+    pick_en = 1'b1;
+    rows_en = 1'b1;
+    rand_lines = lines;
+    for (int c = 0; c < cycles; c++) begin
+      if (c % 500 == 0) begin
+        p_rd = 20 + rnd(60);
+        p_wr = 20 + rnd(60);
+        copy_delay_max = 1 + rnd(8);
+      end
+      tb_cycle();
+      if (c % 2000 == 1999)
+        $display("[%0d] %s: %0d cycles, %0d reads, %0d writes, %0d passed, %0d failed", cycle,
+                 name, c + 1, rd_ins_count, wr_ins_count, passed, failed);
+    end
+    drain(name);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_txq: seed %0d", seed);
+
+    // Reset state
+    csr_bl32 = 1'b1;
+    qos_rd_ins_valid = 1'b0;
+    qos_rd_ins_port = 3'h0;
+    qos_rd_ins_class = 2'h0;
+    qos_rd_ins_laddr = 28'h0;
+    qos_rd_ins_rank = 1'b0;
+    qos_rd_ins_bank = 4'h0;
+    qos_rd_ins_row = 18'h0;
+    qos_rd_ins_col = 6'h0;
+    qos_rd_ins_rbl = 7'h0;
+    qos_wr_ins_valid = 1'b0;
+    qos_wr_ins_port = 3'h0;
+    qos_wr_ins_class = 2'h0;
+    qos_wr_ins_laddr = 28'h0;
+    qos_wr_ins_rank = 1'b0;
+    qos_wr_ins_bank = 4'h0;
+    qos_wr_ins_row = 18'h0;
+    qos_wr_ins_col = 6'h0;
+    qos_wr_ins_wbl = 7'h0;
+    qos_wr_ins_mask = 64'h0;
+    bnk_open = 32'h0;
+    bnk_open_row = '0;
+    bnk_ev_valid = 2'b00;
+    bnk_ev_code = 8'h0;
+    bnk_ev_rank = 2'b00;
+    bnk_ev_bank = 8'h0;
+    bnk_ev_row = 36'h0;
+    bnk_ev_ap = 2'b00;
+    bnk_col_issue_valid = 1'b0;
+    bnk_col_issue_wr = 1'b0;
+    bnk_col_issue_idx = 6'h0;
+    bnk_col_drop_valid = 1'b0;
+    bnk_col_drop_wr = 1'b0;
+    bnk_col_drop_idx = 6'h0;
+    sch_rq_busy = 64'h0;
+    sch_wq_busy = 32'h0;
+    axi_merge_done = 1'b0;
+    axi_fwd_done = 1'b0;
+    rd_credit = RQ_N;
+    wr_credit = WQ_N;
+    for (int l = 0; l < nline; l++) begin
+      for (int i = 0; i < nbyte; i++) begin
+        ref_mem[l][i] = 0;
+        dram[l][i] = 0;
+      end
+    end
+    for (int rk = 0; rk < nrank; rk++) begin
+      for (int bk = 0; bk < nbank; bk++) begin
+        open_q[rk][bk] = 1'b0;
+        open_row_q[rk][bk] = 0;
+      end
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Directed cases
+    $display("[%0d] directed: merge, forward and pick orders", cycle);
+    directed_orders();
+    directed_youngest();
+    directed_hold();
+    directed_full();
+
+    // Random traffic on a few lines, 64-byte then 32-byte accesses
+    random_phase("random BL32", 12000, RAND_LINES);
+    random_phase("random BL32 wide", 4000, 64);
+    csr_bl32 = 1'b0;
+    random_phase("random BL16", 8000, RAND_LINES);
+    check(vis_count == wr_ins_count, "one visibility pulse per write");
+    check(rd_done_count == rd_ins_count, "every read answered once");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_txq failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ard_txq_free.v
+ard_txq.v
