@@ -33,7 +33,6 @@ module ard_ram_1r1w #(
 
       wire [WIDTH-1:0] ram_bit_mask;
       wire [WIDTH*ROWS-1:0] ram_rd_tile;
-      reg [ROW_W-1:0] ram_rd_row_q;
 
       // Expand byte enables to bit mask
       for (bit_idx = 0; bit_idx < WIDTH; bit_idx = bit_idx + 1) begin : g_mask
@@ -69,6 +68,8 @@ module ard_ram_1r1w #(
 
       // Select the tile row read last cycle
       if (ROWS > 1) begin : g_rdsel
+        reg [ROW_W-1:0] ram_rd_row_q;
+
         always @(posedge clk) begin
           if (rd_en) begin
             ram_rd_row_q <= rd_addr[ADDR_W-1:TILE_ADDR_W];
@@ -76,9 +77,6 @@ module ard_ram_1r1w #(
         end
         assign rd_data = ram_rd_tile[ram_rd_row_q*WIDTH+:WIDTH];
       end else begin : g_rdone
-        always @(posedge clk) begin
-          ram_rd_row_q <= 1'b0;
-        end
         assign rd_data = ram_rd_tile[WIDTH-1:0];
       end
     end else begin : g_flops
