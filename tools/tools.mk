@@ -5,7 +5,7 @@ SIM_RUN = poppy sim
 SIM_TOP_OPT = --top
 SIM_FILE_OPT = -F
 SIM_CACHE_OPT = --cache
-SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module ard_ddrc
+SIM_RANDOM_START = --two-state=random:{seed} --two-state-module ard_ddrc
 
 # Elaboration check: latches, loops, undriven and multiply driven nets are refused
 ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
