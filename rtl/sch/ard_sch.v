@@ -197,8 +197,9 @@ module ard_sch (
       rb_plane[ARD_BANK_W*ENT_N+e] = txq_rq_rank[e];
     end
     for (e = 0; e < ARD_WQ_N; e = e + 1) begin
-      for (b = 0; b < ARD_BANK_W; b = b + 1)
-      rb_plane[b*ENT_N+ARD_RQ_N+e] = txq_wq_bank[e*ARD_BANK_W+b];
+      for (b = 0; b < ARD_BANK_W; b = b + 1) begin
+        rb_plane[b*ENT_N+ARD_RQ_N+e] = txq_wq_bank[e*ARD_BANK_W+b];
+      end
       rb_plane[ARD_BANK_W*ENT_N+ARD_RQ_N+e] = txq_wq_rank[e];
     end
   end
