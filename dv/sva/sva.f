@@ -1,0 +1,12 @@
+ard_axi_sva.sv
+ard_bnk_sva.sv
+ard_csr_sva.sv
+ard_dp_sva.sv
+ard_lib_sva.sv
+ard_map_sva.sv
+ard_phy_sva.sv
+ard_qos_sva.sv
+ard_ref_sva.sv
+ard_sch_sva.sv
+ard_seq_sva.sv
+ard_txq_sva.sv

@@ -1,0 +1,710 @@
+// Behavioral device model behind the command slots
+
+module ard_tb_dram (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [  1:0] phy_cmd_valid,
+    input  logic [  7:0] phy_cmd_code,
+    input  logic [  1:0] phy_cmd_rank,
+    input  logic [  3:0] phy_cmd_bg,
+    input  logic [  7:0] phy_cmd_ba,
+    input  logic [ 35:0] phy_cmd_row,
+    input  logic [ 11:0] phy_cmd_col,
+    input  logic [  1:0] phy_cmd_ap,
+    input  logic [  1:0] phy_cmd_bl32,
+    input  logic [ 15:0] phy_cmd_ma,
+    input  logic [ 15:0] phy_cmd_op,
+    input  logic         phy_wr_valid,
+    input  logic [127:0] phy_wr_data,
+    input  logic [ 15:0] phy_wr_mask,
+    output logic         phy_rd_valid,
+    output logic [127:0] phy_rd_data,
+    input  logic         phy_init_start,
+    output logic         phy_init_done,
+    input  logic         phy_freq_req,
+    input  logic [  1:0] phy_freq_set,
+    output logic         phy_freq_ack
+);
+
+  timeunit 1ps; timeprecision 1ps;
+
+  `include "ard_defs.vh"
+
+  localparam int NR = 2;
+  localparam int NB = 16;
+  localparam int NG = 4;
+  localparam longint NEVER = -64'sd1000000;
+
+  // Read data reaches the interface this many cycles after the device bus, so the bus check uses RDLAT minus it
+  localparam int PHY_RD_DELAY = 3;
+
+  // Configuration, set by the testbench
+  int tim[ARD_NSET][ARD_TIM_N];
+  int active_set;
+  int org;
+  bit two_ranks;
+  bit ref_per_bank;
+  bit ref_check_en;
+  int init_delay;
+  int freq_delay;
+  bit verbose;
+
+  // Bank state
+  bit open[NR][NB];
+  int open_row[NR][NB];
+  bit ap_pending[NR][NB];
+  longint ap_close[NR][NB];
+  longint t_act[NR][NB];
+  longint t_rd[NR][NB];
+  int b_rd[NR][NB];
+  longint t_wr[NR][NB];
+  int b_wr[NR][NB];
+  longint t_mwr[NR][NB];
+  longint closed_ready[NR][NB];
+  longint ref_block[NR][NB];
+
+  // Rank state
+  longint last_act_g[NR][NG];
+  longint faw_q[NR][$];
+  longint last_rd_g[NR][NG];
+  int last_rd_g_b[NR][NG];
+  longint last_wr_g[NR][NG];
+  int last_wr_g_b[NR][NG];
+  longint last_rd_rank[NR];
+  int last_rd_rank_b[NR];
+  longint last_wr_rank[NR];
+  int last_wr_rank_b[NR];
+  longint last_rd_any;
+  longint busy_until[NR];
+  longint last_refpb[NR];
+  longint t_mrw[NR];
+  longint t_sre[NR];
+  longint t_srx[NR];
+  longint t_pdx[NR];
+  int pstate[NR];
+  byte unsigned mr[NR][256];
+
+  // Refresh accounting
+  bit ref_on[NR];
+  longint ref_base_early[NR];
+  longint ref_base_late[NR];
+  int refs_ab[NR];
+  int refs_pb[NR][8];
+  bit ref_late_flag[NR][9];
+
+  // Data and bus schedule
+  bit [255:0] store[int];
+  bit [127:0] rd_beat[longint];
+  bit rd_beat_real[longint];
+  int wr_exp_key[longint];
+  int wr_exp_beat[longint];
+  byte bus_use[longint];
+
+  // Fault injection
+  bit drop_next;
+  bit stray_next;
+  bit stray_done;
+  bit drop_done;
+  bit flip_next;
+  int flip_beat;
+  bit [127:0] flip_mask;
+
+  // Status
+  longint cyc;
+  bit init_seen;
+  longint init_start_t;
+  bit init_start_q;
+  longint freq_req_t;
+  bit freq_active;
+  int violations;
+  string last_rule;
+  string rule_log[$];
+  int n_cmd[16];
+  int rd_rank_log[$];
+
+  initial begin
+    phy_rd_valid = 0;
+    phy_rd_data = '0;
+    phy_init_done = 0;
+    phy_freq_ack = 0;
+    org = ARD_ORG_BG;
+    two_ranks = 0;
+    ref_per_bank = 0;
+    ref_check_en = 1;
+    init_delay = 20;
+    freq_delay = 30;
+    active_set = 0;
+    cyc = 0;
+    violations = 0;
+    device_reset();
+  end
+
+  // Configuration tasks
+  function automatic void set_timing(input int set, input int field, input int value);
+    tim[set][field] = value;
+  endfunction
+
+  function automatic void configure(input int bank_org, input bit ranks2, input bit per_bank);
+    org = bank_org;
+    two_ranks = ranks2;
+    ref_per_bank = per_bank;
+  endfunction
+
+  // Start the lower refresh bound once the controller is seen running
+  function automatic void running_seen();
+    for (int r = 0; r < NR; r++) ref_base_late[r] = cyc;
+  endfunction
+
+  function automatic void inject_drop();
+    drop_next = 1;
+    drop_done = 0;
+  endfunction
+
+  function automatic void inject_stray();
+    stray_next = 1;
+    stray_done = 0;
+  endfunction
+
+  function automatic void inject_flip(input int beat, input bit [127:0] mask);
+    flip_next = 1;
+    flip_beat = beat;
+    flip_mask = mask;
+  endfunction
+
+  function automatic int t(input int field);
+    return tim[active_set][field];
+  endfunction
+
+  function automatic void viol(input string rule, input string msg);
+    violations++;
+    last_rule = rule;
+    rule_log.push_back(rule);
+    if (rule_log.size() > 64) void'(rule_log.pop_front());
+    if (violations <= 40) $display("DRAM VIOLATION cycle %0d: %s: %s", cyc, rule, msg);
+  endfunction
+
+  // Return the device to its power-up state
+  function automatic void device_reset();
+    for (int r = 0; r < NR; r++) begin
+      for (int b = 0; b < NB; b++) begin
+        open[r][b] = 0;
+        ap_pending[r][b] = 0;
+        t_act[r][b] = NEVER;
+        t_rd[r][b] = NEVER;
+        b_rd[r][b] = 4;
+        t_wr[r][b] = NEVER;
+        b_wr[r][b] = 4;
+        t_mwr[r][b] = NEVER;
+        closed_ready[r][b] = NEVER;
+        ref_block[r][b] = NEVER;
+      end
+      for (int g = 0; g < NG; g++) begin
+        last_act_g[r][g]  = NEVER;
+        last_rd_g[r][g]   = NEVER;
+        last_wr_g[r][g]   = NEVER;
+        last_rd_g_b[r][g] = 4;
+        last_wr_g_b[r][g] = 4;
+      end
+      faw_q[r].delete();
+      last_rd_rank[r] = NEVER;
+      last_wr_rank[r] = NEVER;
+      last_rd_rank_b[r] = 4;
+      last_wr_rank_b[r] = 4;
+      busy_until[r] = NEVER;
+      last_refpb[r] = NEVER;
+      t_mrw[r] = NEVER;
+      t_sre[r] = NEVER;
+      t_srx[r] = NEVER;
+      t_pdx[r] = NEVER;
+      pstate[r] = 0;
+      for (int a = 0; a < 256; a++) mr[r][a] = 8'(a ^ 8'ha5 ^ r);
+      ref_on[r] = 0;
+    end
+    last_rd_any = NEVER;
+    rd_beat.delete();
+    rd_beat_real.delete();
+    wr_exp_key.delete();
+    wr_exp_beat.delete();
+    bus_use.delete();
+    init_seen   = 0;
+    freq_active = 0;
+  endfunction
+
+  function automatic void ref_restart(input int r, input longint early, input longint late);
+    ref_on[r] = 1;
+    ref_base_early[r] = early;
+    ref_base_late[r] = late;
+    refs_ab[r] = 0;
+    for (int p = 0; p < 8; p++) refs_pb[r][p] = 0;
+    for (int i = 0; i < 9; i++) ref_late_flag[r][i] = 0;
+  endfunction
+
+  function automatic int group_of(input int b);
+    return (org == ARD_ORG_BG) ? (b & 3) : 0;
+  endfunction
+
+  function automatic int data_key(input int r, input int b, input int row, input int col);
+    return (r << 28) | (b << 24) | ((row & 18'h3ffff) << 6) | (col & 6'h3f);
+  endfunction
+
+  function automatic bit [255:0] load_unit(input int k);
+    if (store.exists(k)) return store[k];
+    return {8{k * 32'h9e37_79b9 + 32'h7f4a_7c15}};
+  endfunction
+
+  // Close banks whose auto-precharge has completed
+  function automatic void settle(input longint now);
+    for (int r = 0; r < NR; r++)
+    for (int b = 0; b < NB; b++)
+    if (ap_pending[r][b] && now >= ap_close[r][b]) begin
+      ap_pending[r][b] = 0;
+      open[r][b] = 0;
+      if (ap_close[r][b] + t(ARD_T_RPPB) > closed_ready[r][b])
+        closed_ready[r][b] = ap_close[r][b] + t(ARD_T_RPPB);
+    end
+  endfunction
+
+  function automatic void need(input bit ok, input string rule, input string msg);
+    if (!ok) viol(rule, msg);
+  endfunction
+
+  function automatic void bus_claim(input longint first, input int beats, input byte kind,
+                                    input string what);
+    for (int k = 0; k < beats; k++) begin
+      if (bus_use.exists(first + k))
+        viol("data bus", $sformatf(
+             "%s data at cycle %0d overlaps %s data",
+             what,
+             first + k,
+             bus_use[first+k] == "W" ? "write" : "read"
+             ));
+      bus_use[first+k] = kind;
+    end
+  endfunction
+
+  // Refresh upper bound at each interval boundary
+  function automatic void ref_interval_check(input longint now);
+    for (int r = 0; r < NR; r++) begin
+      longint elapsed;
+      longint elapsed_pb;
+      int total_pb;
+      if (!ref_on[r] || !ref_check_en || pstate[r] == 2 || t(
+              ARD_T_REFI
+          ) == 0 || (r == 1 && !two_ranks))
+        continue;
+      if (now < ref_base_early[r]) continue;
+      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFI);
+      if (!ref_per_bank) begin
+        if (elapsed - refs_ab[r] > 8 && !ref_late_flag[r][8]) begin
+          ref_late_flag[r][8] = 1;
+          viol("refresh interval", $sformatf(
+               "rank %0d owes %0d all-bank refreshes", r, elapsed - refs_ab[r]));
+        end else if (elapsed - refs_ab[r] <= 8) ref_late_flag[r][8] = 0;
+      end else begin
+        total_pb = 0;
+        for (int p = 0; p < 8; p++) begin
+          total_pb += refs_pb[r][p];
+          if (org == ARD_ORG_8B || p < 8) begin
+            if (elapsed - refs_pb[r][p] > 2 && !ref_late_flag[r][p]) begin
+              ref_late_flag[r][p] = 1;
+              viol("refresh interval", $sformatf(
+                   "rank %0d bank pair %0d owes %0d refreshes", r, p, elapsed - refs_pb[r][p]));
+            end else if (elapsed - refs_pb[r][p] <= 2) ref_late_flag[r][p] = 0;
+          end
+        end
+        if (t(ARD_T_REFIPB) > 0) begin
+          elapsed_pb = (now - ref_base_early[r]) / t(ARD_T_REFIPB);
+          if (elapsed_pb - total_pb > 8 && !ref_late_flag[r][8]) begin
+            ref_late_flag[r][8] = 1;
+            viol("refresh interval", $sformatf(
+                 "rank %0d owes %0d per-bank refreshes", r, elapsed_pb - total_pb));
+          end else if (elapsed_pb - total_pb <= 8) ref_late_flag[r][8] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Refresh lower bound at each refresh command
+  function automatic void ref_pullin_check(input int r, input int pair, input longint now);
+    longint elapsed;
+    longint elapsed_pb;
+    int total_pb = 0;
+    if (!ref_on[r] || !ref_check_en || t(ARD_T_REFI) == 0) return;
+    elapsed = (now < ref_base_late[r]) ? 0 : (now - ref_base_late[r]) / t(ARD_T_REFI);
+    if (pair < 0) begin
+      need(elapsed - refs_ab[r] >= -9, "refresh pull-in", $sformatf(
+           "rank %0d is %0d all-bank refreshes ahead", r, refs_ab[r] - elapsed));
+    end else begin
+      need(elapsed - refs_pb[r][pair] >= -2, "refresh pull-in", $sformatf(
+           "rank %0d bank pair %0d is %0d refreshes ahead", r, pair, refs_pb[r][pair] - elapsed));
+      for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
+      elapsed_pb = (now < ref_base_late[r]) ? 0 : (now - ref_base_late[r]) / t(ARD_T_REFIPB);
+      need(elapsed_pb - total_pb >= -9, "refresh pull-in", $sformatf(
+           "rank %0d is %0d per-bank refreshes ahead", r, total_pb - elapsed_pb));
+    end
+  endfunction
+
+  // Apply one command issued at cycle now
+  function automatic void command(input longint now, input int slot, input int code, input int r,
+                                  input int bg, input int ba, input int row, input int col,
+                                  input bit ap, input bit bl32, input int ma, input int op);
+    int b;
+    int g;
+    int nbeat = bl32 ? 4 : 2;
+    string what;
+    b = (org == ARD_ORG_BG) ? ((ba & 3) << 2) | (bg & 3) : (org == ARD_ORG_16B) ? (ba & 15) : (ba & 7);
+    g = group_of(b);
+    what = $sformatf("slot %0d code %0d rank %0d bank %0d row 0x%0h col %0d", slot, code, r, b, row,
+                     col);
+    if (verbose) $display("DRAM cycle %0d: %s", now, what);
+    if (code < 16) n_cmd[code]++;
+
+    // Check rank, geometry and state rules common to every command
+    need(code >= ARD_CMD_ACT && code <= ARD_CMD_PDX, "command code", what);
+    need(init_seen, "command before init", what);
+    need(r == 0 || (r == 1 && two_ranks), "rank", what);
+    if (r > 1) return;
+    need(!freq_active, "frequency change", $sformatf(
+         "%s during the frequency-change handshake", what));
+    if (org == ARD_ORG_8B) need(ba < 8 && bg == 0, "bank address", what);
+    if (org == ARD_ORG_16B) need(bg == 0, "bank address", what);
+    if (org == ARD_ORG_BG) need(ba < 4, "bank address", what);
+    if (pstate[r] == 2)
+      need(code == ARD_CMD_SRX, "self-refresh", $sformatf("%s while in self-refresh", what));
+    if (pstate[r] == 1)
+      need(code == ARD_CMD_PDX, "power-down", $sformatf("%s while in power-down", what));
+    need(now - t_srx[r] >= t(ARD_T_XSR), "tXSR", what);
+    need(now - t_pdx[r] >= t(ARD_T_XP), "tXP", what);
+    need(now >= busy_until[r], "tRFCab", $sformatf("%s during all-bank refresh", what));
+    if (code == ARD_CMD_MRW) need(now - t_mrw[r] >= t(ARD_T_MRW), "tMRW", what);
+    else need(now - t_mrw[r] >= t(ARD_T_MRD), "tMRD", what);
+    settle(now);
+
+    case (code)
+      ARD_CMD_ACT: begin
+        need(!open[r][b] && !ap_pending[r][b], "ACT to open bank", what);
+        need(now >= closed_ready[r][b], "tRP", what);
+        need(now - t_act[r][b] >= t(ARD_T_RC), "tRC", what);
+        need(now >= ref_block[r][b], "tRFCpb", $sformatf("%s during refresh of the bank", what));
+        for (int gg = 0; gg < NG; gg++)
+        need(now - last_act_g[r][gg] >= t(gg == g ? ARD_T_RRDL : ARD_T_RRDS),
+             gg == g ? "tRRD_L" : "tRRD_S", what);
+        if (faw_q[r].size() == 4) need(now - faw_q[r][0] >= t(ARD_T_FAW), "tFAW", what);
+        need(now - last_refpb[r] >= t(ARD_T_RRDL), "REFpb to ACT", what);
+        open[r][b] = 1;
+        open_row[r][b] = row;
+        t_act[r][b] = now;
+        last_act_g[r][g] = now;
+        faw_q[r].push_back(now);
+        if (faw_q[r].size() > 4) void'(faw_q[r].pop_front());
+      end
+
+      ARD_CMD_RD: begin
+        need(open[r][b] && !ap_pending[r][b], "RD to closed bank", what);
+        need(!open[r][b] || open_row[r][b] == row, "RD row", $sformatf(
+             "%s, open row 0x%0h", what, open_row[r][b]));
+        need(now - t_act[r][b] >= t(ARD_T_RCD), "tRCD", what);
+        need(!bl32 || (col & 1) == 0, "BL32 column", what);
+        for (int gg = 0; gg < NG; gg++) begin
+          need(now - last_rd_g[r][gg] >= max2(
+               last_rd_g_b[r][gg], t(gg == g ? ARD_T_CCDL : ARD_T_CCDS)),
+               gg == g ? "tCCD_L RD-RD" : "tCCD_S RD-RD", what);
+          need(now - last_wr_g[r][gg] >= t(ARD_T_WDLAT) + last_wr_g_b[r][gg] + t(
+               gg == g ? ARD_T_WTRL : ARD_T_WTRS), gg == g ? "tWTR_L" : "tWTR_S", what);
+        end
+        need(now - last_rd_rank[1-r] >= last_rd_rank_b[1-r] + t(ARD_T_RKRD), "rank gap RD-RD",
+             what);
+        need(now - last_wr_rank[1-r] >= last_wr_rank_b[1-r] + t(ARD_T_RKWR), "rank gap WR-RD",
+             what);
+        bus_claim(now + t(ARD_T_RDLAT) - PHY_RD_DELAY, nbeat, "R", "RD");
+        schedule_read(now, r, b, open_row[r][b], col, nbeat);
+        rd_rank_log.push_back(r);
+        last_rd_g[r][g] = now;
+        last_rd_g_b[r][g] = nbeat;
+        last_rd_rank[r] = now;
+        last_rd_rank_b[r] = nbeat;
+        last_rd_any = now;
+        t_rd[r][b] = now;
+        b_rd[r][b] = nbeat;
+        if (ap) begin
+          ap_pending[r][b] = 1;
+          ap_close[r][b]   = max2l(t_act[r][b] + t(ARD_T_RAS), now + nbeat + t(ARD_T_RTP));
+        end
+      end
+
+      ARD_CMD_WR, ARD_CMD_MWR: begin
+        need(open[r][b] && !ap_pending[r][b], "WR to closed bank", what);
+        need(!open[r][b] || open_row[r][b] == row, "WR row", $sformatf(
+             "%s, open row 0x%0h", what, open_row[r][b]));
+        need(now - t_act[r][b] >= t(ARD_T_RCD), "tRCD", what);
+        need(!bl32 || (col & 1) == 0, "BL32 column", what);
+        for (int gg = 0; gg < NG; gg++)
+        need(now - last_wr_g[r][gg] >= max2(last_wr_g_b[r][gg], t(gg == g ? ARD_T_CCDL : ARD_T_CCDS)
+             ), gg == g ? "tCCD_L WR-WR" : "tCCD_S WR-WR", what);
+        need(now - last_wr_rank[1-r] >= last_wr_rank_b[1-r] + t(ARD_T_RKWR), "rank gap WR-WR",
+             what);
+        need(now - last_rd_any >= t(ARD_T_RTW), "tRTW", what);
+        if (code == ARD_CMD_MWR) begin
+          need(now - t_mwr[r][b] >= t(ARD_T_CCDMW), "tCCDMW", what);
+          t_mwr[r][b] = now;
+        end
+        bus_claim(now + t(ARD_T_WDLAT), nbeat, "W", "WR");
+        for (int k = 0; k < nbeat; k++) begin
+          wr_exp_key[now+t(ARD_T_WDLAT)+k]  = data_key(r, b, open_row[r][b], col + k / 2);
+          wr_exp_beat[now+t(ARD_T_WDLAT)+k] = k % 2;
+        end
+        last_wr_g[r][g] = now;
+        last_wr_g_b[r][g] = nbeat;
+        last_wr_rank[r] = now;
+        last_wr_rank_b[r] = nbeat;
+        t_wr[r][b] = now;
+        b_wr[r][b] = nbeat;
+        if (ap) begin
+          ap_pending[r][b] = 1;
+          ap_close[r][b] =
+              max2l(t_act[r][b] + t(ARD_T_RAS), now + t(ARD_T_WDLAT) + nbeat + t(ARD_T_WR));
+        end
+      end
+
+      ARD_CMD_PRE: begin
+        if (open[r][b] && !ap_pending[r][b]) begin
+          precharge_checks(now, r, b, what);
+          open[r][b] = 0;
+          closed_ready[r][b] = now + t(ARD_T_RPPB);
+        end
+      end
+
+      ARD_CMD_PREA: begin
+        for (int bb = 0; bb < NB; bb++) begin
+          if (open[r][bb] && !ap_pending[r][bb]) precharge_checks(now, r, bb, what);
+          if (ap_pending[r][bb]) need(0, "PREA with auto-precharge pending", what);
+          open[r][bb] = 0;
+          ap_pending[r][bb] = 0;
+          closed_ready[r][bb] = max2l(closed_ready[r][bb], now + t(ARD_T_RPAB));
+        end
+      end
+
+      ARD_CMD_REFAB: begin
+        for (int bb = 0; bb < NB; bb++) begin
+          need(!open[r][bb] && !ap_pending[r][bb], "REFab with open bank", $sformatf(
+               "%s, bank %0d open", what, bb));
+          need(now >= closed_ready[r][bb], "tRP before REFab", $sformatf("%s, bank %0d", what, bb));
+          need(now >= ref_block[r][bb], "tRFCpb before REFab", $sformatf("%s, bank %0d", what, bb));
+          ref_block[r][bb] = now + t(ARD_T_RFCAB);
+        end
+        busy_until[r] = now + t(ARD_T_RFCAB);
+        refs_ab[r]++;
+        if (ref_per_bank) for (int p = 0; p < 8; p++) refs_pb[r][p]++;
+        ref_pullin_check(r, -1, now);
+      end
+
+      ARD_CMD_REFPB: begin
+        int pair_b = (org == ARD_ORG_8B) ? -1 : (b ^ 8);
+        need(!open[r][b] && !ap_pending[r][b], "REFpb with open bank", what);
+        need(now >= closed_ready[r][b], "tRP before REFpb", what);
+        need(now >= ref_block[r][b], "tRFCpb before REFpb", what);
+        if (pair_b >= 0) begin
+          need(!open[r][pair_b] && !ap_pending[r][pair_b], "REFpb with open pair bank", what);
+          need(now >= closed_ready[r][pair_b], "tRP before REFpb", $sformatf("%s, pair bank", what
+               ));
+          need(now >= ref_block[r][pair_b], "tRFCpb before REFpb", $sformatf("%s, pair bank", what
+               ));
+          ref_block[r][pair_b] = now + t(ARD_T_RFCPB);
+        end
+        need(now - last_refpb[r] >= t(ARD_T_PBR2PBR), "tpbR2pbR", what);
+        ref_block[r][b] = now + t(ARD_T_RFCPB);
+        last_refpb[r]   = now;
+        if (ref_per_bank) begin
+          refs_pb[r][b&7]++;
+          ref_pullin_check(r, b & 7, now);
+        end
+      end
+
+      ARD_CMD_MRW: begin
+        mr[r][ma] = 8'(op);
+        t_mrw[r]  = now;
+      end
+
+      ARD_CMD_MRR: begin
+        bus_claim(now + t(ARD_T_RDLAT) - PHY_RD_DELAY, 2, "R", "MRR");
+        rd_beat[now+t(ARD_T_RDLAT)] = {120'd0, mr[r][ma]};
+        rd_beat[now+t(ARD_T_RDLAT)+1] = '0;
+        rd_beat_real[now+t(ARD_T_RDLAT)] = 1;
+        rd_beat_real[now+t(ARD_T_RDLAT)+1] = 1;
+      end
+
+      ARD_CMD_SRE: begin
+        for (int bb = 0; bb < NB; bb++) begin
+          need(!open[r][bb] && !ap_pending[r][bb], "SRE with open bank", $sformatf(
+               "%s, bank %0d", what, bb));
+          need(now >= closed_ready[r][bb], "tRP before SRE", $sformatf("%s, bank %0d", what, bb));
+        end
+        pstate[r] = 2;
+        t_sre[r]  = now;
+      end
+
+      ARD_CMD_SRX: begin
+        need(pstate[r] == 2, "SRX outside self-refresh", what);
+        need(now - t_sre[r] >= t(ARD_T_SR), "tSR", what);
+        pstate[r] = 0;
+        t_srx[r]  = now;
+        if (ref_on[r]) ref_restart(r, now, now + t(ARD_T_XSR) + 64);
+      end
+
+      ARD_CMD_PDE: begin
+        need(pstate[r] == 0, "PDE outside idle", what);
+        pstate[r] = 1;
+      end
+
+      ARD_CMD_PDX: begin
+        need(pstate[r] == 1, "PDX outside power-down", what);
+        pstate[r] = 0;
+        t_pdx[r]  = now;
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit is_column(input logic [3:0] code);
+    return code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR;
+  endfunction
+
+  function automatic int max2(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint max2l(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic void precharge_checks(input longint now, input int r, input int b,
+                                           input string what);
+    need(now - t_act[r][b] >= t(ARD_T_RAS), "tRAS", what);
+    need(now - t_rd[r][b] >= b_rd[r][b] + t(ARD_T_RTP), "tRTP", what);
+    need(now - t_wr[r][b] >= t(ARD_T_WDLAT) + b_wr[r][b] + t(ARD_T_WR), "tWR", what);
+  endfunction
+
+  // Schedule the beats of a read burst, with any requested fault
+  function automatic void schedule_read(input longint now, input int r, input int b, input int row,
+                                        input int col, input int nbeat);
+    longint first = now + t(ARD_T_RDLAT);
+    for (int k = 0; k < nbeat; k++) begin
+      bit [255:0] unit = load_unit(data_key(r, b, row, col + k / 2));
+      bit [127:0] beat = unit[(k%2)*128+:128];
+      if (flip_next && k == flip_beat) beat ^= flip_mask;
+      if (!drop_next) begin
+        rd_beat[first+k] = beat;
+        rd_beat_real[first+k] = 1;
+      end
+    end
+    if (flip_next) flip_next = 0;
+    if (drop_next) begin
+      drop_next = 0;
+      drop_done = 1;
+      $display("DRAM cycle %0d: read burst to rank %0d bank %0d dropped", now, r, b);
+    end
+    if (stray_next) begin
+      longint at = !rd_beat.exists(first - 1) ? first - 1 : first + nbeat;
+      if (!rd_beat.exists(at)) begin
+        rd_beat[at] = {4{32'hdead_beef}};
+        rd_beat_real[at] = 0;
+        stray_next = 0;
+        $display("DRAM cycle %0d: stray read beat placed at cycle %0d", now, at);
+      end
+    end
+  endfunction
+
+  // Sample the interface at every rising edge, then drive the next cycle
+  always @(posedge clk) begin
+    automatic longint now = cyc;
+
+    // Run the init handshake; a new start resets the device
+    if (phy_init_start && !init_start_q) begin
+      device_reset();
+      init_start_t = now;
+    end
+    init_start_q = phy_init_start;
+    if (phy_init_start && now - init_start_t >= init_delay) begin
+      if (!init_seen) begin
+        init_seen = 1;
+        for (int r = 0; r < NR; r++) ref_restart(r, now, 64'h7fff_ffff_ffff);
+      end
+      phy_init_done <= 1;
+    end else if (!phy_init_start) begin
+      phy_init_done <= 0;
+    end
+
+    // Run the frequency-change handshake
+    if (phy_freq_req && !freq_active && !phy_freq_ack) begin
+      freq_active = 1;
+      freq_req_t  = now;
+      for (int r = 0; r < NR; r++)
+      if (r == 0 || two_ranks)
+        need(pstate[r] == 2, "frequency change", $sformatf(
+             "request while rank %0d is not in self-refresh", r));
+    end
+    if (freq_active && now - freq_req_t >= freq_delay) begin
+      freq_active = 0;
+      active_set  = phy_freq_set;
+      phy_freq_ack <= 1;
+      $display("DRAM cycle %0d: frequency change to set %0d", now, phy_freq_set);
+    end
+    if (!phy_freq_req) phy_freq_ack <= 0;
+
+    if (!rst_n) begin
+      // Expect nothing from a controller in reset; the first edge may still show the state before reset
+      if (now > 0) need(phy_cmd_valid == 2'b00, "reset", "command valid while in reset");
+      wr_exp_key.delete();
+      wr_exp_beat.delete();
+      for (int r = 0; r < NR; r++) ref_on[r] = 0;
+    end else begin
+      // Keep the column command in slot 0 when a row command shares the cycle
+      if (phy_cmd_valid == 2'b11 && is_column(phy_cmd_code[7:4]) && !is_column(phy_cmd_code[3:0]))
+        viol("slot order", $sformatf(
+             "column command %0d in slot 1 with row command %0d in slot 0",
+             phy_cmd_code[7:4],
+             phy_cmd_code[3:0]
+             ));
+
+      // Take the commands of this cycle in slot order
+      for (int s = 0; s < 2; s++)
+      if (phy_cmd_valid[s])
+        command(now, s, phy_cmd_code[s*4+:4], phy_cmd_rank[s], phy_cmd_bg[s*2+:2],
+                phy_cmd_ba[s*4+:4], phy_cmd_row[s*18+:18], phy_cmd_col[s*6+:6], phy_cmd_ap[s],
+                phy_cmd_bl32[s], phy_cmd_ma[s*8+:8], phy_cmd_op[s*8+:8]);
+      ref_interval_check(now);
+    end
+
+    // Store a write beat that is due now
+    if (wr_exp_key.exists(now)) begin
+      if (!phy_wr_valid) viol("write data", $sformatf("no write beat at cycle %0d", now));
+      else begin
+        automatic int k = wr_exp_key[now];
+        automatic bit [255:0] unit = load_unit(k);
+        for (int i = 0; i < 16; i++)
+        if (!phy_wr_mask[i]) unit[wr_exp_beat[now]*128+i*8+:8] = phy_wr_data[i*8+:8];
+        store[k] = unit;
+      end
+      wr_exp_key.delete(now);
+      wr_exp_beat.delete(now);
+    end else if (rst_n && phy_wr_valid) begin
+      viol("write data", $sformatf("write beat at cycle %0d with no WR", now));
+    end
+    if (bus_use.exists(now)) bus_use.delete(now);
+
+    // Drive the read beat of the next cycle
+    cyc = now + 1;
+    if (rd_beat.exists(cyc)) begin
+      phy_rd_valid <= 1;
+      phy_rd_data  <= rd_beat[cyc];
+      if (!rd_beat_real[cyc]) stray_done = 1;
+      rd_beat.delete(cyc);
+      rd_beat_real.delete(cyc);
+    end else begin
+      phy_rd_valid <= 0;
+      phy_rd_data  <= '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+// Transaction-level reference model
+
+package ard_tb_ref_model;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  // Legal values of every written byte, one bit per value; an absent byte may hold anything
+  bit [255:0] mem[longint];
+
+  // Write records, live from the AW handshake until no open read or write can overlap them
+  longint w_lo[int];
+  longint w_hi[int];
+  longint w_aw_t[int];
+  longint w_b_t[int];
+  byte unsigned w_byte[longint];
+  int w_live[$];
+  int w_next;
+
+  // Open reads with the legal values that their AR handshake saw
+  longint r_lo[int];
+  longint r_ar_t[int];
+  bit [255:0] r_snap[longint];
+  int r_next;
+  int commits;
+
+  function automatic longint key(input int h, input longint lo, input longint a);
+    return (longint'(h) << 16) | (a - lo);
+  endfunction
+
+  function automatic void reset();
+    mem.delete();
+    w_lo.delete();
+    w_hi.delete();
+    w_aw_t.delete();
+    w_b_t.delete();
+    w_byte.delete();
+    w_live.delete();
+    r_lo.delete();
+    r_ar_t.delete();
+    r_snap.delete();
+  endfunction
+
+  // Open a write record at its AW handshake
+  function automatic int wr_begin(input longint t, input longint lo, input longint hi);
+    int h = w_next++;
+    w_lo[h]   = lo;
+    w_hi[h]   = hi;
+    w_aw_t[h] = t;
+    w_b_t[h]  = -1;
+    w_live.push_back(h);
+    return h;
+  endfunction
+
+  function automatic void wr_byte(input int h, input longint a, input byte unsigned v);
+    w_byte[key(h, w_lo[h], a)] = v;
+  endfunction
+
+  // Make a write the required value of its bytes at its B response
+  function automatic void wr_commit(input int h, input longint t);
+    int near[$];
+    longint k;
+    bit [255:0] legal;
+    w_b_t[h] = t;
+
+    // Collect writes that completed while this one was outstanding
+    foreach (w_live[i]) begin
+      int x = w_live[i];
+      if (x != h && w_b_t[x] >= w_aw_t[h] && w_lo[x] <= w_hi[h] && w_hi[x] >= w_lo[h])
+        near.push_back(x);
+    end
+
+    for (longint a = w_lo[h]; a <= w_hi[h]; a++) begin
+      k = key(h, w_lo[h], a);
+      if (w_byte.exists(k)) begin
+        legal = '0;
+        legal[w_byte[k]] = 1'b1;
+        foreach (near[i]) begin
+          longint kx = key(near[i], w_lo[near[i]], a);
+          if (a >= w_lo[near[i]] && a <= w_hi[near[i]] && w_byte.exists(kx))
+            legal[w_byte[kx]] = 1'b1;
+        end
+        mem[a] = legal;
+      end
+    end
+
+    commits++;
+    if (commits % 64 == 0) prune();
+  endfunction
+
+  // Drop a write that ended in an error response
+  function automatic void wr_drop(input int h);
+    w_b_t[h] = 0;
+    w_hi[h]  = w_lo[h] - 1;
+  endfunction
+
+  // Forget writes that no open read or write can still overlap
+  function automatic void prune();
+    longint horizon = 64'h7fff_ffff_ffff_ffff;
+    int keep[$];
+    foreach (r_ar_t[h]) if (r_ar_t[h] < horizon) horizon = r_ar_t[h];
+    foreach (w_live[i])
+    if (w_b_t[w_live[i]] < 0 && w_aw_t[w_live[i]] < horizon) horizon = w_aw_t[w_live[i]];
+    foreach (w_live[i]) begin
+      int x = w_live[i];
+      if (w_b_t[x] >= 0 && w_b_t[x] < horizon) begin
+        for (longint a = w_lo[x]; a <= w_hi[x]; a++) begin
+          longint k = key(x, w_lo[x], a);
+          if (w_byte.exists(k)) w_byte.delete(k);
+        end
+        w_lo.delete(x);
+        w_hi.delete(x);
+        w_aw_t.delete(x);
+        w_b_t.delete(x);
+      end else begin
+        keep.push_back(x);
+      end
+    end
+    w_live = keep;
+  endfunction
+
+  // Open a read at its AR handshake and record what its bytes may hold
+  function automatic int rd_begin(input longint t, input longint lo);
+    int h = r_next++;
+    r_lo[h]   = lo;
+    r_ar_t[h] = t;
+    return h;
+  endfunction
+
+  function automatic void rd_snap(input int h, input longint a);
+    if (mem.exists(a)) r_snap[key(h, r_lo[h], a)] = mem[a];
+  endfunction
+
+  // Check the bytes of one R beat on lanes lo_lane..hi_lane at byte address base; t is the beat's cycle
+  function automatic int rd_check_beat(input int h, input longint base, input int lo_lane,
+                                       input int hi_lane, input bit [127:0] data, input longint t,
+                                       output string why);
+    int near[$];
+    int bad = 0;
+    longint lo = base + lo_lane;
+    longint hi = base + hi_lane;
+    why = "";
+
+    // Collect writes that overlap the read in time and address
+    foreach (w_live[i]) begin
+      int x = w_live[i];
+      if (w_lo[x] <= hi && w_hi[x] >= lo && w_aw_t[x] <= t && (w_b_t[x] < 0 || w_b_t[x] >= r_ar_t[h]))
+        near.push_back(x);
+    end
+
+    for (int lane = lo_lane; lane <= hi_lane; lane++) begin
+      longint a = base + lane;
+      longint k = key(h, r_lo[h], a);
+      byte unsigned v = data[lane*8+:8];
+      bit [255:0] legal;
+      if (!r_snap.exists(k)) continue;
+      legal = r_snap[k];
+      foreach (near[i]) begin
+        longint kx = key(near[i], w_lo[near[i]], a);
+        if (a >= w_lo[near[i]] && a <= w_hi[near[i]] && w_byte.exists(kx)) legal[w_byte[kx]] = 1'b1;
+      end
+      if (!legal[v]) begin
+        bad++;
+        if (bad == 1) begin
+          why = $sformatf("byte 0x%0h read 0x%02h, legal:", a, v);
+          for (int i = 0; i < 256; i++) if (legal[i]) why = {why, $sformatf(" %02h", i)};
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  function automatic void rd_end(input int h, input longint lo, input longint hi);
+    for (longint a = lo; a <= hi; a++) begin
+      longint k = key(h, r_lo[h], a);
+      if (r_snap.exists(k)) r_snap.delete(k);
+    end
+    r_lo.delete(h);
+    r_ar_t.delete(h);
+  endfunction
+
+endpackage

@@ -1,0 +1,10 @@
+--timescale 1ps/1ps
+-F ../../rtl/ard_ddrc.f
+-F ../sva/sva.f
++incdir+../../rtl/include
+ard_tb_pkg.sv
+ard_tb_ref_model.sv
+ard_tb_axi_master.sv
+ard_tb_apb.sv
+ard_tb_dram.sv
+tb.sv
