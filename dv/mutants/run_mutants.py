@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Run the mutant table
+
+Each mutant of an enabled unit is applied to a copy of the tree and its named test is run in the
+simulator. A mutant is killed when the test fails on a check or on its cycle watchdog. A wall-clock
+time-out or a build failure is not a kill and is reported as such.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+KILL_EXIT = 1
+BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    with open(args.enabled) as handle:
+        enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    with open(args.table) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle
+                if line.strip() and not line.startswith("#")][1:]
+
+    def run_one(row):
+        mid, unit, path, line_no, kind, old, new, test, status = row
+        work = os.path.join(args.build, mid)
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for item in ("rtl", "dv", "tools", "Makefile"):
+            if os.path.isdir(item):
+                shutil.copytree(item, os.path.join(work, item), ignore=shutil.ignore_patterns("__pycache__"))
+            else:
+                shutil.copy(item, os.path.join(work, item))
+        target = os.path.join(work, path)
+        with open(target) as handle:
+            lines = handle.readlines()
+        index = int(line_no) - 1
+        if index >= len(lines) or lines[index].strip() != old:
+            return row, "GONE", "the line no longer reads as in the table"
+        lines[index] = lines[index].replace(old, new, 1)
+        with open(target, "w") as handle:
+            handle.writelines(lines)
+        cmd = ["python3", "dv/run_tests.py", "--list", "dv/tests/cases/regress.txt", "--known", "/dev/null",
+               "--build", "build/test", "--jobs", "2", "--sims", "sim", "--only", f"^{test}$",
+               "--timeout", str(args.timeout)]
+        proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        logs = ""
+        for log in glob.glob(os.path.join(work, "build", "test", "*.log")):
+            with open(log, errors="replace") as handle:
+                logs += handle.read()
+        if "time-out" in proc.stdout:
+            verdict, why = "TIMEOUT", "wall-clock time-out, which is not a kill"
+        elif BUILD_ERROR_RE.search(logs):
+            verdict, why = "NOBUILD", "the mutant does not build"
+        elif proc.returncode == KILL_EXIT:
+            verdict, why = "KILLED", f"by {test}"
+        else:
+            verdict, why = "SURVIVED", f"{test} still passes"
+        shutil.rmtree(work, ignore_errors=True)
+        return row, verdict, why
+
+    todo = []
+    waived = 0
+    for row in rows:
+        if row[1] not in enabled:
+            continue
+        if row[8].startswith("waived"):
+            waived += 1
+            print(f"WAIVED   {row[0]} {row[1]} {row[2]}:{row[3]}  {row[8]}", flush=True)
+            continue
+        todo.append(row)
+
+    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, why in pool.map(run_one, todo):
+            counts[verdict] += 1
+            print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why})", flush=True)
+    killed = counts["KILLED"]
+    survived = counts["SURVIVED"] + counts["TIMEOUT"]
+    errors = counts["NOBUILD"] + counts["GONE"]
+
+    print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {waived} waived")
+    print(f"{killed} passed, {survived + errors} failed")
+    return 0 if survived + errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
