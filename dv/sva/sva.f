@@ -10,3 +10,4 @@ ard_ref_sva.sv
 ard_sch_sva.sv
 ard_seq_sva.sv
 ard_txq_sva.sv
+ard_ddrc_cover.sv

@@ -15,7 +15,10 @@ module tb;
 
   // Clock and reset
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
+
+  // Assert reset with an edge just after time zero, so asynchronous resets act from a random start state
+  initial #1 rst_n = 0;
   always begin
     #HALF_LO clk = 1;
     #HALF_HI clk = 0;
