@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top fv_bnk -I . ard_bnk_cnt.v ard_bnk.v ard_bnk_fv_sva.sv fv_bnk.sv
+prep -top fv_bnk
+
+[files]
+../../../rtl/include/ard_defs.vh
+../../../rtl/bnk/ard_bnk_cnt.v
+../../../rtl/bnk/ard_bnk.v
+ard_bnk_fv_sva.sv
+fv_bnk.sv

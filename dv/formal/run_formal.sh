@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Formal proof runner
+#
+# Usage: run_formal.sh BUILD_DIR PARALLEL JOB...
+# Each JOB is unit/file.sby:task. Every job must end in PASS.
+
+set -u
+
+build=$(mkdir -p "$1" && cd "$1" && pwd)
+parallel=$2
+shift 2
+here=$(cd "$(dirname "$0")" && pwd)
+
+# Run one job in its own folder and print its result and time
+run_one() {
+  local job=$1 build=$2 here=$3
+  local sby=${job%%:*}
+  local task=${job##*:}
+  local unit=${sby%%/*}
+  local name
+  name=$(basename "$sby" .sby)_$task
+  local dir=$build/$name
+  local start end status
+  start=$(date +%s)
+  (cd "$here/$unit" && sby -f "$(basename "$sby")" -d "$dir" "$task") >"$build/$name.log" 2>&1
+  end=$(date +%s)
+  status=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
+  printf '%-24s %-8s %4ss\n' "$name" "${status:-ERROR}" "$((end - start))"
+}
+export -f run_one
+
+echo "formal: ${#@} jobs, $parallel at a time, results in $build"
+start=$(date +%s)
+printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_one "$@"' _ {} "$build" "$here" |
+  tee "$build/summary.txt"
+end=$(date +%s)
+
+total=$(wc -l <"$build/summary.txt")
+passed=$(awk '$2 == "PASS"' "$build/summary.txt" | wc -l)
+echo "formal: wall time $((end - start))s"
+echo "$passed passed, $((total - passed)) failed"
+[ "$total" -eq "$#" ] && [ "$passed" -eq "$total" ]

@@ -1,0 +1,465 @@
+// Deadline progress proof harness: scheduler and bank unit, one rank, four banks
+
+module fv_sch #(
+    parameter int LIMIT = 16
+) (
+    clk,
+    fv_policy,
+    fv_timer,
+    fv_wr_hi,
+    fv_wr_lo,
+    fv_org,
+    fv_bl32,
+    fv_rd_ins,
+    fv_rd_ins_idx,
+    fv_rd_ins_bank,
+    fv_rd_ins_row,
+    fv_wr_ins,
+    fv_wr_ins_idx,
+    fv_wr_ins_bank,
+    fv_wr_ins_row,
+    fv_wr_ins_full,
+    fv_due_set
+);
+
+  `include "ard_defs.vh"
+
+  localparam QN = 2;
+
+  input clk;
+  input [1:0] fv_policy;
+  input [3:0] fv_timer;
+  input [2:0] fv_wr_hi;
+  input [2:0] fv_wr_lo;
+  input [1:0] fv_org;
+  input fv_bl32;
+  input fv_rd_ins;
+  input [1:0] fv_rd_ins_idx;
+  input [1:0] fv_rd_ins_bank;
+  input fv_rd_ins_row;
+  input fv_wr_ins;
+  input [1:0] fv_wr_ins_idx;
+  input [1:0] fv_wr_ins_bank;
+  input fv_wr_ins_row;
+  input fv_wr_ins_full;
+  input [QN-1:0] fv_due_set;
+
+  // Hold reset for the first cycle only
+  reg fv_init_q = 1'b1;
+  reg [1:0] fv_age_q = 2'd0;
+  always @(posedge clk) begin
+    fv_init_q <= 1'b0;
+    if (fv_age_q != 2'd3) fv_age_q <= fv_age_q + 2'd1;
+  end
+  wire rst_n = !fv_init_q;
+  wire fv_live = (fv_age_q >= 2'd2);
+
+  // Static settings
+  reg [1:0] policy_q;
+  reg [3:0] timer_q;
+  reg [2:0] wr_hi_q;
+  reg [2:0] wr_lo_q;
+  reg [1:0] org_q;
+  reg bl32_q;
+  always @(posedge clk) begin
+    policy_q <= policy_q;
+    timer_q <= timer_q;
+    wr_hi_q <= wr_hi_q;
+    wr_lo_q <= wr_lo_q;
+    org_q <= org_q;
+    bl32_q <= bl32_q;
+  end
+  always @(*) begin
+    assume (policy_q != 2'd3);
+    assume (org_q != 2'd3);
+    assume (wr_lo_q < wr_hi_q);
+  end
+
+  // One small timing set in which every rule can bind
+  localparam [30*ARD_TIM_W-1:0] FIXED_SET = {
+    16'd2,
+    16'd5,
+    16'd2,
+    16'd2,
+    16'd2,
+    16'd2,
+    16'd2,
+    16'd4,
+    16'd9,
+    16'd4,
+    16'd5,
+    16'd8,
+    16'd2,
+    16'd2,
+    16'd6,
+    16'd2,
+    16'd3,
+    16'd5,
+    16'd2,
+    16'd3,
+    16'd2,
+    16'd4,
+    16'd9,
+    16'd1,
+    16'd2,
+    16'd7,
+    16'd4,
+    16'd3,
+    16'd2,
+    16'd2
+  };
+  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FIXED_SET};
+
+  // Bank and scheduler outputs
+  wire [1:0] bnk_slot_valid;
+  wire [7:0] bnk_slot_code;
+  wire [1:0] bnk_slot_rank;
+  wire [7:0] bnk_slot_bank;
+  wire [35:0] bnk_slot_row;
+  wire [11:0] bnk_slot_col;
+  wire [1:0] bnk_slot_ap;
+  wire [17:0] bnk_slot_tag;
+  wire bnk_wr_issue_valid;
+  wire [ARD_WBL_W-1:0] bnk_wr_issue_wbl;
+  wire [ARD_MASK_W-1:0] bnk_wr_issue_mask;
+  wire [1:0] bnk_ev_valid;
+  wire [7:0] bnk_ev_code;
+  wire [1:0] bnk_ev_rank;
+  wire [7:0] bnk_ev_bank;
+  wire [35:0] bnk_ev_row;
+  wire [1:0] bnk_ev_ap;
+  wire bnk_col_issue_valid;
+  wire bnk_col_issue_wr;
+  wire [5:0] bnk_col_issue_idx;
+  wire bnk_col_drop_valid;
+  wire bnk_col_drop_wr;
+  wire [5:0] bnk_col_drop_idx;
+  wire [31:0] bnk_open;
+  wire [32*18-1:0] bnk_open_row;
+  wire bnk_idle;
+  wire [31:0] bnk_rd_soon;
+  wire [31:0] bnk_wr_soon;
+  wire [31:0] bnk_act_soon;
+  wire [31:0] bnk_pre_soon;
+  wire [31:0] bnk_rowtmr_soon;
+  wire [1:0] bnk_prea_soon;
+  wire [1:0] bnk_pbr_soon;
+  wire sch_col_valid;
+  wire sch_col_wr;
+  wire [5:0] sch_col_idx;
+  wire sch_col_rank;
+  wire [3:0] sch_col_bank;
+  wire [17:0] sch_col_row;
+  wire [5:0] sch_col_colad;
+  wire sch_col_ap;
+  wire [8:0] sch_col_tag;
+  wire [6:0] sch_col_wbl;
+  wire [63:0] sch_col_mask;
+  wire [1:0] sch_row_valid;
+  wire [7:0] sch_row_code;
+  wire [7:0] sch_row_bank;
+  wire [35:0] sch_row_row;
+  wire [1:0] sch_row_urgent;
+  wire [63:0] sch_rq_busy;
+  wire [31:0] sch_wq_busy;
+  wire sch_pipe_busy;
+
+  // Queue model: four reads and four writes, each ready, with hit flags kept from bank events
+  reg [QN-1:0] rq_valid_q;
+  reg [QN-1:0] rq_due_q;
+  reg [QN-1:0] rq_hit_q;
+  reg [1:0] rq_bank_q[0:QN-1];
+  reg [QN-1:0] rq_row_q;
+  reg [7:0] rq_age_q[0:QN-1];
+  reg [QN-1:0] wq_valid_q;
+  reg [QN-1:0] wq_hit_q;
+  reg [1:0] wq_bank_q[0:QN-1];
+  reg [QN-1:0] wq_row_q;
+  reg [QN-1:0] wq_full_q;
+  reg [7:0] wq_age_q[0:QN-1];
+
+  function hit_next;
+    input hit_now;
+    input [1:0] bank;
+    input row;
+    integer slot;
+    reg [3:0] code;
+    begin
+      hit_next = hit_now;
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        code = bnk_ev_code[slot*4+:4];
+        if (bnk_ev_valid[slot]) begin
+          if (code == ARD_CMD_PREA || code == ARD_CMD_REFAB) hit_next = 1'b0;
+          else if (bnk_ev_bank[slot*4+:4] == {2'b00, bank}) begin
+            if (code == ARD_CMD_ACT) hit_next = (bnk_ev_row[slot*18] == row);
+            else if (code == ARD_CMD_PRE) hit_next = 1'b0;
+            else if ((code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR) &&
+                     bnk_ev_ap[slot])
+              hit_next = 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function hit_at_insert;
+    input [1:0] bank;
+    input row;
+    begin
+      hit_at_insert = hit_next(bnk_open[bank] && bnk_open_row[bank*18] == row, bank, row);
+    end
+  endfunction
+
+  wire rd_ins_ok = fv_live && fv_rd_ins && fv_rd_ins_idx < QN && !rq_valid_q[fv_rd_ins_idx];
+  wire wr_ins_ok = fv_live && fv_wr_ins && fv_wr_ins_idx < QN && !wq_valid_q[fv_wr_ins_idx];
+  integer e;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_q <= {QN{1'b0}};
+      rq_due_q   <= {QN{1'b0}};
+      rq_hit_q   <= {QN{1'b0}};
+      wq_valid_q <= {QN{1'b0}};
+      wq_hit_q   <= {QN{1'b0}};
+      for (e = 0; e < QN; e = e + 1) begin
+        rq_age_q[e] <= 8'd0;
+        wq_age_q[e] <= 8'd0;
+      end
+    end else begin
+      for (e = 0; e < QN; e = e + 1) begin
+        rq_hit_q[e] <= hit_next(rq_hit_q[e], rq_bank_q[e], rq_row_q[e]);
+        wq_hit_q[e] <= hit_next(wq_hit_q[e], wq_bank_q[e], wq_row_q[e]);
+        if (rq_age_q[e] != 8'hff) rq_age_q[e] <= rq_age_q[e] + 8'd1;
+        if (wq_age_q[e] != 8'hff) wq_age_q[e] <= wq_age_q[e] + 8'd1;
+        if (rq_valid_q[e] && fv_due_set[e]) rq_due_q[e] <= 1'b1;
+        if (bnk_col_issue_valid && !bnk_col_issue_wr && bnk_col_issue_idx == e) begin
+          rq_valid_q[e] <= 1'b0;
+          rq_due_q[e]   <= 1'b0;
+        end
+        if (bnk_col_issue_valid && bnk_col_issue_wr && bnk_col_issue_idx == e)
+          wq_valid_q[e] <= 1'b0;
+      end
+      if (rd_ins_ok) begin
+        rq_valid_q[fv_rd_ins_idx] <= 1'b1;
+        rq_due_q[fv_rd_ins_idx]   <= 1'b0;
+        rq_bank_q[fv_rd_ins_idx]  <= fv_rd_ins_bank;
+        rq_row_q[fv_rd_ins_idx]   <= fv_rd_ins_row;
+        rq_age_q[fv_rd_ins_idx]   <= 8'd0;
+        rq_hit_q[fv_rd_ins_idx]   <= hit_at_insert(fv_rd_ins_bank, fv_rd_ins_row);
+      end
+      if (wr_ins_ok) begin
+        wq_valid_q[fv_wr_ins_idx] <= 1'b1;
+        wq_bank_q[fv_wr_ins_idx]  <= fv_wr_ins_bank;
+        wq_row_q[fv_wr_ins_idx]   <= fv_wr_ins_row;
+        wq_full_q[fv_wr_ins_idx]  <= fv_wr_ins_full;
+        wq_age_q[fv_wr_ins_idx]   <= 8'd0;
+        wq_hit_q[fv_wr_ins_idx]   <= hit_at_insert(fv_wr_ins_bank, fv_wr_ins_row);
+      end
+    end
+  end
+
+  // Expand the model onto the full queue buses; entries 4 and up stay empty
+  reg [ ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  reg [  ARD_RQ_N*ARD_ROW_W-1:0] txq_rq_row;
+  reg [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
+  reg [  ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
+  reg [ ARD_WQ_N*ARD_BANK_W-1:0] txq_wq_bank;
+  reg [  ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
+  reg [ ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  reg [  ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
+  always @(*) begin
+    txq_rq_bank  = {ARD_RQ_N * ARD_BANK_W{1'b0}};
+    txq_rq_row   = {ARD_RQ_N * ARD_ROW_W{1'b0}};
+    txq_rq_class = {ARD_RQ_N * ARD_CLASS_W{1'b0}};
+    qos_rq_age   = {ARD_RQ_N * ARD_AGE_W{1'b0}};
+    txq_wq_bank  = {ARD_WQ_N * ARD_BANK_W{1'b0}};
+    txq_wq_row   = {ARD_WQ_N * ARD_ROW_W{1'b0}};
+    txq_wq_mask  = {ARD_WQ_N * ARD_MASK_W{1'b0}};
+    qos_wq_age   = {ARD_WQ_N * ARD_AGE_W{1'b0}};
+    for (e = 0; e < QN; e = e + 1) begin
+      txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, rq_bank_q[e]};
+      txq_rq_row[e*ARD_ROW_W] = rq_row_q[e];
+      txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = rq_due_q[e] ? ARD_CLASS_RT : ARD_CLASS_BE;
+      qos_rq_age[e*ARD_AGE_W+:ARD_AGE_W] = rq_age_q[e];
+      txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, wq_bank_q[e]};
+      txq_wq_row[e*ARD_ROW_W] = wq_row_q[e];
+      txq_wq_mask[e*ARD_MASK_W+:ARD_MASK_W] = wq_full_q[e] ? {ARD_MASK_W{1'b1}} : {ARD_MASK_W{1'b0}};
+      qos_wq_age[e*ARD_AGE_W+:ARD_AGE_W] = wq_age_q[e];
+    end
+  end
+  wire [ARD_RQ_N-1:0] txq_rq_valid = {{(ARD_RQ_N - QN) {1'b0}}, rq_valid_q};
+  wire [ARD_RQ_N-1:0] txq_rq_hit = {{(ARD_RQ_N - QN) {1'b0}}, rq_hit_q};
+  wire [ARD_RQ_N-1:0] qos_rq_due = {{(ARD_RQ_N - QN) {1'b0}}, rq_due_q};
+  wire [ARD_WQ_N-1:0] txq_wq_valid = {{(ARD_WQ_N - QN) {1'b0}}, wq_valid_q};
+  wire [ARD_WQ_N-1:0] txq_wq_hit = {{(ARD_WQ_N - QN) {1'b0}}, wq_hit_q};
+
+  ard_sch u_sch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_running(1'b1),
+      .csr_page_policy(policy_q),
+      .csr_page_timer({12'd0, timer_q}),
+      .csr_wr_hi({3'd0, wr_hi_q}),
+      .csr_wr_lo({3'd0, wr_lo_q}),
+      .csr_rank_group(8'd4),
+      .csr_two_ranks(1'b0),
+      .csr_bank_org(org_q),
+      .csr_bl32(bl32_q),
+      .txq_rq_valid(txq_rq_valid),
+      .txq_rq_ready(txq_rq_valid),
+      .txq_rq_hit(txq_rq_hit),
+      .txq_rq_rank({ARD_RQ_N{1'b0}}),
+      .txq_rq_bank(txq_rq_bank),
+      .txq_rq_row(txq_rq_row),
+      .txq_rq_col({ARD_RQ_N * ARD_COL_W{1'b0}}),
+      .txq_rq_class(txq_rq_class),
+      .txq_rq_rbl({ARD_RQ_N * ARD_RBL_W{1'b0}}),
+      .txq_wq_valid(txq_wq_valid),
+      .txq_wq_ready(txq_wq_valid),
+      .txq_wq_hit(txq_wq_hit),
+      .txq_wq_rank({ARD_WQ_N{1'b0}}),
+      .txq_wq_bank(txq_wq_bank),
+      .txq_wq_row(txq_wq_row),
+      .txq_wq_col({ARD_WQ_N * ARD_COL_W{1'b0}}),
+      .txq_wq_class({ARD_WQ_N * ARD_CLASS_W{1'b0}}),
+      .txq_wq_wbl({ARD_WQ_N * ARD_WBL_W{1'b0}}),
+      .txq_wq_mask(txq_wq_mask),
+      .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
+      .txq_rd_dep_wr(1'b0),
+      .qos_rq_age(qos_rq_age),
+      .qos_rq_due(qos_rq_due),
+      .qos_rq_aged({ARD_RQ_N{1'b0}}),
+      .qos_wq_age(qos_wq_age),
+      .qos_wq_aged({ARD_WQ_N{1'b0}}),
+      .ref_req(2'b00),
+      .ref_urgent(2'b00),
+      .ref_pb(1'b0),
+      .ref_bank(8'd0),
+      .bnk_open(bnk_open),
+      .bnk_open_row(bnk_open_row),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(bnk_col_drop_wr),
+      .bnk_col_drop_idx(bnk_col_drop_idx),
+      .bnk_ev_valid(bnk_ev_valid),
+      .bnk_ev_code(bnk_ev_code),
+      .bnk_ev_rank(bnk_ev_rank),
+      .bnk_ev_bank(bnk_ev_bank),
+      .bnk_rd_soon(bnk_rd_soon),
+      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_act_soon(bnk_act_soon),
+      .bnk_pre_soon(bnk_pre_soon),
+      .bnk_rowtmr_soon(bnk_rowtmr_soon),
+      .bnk_prea_soon(bnk_prea_soon),
+      .bnk_pbr_soon(bnk_pbr_soon),
+      .sch_col_valid(sch_col_valid),
+      .sch_col_wr(sch_col_wr),
+      .sch_col_idx(sch_col_idx),
+      .sch_col_rank(sch_col_rank),
+      .sch_col_bank(sch_col_bank),
+      .sch_col_row(sch_col_row),
+      .sch_col_colad(sch_col_colad),
+      .sch_col_ap(sch_col_ap),
+      .sch_col_tag(sch_col_tag),
+      .sch_col_wbl(sch_col_wbl),
+      .sch_col_mask(sch_col_mask),
+      .sch_row_valid(sch_row_valid),
+      .sch_row_code(sch_row_code),
+      .sch_row_bank(sch_row_bank),
+      .sch_row_row(sch_row_row),
+      .sch_row_urgent(sch_row_urgent),
+      .sch_rq_busy(sch_rq_busy),
+      .sch_wq_busy(sch_wq_busy),
+      .sch_pipe_busy(sch_pipe_busy)
+  );
+
+  ard_bnk u_bnk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_tim_act(fv_tim),
+      .csr_bank_org(org_q),
+      .csr_bl32(bl32_q),
+      .csr_ref_per_bank(1'b0),
+      .seq_own(1'b0),
+      .sch_col_valid(sch_col_valid),
+      .sch_col_wr(sch_col_wr),
+      .sch_col_idx(sch_col_idx),
+      .sch_col_rank(sch_col_rank),
+      .sch_col_bank(sch_col_bank),
+      .sch_col_row(sch_col_row),
+      .sch_col_colad(sch_col_colad),
+      .sch_col_ap(sch_col_ap),
+      .sch_col_tag(sch_col_tag),
+      .sch_col_wbl(sch_col_wbl),
+      .sch_col_mask(sch_col_mask),
+      .sch_row_valid(sch_row_valid),
+      .sch_row_code(sch_row_code),
+      .sch_row_bank(sch_row_bank),
+      .sch_row_row(sch_row_row),
+      .sch_row_urgent(sch_row_urgent),
+      .sch_pipe_busy(sch_pipe_busy),
+      .txq_wq_lock({ARD_WQ_N{1'b0}}),
+      .bnk_slot_valid(bnk_slot_valid),
+      .bnk_slot_code(bnk_slot_code),
+      .bnk_slot_rank(bnk_slot_rank),
+      .bnk_slot_bank(bnk_slot_bank),
+      .bnk_slot_row(bnk_slot_row),
+      .bnk_slot_col(bnk_slot_col),
+      .bnk_slot_ap(bnk_slot_ap),
+      .bnk_slot_tag(bnk_slot_tag),
+      .bnk_wr_issue_valid(bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl(bnk_wr_issue_wbl),
+      .bnk_wr_issue_mask(bnk_wr_issue_mask),
+      .bnk_ev_valid(bnk_ev_valid),
+      .bnk_ev_code(bnk_ev_code),
+      .bnk_ev_rank(bnk_ev_rank),
+      .bnk_ev_bank(bnk_ev_bank),
+      .bnk_ev_row(bnk_ev_row),
+      .bnk_ev_ap(bnk_ev_ap),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(bnk_col_drop_wr),
+      .bnk_col_drop_idx(bnk_col_drop_idx),
+      .bnk_open(bnk_open),
+      .bnk_open_row(bnk_open_row),
+      .bnk_idle(bnk_idle),
+      .bnk_rd_soon(bnk_rd_soon),
+      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_act_soon(bnk_act_soon),
+      .bnk_pre_soon(bnk_pre_soon),
+      .bnk_rowtmr_soon(bnk_rowtmr_soon),
+      .bnk_prea_soon(bnk_prea_soon),
+      .bnk_pbr_soon(bnk_pbr_soon)
+  );
+
+  // Deadline progress on the watched read
+  ard_sch_fv_sva #(
+      .RQ_N (ARD_RQ_N),
+      .CHK  (QN),
+      .LIMIT(LIMIT)
+  ) u_fv_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .txq_rq_valid(txq_rq_valid),
+      .txq_rq_ready(txq_rq_valid),
+      .txq_rq_hit(txq_rq_hit),
+      .qos_rq_due(qos_rq_due),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx)
+  );
+
+  // Reach a long wait and an issue after one
+  always @(*) begin
+    if (rst_n) begin
+      c_wait_ten : cover (u_fv_sva.wait_cnt[0] == 10'd10);
+      c_wait_issue :
+      cover (u_fv_sva.started_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+                            bnk_col_issue_idx == 6'd1 && u_fv_sva.wait_cnt[1] >= 10'd6);
+    end
+  end
+
+endmodule

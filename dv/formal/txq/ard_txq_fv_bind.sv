@@ -1,0 +1,19 @@
+// Same-line ordering checker binding
+
+bind ard_txq ard_txq_fv_sva u_fv_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .qos_rd_ins_laddr(qos_rd_ins_laddr),
+    .qos_wr_ins_laddr(qos_wr_ins_laddr),
+    .txq_rd_alloc_valid(txq_rd_alloc_valid),
+    .txq_rd_alloc_idx(txq_rd_alloc_idx),
+    .txq_wr_alloc_valid(txq_wr_alloc_valid),
+    .txq_wr_alloc_idx(txq_wr_alloc_idx),
+    .bnk_col_issue_valid(bnk_col_issue_valid),
+    .bnk_col_issue_wr(bnk_col_issue_wr),
+    .bnk_col_issue_idx(bnk_col_issue_idx),
+    .txq_rq_valid(txq_rq_valid),
+    .txq_rq_ready(txq_rq_ready),
+    .txq_wq_valid(txq_wq_valid),
+    .txq_wq_ready(txq_wq_ready)
+);

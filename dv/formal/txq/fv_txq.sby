@@ -1,0 +1,23 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top fv_txq -I . ard_txq_free.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
+prep -top fv_txq
+
+[files]
+../../../rtl/include/ard_defs.vh
+../../../rtl/txq/ard_txq_free.v
+../../../rtl/txq/ard_txq.v
+ard_txq_fv_sva.sv
+fv_txq.sv

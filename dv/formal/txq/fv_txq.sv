@@ -1,0 +1,301 @@
+// Hazard ordering proof harness: two lines, at most four entries per queue
+
+module fv_txq (
+    clk,
+    fv_bl32,
+    fv_rd_valid,
+    fv_rd_line,
+    fv_wr_valid,
+    fv_wr_line,
+    fv_wr_mask,
+    fv_pick_valid,
+    fv_pick_wr,
+    fv_pick_idx,
+    fv_res_valid,
+    fv_res_issue,
+    fv_res_wr,
+    fv_res_idx,
+    fv_merge_done,
+    fv_fwd_done
+);
+
+  `include "ard_defs.vh"
+
+  localparam LIMIT = 4;
+
+  input clk;
+  input fv_bl32;
+  input fv_rd_valid;
+  input fv_rd_line;
+  input fv_wr_valid;
+  input fv_wr_line;
+  input [1:0] fv_wr_mask;
+  input fv_pick_valid;
+  input fv_pick_wr;
+  input [ARD_RQ_W-1:0] fv_pick_idx;
+  input fv_res_valid;
+  input fv_res_issue;
+  input fv_res_wr;
+  input [ARD_RQ_W-1:0] fv_res_idx;
+  input fv_merge_done;
+  input fv_fwd_done;
+
+  // Hold reset for the first cycle only
+  reg fv_init_q = 1'b1;
+  always @(posedge clk) fv_init_q <= 1'b0;
+  wire rst_n = !fv_init_q;
+
+  reg  fv_bl32_q;
+  always @(posedge clk) fv_bl32_q <= fv_bl32_q;
+
+  // Inserts: one of two lines, a full or partial half per mask bit
+  wire [ARD_LADDR_W-1:0] rd_laddr = {{(ARD_LADDR_W - 1) {1'b0}}, fv_rd_line};
+  wire [ARD_LADDR_W-1:0] wr_laddr = {{(ARD_LADDR_W - 1) {1'b0}}, fv_wr_line};
+  wire [ARD_MASK_W-1:0] wr_mask = {
+    {(ARD_MASK_W / 2) {fv_wr_mask[1]}}, {(ARD_MASK_W / 2) {fv_wr_mask[0]}}
+  };
+
+  // Scheduler model: pick ready entries, then issue or drop each picked entry once
+  reg [ARD_RQ_N-1:0] sch_rq_busy;
+  reg [ARD_WQ_N-1:0] sch_wq_busy;
+  wire bnk_col_issue_valid = fv_res_valid && fv_res_issue;
+  wire bnk_col_drop_valid = fv_res_valid && !fv_res_issue;
+
+  wire txq_rd_ins_ready;
+  wire txq_wr_ins_ready;
+  wire txq_rd_alloc_valid;
+  wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
+  wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
+  wire txq_wr_alloc_valid;
+  wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
+  wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
+  wire [1:0] txq_rd_rel_cnt;
+  wire [1:0] txq_wr_rel_cnt;
+  wire [ARD_NPORT-1:0] txq_wr_vis;
+  wire txq_fwd_valid;
+  wire [ARD_WBL_W-1:0] txq_fwd_wbl;
+  wire [ARD_RBL_W-1:0] txq_fwd_rbl;
+  wire txq_mrg_valid;
+  wire [ARD_WBL_W-1:0] txq_mrg_src;
+  wire [ARD_WBL_W-1:0] txq_mrg_dst;
+  wire [ARD_MASK_W-1:0] txq_mrg_mask;
+  wire txq_free_valid;
+  wire [ARD_WBL_W-1:0] txq_free_wbl;
+  wire txq_rq_empty;
+  wire txq_wq_empty;
+  wire [ARD_NRANK-1:0] txq_rank_pending;
+  wire [ARD_RQ_N-1:0] txq_rq_valid;
+  wire [ARD_RQ_N-1:0] txq_rq_ready;
+  wire [ARD_RQ_N-1:0] txq_rq_hit;
+  wire [ARD_RQ_N-1:0] txq_rq_rank;
+  wire [ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  wire [ARD_RQ_N*ARD_ROW_W-1:0] txq_rq_row;
+  wire [ARD_RQ_N*ARD_COL_W-1:0] txq_rq_col;
+  wire [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
+  wire [ARD_RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  wire [ARD_WQ_N-1:0] txq_wq_valid;
+  wire [ARD_WQ_N-1:0] txq_wq_ready;
+  wire [ARD_WQ_N-1:0] txq_wq_hit;
+  wire [ARD_WQ_N-1:0] txq_wq_rank;
+  wire [ARD_WQ_N*ARD_BANK_W-1:0] txq_wq_bank;
+  wire [ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
+  wire [ARD_WQ_N*ARD_COL_W-1:0] txq_wq_col;
+  wire [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
+  wire [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
+  wire [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  wire [ARD_WQ_N-1:0] txq_wq_lock;
+  wire txq_rd_dep_wr;
+  wire [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+
+  ard_txq u_txq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_bl32(fv_bl32_q),
+      .qos_rd_ins_valid(fv_rd_valid),
+      .qos_rd_ins_port({ARD_PORT_W{1'b0}}),
+      .qos_rd_ins_class({ARD_CLASS_W{1'b0}}),
+      .qos_rd_ins_laddr(rd_laddr),
+      .qos_rd_ins_rank(1'b0),
+      .qos_rd_ins_bank({ARD_BANK_W{1'b0}}),
+      .qos_rd_ins_row({ARD_ROW_W{1'b0}}),
+      .qos_rd_ins_col({ARD_COL_W{1'b0}}),
+      .qos_rd_ins_rbl({ARD_RBL_W{1'b0}}),
+      .qos_wr_ins_valid(fv_wr_valid),
+      .qos_wr_ins_port({ARD_PORT_W{1'b0}}),
+      .qos_wr_ins_class({ARD_CLASS_W{1'b0}}),
+      .qos_wr_ins_laddr(wr_laddr),
+      .qos_wr_ins_rank(1'b0),
+      .qos_wr_ins_bank({ARD_BANK_W{1'b0}}),
+      .qos_wr_ins_row({ARD_ROW_W{1'b0}}),
+      .qos_wr_ins_col({ARD_COL_W{1'b0}}),
+      .qos_wr_ins_wbl({ARD_WBL_W{1'b0}}),
+      .qos_wr_ins_mask(wr_mask),
+      .bnk_open({ARD_NRANK * ARD_NBANK{1'b0}}),
+      .bnk_open_row({ARD_NRANK * ARD_NBANK * ARD_ROW_W{1'b0}}),
+      .bnk_ev_valid(2'b00),
+      .bnk_ev_code({2 * ARD_CMD_W{1'b0}}),
+      .bnk_ev_rank(2'b00),
+      .bnk_ev_bank({2 * ARD_BANK_W{1'b0}}),
+      .bnk_ev_row({2 * ARD_ROW_W{1'b0}}),
+      .bnk_ev_ap(2'b00),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(fv_res_wr),
+      .bnk_col_issue_idx(fv_res_idx),
+      .bnk_col_drop_valid(bnk_col_drop_valid),
+      .bnk_col_drop_wr(fv_res_wr),
+      .bnk_col_drop_idx(fv_res_idx),
+      .sch_rq_busy(sch_rq_busy),
+      .sch_wq_busy(sch_wq_busy),
+      .axi_merge_done(fv_merge_done),
+      .axi_fwd_done(fv_fwd_done),
+      .txq_rd_ins_ready(txq_rd_ins_ready),
+      .txq_wr_ins_ready(txq_wr_ins_ready),
+      .txq_rd_alloc_valid(txq_rd_alloc_valid),
+      .txq_rd_alloc_idx(txq_rd_alloc_idx),
+      .txq_rd_alloc_port(txq_rd_alloc_port),
+      .txq_wr_alloc_valid(txq_wr_alloc_valid),
+      .txq_wr_alloc_idx(txq_wr_alloc_idx),
+      .txq_wr_alloc_port(txq_wr_alloc_port),
+      .txq_rd_rel_cnt(txq_rd_rel_cnt),
+      .txq_wr_rel_cnt(txq_wr_rel_cnt),
+      .txq_wr_vis(txq_wr_vis),
+      .txq_fwd_valid(txq_fwd_valid),
+      .txq_fwd_wbl(txq_fwd_wbl),
+      .txq_fwd_rbl(txq_fwd_rbl),
+      .txq_mrg_valid(txq_mrg_valid),
+      .txq_mrg_src(txq_mrg_src),
+      .txq_mrg_dst(txq_mrg_dst),
+      .txq_mrg_mask(txq_mrg_mask),
+      .txq_free_valid(txq_free_valid),
+      .txq_free_wbl(txq_free_wbl),
+      .txq_rq_empty(txq_rq_empty),
+      .txq_wq_empty(txq_wq_empty),
+      .txq_rank_pending(txq_rank_pending),
+      .txq_rq_valid(txq_rq_valid),
+      .txq_rq_ready(txq_rq_ready),
+      .txq_rq_hit(txq_rq_hit),
+      .txq_rq_rank(txq_rq_rank),
+      .txq_rq_bank(txq_rq_bank),
+      .txq_rq_row(txq_rq_row),
+      .txq_rq_col(txq_rq_col),
+      .txq_rq_class(txq_rq_class),
+      .txq_rq_rbl(txq_rq_rbl),
+      .txq_wq_valid(txq_wq_valid),
+      .txq_wq_ready(txq_wq_ready),
+      .txq_wq_hit(txq_wq_hit),
+      .txq_wq_rank(txq_wq_rank),
+      .txq_wq_bank(txq_wq_bank),
+      .txq_wq_row(txq_wq_row),
+      .txq_wq_col(txq_wq_col),
+      .txq_wq_class(txq_wq_class),
+      .txq_wq_wbl(txq_wq_wbl),
+      .txq_wq_mask(txq_wq_mask),
+      .txq_wq_lock(txq_wq_lock),
+      .txq_rd_dep_wr(txq_rd_dep_wr),
+      .txq_wq_blocks_rd(txq_wq_blocks_rd)
+  );
+
+  // Pick only a ready, idle entry; a write also needs its lock clear
+  wire pick_ok = fv_pick_wr ?
+      (txq_wq_valid[fv_pick_idx[4:0]] && txq_wq_ready[fv_pick_idx[4:0]] &&
+       !txq_wq_lock[fv_pick_idx[4:0]] && !sch_wq_busy[fv_pick_idx[4:0]] && !fv_pick_idx[5]) :
+      (txq_rq_valid[fv_pick_idx] && txq_rq_ready[fv_pick_idx] && !sch_rq_busy[fv_pick_idx]);
+  wire pick = fv_pick_valid && pick_ok;
+  wire res_ok = fv_res_wr ? (sch_wq_busy[fv_res_idx[4:0]] && !fv_res_idx[5] &&
+                             (!fv_res_issue || !txq_wq_lock[fv_res_idx[4:0]])) :
+      sch_rq_busy[fv_res_idx];
+  always @(*) begin
+    if (fv_res_valid) assume (res_ok);
+    if (fv_pick_valid) assume (pick_ok);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sch_rq_busy <= {ARD_RQ_N{1'b0}};
+      sch_wq_busy <= {ARD_WQ_N{1'b0}};
+    end else begin
+      if (fv_res_valid && !fv_res_wr) sch_rq_busy[fv_res_idx] <= 1'b0;
+      if (fv_res_valid && fv_res_wr) sch_wq_busy[fv_res_idx[4:0]] <= 1'b0;
+      if (pick && !fv_pick_wr) sch_rq_busy[fv_pick_idx] <= 1'b1;
+      if (pick && fv_pick_wr) sch_wq_busy[fv_pick_idx[4:0]] <= 1'b1;
+    end
+  end
+
+  // Insert model: hold an offer until taken, and keep each queue at four entries
+  reg rd_hold_q;
+  reg wr_hold_q;
+  reg rd_line_q;
+  reg wr_line_q;
+  reg [1:0] wr_mask_q;
+  reg rd_took_q;
+  reg wr_took_q;
+  reg [2:0] rd_count_q;
+  reg [2:0] wr_count_q;
+  wire rd_issue = bnk_col_issue_valid && !fv_res_wr;
+  wire wr_issue = bnk_col_issue_valid && fv_res_wr;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_hold_q  <= 1'b0;
+      wr_hold_q  <= 1'b0;
+      rd_took_q  <= 1'b0;
+      wr_took_q  <= 1'b0;
+      rd_count_q <= 3'd0;
+      wr_count_q <= 3'd0;
+    end else begin
+      rd_hold_q <= fv_rd_valid && !txq_rd_ins_ready;
+      wr_hold_q <= fv_wr_valid && !txq_wr_ins_ready;
+      rd_took_q <= fv_rd_valid && txq_rd_ins_ready;
+      wr_took_q <= fv_wr_valid && txq_wr_ins_ready;
+      rd_count_q <= rd_count_q + {2'd0, fv_rd_valid && txq_rd_ins_ready} - {2'd0, rd_issue} -
+          {2'd0, txq_fwd_valid};
+      wr_count_q <= wr_count_q + {2'd0, fv_wr_valid && txq_wr_ins_ready} - {2'd0, wr_issue} -
+          {2'd0, wr_took_q && !txq_wr_alloc_valid};
+    end
+    rd_line_q <= fv_rd_line;
+    wr_line_q <= fv_wr_line;
+    wr_mask_q <= fv_wr_mask;
+  end
+
+  always @(*) begin
+    if (rd_hold_q) assume (fv_rd_valid && fv_rd_line == rd_line_q);
+    if (wr_hold_q) assume (fv_wr_valid && fv_wr_line == wr_line_q && fv_wr_mask == wr_mask_q);
+    if (fv_rd_valid && !rd_hold_q) assume (rd_count_q < LIMIT);
+    if (fv_wr_valid && !wr_hold_q) assume (wr_count_q < LIMIT);
+    if (fv_wr_valid) assume (fv_wr_mask != 2'b00);
+  end
+
+  // Ordering rules over the first eight entries, which are the only ones used
+  ard_txq_fv_sva #(
+      .RQ_N  (ARD_RQ_N),
+      .WQ_N  (ARD_WQ_N),
+      .RQ_CHK(8),
+      .WQ_CHK(8)
+  ) u_fv_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qos_rd_ins_laddr(rd_laddr),
+      .qos_wr_ins_laddr(wr_laddr),
+      .txq_rd_alloc_valid(txq_rd_alloc_valid),
+      .txq_rd_alloc_idx(txq_rd_alloc_idx),
+      .txq_wr_alloc_valid(txq_wr_alloc_valid),
+      .txq_wr_alloc_idx(txq_wr_alloc_idx),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr(fv_res_wr),
+      .bnk_col_issue_idx(fv_res_idx),
+      .txq_rq_valid(txq_rq_valid),
+      .txq_rq_ready(txq_rq_ready),
+      .txq_wq_valid(txq_wq_valid),
+      .txq_wq_ready(txq_wq_ready)
+  );
+
+  // Reach each hazard and its release
+  always @(*) begin
+    if (rst_n) begin
+      c_read_waits : cover (txq_rd_dep_wr && txq_rq_valid[1]);
+      c_forward : cover (txq_fwd_valid);
+      c_merge : cover (txq_mrg_valid);
+      c_four_writes : cover (wr_count_q == 3'd4 && txq_wq_ready[3]);
+    end
+  end
+
+endmodule
