@@ -11,7 +11,7 @@ module ard_csr (
     input      [ 31:0] pwdata,
     input      [  3:0] pstrb,
     output reg [ 31:0] prdata,
-    output reg         pready,
+    output             pready,
     output reg         pslverr,
     output             irq,
     // Static configuration
@@ -263,17 +263,21 @@ module ard_csr (
   end
 
   // Answer in the access phase from registers loaded in the setup phase
+  reg apb_ready_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready  <= 1'b0;
+      apb_ready_q <= 1'b0;
       pslverr <= 1'b0;
       prdata  <= 32'd0;
     end else begin
-      pready  <= 1'b1;
+      apb_ready_q <= 1'b1;
       pslverr <= apb_setup && (!apb_defined || (pwrite && apb_static && seq_running));
       prdata  <= (apb_setup && !pwrite && apb_defined) ? apb_rd_word : 32'd0;
     end
   end
+
+  // Hold PREADY low on the reset level itself, also before the first clock edge of a reset
+  assign pready = apb_ready_q && rst_n;
 
   // Control pulses and levels
   always @(posedge clk or negedge rst_n) begin
