@@ -683,4 +683,19 @@ module tb_phy;
     $fatal(1, "tb_phy: timeout");
   end
 
+  // Stop a run that no longer makes progress: the cycle watchdog fails the test
+  int unsigned wd_cycles = 0;
+  int unsigned wd_limit = 20000;
+  initial begin
+    if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_phy: cycle watchdog at %0d cycles", wd_limit);
+  end
+  always @(posedge clk) begin
+    wd_cycles <= wd_cycles + 1;
+    if (wd_cycles == wd_limit) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "tb_phy: cycle watchdog expired after %0d cycles", wd_limit);
+    end
+  end
+  final $display("tb_phy: %0d cycles", wd_cycles);
+
 endmodule
