@@ -5,6 +5,8 @@ module ard_bnk_sva (
     input             rst_n,
     input             seq_own,
     input             sch_col_valid,
+    input             sch_col_wr,
+    input [      2:0] col_rg,
     input [      1:0] csr_bank_org,
     input [      5:0] sch_col_idx,
     input [     31:0] txq_wq_lock,
@@ -23,10 +25,12 @@ module ard_bnk_sva (
     input [     31:0] pre_zero,
     input [     31:0] col_zero,
     input [      7:0] rd_zero,
-    input [      7:0] wr_zero
+    input [      7:0] wr_zero,
+    input [      1:0] rfc_zero
 );
 
   localparam bit [3:0] C_ACT = 4'd1, C_RD = 4'd2, C_WR = 4'd3, C_MWR = 4'd4, C_PRE = 4'd5;
+  localparam bit [3:0] C_PREA = 4'd6;
 
   wire [3:0] code0 = bnk_slot_code[3:0];
   wire [3:0] code1 = bnk_slot_code[7:4];
@@ -56,6 +60,17 @@ module ard_bnk_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (col0 && code0 == C_RD) |-> rd_zero[rg0]);
   a_wr_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) (col0 && code0 != C_RD) |-> wr_zero[rg0]);
+
+  // The scheduler's look-ahead never offers a read inside its column spacing
+  a_rd_offer_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_col_valid && !sch_col_wr && !seq_own) |-> rd_zero[col_rg]);
+
+  // No precharge-all while the rank refreshes
+  a_prea_rfc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(bnk_slot_valid[0] && code0 == C_PREA) || rfc_zero[bnk_slot_rank[0]]) &&
+      (!(bnk_slot_valid[1] && code1 == C_PREA) || rfc_zero[bnk_slot_rank[1]]));
 
   // Row commands respect the bank state and bank timers
   a_act_closed :
@@ -134,6 +149,8 @@ bind ard_bnk ard_bnk_sva u_sva (
     .rst_n(rst_n),
     .seq_own(seq_own),
     .sch_col_valid(sch_col_valid),
+    .sch_col_wr(sch_col_wr),
+    .col_rg(col_rg),
     .csr_bank_org(csr_bank_org),
     .sch_col_idx(sch_col_idx),
     .txq_wq_lock(txq_wq_lock),
@@ -152,7 +169,8 @@ bind ard_bnk ard_bnk_sva u_sva (
     .pre_zero(pre_zero),
     .col_zero(col_zero),
     .rd_zero(rd_zero),
-    .wr_zero(wr_zero)
+    .wr_zero(wr_zero),
+    .rfc_zero(rfc_zero)
 );
 
 bind ard_bnk_cnt ard_bnk_cnt_sva #(

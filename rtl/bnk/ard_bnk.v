@@ -261,13 +261,15 @@ module ard_bnk (
   wire [ARD_NRANK*NGRP-1:0] rd_zero;
   wire [ARD_NRANK*NGRP-1:0] wr_zero;
   wire [ARD_NRANK*NGRP-1:0] rrd_zero;
-  wire [ARD_NRANK*NGRP-1:0] rd_near;
-  wire [ARD_NRANK*NGRP-1:0] wr_near;
+  wire [ARD_NRANK*NGRP-1:0] rd_next_near;
+  wire [ARD_NRANK*NGRP-1:0] wr_next_near;
   wire [ARD_NRANK*NGRP-1:0] rrd_near;
   wire [ARD_NRANK*NFAW-1:0] faw_zero;
   wire [ARD_NRANK*NFAW-1:0] faw_near;
   wire [ARD_NRANK-1:0] pbr_zero;
   wire [ARD_NRANK-1:0] pbr_near;
+  wire [ARD_NRANK-1:0] rfc_zero;
+  wire [ARD_NRANK-1:0] rfc_near;
   reg [ARD_NRANK*2-1:0] faw_ptr_q;
   wire data_zero;
 
@@ -320,7 +322,8 @@ module ard_bnk (
             faw_zero[{k[0], faw_ptr_q[k*2+:2]}];
         ARD_CMD_PRE:
         row_ok[k] = open_q[row_rb] && pre_zero[row_rb] && !(sch_col_valid && col_rb == row_rb);
-        ARD_CMD_PREA: row_ok[k] = rank_pre_zero && !(sch_col_valid && sch_col_rank == k[0]);
+        ARD_CMD_PREA:
+        row_ok[k] = rank_pre_zero && rfc_zero[k] && !(sch_col_valid && sch_col_rank == k[0]);
         ARD_CMD_REFAB: row_ok[k] = rank_closed && rank_act_zero;
         ARD_CMD_REFPB:
         row_ok[k] = csr_ref_per_bank && !open_q[row_rb] && act_zero[row_rb] && pair_ok &&
@@ -521,19 +524,24 @@ module ard_bnk (
   // Per-rank column and activate spacing
   generate
     for (gr = 0; gr < ARD_NRANK; gr = gr + 1) begin : g_rank
-      wire rank_col = col_go && (sch_col_rank == gr);
+      wire rank_hit = (sch_col_rank == gr);
       wire rank_act = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT);
       wire rank_refpb = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_REFPB);
       wire [1:0] act_grp = bg_org ? sch_row_bank[gr*ARD_BANK_W+:2] : 2'd0;
+      wire rank_refab = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_REFAB);
       wire [CNT_W-1:0] unused_pbr_cnt;
+      wire [CNT_W-1:0] unused_rfc_cnt;
 
       for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp
-        wire same_grp = rank_col && (col_grp == gg);
-        wire [CNT_W-1:0] rd_val = !col_go ? {CNT_W{1'b0}} :
-            !rank_col ? (sch_col_wr ? ld_rkwr : ld_rkrd) :
+        wire same_grp = rank_hit && (col_grp == gg);
+        wire [CNT_W-1:0] rd_gap = !rank_hit ? (sch_col_wr ? ld_rkwr : ld_rkrd) :
             sch_col_wr ? (same_grp ? ld_wtrl : ld_wtrs) : (same_grp ? ld_ccdl : ld_ccds);
-        wire [CNT_W-1:0] wr_val = !col_go ? {CNT_W{1'b0}} : !sch_col_wr ? ld_rtw :
-            !rank_col ? ld_rkwr : same_grp ? ld_ccdl : ld_ccds;
+        wire [CNT_W-1:0] wr_gap = !sch_col_wr ? ld_rtw :
+            !rank_hit ? ld_rkwr : same_grp ? ld_ccdl : ld_ccds;
+        wire [CNT_W-1:0] rd_val = col_go ? rd_gap : {CNT_W{1'b0}};
+        wire [CNT_W-1:0] wr_val = col_go ? wr_gap : {CNT_W{1'b0}};
+        wire rd_near;
+        wire wr_near;
         wire [CNT_W-1:0] rrd_val = (rank_refpb || act_grp == gg) ? ld_rrdl : ld_rrds;
         wire [CNT_W-1:0] unused_rd_cnt;
         wire [CNT_W-1:0] unused_wr_cnt;
@@ -548,7 +556,7 @@ module ard_bnk (
             .load_val(rd_val),
             .cnt(unused_rd_cnt),
             .zero(rd_zero[gr*NGRP+gg]),
-            .near(rd_near[gr*NGRP+gg])
+            .near(rd_near)
         );
 
         ard_bnk_cnt #(
@@ -560,8 +568,14 @@ module ard_bnk (
             .load_val(wr_val),
             .cnt(unused_wr_cnt),
             .zero(wr_zero[gr*NGRP+gg]),
-            .near(wr_near[gr*NGRP+gg])
+            .near(wr_near)
         );
+
+        // Look ahead from the next counter value, so that a command issued this cycle is seen by
+        // the very next pick. A gap of three cycles or more then hides the group for the
+        // cycle in which a stale stage one winner would otherwise reach the slots too early.
+        assign rd_next_near[gr*NGRP+gg] = rd_near && !(col_go && rd_gap > 1);
+        assign wr_next_near[gr*NGRP+gg] = wr_near && !(col_go && wr_gap > 1);
 
         ard_bnk_cnt #(
             .W(CNT_W)
@@ -607,6 +621,19 @@ module ard_bnk (
           .zero(pbr_zero[gr]),
           .near(pbr_near[gr])
       );
+
+      // Hold off a precharge-all until the all-bank refresh is over
+      ard_bnk_cnt #(
+          .W(CNT_W)
+      ) u_rfc (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(rank_refab),
+          .load_val(ld_rfcab),
+          .cnt(unused_rfc_cnt),
+          .zero(rfc_zero[gr]),
+          .near(rfc_near[gr])
+      );
     end
   endgenerate
 
@@ -629,6 +656,7 @@ module ard_bnk (
   reg [1:0] soon_grp;
   reg [2:0] soon_rg;
   reg [NRB-1:0] rd_soon;
+  wire [NRB-1:0] col_next_near = col_near & ~(ev_act &{NRB{ld_rcd > 1}});
   reg [NRB-1:0] wr_soon;
   reg [NRB-1:0] act_soon;
   reg [ARD_NRANK-1:0] prea_soon;
@@ -636,13 +664,13 @@ module ard_bnk (
     for (i = 0; i < NRB; i = i + 1) begin
       soon_grp = bg_org ? i[1:0] : 2'd0;
       soon_rg = {i[ARD_BANK_W], soon_grp};
-      rd_soon[i] = col_near[i] && rd_near[soon_rg];
-      wr_soon[i] = col_near[i] && wr_near[soon_rg];
+      rd_soon[i] = col_next_near[i] && rd_next_near[soon_rg];
+      wr_soon[i] = col_next_near[i] && wr_next_near[soon_rg];
       act_soon[i] = act_near[i] && rrd_near[soon_rg] &&
           faw_near[{i[ARD_BANK_W], faw_ptr_q[i[ARD_BANK_W]*2+:2]}];
     end
     for (k = 0; k < ARD_NRANK; k = k + 1) begin
-      prea_soon[k] = &pre_near[k*ARD_NBANK+:ARD_NBANK];
+      prea_soon[k] = (&pre_near[k*ARD_NBANK+:ARD_NBANK]) && rfc_near[k];
     end
   end
 

@@ -90,6 +90,7 @@ module ard_sch (
   localparam NRB = ARD_NRANK * ARD_NBANK;
   localparam RB_W = ARD_RANK_W + ARD_BANK_W;
   localparam ENT_N = ARD_RQ_N + ARD_WQ_N;
+  localparam ENT_W = ARD_RQ_W + 1;
   localparam ENT_PAD = 128;
   localparam IDLE_W = 16;
   localparam [IDLE_W-1:0] CLOSED_IDLE = 16'd4;
@@ -189,7 +190,16 @@ module ard_sch (
   // Split the rank and bank of every entry into bit planes
   wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
-  wire [ENT_N-1:0] ent_due = {{ARD_WQ_N{1'b0}}, qos_rq_due};
+  // Count a write that a due read waits for as due, so that a due miss cannot close its row.
+  // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
+  reg due_rd_any_q;
+  reg [ENT_N-1:0] ent_issued;
+  always @* begin
+    ent_issued = {ENT_N{1'b0}};
+    if (bnk_col_issue_valid) ent_issued[{bnk_col_issue_wr, bnk_col_issue_idx}] = 1'b1;
+  end
+  wire [ENT_N-1:0] ent_due = {txq_wq_blocks_rd & {ARD_WQ_N{due_rd_any_q}}, qos_rq_due} &
+      ~ent_issued;
   reg [RB_W*ENT_N-1:0] rb_plane;
   always @* begin
     for (e = 0; e < ARD_RQ_N; e = e + 1) begin
@@ -242,7 +252,6 @@ module ard_sch (
   reg [NRB-1:0] bank_due_hit_q;
   reg [NRB-1:0] bank_due_miss_q;
   reg [NRB-1:0] bank_pend_q;
-  reg due_rd_any_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_hit_any_q <= {NRB{1'b0}};
@@ -298,6 +307,51 @@ module ard_sch (
     end
   end
 
+  // Treat the entry whose activate was just issued as a hit one cycle before the queue does
+  wire [ARD_NRANK-1:0] row_own;
+  wire [ARD_NRANK*ENT_W-1:0] row_entry;
+  reg [ARD_NRANK-1:0] row_own_q;
+  reg [ARD_NRANK*ENT_W-1:0] row_entry_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_own_q   <= {ARD_NRANK{1'b0}};
+      row_entry_q <= {(ARD_NRANK * ENT_W) {1'b0}};
+    end else begin
+      row_own_q   <= row_own & sch_row_valid;
+      row_entry_q <= row_entry;
+    end
+  end
+
+  reg [ENT_N-1:0] ent_act_hit;
+  reg ev_rank;
+  always @* begin
+    ent_act_hit = {ENT_N{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      ev_rank = bnk_ev_rank[s];
+      if (bnk_ev_valid[s] && bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT && row_own_q[ev_rank])
+        ent_act_hit[row_entry_q[ev_rank*ENT_W+:ENT_W]] = 1'b1;
+    end
+  end
+  // Mark banks activated in the last two cycles, whose hit summaries are not yet complete
+  reg [NRB-1:0] bank_act_ev;
+  always @* begin
+    bank_act_ev = {NRB{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      if (bnk_ev_valid[s] && bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT)
+        bank_act_ev[{bnk_ev_rank[s], bnk_ev_bank[s*ARD_BANK_W+:ARD_BANK_W]}] = 1'b1;
+    end
+  end
+
+  reg [NRB-1:0] bank_fresh_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_fresh_q <= {NRB{1'b0}};
+    else bank_fresh_q <= bank_act_ev;
+  end
+  wire [NRB-1:0] bank_fresh = bank_act_ev | bank_fresh_q;
+
+  wire [ARD_RQ_N-1:0] col_rq_hit = txq_rq_hit | ent_act_hit[ARD_RQ_N-1:0];
+  wire [ARD_WQ_N-1:0] col_wq_hit = txq_wq_hit | ent_act_hit[ENT_N-1:ARD_RQ_N];
+
   // Column picker
   wire col_pipe_busy;
   wire wr_pref;
@@ -312,7 +366,7 @@ module ard_sch (
       .csr_bl32(csr_bl32),
       .txq_rq_valid(txq_rq_valid),
       .txq_rq_ready(txq_rq_ready),
-      .txq_rq_hit(txq_rq_hit),
+      .txq_rq_hit(col_rq_hit),
       .txq_rq_rank(txq_rq_rank),
       .txq_rq_bank(txq_rq_bank),
       .txq_rq_row(txq_rq_row),
@@ -321,7 +375,7 @@ module ard_sch (
       .txq_rq_rbl(txq_rq_rbl),
       .txq_wq_valid(txq_wq_valid),
       .txq_wq_ready(txq_wq_ready),
-      .txq_wq_hit(txq_wq_hit),
+      .txq_wq_hit(col_wq_hit),
       .txq_wq_rank(txq_wq_rank),
       .txq_wq_bank(txq_wq_bank),
       .txq_wq_row(txq_wq_row),
@@ -345,6 +399,7 @@ module ard_sch (
       .bnk_col_drop_wr(bnk_col_drop_wr),
       .bnk_col_drop_idx(bnk_col_drop_idx),
       .sch_hit_multi(bank_hit_multi_q),
+      .sch_bank_fresh(bank_fresh_q),
       .sch_due_rd_any(due_rd_any_q),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(sch_col_wr),
@@ -400,6 +455,7 @@ module ard_sch (
           .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_pend(bank_pend_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_idle_close(bank_idle_close[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_fresh(bank_fresh[g*ARD_NBANK+:ARD_NBANK]),
           .bank_open(bnk_open[g*ARD_NBANK+:ARD_NBANK]),
           .bank_open_row(bnk_open_row[g*ARD_NBANK*ARD_ROW_W+:ARD_NBANK*ARD_ROW_W]),
           .bank_act_soon(bnk_act_soon[g*ARD_NBANK+:ARD_NBANK]),
@@ -415,7 +471,9 @@ module ard_sch (
           .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),
           .row_row(sch_row_row[g*ARD_ROW_W+:ARD_ROW_W]),
-          .row_urgent(sch_row_urgent[g])
+          .row_urgent(sch_row_urgent[g]),
+          .row_own(row_own[g]),
+          .row_entry(row_entry[g*ENT_W+:ENT_W])
       );
     end
   endgenerate

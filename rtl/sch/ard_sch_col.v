@@ -44,6 +44,7 @@ module ard_sch_col (
     bnk_col_drop_wr,
     bnk_col_drop_idx,
     sch_hit_multi,
+    sch_bank_fresh,
     sch_due_rd_any,
     sch_col_valid,
     sch_col_wr,
@@ -124,6 +125,7 @@ module ard_sch_col (
   input bnk_col_drop_wr;
   input [ARD_RQ_W-1:0] bnk_col_drop_idx;
   input [NRB-1:0] sch_hit_multi;
+  input [NRB-1:0] sch_bank_fresh;
   input sch_due_rd_any;
 
   output reg sch_col_valid;
@@ -164,6 +166,12 @@ module ard_sch_col (
   reg [WQ_GRPS*KEY_W-1:0] s1_wq_key_q;
   reg [ARD_RQ_N-1:0] s1_rq_onehot_q;
   reg [ARD_WQ_N-1:0] s1_wq_onehot_q;
+  reg [RQ_GRPS*RB_W-1:0] s1_rq_rb_q;
+  reg [WQ_GRPS*RB_W-1:0] s1_wq_rb_q;
+
+  // Priority kept across a dropped due read
+  reg [KEY_W-1:0] col_key_q;
+  reg due_drop_q;
 
   // Queue summaries for the direction and rank decisions
   reg [ARD_NRANK-1:0] rd_avail_rank_q;
@@ -254,14 +262,26 @@ module ard_sch_col (
   // Mark stage one winners for the busy export
   reg [ARD_RQ_N-1:0] s1_rq_onehot;
   reg [ARD_WQ_N-1:0] s1_wq_onehot;
+  reg [RQ_GRPS*RB_W-1:0] s1_rq_rb;
+  reg [WQ_GRPS*RB_W-1:0] s1_wq_rb;
+  reg [ARD_RQ_W-1:0] s1_rq_entry;
+  reg [ARD_WQ_W-1:0] s1_wq_entry;
   always @* begin
     s1_rq_onehot = {ARD_RQ_N{1'b0}};
     s1_wq_onehot = {ARD_WQ_N{1'b0}};
     for (k = 0; k < RQ_GRPS; k = k + 1) begin
-      if (s1_rq_valid[k]) s1_rq_onehot[{k[GRP_W-1:0], s1_rq_idx[k*GRP_W+:GRP_W]}] = 1'b1;
+      s1_rq_entry = {k[GRP_W-1:0], s1_rq_idx[k*GRP_W+:GRP_W]};
+      if (s1_rq_valid[k]) s1_rq_onehot[s1_rq_entry] = 1'b1;
+      s1_rq_rb[k*RB_W+:RB_W] = {
+        txq_rq_rank[s1_rq_entry], txq_rq_bank[s1_rq_entry*ARD_BANK_W+:ARD_BANK_W]
+      };
     end
     for (k = 0; k < WQ_GRPS; k = k + 1) begin
-      if (s1_wq_valid[k]) s1_wq_onehot[{k[GRP_W-2:0], s1_wq_idx[k*GRP_W+:GRP_W]}] = 1'b1;
+      s1_wq_entry = {k[GRP_W-2:0], s1_wq_idx[k*GRP_W+:GRP_W]};
+      if (s1_wq_valid[k]) s1_wq_onehot[s1_wq_entry] = 1'b1;
+      s1_wq_rb[k*RB_W+:RB_W] = {
+        txq_wq_rank[s1_wq_entry], txq_wq_bank[s1_wq_entry*ARD_BANK_W+:ARD_BANK_W]
+      };
     end
   end
 
@@ -319,29 +339,42 @@ module ard_sch_col (
     s1_rq_key_q <= s1_rq_key;
     s1_wq_idx_q <= s1_wq_idx;
     s1_wq_key_q <= s1_wq_key;
+    s1_rq_rb_q  <= s1_rq_rb;
+    s1_wq_rb_q  <= s1_wq_rb;
   end
 
-  // Recheck group winners against the current entry state
-  reg [ RQ_GRPS-1:0] s2_rq_valid;
-  reg [ WQ_GRPS-1:0] s2_wq_valid;
+  // Keep a dropped due read ahead of the reads it outranks. Until it can be picked again, two
+  // cycles after the drop, a read group winner with a lower key may not go.
+  wire due_drop = bnk_col_drop_valid && !bnk_col_drop_wr && col_key_q[KEY_W-1];
+  wire due_hold = due_drop || due_drop_q;
+
+  // Recheck group winners against the current entry state. The look-ahead bits include the
+  // column command that was in the slots when stage one ran, so a winner that would reach the
+  // slots inside its spacing is held back here instead of being dropped by the bank unit.
+  reg [RQ_GRPS-1:0] s2_rq_valid;
+  reg [WQ_GRPS-1:0] s2_wq_valid;
   reg [ARD_RQ_W-1:0] s2_rq_entry;
   reg [ARD_WQ_W-1:0] s2_wq_entry;
   always @* begin
     for (k = 0; k < RQ_GRPS; k = k + 1) begin
       s2_rq_entry = {k[GRP_W-1:0], s1_rq_idx_q[k*GRP_W+:GRP_W]};
       s2_rq_valid[k] = s1_rq_valid_q[k] && !s1_wr_q && txq_rq_valid[s2_rq_entry] &&
-          txq_rq_ready[s2_rq_entry] && txq_rq_hit[s2_rq_entry] && !rq_sel_busy_q[s2_rq_entry];
+          txq_rq_ready[s2_rq_entry] && txq_rq_hit[s2_rq_entry] && !rq_sel_busy_q[s2_rq_entry] &&
+          bnk_rd_soon[s1_rq_rb_q[k*RB_W+:RB_W]] &&
+          !(due_hold && s1_rq_key_q[k*KEY_W+:KEY_W] < col_key_q);
     end
     for (k = 0; k < WQ_GRPS; k = k + 1) begin
       s2_wq_entry = {k[GRP_W-2:0], s1_wq_idx_q[k*GRP_W+:GRP_W]};
       s2_wq_valid[k] = s1_wq_valid_q[k] && s1_wr_q && txq_wq_valid[s2_wq_entry] &&
-          txq_wq_ready[s2_wq_entry] && txq_wq_hit[s2_wq_entry] && !wq_sel_busy_q[s2_wq_entry];
+          txq_wq_ready[s2_wq_entry] && txq_wq_hit[s2_wq_entry] && !wq_sel_busy_q[s2_wq_entry] &&
+          bnk_wr_soon[s1_wq_rb_q[k*RB_W+:RB_W]];
     end
   end
 
   // Pick among the group winners
   wire s2_rq_pick_valid;
   wire [GRP_W-1:0] s2_rq_pick_grp;
+  wire [KEY_W-1:0] s2_rq_pick_key;
   wire s2_wq_pick_valid;
   wire [GRP_W-2:0] s2_wq_pick_grp;
 
@@ -354,9 +387,7 @@ module ard_sch_col (
       .req_key(s1_rq_key_q),
       .pick_valid(s2_rq_pick_valid),
       .pick_idx(s2_rq_pick_grp),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pick_key()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .pick_key(s2_rq_pick_key)
   );
 
   ard_sch_pick #(
@@ -391,9 +422,13 @@ module ard_sch_col (
     if (!rst_n) begin
       sch_col_valid <= 1'b0;
       sch_col_wr <= 1'b0;
+      col_key_q <= {KEY_W{1'b0}};
+      due_drop_q <= 1'b0;
     end else begin
       sch_col_valid <= s2_go;
       if (s2_go) sch_col_wr <= s1_wr_q;
+      if (s2_go) col_key_q <= s1_wr_q ? {KEY_W{1'b0}} : s2_rq_pick_key;
+      due_drop_q <= due_drop;
     end
   end
 
@@ -404,8 +439,10 @@ module ard_sch_col (
       sch_col_bank <= s2_bank;
       sch_col_row <= s2_row;
       sch_col_colad <= s2_col;
-      // Every hit of a bank is to its open row, so a single hit is the last one to that row
-      sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) && !sch_hit_multi[s2_rb];
+      // Every hit of a bank is to its open row, so a single hit is the last one to that row. The
+      // count is not yet complete on a bank activated a cycle ago, so that bank stays open.
+      sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) && !sch_hit_multi[s2_rb] &&
+          !sch_bank_fresh[s2_rb];
       sch_col_tag <= {ARD_TAG_PORT, txq_rq_rbl[s2_rq_idx*ARD_RBL_W+:ARD_RBL_W]};
       sch_col_wbl <= txq_wq_wbl[s2_wq_idx*ARD_WBL_W+:ARD_WBL_W];
       sch_col_mask <= txq_wq_mask[s2_wq_idx*ARD_MASK_W+:ARD_MASK_W];

@@ -31,6 +31,7 @@ module ard_sch_row (
     bank_due_miss,
     bank_pend,
     bank_idle_close,
+    bank_fresh,
     bank_open,
     bank_open_row,
     bank_act_soon,
@@ -46,7 +47,9 @@ module ard_sch_row (
     row_code,
     row_bank,
     row_row,
-    row_urgent
+    row_urgent,
+    row_own,
+    row_entry
 );
 
   // Shared definitions, of which each unit uses a part
@@ -97,6 +100,7 @@ module ard_sch_row (
   input [ARD_NBANK-1:0] bank_due_miss;
   input [ARD_NBANK-1:0] bank_pend;
   input [ARD_NBANK-1:0] bank_idle_close;
+  input [ARD_NBANK-1:0] bank_fresh;
   input [ARD_NBANK-1:0] bank_open;
   input [ARD_NBANK*ARD_ROW_W-1:0] bank_open_row;
   input [ARD_NBANK-1:0] bank_act_soon;
@@ -115,6 +119,9 @@ module ard_sch_row (
   output reg [ARD_BANK_W-1:0] row_bank;
   output reg [ARD_ROW_W-1:0] row_row;
   output reg row_urgent;
+  // Entry whose activate is the candidate
+  output reg row_own;
+  output reg [ENT_W-1:0] row_entry;
 
   integer e;
   integer k;
@@ -174,6 +181,10 @@ module ard_sch_row (
     end
   end
 
+  // Drop the ban of a due hit once its bank is closed. The hit flags trail the precharge by a
+  // few cycles, and a stale ban would hold back the activate of the next due read.
+  wire [ARD_NBANK-1:0] live_due_hit = bank_due_hit & bank_open;
+
   // Qualify entries that need a row change in this rank. A due read or its blocker opens its
   // row even while it waits, because the ban on its bank may hold back the entries it waits for.
   reg [ENT_N-1:0] ent_elig;
@@ -185,8 +196,9 @@ module ard_sch_row (
   always @* begin
     for (e = 0; e < ENT_N; e = e + 1) begin
       eb = ent_bank[e*ARD_BANK_W+:ARD_BANK_W];
-      ent_ban = bank_due_hit[eb] || (bank_due_miss[eb] && !ent_due[e]);
-      ent_pre_ok = bank_open[eb] && bank_pre_soon[eb] &&
+      ent_ban = live_due_hit[eb] || (bank_due_miss[eb] && !ent_due[e]);
+      // A bank activated in the last two cycles may have hits that the summary does not show yet
+      ent_pre_ok = bank_open[eb] && bank_pre_soon[eb] && !bank_fresh[eb] &&
           (!bank_hit_any[eb] || ent_due[e] || ent_aged[e]);
       ent_act_ok = !bank_open[eb] && bank_act_soon[eb] && !(ref_req && ref_urgent && ref_need[eb]);
       ent_elig[e] = ent_valid[e] && (ent_ready[e] || ent_due[e]) && !ent_hit[e] &&
@@ -236,6 +248,7 @@ module ard_sch_row (
   reg [GRPS*ARD_BANK_W-1:0] r1_bank_q;
   reg [GRPS*ARD_ROW_W-1:0] r1_row_q;
   reg [GRPS*KEY_W-1:0] r1_key_q;
+  reg [GRPS*GRP_W-1:0] r1_idx_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= {GRPS{1'b0}};
@@ -248,6 +261,7 @@ module ard_sch_row (
     r1_bank_q <= r1_bank;
     r1_row_q  <= r1_row;
     r1_key_q  <= r1_key;
+    r1_idx_q  <= r1_idx;
   end
 
   // Rotate the groups each cycle so that equal keys take turns
@@ -291,13 +305,15 @@ module ard_sch_row (
   wire [GRPS_PAD*ARD_ROW_W-1:0] pad_row = {{((GRPS_PAD - GRPS) * ARD_ROW_W) {1'b0}}, r1_row_q};
   wire [ARD_BANK_W-1:0] r2_bank = pad_bank[r2_grp*ARD_BANK_W+:ARD_BANK_W];
   wire [ARD_ROW_W-1:0] r2_row = pad_row[r2_grp*ARD_ROW_W+:ARD_ROW_W];
+  wire [GRPS_PAD*GRP_W-1:0] pad_idx = {{((GRPS_PAD - GRPS) * GRP_W) {1'b0}}, r1_idx_q};
+  wire [ENT_W-1:0] r2_entry = {r2_grp, pad_idx[r2_grp*GRP_W+:GRP_W]};
   wire r2_open = bank_open[r2_bank];
 
   // Skip a winner whose hit flag lags an activate of its own row
   wire r2_stale = r2_open && (bank_open_row[r2_bank*ARD_ROW_W+:ARD_ROW_W] == r2_row);
   wire r2_ref_block = !r2_open && ref_req && ref_urgent && ref_need[r2_bank];
   // Recheck the due-read ban with summaries one cycle newer than stage one saw
-  wire r2_ban = bank_due_hit[r2_bank] || (bank_due_miss[r2_bank] && !r2_key[KEY_W-1]);
+  wire r2_ban = live_due_hit[r2_bank] || (bank_due_miss[r2_bank] && !r2_key[KEY_W-1]);
   wire entry_go = r2_valid && !r2_stale && !r2_ref_block && !r2_ban;
   wire entry_urgent = r2_key[KEY_W-1];
 
@@ -356,30 +372,38 @@ module ard_sch_row (
       row_bank   <= {ARD_BANK_W{1'b0}};
       row_row    <= {ARD_ROW_W{1'b0}};
       row_urgent <= 1'b0;
+      row_own    <= 1'b0;
+      row_entry  <= {ENT_W{1'b0}};
     end else if (ref_allowed && ref_urgent && ref_ready) begin
       row_valid  <= 1'b1;
       row_code   <= ref_code;
       row_bank   <= ref_cmd_bank;
       row_urgent <= 1'b1;
+      row_own    <= 1'b0;
     end else if (entry_go) begin
       row_valid  <= 1'b1;
       row_code   <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
       row_bank   <= r2_bank;
       row_row    <= r2_row;
       row_urgent <= entry_urgent;
+      row_own    <= !r2_open;
+      row_entry  <= r2_entry;
     end else if (ref_allowed && ref_ready) begin
       row_valid  <= 1'b1;
       row_code   <= ref_code;
       row_bank   <= ref_cmd_bank;
       row_urgent <= ref_urgent;
+      row_own    <= 1'b0;
     end else if (idle_valid) begin
       row_valid  <= 1'b1;
       row_code   <= ARD_CMD_PRE;
       row_bank   <= idle_bank;
       row_urgent <= 1'b0;
+      row_own    <= 1'b0;
     end else begin
       row_valid  <= 1'b0;
       row_urgent <= 1'b0;
+      row_own    <= 1'b0;
     end
   end
 

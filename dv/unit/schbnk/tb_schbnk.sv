@@ -12,6 +12,7 @@ module tb_schbnk;
   int n_wq = NWQ;
   localparam int DUE_BOUND = 400;
   localparam int DRAIN_LIMIT = 20000;
+  localparam int DUE_CCD_BOUND = 12;
 
   // Test plan timing set at 575 MHz, in ARD_T_* order
   localparam int TIM575[0:29] = '{
@@ -326,6 +327,74 @@ module tb_schbnk;
       .slot_row(bnk_slot_row),
       .slot_ap(bnk_slot_ap)
   );
+
+  // Bank unit on its own, with row candidates from the testbench
+  logic solo_row_valid = 0;
+  logic [3:0] solo_row_code = '0;
+  wire [1:0] solo_slot_valid;
+  wire [7:0] solo_slot_code;
+  /* verilator lint_off PINCONNECTEMPTY */
+  ard_bnk u_bnk_solo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_tim_act(csr_tim_act),
+      .csr_bank_org(csr_bank_org),
+      .csr_bl32(csr_bl32),
+      .csr_ref_per_bank(csr_ref_per_bank),
+      .seq_own(1'b0),
+      .sch_col_valid(1'b0),
+      .sch_col_wr(1'b0),
+      .sch_col_idx(6'd0),
+      .sch_col_rank(1'b0),
+      .sch_col_bank(4'd0),
+      .sch_col_row(18'd0),
+      .sch_col_colad(6'd0),
+      .sch_col_ap(1'b0),
+      .sch_col_tag(9'd0),
+      .sch_col_wbl(7'd0),
+      .sch_col_mask(64'd0),
+      .sch_row_valid({1'b0, solo_row_valid}),
+      .sch_row_code({4'd0, solo_row_code}),
+      .sch_row_bank(8'd0),
+      .sch_row_row(36'd0),
+      .sch_row_urgent(2'b00),
+      .sch_pipe_busy(1'b0),
+      .txq_wq_lock(32'd0),
+      .bnk_slot_valid(solo_slot_valid),
+      .bnk_slot_code(solo_slot_code),
+      .bnk_slot_rank(),
+      .bnk_slot_bank(),
+      .bnk_slot_row(),
+      .bnk_slot_col(),
+      .bnk_slot_ap(),
+      .bnk_slot_tag(),
+      .bnk_wr_issue_valid(),
+      .bnk_wr_issue_wbl(),
+      .bnk_wr_issue_mask(),
+      .bnk_ev_valid(),
+      .bnk_ev_code(),
+      .bnk_ev_rank(),
+      .bnk_ev_bank(),
+      .bnk_ev_row(),
+      .bnk_ev_ap(),
+      .bnk_col_issue_valid(),
+      .bnk_col_issue_wr(),
+      .bnk_col_issue_idx(),
+      .bnk_col_drop_valid(),
+      .bnk_col_drop_wr(),
+      .bnk_col_drop_idx(),
+      .bnk_open(),
+      .bnk_open_row(),
+      .bnk_idle(),
+      .bnk_rd_soon(),
+      .bnk_wr_soon(),
+      .bnk_act_soon(),
+      .bnk_pre_soon(),
+      .bnk_rowtmr_soon(),
+      .bnk_prea_soon(),
+      .bnk_pbr_soon()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Xorshift generator, so that every simulator draws the same sequence from one seed
   int unsigned rng_state = 32'h1234_5678;
@@ -1041,6 +1110,84 @@ module tb_schbnk;
     finish("two_due");
   endtask
 
+  // Directed: two due reads to one row under a stream of younger hits to the same bank group,
+  // BL16 with tCCD_L above the burst, so the pick spacing alone would offer reads too early
+  task automatic test_due_ccd();
+    int q, a, b2;
+    longint t0, id_a, id_b, t_last;
+    int overtaken;
+    $display("TEST due reads under same-group traffic, BG, BL16, tCCD_L %0d", TIM575[ARD_T_CCDL]);
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    csr_bl32 = 0;
+    rt_deadline = 1;
+    // Open one row in two banks of bank group 2
+    put_read_now(q, 0, 2, 7, 0, ARD_CLASS_BE);
+    put_read_now(q, 0, 6, 7, 0, ARD_CLASS_BE);
+    wait_cycles(80);
+    for (int n = 0; n < 4; n++) begin
+      put_read_now(q, 0, (n % 2) ? 6 : 2, 7, 2 * n + 2, ARD_CLASS_BE);
+      wait_cycles(1);
+    end
+    put_read_now(a, 0, 2, 7, 40, ARD_CLASS_RT);
+    id_a = rq_id[a];
+    put_read_now(b2, 0, 2, 7, 42, ARD_CLASS_RT);
+    id_b = rq_id[b2];
+    t0   = cyc;
+    for (int n = 0; n < 40; n++) begin
+      wait_cycles(1);
+      put_read_now(q, 0, (n % 2) ? 6 : 2, 7, (2 * n + 10) % 64, ARD_CLASS_BE);
+    end
+    wait_cycles(40);
+    if (!id_issue_cyc.exists(id_a) || !id_issue_cyc.exists(id_b)) begin
+      error("a due read was not served");
+      dump_state();
+    end else begin
+      t_last = (id_issue_cyc[id_a] > id_issue_cyc[id_b]) ? id_issue_cyc[id_a] : id_issue_cyc[id_b];
+      overtaken = 0;
+      foreach (id_issue_cyc[id]) if (id > id_b && id_issue_cyc[id] < t_last) overtaken++;
+      $display("  due reads issued %0d and %0d cycles after insertion, %0d younger reads before",
+               id_issue_cyc[id_a] - t0, id_issue_cyc[id_b] - t0, overtaken);
+      // Both need the pick pipeline plus one tCCD_L spacing each behind the read in flight
+      if (t_last - t0 > DUE_CCD_BOUND)
+        error($sformatf("due reads took over %0d cycles", DUE_CCD_BOUND));
+      if (overtaken != 0) error("a younger best-effort read overtook a due read");
+    end
+    drain();
+    finish("due_ccd");
+  endtask
+
+  // Directed: a precharge-all offered during tRFCab must wait for the refresh to end
+  task automatic test_prea_rfc();
+    int n;
+    int gap;
+    $display("TEST precharge-all during an all-bank refresh, bank unit alone");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    solo_row_code  = ARD_CMD_REFAB;
+    solo_row_valid = 1;
+    #1;
+    n = 0;
+    while (!(solo_slot_valid[0] && solo_slot_code[3:0] == ARD_CMD_REFAB) && n < 50) begin
+      wait_cycles(1);
+      n++;
+    end
+    if (n == 50) error("REFAB not issued on an idle rank");
+    // Offer PREA from the cycle after the REFAB until it issues
+    wait_cycles(1);
+    solo_row_code = ARD_CMD_PREA;
+    #1;
+    gap = 1;
+    while (!(solo_slot_valid[0] && solo_slot_code[3:0] == ARD_CMD_PREA) && gap < 400) begin
+      wait_cycles(1);
+      gap++;
+    end
+    solo_row_valid = 0;
+    $display("  PREA issued %0d cycles after REFAB (tRFCab %0d)", gap, TIM575[ARD_T_RFCAB]);
+    if (gap < TIM575[ARD_T_RFCAB]) error("PREA issued during tRFCab");
+    else if (gap != TIM575[ARD_T_RFCAB]) error("PREA held past tRFCab");
+    wait_cycles(2);
+    finish("prea_rfc");
+  endtask
+
   // Directed: a due read that waits keeps its row open against aged misses to its bank
   task automatic test_due_ban();
     int q, w, d;
@@ -1243,6 +1390,8 @@ module tb_schbnk;
     if (only == "all" || only == "rank_group") test_rank_group();
     if (only == "all" || only == "two_due") test_two_due();
     if (only == "all" || only == "due_ban") test_due_ban();
+    if (only == "all" || only == "due_ccd") test_due_ccd();
+    if (only == "all" || only == "prea_rfc") test_prea_rfc();
     if (only == "all" || only == "page") test_page_policies();
     if (only == "all" || only == "refresh") begin
       test_refresh(0, 2);
@@ -1262,5 +1411,20 @@ module tb_schbnk;
     if (failed != 0) $fatal(1, "tb_schbnk failed");
     $finish;
   end
+
+  // Stop a run that no longer makes progress: the cycle watchdog fails the test
+  int unsigned wd_cycles = 0;
+  int unsigned wd_limit = 300000;
+  initial begin
+    if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_schbnk: cycle watchdog at %0d cycles", wd_limit);
+  end
+  always @(posedge clk) begin
+    wd_cycles <= wd_cycles + 1;
+    if (wd_cycles == wd_limit) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "tb_schbnk: cycle watchdog expired after %0d cycles", wd_limit);
+    end
+  end
+  final $display("tb_schbnk: %0d cycles", wd_cycles);
 
 endmodule
