@@ -1,0 +1,287 @@
+Ardara-DDRC design
+==================
+
+Ardara-DDRC splits the controller into a front end, which turns AXI bursts into DRAM-burst accesses and
+orders them, and a back end, which chooses and times DRAM commands. The split follows the SDRAM controller
+tutorial (section "Controller architecture", front end and back end). Column commands and row commands are
+chosen separately, and each rank has its own row-command sub-controller, following the per-rank
+sub-controllers of the DDR packet-buffer thesis (chapter 6, "The Controller"). All units run on ``clk`` and
+connect only in ``ard_ddrc``.
+
+.. code-block:: text
+
+     AXI4 x8                                                        APB4   irq
+       |                                                              |     ^
+   +---v--------------+   accesses   +---------+  decoded   +---------v-----+
+   | ard_axi          |------------->| ard_map |----------->| ard_csr       |
+   | port FIFOs,      |              +---------+            | registers,    |
+   | write buffer,    |                   |                 | timing sets,  |
+   | return buffer,   |              +----v----+            | counters      |
+   | per-ID order     |              | ard_qos |            +---------------+
+   +--^-----------^---+              | insert  |
+      |           |                  | arbiter |            +---------------+
+      |           |                  +----+----+            | ard_seq       |
+      |           |                       |                 | init, quiesce |
+      |           |                  +----v-----+           +-------+-------+
+      |  merge,   +------------------| ard_txq  |                   |
+      |  forward                     | 64 RD    |   +---------+     |
+      |                              | 32 WR    |   | ard_ref |     |
+      |                              +----+-----+   +----+----+     |
+      |                                   | entry state  |          |
+      |                              +----v-----+        |          |
+      |                              | ard_sch  |<-------+          |
+      |                              | picker,  |                   |
+      |                              | rank row |                   |
+      |                              +----+-----+                   |
+      |                              +----v-----+                   |
+      |                              | ard_bnk  |                   |
+      |                              | timers,  |                   |
+      |                              | slots    |                   |
+      |                              +----+-----+                   |
+   +--+------------+                 +----v-----+                   |
+   | ard_dp        |<--------------->| ard_phy  |<------------------+
+   | fetch, route, |  read beats     | slots,   |
+   | ECC codec     |  write beats    | read tags|
+   +---------------+                 +----+-----+
+                                          |
+                                         PHY
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Unit
+     - Job
+     - Storage
+   * - ard_axi
+     - Eight AXI4 slave ports. Splits bursts into accesses, owns the write buffer and the return buffer,
+       restores per-ID order, produces B and R.
+     - Write buffer and return buffer, 128 lines of 64 B each, in four beat slices of 1R1W RAM
+   * - ard_map
+     - Decodes an access address into rank, bank, row and column under the programmed map. One decoder per
+       port and direction, ahead of the insert arbiter.
+     - None
+   * - ard_qos
+     - Traffic classes, token-bucket regulators, outstanding-read limits, the insert arbiter and the queue
+       credits, and the per-entry age and deadline counters.
+     - Regulator state, one age counter per queue entry
+   * - ard_txq
+     - The read and write queues with the same-line hazard CAM, merging, forwarding and the ordering rules.
+       Exports registered entry state.
+     - 64 read and 32 write entries in flops
+   * - ard_sch
+     - Two-stage column picker and one row-command sub-controller per rank.
+     - Pick pipeline registers
+   * - ard_bnk
+     - Bank state, every timer of the active timing set, the final legality check and the two command slots.
+     - Per-bank and per-rank timers
+   * - ard_ref
+     - Refresh credits per rank, postponement, pull-in and staggering.
+     - Credit counters
+   * - ard_phy
+     - Slot registers toward the PHY, the write-data register, the read tag FIFO and read alignment.
+     - Read tag FIFO
+   * - ard_dp
+     - Write-data fetch from the write buffer, masks, the ECC codec, and read routing to the return buffer.
+     - Write fetch schedule
+   * - ard_seq
+     - Initialization from the mode-register table, and quiesce.
+     - State only
+   * - ard_csr
+     - APB4 registers, the three timing sets and the active copy, interrupts and counters.
+     - Registers
+
+Read path
+---------
+
+A read burst is accepted into its port's AR FIFO. The port splits it into accesses and reserves one
+return-buffer line per access, in AR order, from a guaranteed quota of four lines per port and a shared
+pool. The access address is decoded in the same cycle by the port's decoder in ``ard_map``, so the insert
+arbiter sees decoded fields. The arbiter takes one read and one write per cycle and registers the winner.
+``ard_txq`` inserts it, compares its line address with every queued entry and records its dependencies. The
+picker chooses among the ready entries whose row is open, and ``ard_bnk`` checks the command against every
+timer and places it in a slot. Read data comes back on its exact cycle, is matched to its tag by ``ard_phy``,
+passes the decoder in ``ard_dp`` and is written into its return-buffer line. The port's R channel sends
+bursts of one ID in AR order.
+
+Write path
+----------
+
+A write burst's W beats are accepted once its AW has been taken and a write-buffer line is held. The line
+is written under the strobes. When the last beat of an access arrives, the access goes to the arbiter with
+its line number and 64-bit byte mask. The queue merges it into the youngest unissued write to the same line
+where the ordering rules allow, and otherwise inserts it as a new entry. B is sent when every access of the
+burst is in the queue and visible to later reads. When a WR is placed in a slot, ``ard_dp`` reads the line's
+beats from the write buffer, applies the masks and presents each beat WDLAT cycles after the command, then
+frees the line.
+
+Latency budget
+--------------
+
+The idle page-hit read is budgeted at 7 cycles from the AR handshake to the RD in a PHY slot and 5 cycles
+from read data at the PHY boundary to RVALID, against the target of 12 cycles beyond RDLAT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Unit
+   * - 1
+     - Split into an access and decode its address (per-port decoder)
+     - ard_axi, ard_map
+   * - 2
+     - Insert arbiter registers the winner
+     - ard_qos
+   * - 3
+     - Insert with the CAM compare and the row-hit flag
+     - ard_txq
+   * - 4
+     - Pick stage one (winner of each group of eight)
+     - ard_sch
+   * - 5
+     - Pick stage two (winner among groups)
+     - ard_sch
+   * - 6
+     - Legality check and slot fill
+     - ard_bnk
+   * - 7
+     - Slot register onto ``phy_cmd_*``
+     - ard_phy
+   * - +1
+     - Read beat registered with its tag
+     - ard_phy
+   * - +2
+     - Decode or bypass
+     - ard_dp
+   * - +3 to +5
+     - Return-buffer write with a bypass to the R register, RVALID
+     - ard_axi
+
+Real-time read bound
+--------------------
+
+A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
+other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
+of everything else. While it waits, no new WR is issued except its blocker, no PRE or ACT is issued to its
+bank for another row on behalf of other entries, and a refresh goes ahead of it only at the postponement
+limit. The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below.
+Each term is the worst case of one event, and the events are taken to follow one another, so the sum is an
+upper bound.
+
+.. list-table:: Terms of the bound (cycles, test plan's timing set)
+   :header-rows: 1
+   :widths: 40 30 10 10 10
+
+   * - Term
+     - Formula
+     - 575 MHz
+     - 400 MHz
+     - 200 MHz
+   * - Front end, AR handshake to insert
+     - split, arbiter, insert
+     - 3
+     - 3
+     - 3
+   * - Deadline
+     - DEADLINE register
+     - D
+     - D
+     - D
+   * - Pick pipeline and slot after becoming due
+     - two pick stages, slot, register
+     - 4
+     - 4
+     - 4
+   * - Column commands already in the pipeline
+     - 2 x max(B, CCDL)
+     - 8
+     - 8
+     - 8
+   * - One refresh
+     - RFCAB (RFCPB in per-bank mode)
+     - 162 (81)
+     - 112 (56)
+     - 56 (28)
+   * - One precharge-activate
+     - (WDLAT + B + WR) + RPPB + FAW + RCD
+     - 65
+     - 47
+     - 27
+   * - One write-to-read turnaround
+     - WDLAT + B + WTRL
+     - 17
+     - 13
+     - 10
+   * - One rank switch (two ranks only)
+     - B + RKRD
+     - 6
+     - 6
+     - 6
+   * - Read latency to the last beat
+     - RDLAT + B - 1
+     - 20
+     - 16
+     - 12
+   * - Return path
+     - tag, decode, return buffer, R
+     - 5
+     - 5
+     - 5
+   * - **Total, ECC off, one outstanding real-time read**
+     -
+     - **D + 290**
+     - **D + 214**
+     - **D + 131**
+
+The precharge-activate term takes the write recovery (WDLAT + B + WR), which exceeds the remaining RAS at
+every operating point, then RPPB, a full FAW wait and RCD.
+
+Further terms are added for the cases below.
+
+.. list-table:: Additions to the bound (cycles)
+   :header-rows: 1
+   :widths: 40 30 10 10 10
+
+   * - Case
+     - Formula
+     - 575 MHz
+     - 400 MHz
+     - 200 MHz
+   * - Each further outstanding real-time read ahead of it (N - 1 of them)
+     - RAS + RPPB (same bank, other row)
+     - 36
+     - 25
+     - 13
+   * - A blocking write to the same line
+     - WDLAT + B + WTRL
+     - 17
+     - 13
+     - 10
+   * - ECC on: one ECC fill
+     - precharge-activate + RDLAT + B + 2
+     - 88
+     - 66
+     - 42
+   * - ECC on: a write-back that the fill waits on
+     - precharge-activate + WDLAT + B + WTRL
+     - 82
+     - 60
+     - 37
+
+A new write to a line is held at insert while a read of that line waits for a write. A same-line
+dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term
+covers.
+
+The real-time read latency test and the formal deadline property are not yet part of the regression. See the
+known issues in the README.
+
+Open points of the microarchitecture
+------------------------------------
+
+The ECC cache, read-modify-write, the scrubber, the error log, the frequency switch, power-down and
+self-refresh, and the idle-cause counters are specified in the architecture but are not yet built. The
+README's known-issues list names each.

@@ -1,0 +1,1192 @@
+Ardara-DDRC interface specification
+===================================
+
+Ardara-DDRC (top module ``ard_ddrc``) connects eight AXI4 slave ports and an APB4 register port to one
+x16 LPDDR5-class channel with one or two ranks, through a command-slot PHY interface. This document
+describes everything you can see at those ports and registers. It is written so that you can verify the
+block from it without reading the RTL. Where two requests can meet on one address or one resource, it
+states the outcome, or states that the order is free.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``. At the top operating point it runs at 575 MHz. At the two lower points
+the clock generator slows it together with the DRAM clock. The APB4 port is synchronous to ``clk``.
+
+``rst_n`` is active low. It is asserted asynchronously and released inside the block through a two-stage
+synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. There is
+only one reset domain. While the internal reset is asserted:
+
+* every AXI ``*ready`` and ``*valid`` output, ``pready`` and every PHY command valid are low, so no port
+  accepts or offers a transfer;
+* all queued and in-flight transactions are discarded and the DRAM content becomes undefined;
+* ``phy_init_start`` is low, and software must run initialization again.
+
+After reset the AXI ports accept AR and AW transfers into small per-port FIFOs at once. An accepted request
+is not split, decoded or given a write-buffer line until the controller runs (``STATUS.RUNNING`` = 1).
+An access accepted in the first cycle after reset is therefore decoded under the configuration that software
+writes before it starts initialization. W beats are accepted only once the burst holds a write-buffer line,
+so ``s_wready`` stays low until the controller runs.
+
+Top-level ports
+---------------
+
+Per-port AXI signals are packed vectors. Port ``p`` occupies bits ``[p*W +: W]`` of a signal whose per-port
+width is ``W``. The same packing is used for the two PHY command slots.
+
+.. list-table:: AXI4 slave ports (8 ports)
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width/port
+     - Meaning
+   * - ``s_awvalid``, ``s_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_awid``
+     - in
+     - 8
+     - Write ID
+   * - ``s_awaddr``
+     - in
+     - 33
+     - Byte address
+   * - ``s_awlen``
+     - in
+     - 8
+     - Beats minus one (up to 256 beats)
+   * - ``s_awsize``
+     - in
+     - 3
+     - Bytes per beat, 1 to 16
+   * - ``s_awburst``
+     - in
+     - 2
+     - 0 FIXED (answered with an error), 1 INCR, 2 WRAP
+   * - ``s_wvalid``, ``s_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_wdata``, ``s_wstrb``, ``s_wlast``
+     - in
+     - 128, 16, 1
+     - Write data, byte strobes, last beat
+   * - ``s_bvalid``, ``s_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_bid``, ``s_bresp``
+     - out
+     - 8, 2
+     - Write response ID and response
+   * - ``s_arvalid``, ``s_arready``, ``s_arid``, ``s_araddr``, ``s_arlen``, ``s_arsize``, ``s_arburst``
+     - in, out, in...
+     - as AW
+     - Read address channel
+   * - ``s_rvalid``, ``s_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_rid``, ``s_rdata``, ``s_rresp``, ``s_rlast``
+     - out
+     - 8, 128, 2, 1
+     - Read ID, data, response, last beat
+
+AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not ports. An exclusive access therefore arrives as a normal
+one and is answered OKAY, which tells the master that the exclusive access failed.
+
+.. list-table:: APB4 register port and interrupt
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address of a 32-bit register; bits 1:0 are ignored
+   * - ``pwdata``, ``pstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - Read data, ready, error
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt: OR of the enabled bits of ``INT_STATUS``
+
+.. list-table:: PHY command-slot interface (2 slots; outputs are registered)
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width/slot
+     - Meaning
+   * - ``phy_cmd_valid``
+     - out
+     - 1
+     - Slot holds a command
+   * - ``phy_cmd_code``
+     - out
+     - 4
+     - Command code (table below)
+   * - ``phy_cmd_rank``
+     - out
+     - 1
+     - Rank
+   * - ``phy_cmd_bg``
+     - out
+     - 2
+     - Bank group (BG organization only, else 0)
+   * - ``phy_cmd_ba``
+     - out
+     - 4
+     - Bank within the group (BG: 2 bits used, 16-bank: 4, 8-bank: 3)
+   * - ``phy_cmd_row``
+     - out
+     - 18
+     - Row of an ACT
+   * - ``phy_cmd_col``
+     - out
+     - 6
+     - Column of a RD, WR or MWR, in 32-byte units within the 2 KB page
+   * - ``phy_cmd_ap``
+     - out
+     - 1
+     - Auto-precharge on RD, WR and MWR
+   * - ``phy_cmd_bl32``
+     - out
+     - 1
+     - Burst length of RD, WR and MWR: 1 for BL32 (64 B), 0 for BL16 (32 B)
+   * - ``phy_cmd_ma``, ``phy_cmd_op``
+     - out
+     - 8, 8
+     - Mode-register address and MRW data
+   * - ``phy_wr_valid``, ``phy_wr_data``, ``phy_wr_mask``
+     - out
+     - 1, 128, 16
+     - Write data beat; a mask bit of 1 means the byte is not written
+   * - ``phy_rd_valid``, ``phy_rd_data``
+     - in
+     - 1, 128
+     - Read data beat
+   * - ``phy_init_start``, ``phy_init_done``
+     - out, in
+     - 1
+     - Initialization handshake
+   * - ``phy_freq_req``, ``phy_freq_set``, ``phy_freq_ack``
+     - out, out, in
+     - 1, 2, 1
+     - Frequency-change handshake and target set
+
+Slot protocol
+-------------
+
+.. list-table:: Command codes
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Code
+     - Command
+   * - 0
+     - (none)
+     - 8
+     - REFPB, per-bank refresh
+   * - 1
+     - ACT, activate
+     - 9
+     - MRW, mode-register write
+   * - 2
+     - RD, read
+     - 10
+     - MRR, mode-register read
+   * - 3
+     - WR, write
+     - 11
+     - SRE, self-refresh entry
+   * - 4
+     - MWR, masked write
+     - 12
+     - SRX, self-refresh exit
+   * - 5
+     - PRE, precharge one bank
+     - 13
+     - PDE, power-down entry
+   * - 6
+     - PREA, precharge all banks
+     - 14
+     - PDX, power-down exit
+   * - 7
+     - REFAB, all-bank refresh
+     -
+     -
+
+A command is issued at cycle T when it is on the ``phy_cmd_*`` outputs during cycle T. Slot 0 is issued
+before slot 1 within a cycle, but both count as cycle T for every timing constraint, so two commands share a
+cycle only where no constraint between them would be violated. When a column command (RD, WR or MWR) and a
+row command share a cycle, the column command is in slot 0.
+
+A write uses MWR when its byte mask does not cover every byte of the burst, and WR otherwise. With burst
+length B cycles (4 for BL32, 2 for BL16), write data beat k (k = 0 to B-1) of a WR or MWR issued at T is on
+``phy_wr_*`` during cycle T + WDLAT + k. Beat k carries bytes 16k to 16k+15 of the burst.
+
+Read data beat k of a RD issued at T must be on ``phy_rd_*`` during cycle T + RDLAT + k. RDLAT is the total
+from the command to the first beat, including the PHY's fixed delay, and is programmed in each timing set.
+An MRR issued at T returns one 2-beat burst at T + RDLAT, with the register value in byte 0 of beat 0.
+
+The PHY must deliver every beat of every read on exactly that cycle, in command order. A missing beat, or a
+beat on a cycle where none is expected, is a PHY fault. On a PHY fault:
+
+* every read that is outstanding at the PHY completes with SLVERR on all its beats;
+* read data is dropped until no read has been outstanding and no beat has arrived for RDLAT cycles;
+* ``STATUS.PHY_FAULT`` is set (sticky until reset) and ``INT_STATUS.PHY_FAULT`` is raised.
+
+Reads issued after the read path has recovered complete normally.
+
+Initialization handshake: the controller raises ``phy_init_start`` and holds it until the PHY raises
+``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. The frequency-change handshake
+(``phy_freq_req`` with the target set on ``phy_freq_set``, answered by ``phy_freq_ack``) is reserved for the
+frequency switch and stays low in this release.
+
+Timing rules
+------------
+
+The controller issues commands so that every rule below holds, with cycles counted between the issue cycles
+of the two commands and with the parameters of the active timing set. B is the burst length in cycles. In
+the BG organization, "same group" means the same bank group. In the 8-bank and 16-bank organizations every
+bank counts as being in one group, so the ``_L`` values apply.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - From, to
+     - Minimum distance
+   * - ACT to RD, WR or MWR, same bank
+     - RCD
+   * - PRE to ACT, same bank
+     - RPPB
+   * - PREA to ACT, same rank
+     - RPAB
+   * - ACT to PRE, same bank
+     - RAS
+   * - ACT to ACT, same bank
+     - RC
+   * - ACT to ACT, same rank
+     - RRDL (same group), RRDS (other group)
+   * - ACT to ACT, same rank, four apart
+     - FAW (at most four ACTs in any FAW window)
+   * - RD to RD, or WR/MWR to WR/MWR, same rank
+     - max(B, CCDL) same group, max(B, CCDS) other group
+   * - MWR to MWR, same bank
+     - CCDMW
+   * - WR or MWR to RD, same rank
+     - WDLAT + B + WTRL (same group), WDLAT + B + WTRS (other group)
+   * - RD to WR or MWR, any rank
+     - RTW
+   * - RD to RD, other rank
+     - B + RKRD
+   * - WR to WR, or WR to RD, other rank
+     - B + RKWR
+   * - RD to PRE, same bank
+     - B + RTP
+   * - WR or MWR to PRE, same bank
+     - WDLAT + B + WR
+   * - Auto-precharge
+     - The bank closes at max(ACT + RAS, RD + B + RTP), or max(ACT + RAS, WR + WDLAT + B + WR), and its next
+       ACT is at least RPPB after that
+   * - REFAB
+     - Every bank of the rank closed (RPPB after its PRE, RPAB after a PREA); no command to the rank for RFCAB
+   * - REFPB
+     - Target bank b, and b+8 in the 16-bank and BG organizations, closed; no ACT to them for RFCPB; REFPB to
+       REFPB of the same rank at least PBR2PBR; REFPB to ACT of another bank of the rank at least RRDL
+   * - MRW to MRW; MRW to any other command
+     - MRW; MRD
+   * - SRE to SRX; SRX to any command; PDX to any command
+     - SR; XSR; XP
+
+RTW keeps the read and write data windows apart on the device side. Read data reaches the PHY boundary
+after the PHY's own delay, so a write beat on ``phy_wr_*`` can share a cycle with a read beat of an earlier RD
+on ``phy_rd_*``.
+
+Refresh interval. Counting from the cycle in which initialization ends, the number of refresh intervals
+(REFI) that have elapsed minus the number of refreshes issued to a rank never exceeds 8 and never falls below
+-9 (eight pulled in, plus one for the half-interval offset of rank 1). In per-bank mode each REFPB covers one
+bank pair (one bank in the 8-bank organization), the eight REFPB commands of one rotation are REFIPB apart,
+and for each pair the elapsed REFI intervals minus its refreshes stay between -2 and 2.
+
+Address map
+-----------
+
+Every port access is decoded into rank, bank, row and column before it is queued.
+The decode takes the byte address ``A``, the bank organization, the rank count, the map, the burst size and the row width ``R`` (14 to 18 bits), all from the static configuration.
+A page is 2 KB, so the byte offset within a page always takes 11 bits.
+The column counts 32-byte units within the page (``col[5:0]``), and with 64 B bursts ``col[0]`` is always 0.
+
+The bank is given as a flat index from 0 to 15.
+With 8 banks only ``bank[2:0]`` is used and ``bank[3]`` is 0.
+With 4 bank groups the bank group is ``bank[1:0]`` (BG in the tables) and the bank within the group is ``bank[3:2]`` (BA).
+
+Capacity
+~~~~~~~~
+
+One rank holds 2^(11 + banks bits + R) bytes, and two ranks hold twice that.
+
+=========  ==========  ==========  ==========  ==========  ==========
+Banks      R = 14      R = 15      R = 16      R = 17      R = 18
+=========  ==========  ==========  ==========  ==========  ==========
+8          256 MB      512 MB      1 GB        2 GB        4 GB
+16 or BG   512 MB      1 GB        2 GB        4 GB        8 GB
+=========  ==========  ==========  ==========  ==========  ==========
+
+The port address is 33 bits wide.
+With two ranks of 8 GB the rank bit is ``A[33]``, which a port cannot reach, so port traffic then sees rank 0 only.
+
+The first address beyond the data (``map_data_limit``) is the capacity, or 7/8 of the capacity when ECC is enabled.
+A capacity of 16 GB does not fit the 34-bit limit, so the limit then reads as all ones, which admits every port address.
+The limit is registered and follows a configuration change one cycle later.
+
+ECC region
+~~~~~~~~~~
+
+With ECC enabled the top eighth of the capacity holds the check bytes.
+The region starts at ``ECC_BASE`` = 7/8 of the capacity, taken from the configuration rather than from a register.
+The check byte of the 64-bit word at data address ``A`` is at ``ECC_BASE + A/8``, so the 64 B ECC line at ``ECC_BASE/64 + A/512`` covers 512 bytes of data.
+Because data addresses stay below ``ECC_BASE``, ``A/8`` stays below 1/8 of the capacity and the sum is formed without a carry.
+ECC line addresses go through the same map as data.
+
+Bit tables
+~~~~~~~~~~
+
+In the tables ``R`` is the programmed row width, and ``A[14+R:15]`` means the ``R`` bits from bit 15 up.
+With one rank the rank is 0 and no address bit above the row is decoded.
+Bits above the capacity are ignored.
+
+In the continuous map the column sits directly above the burst offset, followed by bank, row and rank.
+In the bank-interleaved map the bank sits directly above the burst offset, so consecutive accesses rotate over all banks and, with bank groups, alternate groups.
+With 32 B bursts in that map, ``col[0]`` comes from the bit above the bank.
+The XOR map places the fields as the interleaved map does and then XORs the bank with the low row bits and the rank with the next row bit (``^`` in the tables).
+
+Continuous map, 64 B bursts (BL32)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==============================  ==============================  ==============================
+Field             8 banks                         16 banks                        4 bank groups
+================  ==============================  ==============================  ==============================
+Byte in burst     A[5:0]                          A[5:0]                          A[5:0]
+Column            col[5:1] = A[10:6], col[0] = 0  col[5:1] = A[10:6], col[0] = 0  col[5:1] = A[10:6], col[0] = 0
+Bank              A[13:11]                        A[14:11]                        BG = A[12:11], BA = A[14:13]
+Row               A[13+R:14]                      A[14+R:15]                      A[14+R:15]
+Rank (two ranks)  A[14+R]                         A[15+R]                         A[15+R]
+================  ==============================  ==============================  ==============================
+
+Continuous map, 32 B bursts (BL16)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==================  ==================  ============================
+Field             8 banks             16 banks            4 bank groups
+================  ==================  ==================  ============================
+Byte in burst     A[4:0]              A[4:0]              A[4:0]
+Column            col[5:0] = A[10:5]  col[5:0] = A[10:5]  col[5:0] = A[10:5]
+Bank              A[13:11]            A[14:11]            BG = A[12:11], BA = A[14:13]
+Row               A[13+R:14]          A[14+R:15]          A[14+R:15]
+Rank (two ranks)  A[14+R]             A[15+R]             A[15+R]
+================  ==================  ==================  ============================
+
+Bank-interleaved map, 64 B bursts (BL32)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==============================  ===============================  ===============================
+Field             8 banks                         16 banks                         4 bank groups
+================  ==============================  ===============================  ===============================
+Byte in burst     A[5:0]                          A[5:0]                           A[5:0]
+Column            col[5:1] = A[13:9], col[0] = 0  col[5:1] = A[14:10], col[0] = 0  col[5:1] = A[14:10], col[0] = 0
+Bank              A[8:6]                          A[9:6]                           BG = A[7:6], BA = A[9:8]
+Row               A[13+R:14]                      A[14+R:15]                       A[14+R:15]
+Rank (two ranks)  A[14+R]                         A[15+R]                          A[15+R]
+================  ==============================  ===============================  ===============================
+
+Bank-interleaved map, 32 B bursts (BL16)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==================  ==================  ========================
+Field             8 banks             16 banks            4 bank groups
+================  ==================  ==================  ========================
+Byte in burst     A[4:0]              A[4:0]              A[4:0]
+Column            col[5:0] = A[13:8]  col[5:0] = A[14:9]  col[5:0] = A[14:9]
+Bank              A[7:5]              A[8:5]              BG = A[6:5], BA = A[8:7]
+Row               A[13+R:14]          A[14+R:15]          A[14+R:15]
+Rank (two ranks)  A[14+R]             A[15+R]             A[15+R]
+================  ==================  ==================  ========================
+
+XOR map, 64 B bursts (BL32)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==============================  ===============================  ==============================================
+Field             8 banks                         16 banks                         4 bank groups
+================  ==============================  ===============================  ==============================================
+Byte in burst     A[5:0]                          A[5:0]                           A[5:0]
+Column            col[5:1] = A[13:9], col[0] = 0  col[5:1] = A[14:10], col[0] = 0  col[5:1] = A[14:10], col[0] = 0
+Bank              A[8:6] ^ row[2:0]               A[9:6] ^ row[3:0]                BG = A[7:6] ^ row[1:0], BA = A[9:8] ^ row[3:2]
+Row               A[13+R:14]                      A[14+R:15]                       A[14+R:15]
+Rank (two ranks)  A[14+R] ^ row[3]                A[15+R] ^ row[4]                 A[15+R] ^ row[4]
+================  ==============================  ===============================  ==============================================
+
+XOR map, 32 B bursts (BL16)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================  ==================  ==================  ==============================================
+Field             8 banks             16 banks            4 bank groups
+================  ==================  ==================  ==============================================
+Byte in burst     A[4:0]              A[4:0]              A[4:0]
+Column            col[5:0] = A[13:8]  col[5:0] = A[14:9]  col[5:0] = A[14:9]
+Bank              A[7:5] ^ row[2:0]   A[8:5] ^ row[3:0]   BG = A[6:5] ^ row[1:0], BA = A[8:7] ^ row[3:2]
+Row               A[13+R:14]          A[14+R:15]          A[14+R:15]
+Rank (two ranks)  A[14+R] ^ row[3]    A[15+R] ^ row[4]    A[15+R] ^ row[4]
+================  ==================  ==================  ==============================================
+
+Requests and responses
+----------------------
+
+An access is one DRAM burst of 32 B (BL16) or 64 B (BL32), chosen at initialization by ``CFG.BL32``. Every AXI
+burst is split in address order into burst-aligned accesses. A WRAP burst is split in the order of its beats.
+A narrow or unaligned burst can put several beats into one access, and its write strobes become the access's
+byte mask.
+
+.. list-table:: Error responses
+   :header-rows: 1
+
+   * - Case
+     - Response
+     - What happens
+   * - FIXED burst (read or write), and bursts that break AXI rules: a reserved burst type, AxSIZE above
+       16 bytes, a WRAP burst with a length other than 2, 4, 8 or 16 or with a start not aligned to AxSIZE,
+       and an INCR burst that crosses a 4 KB boundary
+     - SLVERR on every R beat, or on B
+     - Never reaches the queues. W data is accepted and dropped. R data is zero.
+   * - Any byte of the burst at or above the data limit (capacity, or the start of the ECC region with ECC on)
+     - DECERR on every R beat, or on B
+     - As for FIXED
+   * - Read of a word marked poisoned
+     - SLVERR on the beats that carry the word
+     - Data is returned as read
+   * - PHY fault
+     - SLVERR on every beat of every read outstanding at the PHY
+     - See the slot protocol
+
+Reads of one port and one ID complete in AR order, with each R burst delivered whole. Bursts with different
+IDs may be returned in any order, but never interleave within a burst. The current design returns every R
+burst of a port in AR order whatever its ID, which is one of the orders this rule allows, so a testbench must
+not depend on it. Writes of one port complete (B) in AW
+order. The order between reads and writes of one port is free, as AXI allows. A write is visible to every
+later read from any port once its B response has been sent.
+
+Same-address outcomes
+---------------------
+
+The request queues (``ard_txq``) keep the accesses to one line in insert order. A write is inserted when its line is in the write queue and visible to the read CAM, and its B response follows, so it is globally visible from then on. The order of accesses to one line at the DRAM equals their insert order, and a read returns, for every byte, the value of the last write inserted before it. Port traffic and internal traffic (ECC fills and write-backs, RMW fills, scrub reads and writes) follow the same rules. Two Murphi models check these rules, and ``make model`` runs them.
+
+Rules
+~~~~~
+
+#. A read never passes an older write to its line. If the youngest older write is unissued, unlocked and covers every byte that the read returns, the read is answered from that write's buffer line, with SLVERR on poisoned words. Otherwise the read waits until that write's WR has issued.
+#. A write is not issued while an older read of its line is still to issue.
+#. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
+#. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
+#. A new write is held at insert while any read of its line waits for a write. This bounds the chain of writes ahead of a real-time read. The models find no ordering fault without it.
+#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. A merge that leaves a word partly written turns the target into an RMW entry, with its fill placed just before it.
+#. One read entry, one write entry and one write-buffer line serve only ECC fills and write-backs. RMW fills and scrub reads use the other internal entries.
+
+With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.
+
+Pipeline
+~~~~~~~~
+
+An access spends one cycle in the insert stage, where its line is compared with every entry, and the next cycle in the commit stage. A read entry is written at insert and can be picked at once. The commit stage selects the youngest match and decides merge, forward or new entry. It also receives the winner of pick stage two. Pick stage one sets the picked mask, and the entry stays masked until ard_bnk confirms or drops its command. WR data is read from the buffer line when the pick commits. The pipeline model showed that the commit stage needs the following.
+
+======================  ==============================================================
+Case                    Rule
+======================  ==============================================================
+Same-cycle insert       A read and a write of one line that enter insert in the same
+                        cycle are ordered read first. The write's commit sees the read,
+                        so the write is held, and it never merges into an entry that
+                        the read forwards from or waits on.
+New-entry bypass        The commit also matches entries allocated after its compare,
+                        that is, by the previous commit or the same-cycle read insert.
+Confirm bypass          An entry whose RD or WR is confirmed in the commit cycle counts
+                        as issued. No read waits on it and no write records it as an
+                        older read.
+Lock re-check           A pick is cancelled at commit if its entry is locked, or if it
+                        is a read that must wait or forward.
+======================  ==============================================================
+
+The RTL of ``ard_txq`` takes the insert compare, the youngest-match selection and the merge or forward
+decision in one cycle, and writes the entry at the end of it. It therefore has no gap between compare and
+commit for the new-entry bypass to close. The confirm bypass and the lock re-check are met by the picker and
+the bank unit: an entry in the pick pipeline is never chosen as a merge target or forward source, and the bank
+unit refuses a write whose entry is locked when its command would be placed in a slot.
+
+Results
+~~~~~~~
+
+Both models keep a shadow of the globally visible value of every byte, updated at each B response. A read fails if a byte is outside its legal set under AXI ordering (the shadow when it arrived, or a later write) or differs from the last write inserted before it. The last write to every byte must always be in the DRAM or in a queued entry, and an idle model must hold it in the DRAM with matching check bytes. A message that the receiving state does not expect is an error. The message model fails on any state in which no rule is enabled, and the pipeline model on any state with pending work in which nothing can move.
+
+The models run with rumur (2025.02.02) on two threads, and a run fails after five minutes. The five runs in the table must pass. Every other run reverses one decision and passes only if the verifier reports the expected fault. Logs and traces are written to ``$(MODEL_DIR)``.
+
+==========================  =============================================  ==========  =======
+Run                         Configuration                                  States      Seconds
+==========================  =============================================  ==========  =======
+order_msg_ecc               ECC on, 3 writes, 2 reads, 1 eviction          1,367,913   67
+order_msg_scrub             ECC on, 2 writes, 1 read, scrub, 1 SBE, 1 DBE  1,894,801   97
+order_msg_plain             ECC off, 4 writes, 2 reads, 4 buffer lines     697,608     39
+txq_pipe_writes             4 writes, 1 read                               642,718     45
+txq_pipe_reads              3 writes, 2 reads                              695,810     54
+==========================  =============================================  ==========  =======
+
+All runs of ``make model`` take about 10 minutes, compilation included. Two further checks were run by hand. With the hold of rule 5 removed, neither model finds a fault (``order_msg_ecc`` and ``txq_pipe_reads`` sizes). A cover run of the pipeline model shows that no released line ever waits for a reader, because the lock keeps forwards and copies off every line that can be released. The rule is kept for the RTL all the same.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model treats each step (insert, merge decision, copy end, pick, WR or RD issue, fill data) as one atomic message on one line of three bytes in two words. The state does not depend on the port that sent a request, so the ports are not told apart and every interleaving of their requests is covered. It leaves out QoS classes, deadlines and the real-time reserve, per-ID return order, the ECC cache's capacity (one ECC line, with eviction as a free event) and the scheduler's priorities (any eligible write is picked, then issued or dropped). Port reads complete at RD issue and forwards complete at once. Faults flip data words only, one of each kind. A single-bit error in a poisoned word is taken as uncorrectable, which an 8-bit SECDED code cannot guarantee for every bit position.
+
+The pipeline model has no ECC, RMW or internal traffic. It uses one line of two bytes, so a copy takes two beats, and a stall input holds every copy for a cycle. It has two read entries, three write entries and four buffer lines, one command in flight to ard_bnk (confirmed, dropped or held each cycle) and one column command per cycle. Pick stage one may choose any eligible entry or none.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each case below is what a model reports when the decision is reversed. Each becomes a directed test.
+
+``txq_merge_youngest`` (both models). W1 is picked. W2 arrives and becomes a new entry. W3 merges into W2 and its copy is still running when ard_bnk drops W1. W4 arrives and, if it may merge into any older unlocked entry, merges into W1. W1 issues before W2, so the DRAM ends with W2's bytes after W4's B, and a read inserted after W4 forwards W2's byte from the youngest entry.
+
+``txq_insert_back_to_back``. Three writes to byte 0 enter on consecutive cycles. Without the new-entry bypass, W2 misses W1's new entry and becomes a second entry, and W3 sees W1 but not W2 and merges into W1. W1 issues first, so W3's byte is overwritten by W2's. A read that enters insert in the cycle in which a write commits misses it in the same way and reads the DRAM ahead of the WR.
+
+``txq_confirm_same_cycle``. R1 is picked. W1 to the same line enters while R1's RD is at ard_bnk, and the RD is confirmed in the cycle in which W1 commits. Without the confirm bypass, W1 records R1 as an older read and that bit is never cleared. W1 never issues, and R2 waits behind W1 forever.
+
+``txq_pick_merge_race``. W1 (byte 0) is an entry. W2 (byte 1) merges into W1 in the cycle in which pick stage one picks W1. Without the re-check, the WR takes byte 1 from W1's line before the copy writes it.
+
+``ecc_rmw_fill_order``. With ECC on, a byte write becomes an entry while an older write to the line is picked. If its fill is queued after it, the fill waits for the parent as an older write and the parent waits for its fill. Nothing issues again.
+
+``ecc_reserve_rmw``. With ECC on and the ECC line uncached, two byte writes to one line follow each other. If RMW fills may use the ECC reserve, the first fill takes the internal entry and the second the reserved one, and the ECC fill that both need can never be inserted.
+
+``ecc_writeback_redirty``. W1 issues and the ECC line is evicted. The write-back copies W1's check bytes. W2 issues while the write-back waits and writes its check bytes into the resident line. If the dirty bits are cleared at the write-back's WR, or the line is freed there regardless, W2's check bytes are lost and the next read decodes W2's data with W1's check bytes.
+
+``ecc_scrub_write_race``. A scrub read is queued behind W1. W2 is inserted, the scrub read finds a single-bit error and writes the corrected line back. If the write-back ignores W2, it is ordered after W2 and restores W1's data.
+
+Registers
+---------
+
+The register block is an APB4 slave on the controller clock. Every register is 32 bits wide and
+word aligned. PREADY is low while the block is in reset and high from the first clock edge after
+it, so every transfer completes in two cycles without wait states. Read data is taken in the setup
+phase and returned in the access phase. A write takes effect at the end of its access phase and
+honours PSTRB byte by byte.
+
+PSLVERR is asserted in the access phase in two cases, and the transfer then changes nothing:
+
+* The address is not listed below, or PADDR[1:0] is not zero.
+* The transfer writes CFG or ECC_BASE while STATUS.RUNNING is 1 in its setup cycle.
+
+A write to a read-only register or bit is ignored without an error. Reserved bits and write-only
+bits read as 0.
+
+Access types: RO read-only, RW read-write, RWS read-write refused while running, W1C write 1 to
+clear, W1P write 1 to pulse for one cycle (reads 0), Z reads 0 and ignores writes.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 8 52
+
+   * - Offset
+     - Register
+     - Reset
+     - Access
+     - Meaning
+   * - 0x000
+     - ID
+     - 0x41524444
+     - RO
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - 0x00010000
+     - RO
+     - Register map version
+   * - 0x008
+     - CTRL
+     - 0x00000000
+     - mixed
+     - Sequence control, fields below
+   * - 0x00C
+     - STATUS
+     - see fields
+     - RO
+     - Controller state, fields below
+   * - 0x010
+     - CFG
+     - 0x00001052
+     - RWS
+     - Static configuration, fields below
+   * - 0x014
+     - ECC_BASE
+     - 0x01C00000
+     - RWS
+     - Bits 26:0 hold the line address (byte address bits 32:6) of the first line of the ECC region
+   * - 0x018
+     - PAGE
+     - 0x00400000
+     - RW
+     - Page policy, fields below
+   * - 0x01C
+     - SCHED
+     - 0x00100818
+     - RW
+     - Scheduler settings, fields below
+   * - 0x020
+     - REF
+     - 0x00000108
+     - RW
+     - Refresh settings, fields below
+   * - 0x024
+     - PWR
+     - 0x00000000
+     - RW
+     - Power-state idle times, fields below
+   * - 0x028
+     - AGE
+     - 0x00000100
+     - RW
+     - Bits 11:0 give the queue age, in cycles, at which an entry counts as aged
+   * - 0x02C
+     - SEQ
+     - 0x00000000
+     - RW
+     - Bits 5:0 give the number of MRW table entries that initialization issues (0 to 32)
+   * - 0x030
+     - INT_STATUS
+     - 0x00000000
+     - W1C
+     - Interrupt status, one bit per source, fields below
+   * - 0x034
+     - INT_ENABLE
+     - 0x00000000
+     - RW
+     - Interrupt enable, same bit positions as INT_STATUS
+   * - 0x038
+     - MRR_DATA
+     - 0x00000000
+     - RO
+     - Last mode-register read, fields below
+   * - 0x100 + 0x10 p
+     - QOS_CFG p
+     - 0x00000000
+     - RW
+     - Class and read limit of port p (0 to 7), fields below
+   * - 0x104 + 0x10 p
+     - QOS_DEADLINE p
+     - 0x00000100
+     - RW
+     - Bits 11:0 give the deadline, in cycles, of a real-time read of port p
+   * - 0x108 + 0x10 p
+     - QOS_TOKEN p
+     - 0x00100000
+     - RW
+     - Token bucket of port p, fields below
+   * - 0x200 + 0x80 s + 4 f
+     - TSET s, field f
+     - see timing sets
+     - RW
+     - Bits 15:0 hold timing field f (0 to 31) of set s (0 to 2), in cycles
+   * - 0x400 + 4 i
+     - MRW i
+     - 0x00000000
+     - RW
+     - Entry i (0 to 31) of the mode-register table, fields below
+   * - 0x500 to 0x51C
+     - ECC_CTRL, SCRUB_START, SCRUB_END, SCRUB_RATE, ERR_ADDR, ERR_INFO, ERR_CE_COUNT, ERR_UE_COUNT
+     - 0x00000000
+     - Z
+     - ECC, scrub and error log, not implemented in this release
+   * - 0x600
+     - CNT_CTRL
+     - 0x00000000
+     - mixed
+     - Counter control, fields below
+   * - 0x604
+     - CNT_TOTAL_LO
+     - 0x00000000
+     - RO
+     - Cycles counted, bits 31:0
+   * - 0x608
+     - CNT_TOTAL_HI
+     - 0x00000000
+     - RO
+     - Cycles counted, bits 63:32, as captured by the last read of CNT_TOTAL_LO
+   * - 0x60C
+     - CNT_RD_DATA
+     - 0x00000000
+     - RO
+     - Cycles with read data from the DRAM (error beats of a PHY fault are not counted)
+   * - 0x610
+     - CNT_WR_DATA
+     - 0x00000000
+     - RO
+     - Cycles with write data toward the DRAM
+   * - 0x614 to 0x63C
+     - CNT_IDLE_REF, CNT_IDLE_TURN, CNT_IDLE_BANK, CNT_IDLE_CMD, CNT_IDLE_NOREQ, CNT_WASTE_BYTES,
+       CNT_READS, CNT_WRITES, CNT_ROW_HIT, CNT_ROW_MISS
+     - 0x00000000
+     - Z
+     - Idle-cause and event counters, not implemented in this release
+   * - 0x640 + 4 p
+     - CNT_RT_LAT p
+     - 0x00000000
+     - Z
+     - Real-time latency maximum of port p, not implemented in this release
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 54
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Meaning
+   * - CTRL
+     - 0
+     - INIT_START
+     - W1P
+     - Starts initialization. Also clears STATUS.PHY_FAULT and MRR_DATA.VALID.
+   * - CTRL
+     - 1
+     - QUIESCE
+     - RW
+     - While 1, the controller stops admitting accesses and drains
+   * - CTRL
+     - 2
+     - FREQ_START
+     - W1P
+     - Starts a frequency switch to FREQ_TARGET
+   * - CTRL
+     - 5:4
+     - FREQ_TARGET
+     - RW
+     - Timing set of the next frequency switch
+   * - CTRL
+     - 8
+     - ECC_FLUSH
+     - Z
+     - ECC cache flush, not implemented in this release
+   * - STATUS
+     - 0
+     - RUNNING
+     - RO
+     - The controller admits and schedules accesses
+   * - STATUS
+     - 1
+     - INIT_BUSY
+     - RO
+     - Initialization is in progress
+   * - STATUS
+     - 2
+     - QUIESCED
+     - RO
+     - The quiesce requested by CTRL.QUIESCE is complete
+   * - STATUS
+     - 3
+     - FREQ_BUSY
+     - Z
+     - Frequency switch in progress, not implemented in this release
+   * - STATUS
+     - 5:4
+     - ACTIVE_SET
+     - RO
+     - Timing set last loaded into the active copy (0 after reset)
+   * - STATUS
+     - 8
+     - PHY_FAULT
+     - RO
+     - Sticky, set by a PHY fault, cleared by reset and by CTRL.INIT_START
+   * - STATUS
+     - 16
+     - RQ_EMPTY
+     - RO
+     - The read queue is empty
+   * - STATUS
+     - 17
+     - WQ_EMPTY
+     - RO
+     - The write queue is empty
+   * - CFG
+     - 1:0
+     - BANK_ORG
+     - RWS
+     - 0 eight banks, 1 sixteen banks, 2 four bank groups (reset 2)
+   * - CFG
+     - 2
+     - TWO_RANKS
+     - RWS
+     - 1 for two ranks (reset 0)
+   * - CFG
+     - 5:4
+     - MAP
+     - RWS
+     - 0 continuous, 1 bank-interleaved, 2 XOR-hashed (reset 1)
+   * - CFG
+     - 6
+     - BL32
+     - RWS
+     - 1 for 64-byte bursts, 0 for 32-byte bursts (reset 1)
+   * - CFG
+     - 7
+     - ECC_EN
+     - RWS
+     - 1 enables inline ECC (reset 0)
+   * - CFG
+     - 12:8
+     - ROW_BITS
+     - RWS
+     - Row address width, 14 to 18 (reset 16)
+   * - CFG
+     - 16
+     - REF_PER_BANK
+     - RWS
+     - 1 for per-bank refresh (reset 0)
+   * - PAGE
+     - 1:0
+     - POLICY
+     - RW
+     - 0 open, 1 closed, 2 idle timer (reset 0)
+   * - PAGE
+     - 31:16
+     - TIMER
+     - RW
+     - Idle cycles before a bank is precharged under the idle-timer policy (reset 64)
+   * - SCHED
+     - 5:0
+     - WR_HI
+     - RW
+     - Write-queue level that enters write mode (reset 24)
+   * - SCHED
+     - 13:8
+     - WR_LO
+     - RW
+     - Write-queue level that leaves write mode (reset 8)
+   * - SCHED
+     - 23:16
+     - RANK_GROUP
+     - RW
+     - Column commands kept on one rank before a switch (reset 16)
+   * - REF
+     - 3:0
+     - LIMIT
+     - RW
+     - Refresh postponement and pull-in limit, at most 8 (reset 8)
+   * - REF
+     - 8
+     - EN
+     - RW
+     - 1 enables refresh (reset 1)
+   * - PWR
+     - 15:0
+     - PD_IDLE
+     - RW
+     - Idle cycles before power-down entry, 0 disables (reset 0)
+   * - PWR
+     - 31:16
+     - SR_IDLE
+     - RW
+     - Idle cycles before self-refresh entry, 0 disables (reset 0)
+   * - INT_STATUS, INT_ENABLE
+     - 0
+     - PHY_FAULT
+     - W1C, RW
+     - Set by each PHY fault
+   * - INT_STATUS, INT_ENABLE
+     - 1, 2
+     - ECC_CE, ECC_UE
+     - Z
+     - Corrected and uncorrectable ECC errors, not implemented in this release
+   * - INT_STATUS, INT_ENABLE
+     - 3
+     - INIT_DONE
+     - W1C, RW
+     - Set when initialization completes
+   * - INT_STATUS, INT_ENABLE
+     - 4
+     - FREQ_DONE
+     - Z
+     - Frequency switch done, not implemented in this release
+   * - MRR_DATA
+     - 7:0
+     - DATA
+     - RO
+     - Value returned by the last MRR entry of the table
+   * - MRR_DATA
+     - 8
+     - VALID
+     - RO
+     - DATA holds a value, cleared by CTRL.INIT_START
+   * - QOS_CFG
+     - 1:0
+     - CLASS
+     - RW
+     - 0 best-effort, 1 low-latency, 2 real-time (reset 0)
+   * - QOS_CFG
+     - 15:8
+     - MAX_RD
+     - RW
+     - Outstanding read accesses allowed, 0 means no limit (reset 0)
+   * - QOS_TOKEN
+     - 15:0
+     - RATE
+     - RW
+     - Tokens added per cycle in units of 1/256, 0 leaves the port unregulated (reset 0)
+   * - QOS_TOKEN
+     - 23:16
+     - DEPTH
+     - RW
+     - Bucket depth in tokens (reset 16)
+   * - MRW i
+     - 1:0
+     - RANK
+     - RW
+     - Rank mask, bit r selects rank r
+   * - MRW i
+     - 2
+     - IS_MRR
+     - RW
+     - 1 issues an MRR instead of an MRW
+   * - MRW i
+     - 15:8
+     - MA
+     - RW
+     - Mode-register address
+   * - MRW i
+     - 23:16
+     - OP
+     - RW
+     - Mode-register value
+   * - MRW i
+     - 31:24
+     - WAIT
+     - RW
+     - Cycles to wait after the entry
+   * - CNT_CTRL
+     - 0
+     - CLEAR
+     - W1P
+     - Clears every counter one cycle after the write
+   * - CNT_CTRL
+     - 1
+     - FREEZE
+     - RW
+     - While 1, no counter changes
+
+The interrupt output irq is high while any bit of INT_STATUS is 1 with its INT_ENABLE bit set. A
+source event in the same cycle as a write that clears its bit leaves the bit set.
+
+Counters
+~~~~~~~~
+
+The counters run from reset and wrap at their width. A write to CNT_CTRL changes the counting
+from the cycle after its access phase, so a count taken between two CNT_CTRL writes whose access
+phases are at cycles A and B (FREEZE written 0 at A, 1 at B) holds B - A cycles in CNT_TOTAL. Read
+CNT_TOTAL_LO before CNT_TOTAL_HI, because the read of the low word captures the high word, so the
+two reads form one 64-bit value.
+
+Timing sets
+~~~~~~~~~~~
+
+The controller runs from an active copy of one timing set. The copy is loaded from set 0 at
+initialization and from the target set at a frequency switch, so you can write every set at any
+time and a write takes effect only at the next load. After reset the active copy holds the reset
+value of set 0. Fields 30 and 31 are stored but not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 24 24 24
+
+   * - Field
+     - Name
+     - Set 0 reset (575 MHz)
+     - Set 1 reset (400 MHz)
+     - Set 2 reset (200 MHz)
+   * - 0
+     - RCD
+     - 11
+     - 8
+     - 4
+   * - 1
+     - RPPB
+     - 11
+     - 8
+     - 4
+   * - 2
+     - RPAB
+     - 13
+     - 9
+     - 5
+   * - 3
+     - RAS
+     - 25
+     - 17
+     - 9
+   * - 4
+     - RC
+     - 35
+     - 24
+     - 12
+   * - 5
+     - RRDL
+     - 3
+     - 2
+     - 1
+   * - 6
+     - RRDS
+     - 3
+     - 2
+     - 1
+   * - 7
+     - FAW
+     - 12
+     - 8
+     - 4
+   * - 8
+     - CCDL
+     - 4
+     - 4
+     - 4
+   * - 9
+     - CCDS
+     - 2
+     - 2
+     - 2
+   * - 10
+     - WTRL
+     - 6
+     - 4
+     - 2
+   * - 11
+     - WTRS
+     - 4
+     - 3
+     - 2
+   * - 12
+     - RTW
+     - 12
+     - 10
+     - 7
+   * - 13
+     - WR
+     - 20
+     - 14
+     - 7
+   * - 14
+     - RTP
+     - 5
+     - 3
+     - 2
+   * - 15
+     - CCDMW
+     - 16
+     - 16
+     - 16
+   * - 16
+     - RKRD
+     - 2
+     - 2
+     - 2
+   * - 17
+     - RKWR
+     - 2
+     - 2
+     - 2
+   * - 18
+     - RFCAB
+     - 162
+     - 112
+     - 56
+   * - 19
+     - RFCPB
+     - 81
+     - 56
+     - 28
+   * - 20
+     - PBR2PBR
+     - 52
+     - 36
+     - 18
+   * - 21
+     - REFI
+     - 2244
+     - 1561
+     - 780
+   * - 22
+     - REFIPB
+     - 280
+     - 195
+     - 97
+   * - 23
+     - XP
+     - 5
+     - 3
+     - 2
+   * - 24
+     - XSR
+     - 166
+     - 115
+     - 58
+   * - 25
+     - SR
+     - 9
+     - 6
+     - 3
+   * - 26
+     - MRW
+     - 6
+     - 4
+     - 2
+   * - 27
+     - MRD
+     - 9
+     - 6
+     - 3
+   * - 28
+     - RDLAT
+     - 17
+     - 13
+     - 9
+   * - 29
+     - WDLAT
+     - 7
+     - 5
+     - 4
+
+WDLAT must lie between 4 and 17, because the write data path fetches each beat three cycles
+ahead and keeps at most eight issued writes waiting.

@@ -1,0 +1,340 @@
+Ardara-DDRC test plan
+=====================
+
+The block is verified by unit testbenches for the hardest units and by one top-level testbench that drives
+the eight AXI ports and the APB port and puts a behavioral device model behind the slot interface. Every
+test is self-checking, runs on fixed seeds in the simulator and in Verilator, and ends with a line of the
+form ``N passed, N failed``. ``make test`` runs the whole list in ``dv/tests/cases/regress.txt``.
+
+Timing set
+----------
+
+Every test uses the timing set below unless it says otherwise. The core times are those of a 16 Gb LPDDR5
+die: tRCD 18 ns, tRPpb 18 ns, tRPab 21 ns, tRAS 42 ns, tRC 60 ns, tRRD 5 ns, tFAW 20 ns, tWR 34 ns, tRTP
+7.5 ns, tWTR_L 10 ns, tWTR_S 6.25 ns, tRFCab 280 ns, tRFCpb 140 ns, tpbR2pbR 90 ns, tREFI 3,904 ns, tREFIpb
+488 ns, tXP 7.5 ns, tXSR 287.5 ns, tSR 15 ns, tMRW 10 ns and tMRD 14 ns. Times are converted to cycles by
+rounding up, except REFI and REFIPB, which are maximum intervals and are rounded down. Read and write latency
+are 14 and 7 cycles at 575 MHz, 10 and 5 at 400 MHz, and 6 and 4 at 200 MHz. The device model adds a fixed
+read delay of 3 cycles, which RDLAT includes. The gaps that have no time in ns (CCD, RTW, CCDMW, rank switch)
+are set in cycles. RTW is RL + B - WL + 1.
+
+.. list-table:: Timing set in cycles (set 0 at 575 MHz, set 1 at 400 MHz, set 2 at 200 MHz)
+   :header-rows: 1
+
+   * - Field
+     - 575 MHz
+     - 400 MHz
+     - 200 MHz
+   * - RCD, RPPB
+     - 11
+     - 8
+     - 4
+   * - RPAB
+     - 13
+     - 9
+     - 5
+   * - RAS
+     - 25
+     - 17
+     - 9
+   * - RC
+     - 35
+     - 24
+     - 12
+   * - RRDL, RRDS
+     - 3
+     - 2
+     - 1
+   * - FAW
+     - 12
+     - 8
+     - 4
+   * - CCDL
+     - 4
+     - 4
+     - 4
+   * - CCDS
+     - 2
+     - 2
+     - 2
+   * - WTRL
+     - 6
+     - 4
+     - 2
+   * - WTRS
+     - 4
+     - 3
+     - 2
+   * - RTW
+     - 12
+     - 10
+     - 7
+   * - WR
+     - 20
+     - 14
+     - 7
+   * - RTP
+     - 5
+     - 3
+     - 2
+   * - CCDMW
+     - 16
+     - 16
+     - 16
+   * - RKRD, RKWR
+     - 2
+     - 2
+     - 2
+   * - RFCAB
+     - 162
+     - 112
+     - 56
+   * - RFCPB
+     - 81
+     - 56
+     - 28
+   * - PBR2PBR
+     - 52
+     - 36
+     - 18
+   * - REFI
+     - 2244
+     - 1561
+     - 780
+   * - REFIPB
+     - 280
+     - 195
+     - 97
+   * - XP
+     - 5
+     - 3
+     - 2
+   * - XSR
+     - 166
+     - 115
+     - 58
+   * - SR
+     - 9
+     - 6
+     - 3
+   * - MRW
+     - 6
+     - 4
+     - 2
+   * - MRD
+     - 9
+     - 6
+     - 3
+   * - RDLAT
+     - 17
+     - 13
+     - 9
+   * - WDLAT
+     - 7
+     - 5
+     - 4
+
+The utilization targets use one rank in the BG organization with BL32 and per-bank refresh.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Measured by
+   * - Idle page-hit 64 B read, AR handshake to first R beat, beyond RDLAT
+     - at most 12 cycles
+     - ``make test`` case ``top_lat_idle``
+   * - Sequential 64 B reads from four ports, interleaved map
+     - at least 85% data-bus utilization
+     - ``make test`` case ``top_util_seq``
+   * - Random 64 B reads and writes, 2:1, 16 banks, refresh included
+     - at least 60% data-bus utilization
+     - ``make test`` case ``top_util_rand``
+   * - Real-time 64 B read with seven ports saturating, ECC off and on
+     - the bound in the design document
+     - not yet in the regression
+
+Tests
+-----
+
+The top-level testbench (``dv/tb``) programs the three timing sets, the static configuration, a
+mode-register table (two MRW entries on every rank and one MRR on rank 0) and the QoS settings (port 0
+real-time, port 1 low-latency), starts initialization and waits for ``STATUS.RUNNING``. Unless a test says
+otherwise it uses the BG organization, one rank, the interleaved map, BL32, ECC off, 16 row bits and all-bank
+refresh, and the page policy is the seed modulo 3.
+
+The reference model is a shadow memory. A write becomes the required value of its bytes at its B response.
+A read byte may hold the value required at the read's AR handshake, or the value of any write to that byte
+that overlapped the read in time. The bus models fail on any other value, on a response that was never
+requested, on a wrong RRESP, BRESP or RLAST, on per-ID order, and on a transaction left without a response
+at the end. The device model fails on every violation of the timing rules of the specification, on a command
+while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh interval out of its bounds.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - ``top_smoke``
+     - ID and VERSION, PSLVERR on an undefined address and on a CFG write while running, full-line writes and
+       reads on every port, narrow, unaligned and WRAP bursts read back
+   * - ``top_rand_all``
+     - 500 random bursts per port on all eight ports (INCR and WRAP, all sizes, lengths up to 64, random
+       strobes, four IDs, random valid gaps and ready back-pressure), a quarter in a 16 KB region that all ports
+       share
+   * - ``top_rand_start``
+     - The smoke sequence and random traffic, started from a random initial state of the controller
+   * - ``top_err_resp``
+     - FIXED bursts get SLVERR, bursts at the data limit and at the top of the address space get DECERR, their
+       W data is accepted, and good traffic on the same IDs completes before and after
+   * - ``top_same_id_ranks``
+     - Two ranks. Same-ID reads that miss on rank 0 alternate with hits on rank 1, the device must see a rank 1
+       read ahead of an older rank 0 read, and R order per ID is checked
+   * - ``top_reset_mid``
+     - Reset under random traffic (no ready, no PREADY and no PHY command while ``rst_n`` is low), accesses
+       presented in the first cycle after reset, then the continuous map and BL16 programmed before
+       initialization, the first-cycle write read back, and random traffic
+   * - ``top_partial_then_read``
+     - Partial writes followed at once by reads of the same line from the same and another port on an idle
+       controller, each within 5,000 cycles
+   * - ``top_phy_drop``, ``top_phy_stray``
+     - The device model drops one read burst or adds a stray beat while reads are outstanding. Reads get
+       SLVERR, STATUS and INT_STATUS show the fault, irq rises and clears, and later traffic is correct
+   * - ``top_lat_idle``
+     - Idle page-hit 64 B read latency beyond RDLAT, worst of eight samples
+   * - ``top_util_seq``
+     - Four ports read one sequential stream of 64 B lines, BG, one rank, BL32, per-bank refresh, utilization
+       over 25,000 cycles
+   * - ``top_util_rand``
+     - Eight ports issue random 64 B reads and writes (2:1) over 256 MB in the same configuration
+   * - ``top_freq_switch``
+     - Random traffic while the controller switches to set 1, set 2 and back to set 0. A known issue until
+       the frequency switch is built
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - ``unit_axi``
+     - ard_axi against a split model and a shadow memory: all burst kinds on eight ports, errors, merges,
+       forwards, buffer quotas and pools, reset and admission control
+   * - ``unit_txq``
+     - ard_txq against a version-numbered reference of the ordering rules: merge, forward and pick on one entry
+       at every cycle offset, the youngest-merge case, full queues, the hold rule, random traffic
+   * - ``unit_schbnk``
+     - ard_sch with ard_bnk against a timing checker written from the specification: direction rules, rank
+       groups, due real-time reads, page policies, refresh, random mixes in every organization
+   * - ``unit_map``
+     - Every map, organization, burst size, rank count and row width against a table-driven decode, with
+       round trip and range checks
+   * - ``unit_qos``
+     - Arbiter priority and fairness, regulator rates, outstanding limits, credits and due and aged timing
+       against a cycle model
+   * - ``unit_ref``, ``unit_seq``, ``unit_phy``
+     - Refresh credits, postponement, pull-in and rotation; initialization and quiesce; slot packing, read
+       alignment and PHY faults
+   * - ``unit_dp``, ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
+     - Write fetch timing and read routing; every single-bit and a sweep of double-bit errors and poison;
+       every register; the C header against the register map
+   * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
+     - The RAM wrapper's behavioral and tiled versions, and the synchronizers
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in a checker bound to ``ard_ddrc``
+(``dv/sva/ard_ddrc_cover.sv``). ``make coverage`` fails when one of them is never hit over the whole
+regression.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Name
+   * - Each command code that the controller issues: ACT, RD, WR, MWR, PRE, PREA, REFAB, REFPB, MRW, MRR
+     - ``c_cmd_*``
+   * - A column command in slot 0 and a row command in slot 1 in one cycle
+     - ``c_two_slots``
+   * - Read and write beats at the PHY boundary in one cycle
+     - ``c_rd_wr_same_cycle``
+   * - A command to rank 1
+     - ``c_rank1``
+   * - A read forwarded from a queued write, a merge copy and a merge by adoption
+     - ``c_forward``, ``c_merge_copy``, ``c_merge_adopt``
+   * - A write held at insert, and a read waiting for a write
+     - ``c_write_held``, ``c_read_waits_write``
+   * - A refresh at the postponement limit
+     - ``c_ref_urgent``
+   * - A PHY fault, and SLVERR and DECERR read responses
+     - ``c_phy_fault``, ``c_r_slverr``, ``c_r_decerr``
+   * - A request presented while the block is in reset
+     - ``c_request_in_reset``
+
+SRE, SRX, PDE and PDX have no cover point yet, because power-down, self-refresh and the frequency switch
+are not built. The unit testbenches cover the finer cases, such as merge, forward and pick on one entry in
+every cycle order (``unit_txq``) and the three reasons to enter write mode (``unit_schbnk``).
+
+Coverage
+--------
+
+``make coverage`` builds every bench of the list in Verilator with line and user coverage, runs every case,
+merges the data and reports lines and branches per RTL file and unit. It fails when the total is under 90% for
+lines or for branches, when a case fails or gives no data, when an RTL file is in no bench, or when a cover
+point is never hit. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. A source
+line counts as covered when any coverage point on it was hit. Branches are if and else arms, case items and
+``?:`` arms. Continuous assignments without ``?:`` carry no coverage point in Verilator, so files made only of
+them (the ECC codec, and wiring-only modules) report no points.
+
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal``. Each property is an immediate or
+one-expression clocked assertion in the harness, and the same property is written as concurrent SVA in a
+checker next to it, which the unit testbench also runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - Size
+     - Mode and depth
+   * - ard_ref
+     - Owed refreshes stay within the limit when every urgent request is served within 3 cycles; urgent
+       exactly at the limit; pull-in never past the limit
+     - one and two ranks, REFI 3 to 12 cycles
+     - proof, unbounded
+   * - ard_bnk
+     - No command violates RCD, RP (also after auto-precharge), RAS, RC, RRD, FAW, CCD, CCDMW, WTR, RTW, WR,
+       RTP, RFC or PBR2PBR; bank state and slot use
+     - one rank, banks 0 to 3, one fixed timing set in which every rule can bind
+     - proof by induction, unbounded
+   * - ard_txq
+     - Hazard order on one line: no read ready while an older write is unissued, no write ready while an older
+       read waits, writes in order
+     - at most 4 entries per queue on 2 lines
+     - bounded, depth 10
+   * - ard_sch with ard_bnk
+     - A due real-time read that is ready with its row open is issued within 16 cycles
+     - 2 read and 2 write entries, no refresh
+     - bounded, depth 28
+
+The timer proof uses one fixed timing set, because the proof with symbolic timing values did not finish.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults drawn once with ``shuf`` from a
+fixed random source over the RTL of every unit, 15 from lines that the drawing script classes as control and
+15 from the rest. Each fault comes from a fixed list of operators (comparison, logic and arithmetic operator
+swaps, inverted constants and removed negations). ``make mutants`` applies each fault to a copy of the tree
+and runs the unit test named in its row in the simulator. A fault is killed when that test fails on a check,
+an assertion or its cycle watchdog. A build failure or a wall-clock time-out is not a kill.

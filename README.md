@@ -1,0 +1,108 @@
+# Ardara-DDRC
+
+Ardara-DDRC is an eight-port AXI4 memory controller for one x16 LPDDR5-class channel with one or two
+ranks. It is written in Verilog-2005 for one clock of about 575 MHz in ASAP7, and it drives a
+command-slot PHY interface that carries two commands per cycle.
+
+```
+  AXI4 x8 (128-bit)                                        APB4     irq
+     |                                                       |       ^
+ +---v-----------+   accesses   +---------+  +---------+  +--v-------+--+
+ |   ard_axi     |------------->| ard_map |->| ard_qos |  |   ard_csr   |
+ | write buffer  |              +---------+  +----+----+  +-------------+
+ | return buffer |                                |
+ +--^--------^---+                           +----v-----+   +---------+
+    |        |          merge, forward       | ard_txq  |   | ard_ref |
+    |        +-------------------------------| 64 RD    |   +----+----+
+    |                                        | 32 WR    |        |
+    |                                        +----+-----+        |
+    |                                        +----v-----+<-------+
+    |                                        | ard_sch  |
+    |                                        +----+-----+   +---------+
+    |                                        +----v-----+   | ard_seq |
+    |                                        | ard_bnk  |   +----+----+
+    |                                        +----+-----+        |
+ +--+--------------+                         +----v-----+        |
+ |     ard_dp      |<----------------------->| ard_phy  |<-------+
+ +-----------------+                         +----+-----+
+                                                  |  2 command slots, write data and mask,
+                                                 PHY  read data, init, frequency change
+```
+
+## Features
+
+- Eight AXI4 slave ports with 128-bit data, 8-bit IDs, INCR and WRAP bursts up to 256 beats, narrow and
+  unaligned transfers with strobes, per-ID read order restored across ranks.
+- A 128-line shared write buffer and a 128-line read return buffer, each with a four-line quota per port.
+- Continuous, bank-interleaved and XOR-hashed address maps over 8 banks, 16 banks or 4 bank groups, one or
+  two ranks, 32-byte or 64-byte bursts.
+- 64-entry read and 32-entry write queues with a same-line hazard CAM, write merging and read forwarding.
+- A two-stage FR-FCFS column picker with read preference, write-drain watermarks and rank grouping, and one
+  row-command sub-controller per rank with open, closed and idle-timer page policies.
+- Every timer of the timing set checked before a command is placed in one of two slots per cycle.
+- All-bank and per-bank refresh with postponement, pull-in and rank staggering.
+- Three traffic classes with deadlines, token-bucket regulators and outstanding-read limits.
+- Initialization from a register-loaded mode-register table, three shadowed timing sets, and a SECDED
+  codec over 64-bit words.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file; `rtl/ard_ddrc.f` (simulation) and `rtl/ard_ddrc_syn.f` (synthesis) |
+| `rtl/include/` | Shared localparams, including the register map |
+| `dv/` | Top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/sva`), protocol models (`dv/model`), test lists (`dv/tests/cases`) |
+| `doc/` | Interface specification, design, test plan and design review (reStructuredText) |
+| `sw/` | C register header |
+| `syn/` | Constraints |
+| `tools/` | Tool-specific commands; see `tools/README.rst` |
+
+## Running
+
+Run `make test` for the regression: unit and top-level tests, each in the simulator and in Verilator, on
+fixed seeds. It ends with `N passed, N failed`, and cases listed in `dv/tests/cases/known_issues.txt` are
+reported but not counted. `ONLY=regex` runs part of the list and `SIMS=sim` skips Verilator.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the simulation and synthesis builds |
+| `make elab` | Elaboration check of the synthesis build: no latch, loop, undriven or multiply driven net |
+| `make test` | The regression in `dv/tests/cases/regress.txt` |
+| `make coverage` | Line, branch and cover-point coverage in Verilator over the same list (90% target) |
+| `make formal` | SymbiYosys proofs in `dv/formal` |
+| `make mutants` | The 30 deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
+
+CI runs `.ci/run`, which installs its packages and runs lint, elab, test, coverage, formal and mutants.
+The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
+`tools/README.rst` lists them.
+
+## Measured results
+
+Each figure is printed by the named case of `make test` (seed 1, simulator and Verilator alike), with the
+test plan's timing set at 575 MHz and ECC off.
+
+| Target | Limit | Measured | Case |
+|---|---|---|---|
+| Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
+| Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 99.98% (24,996 of 25,000 cycles) | `top_util_seq` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 62.8% | `top_util_rand` |
+| Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
+| ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
+| Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
+| Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
+| Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
+| Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
+| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos, ard_map, ard_sch and ard_bnk; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
+| Read order per port | Every R burst of a port is returned in AR order, whatever its ID. This is legal but lets a slow read hold back later reads with other IDs on the same port |
+| Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
+| Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
+| Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
+| Token bucket | When a port's read and write are granted on its last token in one cycle, its bucket dips one token below zero |
+| Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
