@@ -259,6 +259,7 @@ module tb_txq;
   int wq_line_of[WQ_N];
   int wq_wbl_of[WQ_N];
   bit [63:0] wq_mask_of[WQ_N];
+  int wq_expect[WQ_N][64];
   bit wq_known[WQ_N];
   int line_writes[NLINE][$];
 
@@ -306,6 +307,8 @@ module tb_txq;
   bit last_wr_merged;
   bit last_rd_fwd;
   int rd_accepted_cycle;
+  int rd_issue_cycle = -1;
+  int rd_issue_idx = -1;
   int wr_accepted_cycle;
   int rd_ins_count = 0;
   int wr_ins_count = 0;
@@ -529,6 +532,7 @@ module tb_txq;
       wq_line_of[idx] = acc_wr_line;
       wq_wbl_of[idx] = acc_wr_wbl;
       wq_mask_of[idx] = acc_wr_mask;
+      for (int i = 0; i < nbyte; i++) wq_expect[idx][i] = acc_wr_mask[i] ? wbuf[acc_wr_wbl][i] : -1;
       line_writes[acc_wr_line].push_back(idx);
       last_wr_alloc_idx = idx;
       last_wr_merged = 1'b0;
@@ -548,6 +552,8 @@ module tb_txq;
                 txq_mrg_mask == acc_wr_mask, "merge copy not into the youngest write");
           check((wq_mask_of[youngest] & ~acc_wr_mask) != 64'h0, "copy merge of a covering write");
           wq_mask_of[youngest] = wq_mask_of[youngest] | acc_wr_mask;
+          for (int i = 0; i < nbyte; i++)
+            if (acc_wr_mask[i]) wq_expect[youngest][i] = wbuf[acc_wr_wbl][i];
           mrg_busy = 1'b1;
           mrg_timer = copy_delay_fixed > 0 ? copy_delay_fixed : 1 + rnd(copy_delay_max);
           mrg_src = txq_mrg_src;
@@ -561,6 +567,8 @@ module tb_txq;
           wbl_used[txq_free_wbl] = 1'b0;
           wq_wbl_of[youngest] = acc_wr_wbl;
           wq_mask_of[youngest] = acc_wr_mask;
+          for (int i = 0; i < nbyte; i++)
+            wq_expect[youngest][i] = acc_wr_mask[i] ? wbuf[acc_wr_wbl][i] : -1;
           adopt_count++;
         end
         mrg_recent = 3;
@@ -689,6 +697,19 @@ module tb_txq;
           check(wq_known[p2_idx] && wbl_used[p2_buf], "write issue without a live line");
           check(p2_buf == wq_wbl_of[p2_idx] && p2_mask == wq_mask_of[p2_idx],
                 "write issued with a stale line or mask");
+
+          // Compare the sent bytes with the entry's inserted versions
+          check(!(mrg_busy && mrg_dst == p2_buf),
+                $sformatf("write entry %0d issued while a merge copy into its line runs", p2_idx));
+          begin
+            int bad;
+            bad = -1;
+            for (int i = 0; i < nbyte; i++)
+              if (p2_mask[i] && wbuf[p2_buf][i] != wq_expect[p2_idx][i] && bad < 0) bad = i;
+            check(bad < 0, $sformatf("write entry %0d sends byte %0d as version %0d, expected %0d",
+                                     p2_idx, bad, (bad < 0) ? 0 : wbuf[p2_buf][bad],
+                                     (bad < 0) ? 0 : wq_expect[p2_idx][bad]));
+          end
           for (int i = 0; i < nbyte; i++) if (p2_mask[i]) dram[line][i] = wbuf[p2_buf][i];
           wbl_used[p2_buf] = 1'b0;
           retire_write(p2_idx);
@@ -698,6 +719,8 @@ module tb_txq;
           check(rq_known[p2_idx] && rq_rbl_of[p2_idx] == p2_buf, "read issue bookkeeping");
           check_read(p2_buf, 0, rd_line[p2_buf]);
           rq_known[p2_idx] = 1'b0;
+          rd_issue_cycle = cycle;
+          rd_issue_idx = p2_idx;
         end
         if (!script_mode && rnd(8) == 0 && open_q[rk][bk]) begin
           bnk_ev_valid[0] = 1'b1;
@@ -1095,6 +1118,162 @@ module tb_txq;
     drain("youngest merge");
   endtask
 
+  // Directed: three writes to one byte on consecutive cycles, then a read of it
+  task automatic txq_insert_back_to_back();
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int rd_gap = 1; rd_gap <= 2; rd_gap++) begin
+        bit [63:0] masks[3];
+        int accepted[3];
+        int count;
+        int merges;
+        int adopts;
+        int n;
+        int third_version;
+        int rbl;
+        masks[0] = (variant == 1) ? 64'h3 : 64'h1;
+        masks[1] = (variant == 2) ? 64'h3 : 64'h1;
+        masks[2] = 64'h1;
+        $display("[%0d] txq_insert_back_to_back: masks %0h %0h %0h, read %0d cycles after the third",
+                 cycle, masks[0], masks[1], masks[2], rd_gap);
+        script_mode = 1'b1;
+        pick_en = 1'b0;
+        copy_delay_max = 3;
+        merges = merge_count;
+        adopts = adopt_count;
+
+        // Offer the writes back to back
+        for (int k = 0; k < 3; k++) begin
+          script_wr_q.push_back(20);
+          script_wr_mask_q.push_back(masks[k]);
+        end
+        count = 0;
+        n = 0;
+        while (count < 3 && n < 50) begin
+          tb_cycle();
+          n++;
+          if (wr_ins_count != 0 && wr_accepted_cycle == cycle) begin
+            accepted[count] = cycle;
+            count++;
+          end
+        end
+        check(count == 3, "txq_insert_back_to_back: writes not accepted");
+        check(count == 3 && accepted[1] == accepted[0] + 1 && accepted[2] == accepted[1] + 1,
+              "txq_insert_back_to_back: writes not accepted on consecutive cycles");
+        third_version = version;
+
+        // Offer the read after the third write
+        run_cycles(rd_gap - 1);
+        script_rd_q.push_back(20);
+        tb_cycle();
+        check(!rd_pend && rd_accepted_cycle == cycle, "txq_insert_back_to_back: read held");
+        rbl = acc_rd_rbl;
+        check(rd_expect[rbl][0] == third_version,
+              $sformatf("txq_insert_back_to_back: read expects version %0d, third write is %0d",
+                        rd_expect[rbl][0], third_version));
+        run_cycles(4);
+        $display("[%0d] txq_insert_back_to_back: %0d copy merges, %0d adopted, read %0s", cycle,
+                 merge_count - merges, adopt_count - adopts, last_rd_fwd ? "forwarded" : "queued");
+        drain($sformatf("txq_insert_back_to_back variant %0d gap %0d", variant, rd_gap));
+        check(dram[20][0] == third_version,
+              $sformatf("txq_insert_back_to_back: DRAM byte 0 is version %0d, expected %0d",
+                        dram[20][0], third_version));
+      end
+    end
+  endtask
+
+  // Directed: a read of the line issues in the cycle in which a write is inserted
+  task automatic txq_confirm_same_cycle();
+    for (int offset = -1; offset <= 1; offset++) begin
+      int r1;
+      int w1;
+      int pick_cycle;
+      $display("[%0d] txq_confirm_same_cycle: write inserted %0d cycles after the read issue",
+               cycle, offset);
+      script_mode = 1'b1;
+      pick_en = 1'b0;
+      copy_delay_max = 3;
+      wait_accept_rd(22);
+      check(!last_rd_fwd && txq_rq_ready[last_rd_alloc_idx],
+            "txq_confirm_same_cycle: first read not ready");
+      r1 = last_rd_alloc_idx;
+
+      // Pick the read, then offer the write relative to its issue
+      pick_now(1'b0, r1, 1'b0);
+      pick_cycle = cycle + 1;
+      run_cycles(2 + offset);
+      script_wr_q.push_back(22);
+      script_wr_mask_q.push_back(64'h0000_0000_0000_00ff);
+      tb_cycle();
+      if (offset < 0) tb_cycle();
+      check(!force_pick_missed && rd_issue_idx == r1 && rd_issue_cycle == pick_cycle + 2,
+            "txq_confirm_same_cycle: read did not issue two cycles after its pick");
+      check(!wr_pend && wr_accepted_cycle == pick_cycle + 2 + offset,
+            $sformatf("txq_confirm_same_cycle: write accepted in cycle %0d, offered in %0d",
+                      wr_accepted_cycle, pick_cycle + 2 + offset));
+      tb_cycle();
+      w1 = last_wr_alloc_idx;
+      check(!last_wr_merged && wq_known[w1] && wq_line_of[w1] == 22,
+            "txq_confirm_same_cycle: write did not become an entry");
+
+      // Check that the issued read does not hold the write
+      check(txq_wq_ready[w1] && !txq_wq_lock[w1],
+            $sformatf("txq_confirm_same_cycle: write entry %0d not ready after the read issued", w1));
+
+      // Queue a second read behind the write
+      wait_accept_rd(22);
+      check(!last_rd_fwd && !txq_rq_ready[last_rd_alloc_idx],
+            "txq_confirm_same_cycle: second read must wait for the write");
+      drain($sformatf("txq_confirm_same_cycle offset %0d", offset));
+    end
+  endtask
+
+  // Directed: a merge into an entry in the cycles around its stage-one pick
+  task automatic txq_pick_merge_race();
+    for (int delay = 1; delay <= 4; delay += 3) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        int target;
+        int merge_cycle;
+        int merges;
+        int issues;
+        int drops;
+        bit merged;
+        string merge_text;
+        string pick_text;
+        script_mode = 1'b1;
+        pick_en = 1'b0;
+        copy_delay_fixed = delay;
+        wait_accept_wr(24, 64'h0000_0000_0000_0001);
+        target = last_wr_alloc_idx;
+        run_cycles(2);
+        merges = merge_count;
+        issues = wr_issue_count;
+        drops = drop_lock_count;
+        merged = 1'b0;
+        merge_cycle = 0;
+
+        // Offer the merging write at t = 0 and pick the target at t = offset
+        for (int t = -3; t <= 6; t++) begin
+          if (t == offset) pick_now(1'b1, target, 1'b0);
+          if (t == 0) begin
+            script_wr_q.push_back(24);
+            script_wr_mask_q.push_back(64'h0000_0000_0000_0002);
+            merge_cycle = cycle + 1;
+          end
+          tb_cycle();
+          if (t == 1) merged = merge_count != merges;
+        end
+        check(wr_accepted_cycle == merge_cycle, "txq_pick_merge_race: write not accepted at once");
+        merge_text = merged ? "merged" : "new entry";
+        pick_text = force_pick_missed ? "refused" : "taken";
+        $display("[%0d] txq_pick_merge_race: copy %0d, pick at %0d: %s, pick %s, %0d WR, %0d lock drops",
+                 cycle, delay, offset, merge_text, pick_text, wr_issue_count - issues,
+                 drop_lock_count - drops);
+        copy_delay_fixed = 0;
+        drain($sformatf("txq_pick_merge_race copy %0d offset %0d", delay, offset));
+      end
+    end
+  endtask
+
   // Directed: both queues full
   task automatic directed_full();
     $display("[%0d] directed: queues full", cycle);
@@ -1253,6 +1432,9 @@ module tb_txq;
     directed_orders();
     directed_youngest();
     directed_hold();
+    txq_insert_back_to_back();
+    txq_confirm_same_cycle();
+    txq_pick_merge_race();
     directed_full();
 
     // Random traffic on a few lines, 64-byte then 32-byte accesses
@@ -1270,7 +1452,7 @@ module tb_txq;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
-  int unsigned wd_limit = 80000;
+  int unsigned wd_limit = 90000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_txq: cycle watchdog at %0d cycles", wd_limit);
   end
