@@ -1,7 +1,7 @@
 # Tool commands for the project Makefile
 
 # Simulator: compile and run in one step
-SIM_RUN = poppy sim
+SIM_RUN = poppy sim --stop-after-errors 20
 SIM_TOP_OPT = --top
 SIM_FILE_OPT = -F
 SIM_CACHE_OPT = --cache
