@@ -24,7 +24,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
