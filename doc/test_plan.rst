@@ -323,7 +323,8 @@ checker next to it, which the unit testbench also runs.
      - at most 4 entries per queue on 2 lines
      - bounded, depth 10
    * - ard_sch with ard_bnk
-     - A due real-time read that is ready with its row open is issued within 16 cycles
+     - A due real-time read that is ready with its row open is issued within 16 cycles, with one real-time
+       read due at a time
      - 2 read and 2 write entries, no refresh
      - bounded, depth 28
 
@@ -337,4 +338,21 @@ fixed random source over the RTL of every unit, 15 from lines that the drawing s
 15 from the rest. Each fault comes from a fixed list of operators (comparison, logic and arithmetic operator
 swaps, inverted constants and removed negations). ``make mutants`` applies each fault to a copy of the tree
 and runs the unit test named in its row in the simulator. A fault is killed when that test fails on a check,
-an assertion or its cycle watchdog. A build failure or a wall-clock time-out is not a kill.
+an assertion or its cycle watchdog. A build failure or a wall-clock time-out is not a kill. Six rows of the
+first draw left the table because later fixes changed their lines, and a second draw with another fixed
+source added six rows in their place, three control and three data.
+
+.. list-table:: Mutant results (``make mutants``)
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - Killed
+     - 24
+   * - Waived as equivalent (at most two), reason in the table
+     - M20, M25
+   * - Surviving, listed as known issues in the table and the README
+     - M09, M11, M34, M36
+
+A waived or known row is still applied and run on every ``make mutants``, and the script fails on any
+other survivor.

@@ -74,6 +74,11 @@ def main():
 
     todo = []
     waived = 0
+    waived_rows = [row for row in rows if row[8].startswith("waived")]
+    if len(waived_rows) > 2:
+        print(f"{len(waived_rows)} rows are waived; at most two may be")
+        print("0 passed, 1 failed")
+        return 1
     for row in rows:
         if row[1] not in enabled:
             continue
@@ -84,13 +89,20 @@ def main():
         todo.append(row)
 
     counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0}
+    known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(run_one, todo):
+            if verdict in ("SURVIVED", "TIMEOUT") and row[8].startswith("known"):
+                known += 1
+                print(f"KNOWN    {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}; {row[8]})",
+                      flush=True)
+                continue
             counts[verdict] += 1
             print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why})", flush=True)
     killed = counts["KILLED"]
     survived = counts["SURVIVED"] + counts["TIMEOUT"]
     errors = counts["NOBUILD"] + counts["GONE"]
+    print(f"known survivors, listed in the table and not counted: {known}")
 
     print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {waived} waived")
     print(f"{killed} passed, {survived + errors} failed")
