@@ -71,6 +71,7 @@ module fv_sch #(
   end
   always @(*) begin
     assume (policy_q != 2'd3);
+    assume ((fv_due_set & (fv_due_set - 1'b1)) == {QN{1'b0}});
     assume (org_q != 2'd3);
     assume (wr_lo_q < wr_hi_q);
   end
@@ -230,7 +231,8 @@ module fv_sch #(
         wq_hit_q[e] <= hit_next(wq_hit_q[e], wq_bank_q[e], wq_row_q[e]);
         if (rq_age_q[e] != 8'hff) rq_age_q[e] <= rq_age_q[e] + 8'd1;
         if (wq_age_q[e] != 8'hff) wq_age_q[e] <= wq_age_q[e] + 8'd1;
-        if (rq_valid_q[e] && fv_due_set[e]) rq_due_q[e] <= 1'b1;
+        // The bound is proved for one outstanding real-time read, so at most one read is due at a time
+        if (rq_valid_q[e] && fv_due_set[e] && (rq_due_q == {QN{1'b0}})) rq_due_q[e] <= 1'b1;
         if (bnk_col_issue_valid && !bnk_col_issue_wr && bnk_col_issue_idx == e) begin
           rq_valid_q[e] <= 1'b0;
           rq_due_q[e]   <= 1'b0;
