@@ -79,14 +79,14 @@ The tools that the flow names (simulator, synthesis and layout) are called only 
 
 ## Measured results
 
-Each figure is printed by the named case of `make test` (seed 1, simulator and Verilator alike), with the
+Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
 test plan's timing set at 575 MHz and ECC off.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
-| Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 99.98% (24,996 of 25,000 cycles) | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 62.8% | `top_util_rand` |
+| Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% (as printed, one decimal) | `top_util_seq` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.2% (67.1% in Verilator) | `top_util_rand` |
 | Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
 
 ## Known issues
@@ -99,7 +99,7 @@ test plan's timing set at 575 MHz and ECC off.
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
 | Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
-| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos, ard_map, ard_sch and ard_bnk; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
+| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
 | Read order per port | Every R burst of a port is returned in AR order, whatever its ID. This is legal but lets a slow read hold back later reads with other IDs on the same port |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
