@@ -21,8 +21,11 @@ the clock generator slows it together with the DRAM clock. The APB4 port is sync
 synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. There is
 only one reset domain. While the internal reset is asserted:
 
-* every AXI ``*ready`` and ``*valid`` output, ``pready`` and every PHY command valid are low, so no port
-  accepts or offers a transfer;
+* every AXI ``*ready`` and ``*valid`` output and ``pready`` are low, so no port accepts or offers a
+  transfer;
+* every ``phy_cmd_*`` output and ``phy_wr_valid`` are zero, and stay zero until the first command after
+  reset (``phy_wr_data`` and ``phy_wr_mask`` are data registers without reset and carry no meaning while
+  ``phy_wr_valid`` is low);
 * all queued and in-flight transactions are discarded and the DRAM content becomes undefined;
 * ``phy_init_start`` is low, and software must run initialization again.
 

@@ -180,6 +180,9 @@ module tb_phy;
   int err_beats = 0;
   int mrr_values = 0;
   int cmd_checks = 0;
+  bit wr_on = 0;
+  bit cmd_seen = 0;
+  int reset_checks = 0;
 
   task automatic check(input bit cond, input string what);
     if (cond) begin
@@ -241,6 +244,24 @@ module tb_phy;
     bit col_used;
     int burst;
     cyc++;
+
+    // Hold every command and write output at zero from reset to the first command
+    if (!cmd_seen) begin
+      reset_checks++;
+      check(
+          phy_cmd_valid == '0 && phy_cmd_code == '0 && phy_cmd_rank == '0 &&
+                phy_cmd_bg == '0 && phy_cmd_ba == '0 && phy_cmd_row == '0 && phy_cmd_col == '0 &&
+                phy_cmd_ap == '0 && phy_cmd_bl32 == '0 && phy_cmd_ma == '0 && phy_cmd_op == '0 &&
+                phy_wr_valid == 1'b0,
+          $sformatf(
+          "outputs not zero before the first command (rst_n %b, valid %b, bg %h, ba %h, wr %b)",
+          rst_n,
+          phy_cmd_valid,
+          phy_cmd_bg,
+          phy_cmd_ba,
+          phy_wr_valid
+          ));
+    end
 
     bnk_slot_valid = '0;
     bnk_slot_code = '0;
@@ -364,7 +385,7 @@ module tb_phy;
     end
 
     // Write data stream
-    dp_wr_valid = rst_n && ((rnd() % 100) < 40);
+    dp_wr_valid = rst_n && wr_on && ((rnd() % 100) < 40);
     dp_wr_data = {rnd(), rnd(), rnd(), rnd()};
     dp_wr_mask = 16'(rnd());
     exp_wr_valid[cyc+1] = dp_wr_valid;
@@ -393,6 +414,7 @@ module tb_phy;
       sent_beat[cyc] = 1'b1;
       sent_data[cyc] = phy_rd_data;
     end
+    if (bnk_slot_valid != '0 || seq_cmd_valid || dp_wr_valid) cmd_seen = 1'b1;
   end
 
   // Record a fault against every read already outstanding
@@ -536,6 +558,7 @@ module tb_phy;
     set_rdlat(latency);
     @(posedge clk);
     traffic_on = 1;
+    wr_on = 1;
     repeat (cycles) @(posedge clk);
     drain(name);
     $display("tb_phy: %s: %0d good beats, %0d slot cycles checked, %0d passed, %0d failed", name,
@@ -557,6 +580,7 @@ module tb_phy;
     set_rdlat(17);
     @(posedge clk);
     traffic_on = 1;
+    wr_on = 1;
     repeat (200) @(posedge clk);
 
     // Find a target cycle ahead of the traffic
@@ -610,6 +634,7 @@ module tb_phy;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
     check(phy_rd_idle == 1'b1, "idle after reset");
+    check(!cmd_seen && reset_checks >= 7, "outputs checked through reset");
 
     // Exact-cycle alignment under each organization and burst size
     run_phase("BG BL32 RDLAT 17", 2'd2, 1'b1, 17, 800);
@@ -671,6 +696,33 @@ module tb_phy;
     $display("tb_phy: quiet window: %0d passed, %0d failed", passed, failed);
     run_phase("clean after faults", 2'd2, 1'b1, 17, 300);
 
+    // Reset in mid-traffic, then idle cycles before traffic resumes
+    csr_bank_org = 2'd2;
+    csr_bl32 = 1'b1;
+    set_rdlat(17);
+    traffic_on = 1;
+    wr_on = 1;
+    repeat (150) @(posedge clk);
+    check(reads.size() != 0, "reads outstanding at the mid-run reset");
+    #1;
+    rst_n = 1'b0;
+    traffic_on = 0;
+    wr_on = 0;
+    cmd_seen = 0;
+    reset_checks = 0;
+    reads.delete();
+    due_beat.delete();
+    col_gap = 0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (6) @(posedge clk);
+    check(phy_rd_idle == 1'b1, "idle after the mid-run reset");
+    check(!cmd_seen && reset_checks >= 10, "outputs checked through the mid-run reset");
+    $display("tb_phy: mid-run reset: %0d zero checks, %0d passed, %0d failed", reset_checks,
+             passed, failed);
+    run_phase("after mid-run reset", 2'd2, 1'b1, 17, 300);
+
     $display("tb_phy: %0d good beats, %0d error beats, %0d MRR values", good_beats, err_beats,
              mrr_values);
     $display("%0d passed, %0d failed", passed, failed);
@@ -687,7 +739,8 @@ module tb_phy;
   int unsigned wd_cycles = 0;
   int unsigned wd_limit = 20000;
   initial begin
-    if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_phy: cycle watchdog at %0d cycles", wd_limit);
+    if ($value$plusargs("max_cycles=%d", wd_limit))
+      $display("tb_phy: cycle watchdog at %0d cycles", wd_limit);
   end
   always @(posedge clk) begin
     wd_cycles <= wd_cycles + 1;
