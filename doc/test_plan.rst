@@ -348,11 +348,11 @@ source added six rows in their place, three control and three data.
    * - Result
      - Rows
    * - Killed
-     - 24
+     - 26
    * - Waived as equivalent (at most two), reason in the table
      - M20, M25
    * - Surviving, listed as known issues in the table and the README
-     - M09, M11, M34, M36
+     - M09, M34
 
 A waived or known row is still applied and run on every ``make mutants``, and the script fails on any
 other survivor.

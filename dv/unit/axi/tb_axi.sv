@@ -194,6 +194,8 @@ module tb_axi;
   bit slow = 0;
   int pool_closed_w = 0;
   int pool_closed_r = 0;
+  logic [NP-1:0] r_stall = '0;
+  int rd_taken[NP];
   int acc_bytes;
 
   function automatic int unsigned rnd(input int unsigned lo, input int unsigned hi);
@@ -592,7 +594,7 @@ module tb_axi;
       for (int p = 0; p < NP; p++) begin
         // Ready patterns of this cycle
         bready_a[p] = fast ? 1'b1 : (rnd(0, 3) != 0);
-        rready_a[p] = fast ? 1'b1 : (rnd(0, 4) != 0);
+        rready_a[p] = r_stall[p] ? 1'b0 : (fast ? 1'b1 : (rnd(0, 4) != 0));
         // W handshakes, for the throughput check
         if (s_wvalid[p] && s_wready[p]) begin
           if (w_first_cyc[p] < 0) w_first_cyc[p] = cyc;
@@ -882,6 +884,7 @@ module tb_axi;
           if (axi_rd_valid[p] && (fast || rnd(0, 2) == 0) && rd_take == 8'd0) begin
             automatic rd_ent_t n;
             rd_take[p] = 1'b1;
+            rd_taken[p]++;
             n.port = p;
             n.addr = axi_rd_addr[p*33+:32];
             n.line = axi_rd_rbl[p*7+:7];
@@ -1045,6 +1048,15 @@ module tb_axi;
     if (wfree != 128 - 2 * NP || rfree != 128 - 2 * NP) begin
       fail($sformatf("%s free lines write %0d read %0d", name, wfree, rfree));
     end else n_pass++;
+    // Check each port is charged for its two spares only
+    for (int p = 0; p < NP; p++) begin
+      int wheld = dut.u_wbuf.u_alloc.alloc_port_cnt_q[p*8+:8];
+      int rheld = dut.u_rbuf.u_alloc.alloc_port_cnt_q[p*8+:8];
+      if (wheld != 2 || rheld != 2)
+        fail($sformatf(
+             "%s port %0d holds write %0d read %0d lines, expected 2", name, p, wheld, rheld));
+      else n_pass++;
+    end
   endtask
 
   task automatic clear_model();
@@ -1315,6 +1327,61 @@ module tb_axi;
     fast = 0;
   endtask
 
+  // Queue a 16 B INCR read checked against the reference memory
+  task automatic queue_read(input int p, input logic [7:0] id, input int unsigned addr,
+                            input int len);
+    ax_t b;
+    rd_c r = new;
+    r.id = id;
+    r.nbeats = len + 1;
+    r.op = new;
+    for (int i = 0; i <= len; i++) begin
+      logic [127:0] d;
+      for (int l = 0; l < 16; l++) d[l*8+:8] = ref_mem[addr+i*16+l];
+      r.data.push_back(d);
+      r.lanes.push_back(16'hffff);
+      r.resp.push_back(2'd0);
+      r.chk.push_back(1'b1);
+    end
+    rexp[p].push_back(r);
+    b.id = id;
+    b.addr = 33'(addr);
+    b.len = 8'(len);
+    b.size = 3'd4;
+    b.burst = 2'd1;
+    void'(expect_accesses(p, b, 1'b0, no_strb));
+    arq[p].push_back(b);
+  endtask
+
+  // Return line quota while seven stalled ports hold the shared pool
+  task automatic directed_quota();
+    int taken;
+    fast = 1;
+    $display("[%0d] directed: return line quota with the shared pool used up", cyc);
+    r_stall = '1;
+    for (int p = 1; p < NP; p++) queue_read(p, 8'(8'h40 + p), p * REGION, 127);
+    repeat (250) @(negedge clk);
+    if (dut.u_rbuf.u_alloc.alloc_shared_ok_q)
+      fail("stalled ports left the shared return pool open");
+    else n_pass++;
+
+    // Count the accesses port 0 reserves a line for while its RREADY is low
+    taken = rd_taken[0];
+    queue_read(0, 8'h40, 32'h0, 127);
+    for (int t = 0; t < 1500 && (rents.size() != 0 || rt_active); t++) @(negedge clk);
+    repeat (50) @(negedge clk);
+    taken = rd_taken[0] - taken;
+    $display("[%0d] port 0 reserved %0d return lines with the pool closed", cyc, taken);
+
+    // Expect the four quota lines plus one line already emptied into the R output FIFO
+    if (taken != 5)
+      fail($sformatf("port 0 got %0d return lines with the pool closed, expected 5", taken));
+    else n_pass++;
+    r_stall = '0;
+    drain("return quota", 5000);
+    fast = 0;
+  endtask
+
   initial begin
     automatic int seed = 1;
     automatic int nops = 120;
@@ -1364,6 +1431,10 @@ module tb_axi;
     if (pool_closed_w == 0 || pool_closed_r == 0) fail("shared pools never ran out");
     else n_pass++;
 
+    slow = 0;
+    directed_quota();
+    check_lines("return quota");
+
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_axi failed");
     $finish;
@@ -1380,7 +1451,8 @@ module tb_axi;
   int unsigned wd_cycles = 0;
   int unsigned wd_limit = 80000;
   initial begin
-    if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_axi: cycle watchdog at %0d cycles", wd_limit);
+    if ($value$plusargs("max_cycles=%d", wd_limit))
+      $display("tb_axi: cycle watchdog at %0d cycles", wd_limit);
   end
   always @(posedge clk) begin
     wd_cycles <= wd_cycles + 1;

@@ -106,6 +106,6 @@ test plan's timing set at 575 MHz and ECC off.
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
 | Token bucket | When a port's read and write are granted on its last token in one cycle, its bucket dips one token below zero |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants M09, M11, M34, M36 | Their tests do not yet observe the R bypass with a stalled beat, the per-port line quota right after reset, the reset value of an invalid write entry, or the bank-group field of an empty slot (see `dv/mutants/mutants.tsv`) |
+| Surviving mutants M09 and M34 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes. Both are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
 | Formal deadline proof | It holds with one real-time read due at a time. With two due reads to different rows of one bank the younger waits for the older's precharge and activate, which the bound's term for further outstanding real-time reads covers but the proof does not |
