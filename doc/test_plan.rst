@@ -354,5 +354,5 @@ source added six rows in their place, three control and three data.
    * - Surviving, listed as known issues in the table and the README
      - M09, M34
 
-A waived or known row is still applied and run on every ``make mutants``, and the script fails on any
-other survivor.
+A known row is still applied and run on every ``make mutants`` and reported without failing the target. A
+waived row is listed with its reason and not run. The script fails on any other survivor.
