@@ -96,8 +96,8 @@ def run(cmd, log_path, timeout, cwd):
     return code, output, timed_out, time.time() - start
 
 
-def bench_key(case):
-    return case["bench"].replace("/", "_").replace(".f", "") + "__" + case["top"]
+def bench_key(bench, top):
+    return bench.replace("/", "_").replace(".f", "") + "__" + top
 
 
 def main():
@@ -147,7 +147,7 @@ def main():
 
         def build_bench(item):
             bench, top = item
-            key = bench.replace("/", "_").replace(".f", "") + "__" + top
+            key = bench_key(bench, top)
             mdir = os.path.join(build, "vl", key)
             os.makedirs(mdir, exist_ok=True)
             cmd = [verilator, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -181,7 +181,7 @@ def main():
         elif sim == "sim":
             cmd = sim_run + [sim_file, case["bench"], sim_top, case["top"]]
             if sim_cache:
-                cmd += [sim_cache, os.path.join(build, "simcache", bench_key(case))]
+                cmd += [sim_cache, os.path.join(build, "simcache", bench_key(case["bench"], case["top"]))]
             if "random_start" in case["flags"]:
                 cmd += [word.replace("{seed}", str(case["seed"])) for word in random_start]
             cmd += plus

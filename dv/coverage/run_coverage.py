@@ -76,7 +76,7 @@ def main():
 
     def build_bench(item):
         bench, top = item
-        key = run_tests.bench_key({"bench": bench, "top": top})
+        key = run_tests.bench_key(bench, top)
         mdir = os.path.join(build, "vl", key)
         os.makedirs(mdir, exist_ok=True)
         cmd = [verilator, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
