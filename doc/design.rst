@@ -118,6 +118,50 @@ burst is in the queue and visible to later reads. When a WR is placed in a slot,
 beats from the write buffer, applies the masks and presents each beat WDLAT cycles after the command, then
 frees the line.
 
+Write-buffer write port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the four beat slices of the write buffer has one write port, which three writers share: the
+read-modify-write merge from ``ard_dp``, merge copies, and the W beats of the eight ports. The merge of a
+read-modify-write fill enters ``ard_axi`` on the inputs below. It has no ready, because fill data comes from
+the DRAM on fixed cycles and cannot wait.
+
+.. list-table:: Read-modify-write merge into the write buffer
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dp_wb_wr_valid``
+     - 1
+     - One beat is offered in this cycle
+   * - ``dp_wb_wr_line``
+     - ``ARD_WBL_W``
+     - Write-buffer line of the entry being filled
+   * - ``dp_wb_wr_beat``
+     - ``ARD_BEAT_W``
+     - Beat of the line (0 to 3 with 64 B bursts, 0 or 1 with 32 B bursts)
+   * - ``dp_wb_wr_data``
+     - ``ARD_DATA_W``
+     - Fill data of the beat
+   * - ``dp_wb_wr_strb``
+     - ``ARD_STRB_W``
+     - Bytes to write, the inverse of the entry's mask for the beat
+
+A beat offered in cycle T is registered and written into its slice at the end of cycle T + 1, so a read
+of the line through ``dp_wb_rd_en`` sees it from cycle T + 2 on. The sender must never offer the same beat
+in two consecutive cycles, which holds for the beats of DRAM bursts, and a bound checker asserts it.
+
+The slice's write port goes, in this order, to the registered fill beat, to a merge copy's write and to one
+W beat chosen round-robin over the ports. A merge copy reads its source beat one cycle before it writes, so
+it does not read a beat in the cycle in which a fill beat for the same slice arrives, nor in the cycle after
+a W beat was refused that slice. Because fill beats never hit one slice in two consecutive cycles and the
+merge copy yields to a refused W beat, a W beat is refused a slice at most three cycles in a row. A merge
+copy waits while a fill beat, the DRAM write stream's read or a refused W beat holds its slice. A W beat is
+refused its slice only for a fill beat while the copy waits, and fill beats and the write stream's reads
+follow read and write bursts on the data bus, which carries one direction at a time, so they leave the slice
+free within a few cycles.
+
 Latency budget
 --------------
 

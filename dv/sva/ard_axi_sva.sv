@@ -130,6 +130,66 @@ module ard_axi_sva (
 
 endmodule
 
+// Write buffer port checker
+module ard_axi_wbuf_sva (
+    input       clk,
+    input       rst_n,
+    input       csr_bl32,
+    input       dp_wb_wr_valid,
+    input [1:0] dp_wb_wr_beat,
+    input [3:0] wb_want,
+    input [3:0] wb_found,
+    input [3:0] wb_taken,
+    input       rm_valid_q,
+    input [1:0] rm_beat_q,
+    input       mg_wr_valid_q,
+    input [1:0] mg_wr_beat_q
+);
+
+  // Read-modify-write beats come from a burst, so one slice is never offered twice in a row
+  a_rmw_beat_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dp_wb_wr_valid && $past(dp_wb_wr_valid) |-> dp_wb_wr_beat != $past(dp_wb_wr_beat));
+
+  a_rmw_beat_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wb_wr_valid && !csr_bl32 |-> !dp_wb_wr_beat[1]);
+
+  // A read-modify-write beat and a merge write never meet on one slice
+  a_rmw_merge_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rm_valid_q && mg_wr_valid_q && (rm_beat_q == mg_wr_beat_q)));
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < 4; slice = slice + 1) begin : g_slice
+      // A slice that some W beat wants is given to the W stream within three cycles
+      a_w_not_starved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wb_want[slice] && wb_taken[slice] ##1 wb_want[slice] && wb_taken[slice] ##1
+          wb_want[slice] && wb_taken[slice] |=> !wb_want[slice] || wb_found[slice]);
+
+      a_w_grant_free :
+      assert property (@(posedge clk) disable iff (!rst_n) wb_found[slice] |-> !wb_taken[slice]);
+    end
+  endgenerate
+
+endmodule
+
+bind ard_axi_wbuf ard_axi_wbuf_sva u_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_bl32      (csr_bl32),
+    .dp_wb_wr_valid(dp_wb_wr_valid),
+    .dp_wb_wr_beat (dp_wb_wr_beat),
+    .wb_want       (wb_want),
+    .wb_found      (wb_found),
+    .wb_taken      (wb_taken),
+    .rm_valid_q    (rm_valid_q),
+    .rm_beat_q     (rm_beat_q),
+    .mg_wr_valid_q (mg_wr_valid_q),
+    .mg_wr_beat_q  (mg_wr_beat_q)
+);
+
 // Port FIFO checker
 module ard_axi_fifo_sva (
     input clk,

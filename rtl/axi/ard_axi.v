@@ -66,6 +66,11 @@ module ard_axi (
     input  [      1:0] dp_rb_wr_beat,
     input  [    127:0] dp_rb_wr_data,
     input              dp_rb_wr_err,
+    input              dp_wb_wr_valid,
+    input  [      6:0] dp_wb_wr_line,
+    input  [      1:0] dp_wb_wr_beat,
+    input  [    127:0] dp_wb_wr_data,
+    input  [     15:0] dp_wb_wr_strb,
     output             axi_merge_done,
     output             axi_fwd_done
 );
@@ -258,6 +263,11 @@ module ard_axi (
       .axi_fwd_done     (axi_fwd_done),
       .dp_rb_wr_valid   (dp_rb_wr_valid),
       .dp_rb_wr_beat    (dp_rb_wr_beat),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .fwd_wr_valid     (fwd_wr_valid),
       .fwd_wr_line      (fwd_wr_line),
       .fwd_wr_beat      (fwd_wr_beat),

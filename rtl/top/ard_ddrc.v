@@ -334,6 +334,13 @@ module ard_ddrc (
   wire dp_rb_wr_err;
   wire dp_rd_cycle;
 
+  // Read-modify-write merge into the write buffer, idle until the ECC unit drives it
+  wire dp_wb_wr_valid = 1'b0;
+  wire [ARD_WBL_W-1:0] dp_wb_wr_line = {ARD_WBL_W{1'b0}};
+  wire [ARD_BEAT_W-1:0] dp_wb_wr_beat = {ARD_BEAT_W{1'b0}};
+  wire [ARD_DATA_W-1:0] dp_wb_wr_data = {ARD_DATA_W{1'b0}};
+  wire [ARD_STRB_W-1:0] dp_wb_wr_strb = {ARD_STRB_W{1'b0}};
+
   // Synchronize reset release
   ard_rst_sync u_rst_sync (
       .clk       (clk),
@@ -498,6 +505,11 @@ module ard_ddrc (
       .dp_rb_wr_beat    (dp_rb_wr_beat),
       .dp_rb_wr_data    (dp_rb_wr_data),
       .dp_rb_wr_err     (dp_rb_wr_err),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .axi_rd_valid     (axi_rd_valid),
       .axi_rd_addr      (axi_rd_addr),
       .axi_rd_rbl       (axi_rd_rbl),

@@ -113,6 +113,11 @@ module tb_axi;
   logic [1:0] dp_rb_wr_beat = 2'd0;
   logic [127:0] dp_rb_wr_data = 128'd0;
   logic dp_rb_wr_err = 1'b0;
+  logic dp_wb_wr_valid = 1'b0;
+  logic [6:0] dp_wb_wr_line = 7'd0;
+  logic [1:0] dp_wb_wr_beat = 2'd0;
+  logic [127:0] dp_wb_wr_data = 128'd0;
+  logic [15:0] dp_wb_wr_strb = 16'd0;
 
   ard_axi dut (
       .clk              (clk),
@@ -180,6 +185,11 @@ module tb_axi;
       .dp_rb_wr_beat    (dp_rb_wr_beat),
       .dp_rb_wr_data    (dp_rb_wr_data),
       .dp_rb_wr_err     (dp_rb_wr_err),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .axi_merge_done   (axi_merge_done),
       .axi_fwd_done     (axi_fwd_done)
   );
@@ -693,6 +703,8 @@ module tb_axi;
     bit merging;
     bit streaming;
     bit fwd_src;
+    bit rmw;
+    int hold_cyc;
   } wr_ent_t;
 
   typedef struct {
@@ -718,6 +730,12 @@ module tb_axi;
   wr_ent_t st_ent;
   int st_beat;
   bit cap_valid = 0;
+  bit rmw_mode = 0;
+  bit rm_active = 0;
+  logic [6:0] rm_line;
+  int rm_beat;
+  int rm_prev_beat = -1;
+  int n_rmw = 0, n_rmw_beats = 0, n_w_refused = 0, n_mg_stepped = 0;
   int cap_beat;
   bit cap_last;
   bit rt_active = 0;
@@ -742,6 +760,11 @@ module tb_axi;
     return (acc_bytes == 64) ? 64'hffff_ffff_ffff_ffff : 64'h0000_0000_ffff_ffff;
   endfunction
 
+  // An entry filling by read-modify-write, or whose last fill beat is not yet readable
+  function automatic bit locked(input wr_ent_t e);
+    return e.rmw || cyc < e.hold_cyc;
+  endfunction
+
   always @(negedge clk) begin
     int nbeat;
     nbeat = acc_bytes / 16;
@@ -753,6 +776,7 @@ module tb_axi;
     dp_wbl_free_valid = 1'b0;
     dp_rb_wr_valid = 1'b0;
     dp_rb_wr_err = 1'b0;
+    dp_wb_wr_valid = 1'b0;
     rd_take = 8'd0;
     wr_take = 8'd0;
     if (rst_n && !abort) begin
@@ -827,6 +851,8 @@ module tb_axi;
             n.merging = 0;
             n.streaming = 0;
             n.fwd_src = 0;
+            n.rmw = 0;
+            n.hold_cyc = 0;
             if (wbl_live[n.line]) fail($sformatf("write line %0d handed out twice", n.line));
             if (wacc_exp[p].size() == 0) fail($sformatf("port %0d unexpected write access", p));
             else begin
@@ -847,7 +873,8 @@ module tb_axi;
             wbl_live[n.line] = 1;
             vis_owed[p]++;
             y = find_line_youngest(n.addr);
-            if (y >= 0 && !wents[y].merging && !wents[y].streaming && !wents[y].fwd_src && !mg_busy &&
+            if (y >= 0 && !wents[y].merging && !wents[y].streaming && !wents[y].fwd_src &&
+                !locked(wents[y]) && !mg_busy &&
                 rnd(
                     0, 1
                 )) begin
@@ -899,6 +926,55 @@ module tb_axi;
         end
       end
 
+      // Start a read-modify-write fill of the oldest partial entry of a line
+      if (rmw_mode && !rm_active && rnd(0, 3) == 0) begin
+        for (int i = 0; i < wents.size() && !rm_active; i++) begin
+          automatic bit older = 0;
+          for (int j = 0; j < i; j++) if (wents[j].addr == wents[i].addr) older = 1;
+          if (!older && !wents[i].merging && !wents[i].fwd_src && !locked(wents[i]) &&
+              (wents[i].mask & full_mask()) != full_mask() &&
+              !(st_active && st_ent.addr == wents[i].addr)) begin
+            wents[i].rmw = 1;
+            rm_active = 1;
+            rm_line = wents[i].line;
+            rm_beat = 0;
+          end
+        end
+      end
+
+      // Send fill beats in ascending order, with gaps, the DRAM bytes under the inverted mask
+      if (rm_active && (fast || rnd(0, 3) != 0)) begin
+        automatic int e = find_wbl(rm_line);
+        if (e < 0) begin
+          fail($sformatf("read-modify-write entry of line %0d lost", rm_line));
+          rm_active = 0;
+        end else begin
+          automatic logic [127:0] d;
+          automatic logic [15:0] st;
+          for (int b = 0; b < 16; b++) begin
+            st[b] = !wents[e].mask[rm_beat*16+b];
+            d[b*8+:8] = st[b] ? dram[wents[e].addr+rm_beat*16+b] : 8'($urandom);
+          end
+          if (rm_prev_beat == rm_beat) fail("fill beat repeated in consecutive cycles");
+          dp_wb_wr_valid = 1'b1;
+          dp_wb_wr_line = rm_line;
+          dp_wb_wr_beat = 2'(rm_beat);
+          dp_wb_wr_data = d;
+          dp_wb_wr_strb = st;
+          n_rmw_beats++;
+          rm_beat++;
+          if (rm_beat == nbeat) begin
+            // The last beat is readable two cycles on
+            wents[e].rmw = 0;
+            wents[e].hold_cyc = cyc + 2;
+            wents[e].mask = full_mask();
+            rm_active = 0;
+            n_rmw++;
+          end
+        end
+      end
+      rm_prev_beat = dp_wb_wr_valid ? int'(dp_wb_wr_beat) : -1;
+
       // DRAM write stream, oldest ready entry of its line first
       if (st_active) begin
         dp_wb_rd_en = 1'b1;
@@ -913,7 +989,8 @@ module tb_axi;
         for (int i = 0; i < wents.size(); i++) begin
           automatic bit older = 0;
           for (int j = 0; j < i; j++) if (wents[j].addr == wents[i].addr) older = 1;
-          if (!older && !wents[i].merging && !wents[i].fwd_src && wents[i].ready_cyc <= cyc) begin
+          if (!older && !wents[i].merging && !wents[i].fwd_src && !locked(wents[i]) &&
+              wents[i].ready_cyc <= cyc) begin
             st_ent = wents[i];
             wents.delete(i);
             st_active = 1;
@@ -944,7 +1021,8 @@ module tb_axi;
           automatic bit stream_hit = (st_active || cap_valid) && st_ent.addr == rents[i].addr;
           if (rents[i].ready_cyc <= cyc && !stream_hit) begin
             if (y < 0) chosen = i;
-            else if (!fw_busy && !wents[y].merging && (wents[y].mask & full_mask()) == full_mask() &&
+            else if (!fw_busy && !wents[y].merging && !locked(wents[y]) &&
+                     (wents[y].mask & full_mask()) == full_mask() &&
                      !(rents[i].addr >= BAD_LO && rents[i].addr < BAD_HI)) begin
               chosen = i;
               do_fwd = 1;
@@ -990,6 +1068,16 @@ module tb_axi;
     end
   end
 
+  // Slots refused to W beats, and merge reads that stepped aside for a fill beat
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((dut.u_wbuf.wb_want & dut.u_wbuf.wb_taken) != 4'd0) n_w_refused++;
+      if (dut.u_wbuf.mg_active_q && !dut.u_wbuf.mg_rd_all_q && dp_wb_wr_valid &&
+          dp_wb_wr_beat == dut.u_wbuf.mg_rd_beat_q)
+        n_mg_stepped++;
+    end
+  end
+
   // Per-port workers
   task automatic run_ports(input int nops);
     for (int p = 0; p < NP; p++) begin
@@ -1009,7 +1097,7 @@ module tb_axi;
     end
     for (int p = 0; p < NP; p++) if (wacc_exp[p].size() || racc_exp[p].size()) return 0;
     return wents.size() == 0 && rents.size() == 0 && !st_active && !rt_active && !mg_busy &&
-        !fw_busy && !cap_valid;
+        !fw_busy && !cap_valid && !rm_active;
   endfunction
 
   task automatic drain(input string name, input int limit);
@@ -1088,6 +1176,7 @@ module tb_axi;
     st_active = 0;
     rt_active = 0;
     cap_valid = 0;
+    rm_active = 0;
   endtask
 
   // Toggle the running state now and then
@@ -1434,6 +1523,21 @@ module tb_axi;
     slow = 0;
     directed_quota();
     check_lines("return quota");
+
+    $display("[%0d] phase 5: read-modify-write fills into the write buffer", cyc);
+    rmw_mode = 1;
+    reset_and_start(1'b1);
+    random_phase("phase 5", nops / 2, 1);
+    check_lines("phase 5");
+    reset_and_start(1'b0);
+    random_phase("phase 5, 32 B", nops / 3, 0);
+    check_lines("phase 5, 32 B");
+    rmw_mode = 0;
+    $display("[%0d] phase 5: %0d fills, %0d fill beats, %0d W slots refused, %0d merge reads stepped aside",
+             cyc, n_rmw, n_rmw_beats, n_w_refused, n_mg_stepped);
+    if (n_rmw == 0 || n_w_refused == 0 || n_mg_stepped == 0)
+      fail("fills never met the W stream or a merge copy");
+    else n_pass++;
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_axi failed");
