@@ -104,8 +104,18 @@ arbiter sees decoded fields. The arbiter takes one read and one write per cycle 
 ``ard_txq`` inserts it, compares its line address with every queued entry and records its dependencies. The
 picker chooses among the ready entries whose row is open, and ``ard_bnk`` checks the command against every
 timer and places it in a slot. Read data comes back on its exact cycle, is matched to its tag by ``ard_phy``,
-passes the decoder in ``ard_dp`` and is written into its return-buffer line. The port's R channel sends
-bursts of one ID in AR order.
+passes the decoder in ``ard_dp`` and is written into its return-buffer line.
+
+Each port's R channel keeps its accepted bursts in a four-slot table in AR order and their return-buffer
+lines in a 32-position ring in split order. A slot records where its lines start in the ring, how many have
+been split, whether the split is complete, and whether its first beat has been written, which it learns by
+comparing every return-buffer write with its first line and beat. The return engine takes one burst at a
+time. It loads the burst the interface specification's rule chooses as soon as the previous one ends, so an
+idle port has its only burst loaded before the data arrives and the bypass from the return-buffer write to
+the R register keeps the 5-cycle return path. A ring position is reused only after every older position was
+returned, so a younger burst returned early holds its positions until the older ones finish. Only fully
+split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
+burst holds, and reservations stay in AR order, which keeps the per-port quota free of deadlock.
 
 Write path
 ----------

@@ -495,12 +495,25 @@ byte mask.
      - SLVERR on every beat of every read outstanding at the PHY
      - See the slot protocol
 
-Reads of one port and one ID complete in AR order, with each R burst delivered whole. Bursts with different
-IDs may be returned in any order, but never interleave within a burst. The current design returns every R
-burst of a port in AR order whatever its ID, which is one of the orders this rule allows, so a testbench must
-not depend on it. Writes of one port complete (B) in AW
-order. The order between reads and writes of one port is free, as AXI allows. A write is visible to every
-later read from any port once its B response has been sent.
+Reads of one port and one ID complete in AR order, whichever rank, bank or queue serves their accesses, and
+each R burst is delivered whole, never interleaved with another burst. Bursts with different IDs on one port
+complete in the order their data is ready, by the rule below.
+
+Each port holds up to four accepted read bursts whose R transfer has not finished. A burst may start its R
+transfer when every older burst of its ID on the port has finished, and when either it has been split in
+full (every access has its return-buffer line) or it is the oldest unfinished burst of the port. Among the
+bursts that may start, the oldest one whose first beat is in the return buffer starts first. When none has
+its first beat, the port waits on the oldest one that may start, and changes to another burst as soon as
+that burst's first beat arrives, provided the burst waited on has not sent a beat. Once a burst has sent a
+beat it keeps the R channel until its last beat, so a later beat whose data is late stalls the channel.
+An error burst (SLVERR or DECERR without a DRAM access) counts as having its first beat.
+
+You can therefore rely on three outcomes. Same-ID bursts complete in AR order. A burst of another ID whose
+data has arrived is not held behind an older burst whose first beat has not, unless that older burst has
+started or the younger one is still being split. No burst waits forever, because the oldest unfinished
+burst can always start. Writes of one port complete (B) in AW order. The order between reads and writes of
+one port is free, as AXI allows. A write is visible to every later read from any port once its B response
+has been sent.
 
 Same-address outcomes
 ---------------------

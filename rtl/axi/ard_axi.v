@@ -100,6 +100,7 @@ module ard_axi (
   wire [      7:0] rs_info_full;
   wire [      7:0] rs_line_push;
   wire [  8*7-1:0] rs_line_data;
+  wire [      7:0] rs_line_last;
   wire [      7:0] rs_line_full;
   wire [  8*7-1:0] rp_lk_line;
   wire [  8*2-1:0] rp_lk_beat;
@@ -187,6 +188,7 @@ module ard_axi (
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
+          .rs_line_last  (rs_line_last[port]),
           .rs_line_full  (rs_line_full[port])
       );
 
@@ -199,6 +201,7 @@ module ard_axi (
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
+          .rs_line_last  (rs_line_last[port]),
           .rs_line_full  (rs_line_full[port]),
           .rp_lk_line    (rp_lk_line[port*7+:7]),
           .rp_lk_beat    (rp_lk_beat[port*2+:2]),

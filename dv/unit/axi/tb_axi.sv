@@ -594,6 +594,8 @@ module tb_axi;
   int w_last_cyc[NP];
   int checks_b = 0;
   int checks_r = 0;
+  int n_r_passed = 0;
+  logic [7:0] r_done_ids[NP][$];
 
   always @(negedge clk) begin
     if (rst_n && seq_running) begin
@@ -640,6 +642,7 @@ module tb_axi;
             if (found < 0 && rexp[p][i].id == s_rid[p*8+:8]) found = i;
             if (found < 0) fail($sformatf("port %0d unexpected R id %0h", p, s_rid[p*8+:8]));
             else begin
+              if (found > 0) n_r_passed++;
               rcur[p] = rexp[p][found];
               rexp[p].delete(found);
               r_beat[p] = 0;
@@ -682,6 +685,7 @@ module tb_axi;
             end
             r_beat[p]++;
             if (s_rlast[p] || r_beat[p] == r.nbeats) begin
+              r_done_ids[p].push_back(r.id);
               r.op.done = 1;
               rcur[p]   = null;
               checks_r++;
@@ -731,6 +735,8 @@ module tb_axi;
   int st_beat;
   bit cap_valid = 0;
   bit rmw_mode = 0;
+  bit hold_on = 0;
+  int unsigned hold_lo = 0, hold_hi = 0;
   bit rm_active = 0;
   logic [6:0] rm_line;
   int rm_beat;
@@ -1019,7 +1025,8 @@ module tb_axi;
           automatic int i = (pick + s) % rents.size();
           automatic int y = find_line_youngest(rents[i].addr);
           automatic bit stream_hit = (st_active || cap_valid) && st_ent.addr == rents[i].addr;
-          if (rents[i].ready_cyc <= cyc && !stream_hit) begin
+          automatic bit held = hold_on && rents[i].addr >= hold_lo && rents[i].addr < hold_hi;
+          if (rents[i].ready_cyc <= cyc && !stream_hit && !held) begin
             if (y < 0) chosen = i;
             else if (!fw_busy && !wents[y].merging && !locked(wents[y]) &&
                      (wents[y].mask & full_mask()) == full_mask() &&
@@ -1471,6 +1478,73 @@ module tb_axi;
     fast = 0;
   endtask
 
+  // Compare a port's completed R bursts with the expected ID order
+  task automatic check_done_ids(input string name, input int p, input logic [7:0] exp[$]);
+    string got = "", want = "";
+    foreach (r_done_ids[p][i]) got = {got, $sformatf(" %0h", r_done_ids[p][i])};
+    foreach (exp[i]) want = {want, $sformatf(" %0h", exp[i])};
+    if (got != want) fail($sformatf("%s: R bursts completed with IDs%s, expected%s", name, got, want));
+    else begin
+      n_pass++;
+      $display("[%0d] %s: R bursts completed with IDs%s", cyc, name, got);
+    end
+  endtask
+
+  // A later read with another ID overtakes a read whose data is late, and same-ID order is kept
+  task automatic directed_per_id();
+    logic [7:0] exp[$];
+    fast = 1;
+    $display("[%0d] directed: per-ID read return", cyc);
+    r_done_ids[0].delete();
+    hold_lo = 32'h800;
+    hold_hi = 32'h800 + acc_bytes;
+    hold_on = 1;
+    queue_read(0, 8'h01, 32'h800, 3);
+    queue_read(0, 8'h02, 32'h900, 7);
+    queue_read(0, 8'h01, 32'ha00, 3);
+    queue_read(0, 8'h03, 32'hb10, 2);
+    repeat (300) @(negedge clk);
+    exp = '{8'h02, 8'h03};
+    check_done_ids("held ID 1", 0, exp);
+    hold_on = 0;
+    drain("per-ID return", 3000);
+    exp = '{8'h02, 8'h03, 8'h01, 8'h01};
+    check_done_ids("released ID 1", 0, exp);
+
+    // An error burst is never held behind a read of another ID
+    r_done_ids[7].delete();
+    hold_lo = 7 * REGION;
+    hold_hi = 7 * REGION + acc_bytes;
+    hold_on = 1;
+    queue_read(7, 8'h05, 7 * REGION, 3);
+    begin
+      ax_t b;
+      rd_c r = new;
+      r.id = 8'h06;
+      r.nbeats = 2;
+      r.op = new;
+      for (int i = 0; i < 2; i++) begin
+        r.data.push_back(128'd0);
+        r.lanes.push_back(16'hffff);
+        r.resp.push_back(2'd3);
+        r.chk.push_back(1'b1);
+      end
+      rexp[7].push_back(r);
+      b.id = 8'h06;
+      b.addr = 33'hF900;
+      b.len = 8'd1;
+      b.size = 3'd4;
+      b.burst = 2'd1;
+      arq[7].push_back(b);
+    end
+    repeat (200) @(negedge clk);
+    exp = '{8'h06};
+    check_done_ids("error burst past a held read", 7, exp);
+    hold_on = 0;
+    drain("per-ID return, error burst", 3000);
+    fast = 0;
+  endtask
+
   initial begin
     automatic int seed = 1;
     automatic int nops = 120;
@@ -1496,6 +1570,7 @@ module tb_axi;
     reset_and_start(1'b1);
     random_phase("phase 1", nops, 3);
     directed_perf();
+    directed_per_id();
     check_lines("phase 1");
 
     $display("[%0d] phase 2: 32 B accesses", cyc);
@@ -1517,6 +1592,9 @@ module tb_axi;
     check_lines("phase 4");
     $display("[%0d] shared pool closed: write %0d cycles, read %0d cycles", cyc, pool_closed_w,
              pool_closed_r);
+    $display("[%0d] R bursts that passed an older burst of another ID: %0d", cyc, n_r_passed);
+    if (n_r_passed == 0) fail("no R burst passed an older one of another ID");
+    else n_pass++;
     if (pool_closed_w == 0 || pool_closed_r == 0) fail("shared pools never ran out");
     else n_pass++;
 

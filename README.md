@@ -32,7 +32,8 @@ command-slot PHY interface that carries two commands per cycle.
 ## Features
 
 - Eight AXI4 slave ports with 128-bit data, 8-bit IDs, INCR and WRAP bursts up to 256 beats, narrow and
-  unaligned transfers with strobes, per-ID read order restored across ranks.
+  unaligned transfers with strobes, R bursts of different IDs returned as their data is ready and per-ID order
+  kept across ranks.
 - A 128-line shared write buffer and a 128-line read return buffer, each with a four-line quota per port.
 - Continuous, bank-interleaved and XOR-hashed address maps over 8 banks, 16 banks or 4 bank groups, one or
   two ranks, 32-byte or 64-byte bursts.
@@ -100,7 +101,6 @@ test plan's timing set at 575 MHz and ECC off.
 | Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
 | Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
-| Read order per port | Every R burst of a port is returned in AR order, whatever its ID. This is legal but lets a slow read hold back later reads with other IDs on the same port |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
