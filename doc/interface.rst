@@ -515,6 +515,26 @@ burst can always start. Writes of one port complete (B) in AW order. The order b
 one port is free, as AXI allows. A write is visible to every later read from any port once its B response
 has been sent.
 
+Rate regulation
+---------------
+
+Each port with a non-zero ``QOS_TOKEN.RATE`` is held back by a token bucket. The bucket gains RATE/256
+tokens every cycle and holds at most D = max(DEPTH, 2) tokens, and every read or write access that the port
+hands to the queues takes one token. The port is offered to the insert arbiter in a cycle only when its
+bucket, after that cycle's refill, holds at least two tokens, because a read and a write of the port can be
+taken in the same cycle. The bucket therefore never holds fewer than zero tokens, and DEPTH values of 0 and
+1 act as 2. The bucket starts empty at reset and fills at once when RATE is 0.
+
+The regulator keeps to the following tolerance, counting read and write accesses of the port together over
+any window of T cycles:
+
+* at most D + RATE·T/256 accesses are taken;
+* when DEPTH is at least 3 and RATE at most 128, a port that always has an access waiting and is never
+  refused by the arbiter or by a full queue is given at least RATE·T/256 - D accesses.
+
+With D = 2 the bucket is full while it waits to be offered, and the refill of that cycle is lost, so such a
+port can fall short of its rate by up to one RATE/256 per two accesses.
+
 Same-address outcomes
 ---------------------
 

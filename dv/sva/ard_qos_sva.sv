@@ -116,3 +116,32 @@ bind ard_qos ard_qos_sva u_sva (
     .rq_free_q       (rq_free_q),
     .wq_free_q       (wq_free_q)
 );
+
+// Token-bucket checker
+module ard_qos_bucket_sva (
+    input               clk,
+    input               rst_n,
+    input        [15:0] csr_rate,
+    input        [ 1:0] bucket_charge,
+    input               bucket_ok,
+    input signed [17:0] level_q
+);
+
+  // The level never goes below zero, and a charge is taken only while the port is offered
+  a_level_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) level_q >= 18'sd0);
+
+  a_charge_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bucket_charge != 2'd0) && (csr_rate != 16'd0) |-> bucket_ok);
+
+endmodule
+
+bind ard_qos_bucket ard_qos_bucket_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .csr_rate     (csr_rate),
+    .bucket_charge(bucket_charge),
+    .bucket_ok    (bucket_ok),
+    .level_q      (level_q)
+);

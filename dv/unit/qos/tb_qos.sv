@@ -75,6 +75,12 @@ module tb_qos;
 
   ard_qos dut (.*);
 
+  // Regulator levels, read by the bucket floor phase
+  logic [17:0] bucket_level[NPORT];
+  for (genvar gb = 0; gb < NPORT; gb++) begin : g_level
+    assign bucket_level[gb] = dut.g_bucket[gb].u_bucket.level_q;
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -191,7 +197,8 @@ module tb_qos;
     // Regulators
     for (p = 0; p < NPORT; p++) begin
       int cap;
-      cap = depth_of(p) * 256;
+      // The bucket holds at least two tokens and offers the port only on two
+      cap = (depth_of(p) < 2 ? 2 : depth_of(p)) * 256;
       if (rate_of(p) == 0) begin
         m_level[p] = cap;
       end else begin
@@ -202,7 +209,12 @@ module tb_qos;
       end
       if (exp_rd_grant == p) m_out[p]++;
       if (axi_rd_done[p]) m_out[p]--;
-      m_tok_ok[p] = rate_of(p) == 0 || m_level[p] >= 256;
+      begin
+        int ahead;
+        ahead = m_level[p] + rate_of(p);
+        if (ahead > cap) ahead = cap;
+        m_tok_ok[p] = rate_of(p) == 0 || ahead >= 512;
+      end
       m_lim_ok[p] = int'(csr_qos_max_rd[p*8+:8]) == 0 || m_out[p] < int'(csr_qos_max_rd[p*8+:8]);
     end
     // Pointers and insert registers
@@ -703,11 +715,14 @@ module tb_qos;
       int got;
       int expect_n;
       got = rd_grants[k*2+1] + wr_grants[k*2+1];
-      // A one-token bucket overflows while it waits, so the port gets one
-      // access every whole number of cycles
-      if (depths[k] == 1) expect_n = window / ((256 + rates[k] - 1) / rates[k]);
+      // A bucket of two tokens or less is emptied by a read and a write together and overflows
+      // while it refills, so the port gets both every whole number of cycles
+      if (depths[k] <= 2) expect_n = 2 * (window / ((512 + rates[k] - 1) / rates[k]));
       else expect_n = (window * rates[k]) / 256;
-      check(got >= expect_n - 1 && got <= expect_n + depths[k] + 2, $sformatf(
+      // A full bucket of two tokens also overflows in a cycle in which another port wins the
+      // arbiter, so such a port is allowed 3% below the figure
+      check(got >= expect_n - 1 - ((depths[k] <= 2) ? expect_n / 32 : 0) &&
+                got <= expect_n + depths[k] + 2, $sformatf(
             "regulated port %0d: %0d accesses in %0d cycles, rate allows %0d",
             k * 2 + 1,
             got,
@@ -718,6 +733,63 @@ module tb_qos;
                depths[k], got, expect_n);
     end
     drain();
+  endtask
+
+  // Bucket floor: a read and a write granted together on the last tokens never take the level
+  // below zero, and the grants of a saturating port stay within the stated tolerance
+  task automatic phase_bucket_floor();
+    int rates [3];
+    int depths[3];
+    int window;
+    int lowest;
+    int both;
+    rates  = '{90, 200, 60};
+    depths = '{1, 3, 6};
+    window = 3000;
+    $display("tb_qos: bucket floor phase");
+    for (int k = 0; k < 3; k++) begin
+      int p;
+      int d;
+      int got;
+      int cap_tokens;
+      p = 2 * k;
+      for (int q = 0; q < NPORT; q++) set_port(q, CLASS_BE, 0, 1, 0, 0);
+      set_port(p, CLASS_LL, rates[k], depths[k], 0, 0);
+      req_pct   = 100;
+      ready_pct = 100;
+      rel_pct   = 1000;
+      done_pct  = 100;
+      idle_ports();
+      run(400);
+      clear_counts();
+      lowest = 1 << 30;
+      both = 0;
+      for (int c = 0; c < window; c++) begin
+        for (int q = 0; q < NPORT; q++) begin
+          axi_rd_valid[q] = (q == p);
+          axi_wr_valid[q] = (q == p);
+        end
+        run(1);
+        if (qos_rd_ready[p] && qos_wr_ready[p]) both++;
+        if (int'($signed(bucket_level[p])) < lowest) lowest = int'($signed(bucket_level[p]));
+      end
+      idle_ports();
+      got = rd_grants[p] + wr_grants[p];
+      d = depths[k] < 2 ? 2 : depths[k];
+      cap_tokens = d;
+      check(lowest >= 0, $sformatf("port %0d bucket level never below zero (lowest %0d)", p, lowest));
+      check(both > 0, $sformatf("port %0d took a read and a write in one cycle", p));
+      check(got <= cap_tokens + (window * rates[k] + 255) / 256, $sformatf(
+            "port %0d: %0d grants in %0d cycles, at most %0d allowed", p, got, window,
+            cap_tokens + (window * rates[k] + 255) / 256));
+      if (depths[k] >= 3 && rates[k] < 128)
+        check(got >= (window * rates[k]) / 256 - cap_tokens, $sformatf(
+              "port %0d: %0d grants in %0d cycles, at least %0d owed", p, got, window,
+              (window * rates[k]) / 256 - cap_tokens));
+      $display("tb_qos: rate %0d/256 depth %0d: %0d grants (%0d cycles with both), lowest level %0d",
+               rates[k], depths[k], got, both, lowest);
+      drain();
+    end
   endtask
 
   task automatic phase_limit();
@@ -876,6 +948,7 @@ module tb_qos;
     phase_fair();
     phase_priority();
     phase_rates();
+    phase_bucket_floor();
     phase_limit();
     phase_credits();
     phase_reset();
