@@ -12,3 +12,8 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
 ELAB_TOP_OPT = --top
 ELAB_FILE_OPT = -F
 ELAB_BLACKBOX_OPT = --empty-blackboxes --ours
+
+# Synthesis and pre-placement timing: tools/synth.py runs tools/synth.tcl and prints the figures
+SYNTH_RUN = python3 tools/synth.py --top $(TOP) --files $(RTL_SYN_F) --sdc $(SYN_SDC) --libs $(SYN_LIBS) \
+  --lefs $(SYN_LEFS) --dont-use $(SYN_DONT_USE) --units $(SYN_UNITS) --macro $(SYN_MACRO) \
+  --threads $(SYN_THREADS) --out $(BUILD)/synth
