@@ -19,7 +19,25 @@ TOP := ard_ddrc
 
 export VL_BUILD_JOBS SIM_RUN SIM_TOP_OPT SIM_FILE_OPT SIM_CACHE_OPT SIM_RANDOM_START VERILATOR
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean help
+# ASAP7 platform of the layout flow, used in place
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+SYN_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/fakeregfile_128x64.lib
+SYN_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef
+SYN_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYN_MACRO := fakeregfile_128x64
+SYN_SDC := syn/ard_ddrc.sdc syn/ard_ddrc_unplaced.sdc
+SYN_UNITS := u_rst_sync u_csr u_seq u_axi u_map u_qos u_txq u_sch u_bnk u_ref u_phy u_dp
+SYN_THREADS ?= 4
+
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean help
 
 all: lint test elab
 
@@ -27,6 +45,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the simulation and synthesis builds"
 	@echo "make test   unit and top-level tests in the simulator and in Verilator (ONLY=regex, SIMS=sim,vl)"
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
+	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator over the regression"
 	@echo "make formal  SymbiYosys proofs"
 	@echo "make mutants  run the mutant table against the tests of the enabled units"
@@ -55,6 +74,10 @@ elab:
 	@echo "== elab: synthesis file list"
 	$(ELAB_RUN) $(ELAB_TOP_OPT) $(TOP) $(ELAB_BLACKBOX_OPT) rtl/lib/asap7/fakeregfile_128x64.v \
 	  $(ELAB_FILE_OPT) $(RTL_SYN_F)
+
+synth:
+	@echo "== synth: $(TOP), $(RTL_SYN_F)"
+	$(SYNTH_RUN)
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
