@@ -31,34 +31,53 @@ def one_match(pattern, lines, path):
     raise ReportError(f"no line of {path} matches {pattern!r}")
 
 
-def parse_unit(path):
+def unit_of(end):
+    match = re.match(r"^([A-Za-z0-9_]+)\.", end)
+    if match:
+        return match.group(1)
+    return "top" if "/" in end else "ports"
+
+
+def parse_paths(path):
+    """Split a path report into paths and read start, end, slack and logic depth of each."""
     lines = read_report(path)
-    end = one_match(r"^Endpoint (\S+), slack (-?[\d.]+)$", lines, path)
-    start = one_match(r"^Startpoint (\S+), ", lines, path)
-    rows = []
-    for line in lines[3:]:
-        if re.match(r"^\s+-?[\d.]+\s+(-?[\d.]+\s+)?(arrival|required|slack|input delay|output delay)", line):
-            continue
-        if re.match(r"^\s+-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ \(port\) \S+$", line):
-            continue
-        if not line.strip():
-            break
-        match = ROW.match(line)
-        if not match:
-            raise ReportError(f"unparsed line in {path}: {line.strip()}")
-        rows.append(match)
-    if not rows:
-        raise ReportError(f"no path rows in {path}")
-    # The first row is the launching register or macro unless the path starts at a port
-    depth = len(rows)
-    if "/" in start.group(1):
-        depth -= 1
-    return {
-        "end": end.group(1),
-        "slack": float(end.group(2)),
-        "start": start.group(1),
-        "depth": depth,
-    }
+    blocks = []
+    for line in lines:
+        if line.startswith("Endpoint "):
+            blocks.append([])
+        if blocks:
+            blocks[-1].append(line)
+    if not blocks:
+        raise ReportError(f"no paths in {path}")
+    paths = []
+    for block in blocks:
+        end = one_match(r"^Endpoint (\S+), slack (-?[\d.]+)$", block, path)
+        start = one_match(r"^Startpoint (\S+), ", block, path)
+        rows = []
+        for line in block[3:]:
+            if not line.strip():
+                continue
+            if re.match(r"^\s+-?[\d.]+\s+(-?[\d.]+\s+)?(arrival|required|slack|input delay|output delay)", line):
+                continue
+            if re.match(r"^\s+-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ \(port\) \S+$", line):
+                continue
+            match = ROW.match(line)
+            if not match:
+                raise ReportError(f"unparsed line in {path}: {line.strip()}")
+            rows.append(match)
+        if not rows:
+            raise ReportError(f"no path rows in {path} for {end.group(1)}")
+        # The first row is the launching register or macro unless the path starts at a port
+        depth = len(rows)
+        if "/" in start.group(1):
+            depth -= 1
+        paths.append({
+            "end": end.group(1),
+            "slack": float(end.group(2)),
+            "start": start.group(1),
+            "depth": depth,
+        })
+    return paths
 
 
 def parse_log(path):
@@ -150,8 +169,11 @@ def summarize(args, out, log_path, minutes):
         macro = one_match(r"^\s+(\d+)\s+([\d.]+)\s+" + re.escape(args.macro) + r"$",
                           read_report(os.path.join(out, "cells.rpt")), "cells.rpt")
         units = {}
-        for unit in args.units + ["ports"]:
-            units[unit] = parse_unit(os.path.join(out, f"unit_{unit}.rpt"))
+        for path in parse_paths(os.path.join(out, "units.rpt")):
+            units[unit_of(path["end"])] = path
+        missing = [unit for unit in args.units + ["ports"] if unit not in units]
+        if missing:
+            raise ReportError(f"no worst path for {', '.join(missing)} in units.rpt")
     except ReportError as error:
         print(f"synth: FAIL: {error}", file=sys.stderr)
         return 1

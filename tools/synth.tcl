@@ -73,6 +73,10 @@ foreach dir $includes {
 read_rtl {*}$read_words $sources
 link_design $top
 
+# Build the buffer trees of wide nets into the netlist, so that the path reports time them as
+# layout will, rather than leaving them to placement
+set_layout_estimate -figures {hand_over 0}
+
 # Constraints
 foreach sdc $sdc_files {
   read_sdc $sdc
@@ -112,18 +116,51 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 
-# Report the worst path of each unit in full
-foreach unit $units {
-  set report $out_dir/unit_$unit.rpt
-  if {![dict exists $worst_end $unit]} {
-    puts "synth: no timed endpoint in $unit"
+# Report the worst path of each failing register group (indexes dropped), up to 60 groups
+set handle [open $out_dir/endpoints.rpt r]
+set seen [dict create]
+set group_ends {}
+while {[gets $handle line] >= 0 && [llength $group_ends] < 60} {
+  if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> end_name end_slack]} {
     continue
   }
-  set end_name [dict get $worst_end $unit]
-  if {[string first / $end_name] >= 0} {
-    report_checks -to [get_pins $end_name] -digits 1 > $report
-  } else {
-    report_checks -to [get_ports $end_name] -digits 1 > $report
+  if {$end_slack >= 0} {
+    break
+  }
+  regsub -all {\[[0-9]+\]} [lindex [split $end_name \$] 0] {[]} group
+  if {![dict exists $seen $group]} {
+    dict set seen $group 1
+    lappend group_ends $end_name
   }
 }
+close $handle
+
+# Report one worst path for each group of endpoints and each unit
+proc end_objects {names} {
+  set objects {}
+  foreach name $names {
+    if {[string first / $name] >= 0} {
+      set objects [concat $objects [get_pins $name]]
+    } else {
+      set objects [concat $objects [get_ports $name]]
+    }
+  }
+  return $objects
+}
+if {[llength $group_ends] > 0} {
+  report_checks -to [end_objects $group_ends] -path_count [llength $group_ends] -digits 1 > $out_dir/groups.rpt
+} else {
+  close [open $out_dir/groups.rpt w]
+}
+
+# Report the worst path of each unit in full
+set unit_ends {}
+foreach unit $units {
+  if {[dict exists $worst_end $unit]} {
+    lappend unit_ends [dict get $worst_end $unit]
+  } else {
+    puts "synth: no timed endpoint in $unit"
+  }
+}
+report_checks -to [end_objects $unit_ends] -path_count [llength $unit_ends] -digits 1 > $out_dir/units.rpt
 puts "synth: reports written to $out_dir"
