@@ -125,6 +125,7 @@ module ard_sch_row (
 
   integer e;
   integer k;
+  integer slot;
   genvar g;
 
   // Banks a pending refresh needs
@@ -264,58 +265,81 @@ module ard_sch_row (
     r1_idx_q  <= r1_idx;
   end
 
-  // Rotate the groups each cycle so that equal keys take turns
+  // Rotate the group priority each cycle so that equal keys take turns. Groups at or above the
+  // rotation point get a low tie-break bit, which gives the order of a rotated list without
+  // moving any key.
   reg [GSEL_W-1:0] rot_q;
+  reg [GRPS_PAD-1:0] rot_first_q;
+  wire [GSEL_W-1:0] rot_next = rot_q + 1'b1;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rot_q <= {GSEL_W{1'b0}};
-    else rot_q <= rot_q + 1'b1;
+    if (!rst_n) begin
+      rot_q <= {GSEL_W{1'b0}};
+      rot_first_q <= {GRPS_PAD{1'b1}};
+    end else begin
+      rot_q <= rot_next;
+      for (slot = 0; slot < GRPS_PAD; slot = slot + 1) begin
+        rot_first_q[slot] <= (slot[GSEL_W-1:0] >= rot_next);
+      end
+    end
   end
 
-  wire [GRPS_PAD-1:0] pad_valid = {{(GRPS_PAD - GRPS) {1'b0}}, r1_valid_q};
-  wire [GRPS_PAD*KEY_W-1:0] pad_key = {{((GRPS_PAD - GRPS) * KEY_W) {1'b0}}, r1_key_q};
-  wire [GRPS_PAD-1:0] rot_valid;
-  wire [GRPS_PAD*KEY_W-1:0] rot_key;
-  generate
-    for (g = 0; g < GRPS_PAD; g = g + 1) begin : g_rot
-      localparam [GSEL_W-1:0] SLOT = g;
-      wire [GSEL_W-1:0] src = SLOT + rot_q;
-      assign rot_valid[g] = pad_valid[src];
-      assign rot_key[g*KEY_W+:KEY_W] = pad_key[src*KEY_W+:KEY_W];
+  // Check each group winner against the bank summaries while the final pick runs
+  reg [GRPS_PAD-1:0] grp_valid;
+  reg [GRPS_PAD*(KEY_W+1)-1:0] grp_key;
+  reg [GRPS_PAD-1:0] grp_open;
+  reg [GRPS_PAD-1:0] grp_go;
+  reg [GRPS_PAD-1:0] grp_ref_need;
+  reg [ARD_BANK_W-1:0] gb;
+  reg grp_stale;
+  reg grp_ref_block;
+  reg grp_ban;
+  always @* begin
+    grp_valid = {GRPS_PAD{1'b0}};
+    grp_key = {(GRPS_PAD * (KEY_W + 1)) {1'b0}};
+    grp_open = {GRPS_PAD{1'b0}};
+    grp_go = {GRPS_PAD{1'b0}};
+    grp_ref_need = {GRPS_PAD{1'b0}};
+    for (k = 0; k < GRPS; k = k + 1) begin
+      gb = r1_bank_q[k*ARD_BANK_W+:ARD_BANK_W];
+      grp_valid[k] = r1_valid_q[k];
+      grp_key[k*(KEY_W+1)+:KEY_W+1] = {r1_key_q[k*KEY_W+:KEY_W], rot_first_q[k]};
+      grp_open[k] = bank_open[gb];
+      grp_ref_need[k] = ref_need[gb];
+      // Skip a winner whose hit flag lags an activate of its own row
+      grp_stale = bank_open[gb] && (bank_open_row[gb*ARD_ROW_W+:ARD_ROW_W] ==
+          r1_row_q[k*ARD_ROW_W+:ARD_ROW_W]);
+      grp_ref_block = !bank_open[gb] && ref_req && ref_urgent && ref_need[gb];
+      // Recheck the due-read ban with summaries one cycle newer than stage one saw
+      grp_ban = live_due_hit[gb] || (bank_due_miss[gb] && !r1_key_q[k*KEY_W+KEY_W-1]);
+      grp_go[k] = !grp_stale && !grp_ref_block && !grp_ban;
     end
-  endgenerate
+  end
 
   // Pick the rank winner
   wire r2_valid;
-  wire [GSEL_W-1:0] r2_slot;
-  wire [KEY_W-1:0] r2_key;
+  wire [GSEL_W-1:0] r2_grp;
+  wire [KEY_W:0] r2_key;
   ard_sch_pick #(
       .N(GRPS_PAD),
       .IDX_W(GSEL_W),
-      .KEY_W(KEY_W)
+      .KEY_W(KEY_W + 1)
   ) u_final (
-      .req_valid(rot_valid),
-      .req_key(rot_key),
+      .req_valid(grp_valid),
+      .req_key(grp_key),
       .pick_valid(r2_valid),
-      .pick_idx(r2_slot),
+      .pick_idx(r2_grp),
       .pick_key(r2_key)
   );
 
-  wire [GSEL_W-1:0] r2_grp = r2_slot + rot_q;
   wire [GRPS_PAD*ARD_BANK_W-1:0] pad_bank = {{((GRPS_PAD - GRPS) * ARD_BANK_W) {1'b0}}, r1_bank_q};
   wire [GRPS_PAD*ARD_ROW_W-1:0] pad_row = {{((GRPS_PAD - GRPS) * ARD_ROW_W) {1'b0}}, r1_row_q};
   wire [ARD_BANK_W-1:0] r2_bank = pad_bank[r2_grp*ARD_BANK_W+:ARD_BANK_W];
   wire [ARD_ROW_W-1:0] r2_row = pad_row[r2_grp*ARD_ROW_W+:ARD_ROW_W];
   wire [GRPS_PAD*GRP_W-1:0] pad_idx = {{((GRPS_PAD - GRPS) * GRP_W) {1'b0}}, r1_idx_q};
   wire [ENT_W-1:0] r2_entry = {r2_grp, pad_idx[r2_grp*GRP_W+:GRP_W]};
-  wire r2_open = bank_open[r2_bank];
-
-  // Skip a winner whose hit flag lags an activate of its own row
-  wire r2_stale = r2_open && (bank_open_row[r2_bank*ARD_ROW_W+:ARD_ROW_W] == r2_row);
-  wire r2_ref_block = !r2_open && ref_req && ref_urgent && ref_need[r2_bank];
-  // Recheck the due-read ban with summaries one cycle newer than stage one saw
-  wire r2_ban = live_due_hit[r2_bank] || (bank_due_miss[r2_bank] && !r2_key[KEY_W-1]);
-  wire entry_go = r2_valid && !r2_stale && !r2_ref_block && !r2_ban;
-  wire entry_urgent = r2_key[KEY_W-1];
+  wire r2_open = grp_open[r2_grp];
+  wire entry_go = r2_valid && grp_go[r2_grp];
+  wire entry_urgent = r2_key[KEY_W];
 
   // Prepare the refresh command
   wire [ARD_NBANK-1:0] ref_open = bank_open & ref_need;
@@ -348,7 +372,7 @@ module ard_sch_row (
 
   // Refresh early only where no entry waits, or when the banks are already closed
   wire ref_allowed = ref_req && (ref_urgent || !(|(bank_pend & ref_need)) ||
-      (!ref_any_open && !(r2_valid && ref_need[r2_bank])));
+      (!ref_any_open && !(r2_valid && grp_ref_need[r2_grp])));
 
   // Close idle banks under the timer and closed policies
   reg idle_valid;
