@@ -1,4 +1,4 @@
-// Priority pick tree
+// Priority pick
 
 module ard_sch_pick #(
     parameter N     = 8,
@@ -12,41 +12,45 @@ module ard_sch_pick #(
     output [  KEY_W-1:0] pick_key
 );
 
-  localparam NODES = 2 * N - 1;
-
-  wire [      NODES-1:0] node_valid;
-  wire [NODES*KEY_W-1:0] node_key;
-  wire [NODES*IDX_W-1:0] node_idx;
-
   genvar i;
+  genvar j;
 
-  // Place requests at the leaves
+  // Compare every pair of requests at once, so the pick takes one compare and an AND tree
+  // instead of a compare per tree level. A request wins when it holds the larger key against
+  // every other request, and breaks a tie against a higher index only.
+  wire [N-1:0] win;
   generate
-    for (i = 0; i < N; i = i + 1) begin : g_leaf
-      assign node_valid[N-1+i] = req_valid[i];
-      assign node_key[(N-1+i)*KEY_W+:KEY_W] = req_key[i*KEY_W+:KEY_W];
-      localparam [IDX_W-1:0] LEAF_IDX = i;
-      assign node_idx[(N-1+i)*IDX_W+:IDX_W] = LEAF_IDX;
+    for (i = 0; i < N; i = i + 1) begin : g_req
+      wire [KEY_W-1:0] own_key = req_key[i*KEY_W+:KEY_W];
+      wire [N-1:0] beats;
+      for (j = 0; j < N; j = j + 1) begin : g_other
+        if (j < i) begin : g_lower
+          assign beats[j] = !req_valid[j] || (own_key > req_key[j*KEY_W+:KEY_W]);
+        end else if (j > i) begin : g_higher
+          assign beats[j] = !req_valid[j] || (own_key >= req_key[j*KEY_W+:KEY_W]);
+        end else begin : g_self
+          assign beats[j] = 1'b1;
+        end
+      end
+      assign win[i] = req_valid[i] && (&beats);
     end
   endgenerate
 
-  // Keep the larger key, the lower index on a tie
-  generate
-    for (i = 0; i < N - 1; i = i + 1) begin : g_node
-      wire             left_valid = node_valid[2*i+1];
-      wire             right_valid = node_valid[2*i+2];
-      wire [KEY_W-1:0] left_key = node_key[(2*i+1)*KEY_W+:KEY_W];
-      wire [KEY_W-1:0] right_key = node_key[(2*i+2)*KEY_W+:KEY_W];
-      wire             take_left = left_valid && (!right_valid || left_key >= right_key);
-      assign node_valid[i] = left_valid || right_valid;
-      assign node_key[i*KEY_W+:KEY_W] = take_left ? left_key : right_key;
-      assign node_idx[i*IDX_W+:IDX_W] = take_left ? node_idx[(2*i+1)*IDX_W+:IDX_W] :
-          node_idx[(2*i+2)*IDX_W+:IDX_W];
+  // Encode the one-hot winner
+  reg [IDX_W-1:0] win_idx;
+  reg [KEY_W-1:0] win_key;
+  integer n;
+  always @* begin
+    win_idx = {IDX_W{1'b0}};
+    win_key = {KEY_W{1'b0}};
+    for (n = 0; n < N; n = n + 1) begin
+      win_idx = win_idx | ({IDX_W{win[n]}} & n[IDX_W-1:0]);
+      win_key = win_key | ({KEY_W{win[n]}} & req_key[n*KEY_W+:KEY_W]);
     end
-  endgenerate
+  end
 
-  assign pick_valid = node_valid[0];
-  assign pick_key   = node_key[0+:KEY_W];
-  assign pick_idx   = node_idx[0+:IDX_W];
+  assign pick_valid = |req_valid;
+  assign pick_idx   = win_idx;
+  assign pick_key   = win_key;
 
 endmodule
