@@ -355,9 +355,15 @@ module ard_sch_col (
   reg [WQ_GRPS-1:0] s2_wq_valid;
   reg [ARD_RQ_W-1:0] s2_rq_entry;
   reg [ARD_WQ_W-1:0] s2_wq_entry;
+  reg [RQ_GRPS-1:0] s2_rq_keep_open;
+  reg [WQ_GRPS-1:0] s2_wq_keep_open;
+  reg [RB_W-1:0] s2_group_rb;
   always @* begin
     for (k = 0; k < RQ_GRPS; k = k + 1) begin
       s2_rq_entry = {k[GRP_W-1:0], s1_rq_idx_q[k*GRP_W+:GRP_W]};
+      // Decide auto-precharge for every group winner ahead of the final pick
+      s2_group_rb = {txq_rq_rank[s2_rq_entry], txq_rq_bank[s2_rq_entry*ARD_BANK_W+:ARD_BANK_W]};
+      s2_rq_keep_open[k] = sch_hit_multi[s2_group_rb] || sch_bank_fresh[s2_group_rb];
       s2_rq_valid[k] = s1_rq_valid_q[k] && !s1_wr_q && txq_rq_valid[s2_rq_entry] &&
           txq_rq_ready[s2_rq_entry] && txq_rq_hit[s2_rq_entry] && !rq_sel_busy_q[s2_rq_entry] &&
           bnk_rd_soon[s1_rq_rb_q[k*RB_W+:RB_W]] &&
@@ -365,6 +371,8 @@ module ard_sch_col (
     end
     for (k = 0; k < WQ_GRPS; k = k + 1) begin
       s2_wq_entry = {k[GRP_W-2:0], s1_wq_idx_q[k*GRP_W+:GRP_W]};
+      s2_group_rb = {txq_wq_rank[s2_wq_entry], txq_wq_bank[s2_wq_entry*ARD_BANK_W+:ARD_BANK_W]};
+      s2_wq_keep_open[k] = sch_hit_multi[s2_group_rb] || sch_bank_fresh[s2_group_rb];
       s2_wq_valid[k] = s1_wq_valid_q[k] && s1_wr_q && txq_wq_valid[s2_wq_entry] &&
           txq_wq_ready[s2_wq_entry] && txq_wq_hit[s2_wq_entry] && !wq_sel_busy_q[s2_wq_entry] &&
           bnk_wr_soon[s1_wq_rb_q[k*RB_W+:RB_W]];
@@ -415,7 +423,6 @@ module ard_sch_col (
       txq_rq_row[s2_rq_idx*ARD_ROW_W+:ARD_ROW_W];
   wire [ARD_COL_W-1:0] s2_col = s1_wr_q ? txq_wq_col[s2_wq_idx*ARD_COL_W+:ARD_COL_W] :
       txq_rq_col[s2_rq_idx*ARD_COL_W+:ARD_COL_W];
-  wire [RB_W-1:0] s2_rb = {s2_rank, s2_bank};
 
   // Register the column candidate
   always @(posedge clk or negedge rst_n) begin
@@ -441,8 +448,8 @@ module ard_sch_col (
       sch_col_colad <= s2_col;
       // Every hit of a bank is to its open row, so a single hit is the last one to that row. The
       // count is not yet complete on a bank activated a cycle ago, so that bank stays open.
-      sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) && !sch_hit_multi[s2_rb] &&
-          !sch_bank_fresh[s2_rb];
+      sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) &&
+          !(s1_wr_q ? s2_wq_keep_open[s2_wq_pick_grp] : s2_rq_keep_open[s2_rq_pick_grp]);
       sch_col_tag <= {ARD_TAG_PORT, txq_rq_rbl[s2_rq_idx*ARD_RBL_W+:ARD_RBL_W]};
       sch_col_wbl <= txq_wq_wbl[s2_wq_idx*ARD_WBL_W+:ARD_WBL_W];
       sch_col_mask <= txq_wq_mask[s2_wq_idx*ARD_MASK_W+:ARD_MASK_W];
