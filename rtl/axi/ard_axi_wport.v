@@ -324,6 +324,10 @@ module ard_axi_wport (
 
   assign bq_pop = bq_valid && ({2'd0, bq_nacc} <= vis_count_q) && (!b_valid_q || s_bready);
 
+  // Form both counts ahead of the pop, which arrives late from BREADY
+  wire [9:0] vis_count_keep = vis_count_q + {9'd0, txq_wr_vis};
+  wire [9:0] vis_count_pop = vis_count_keep - {2'd0, bq_nacc};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vis_count_q <= 10'd0;
@@ -331,7 +335,7 @@ module ard_axi_wport (
       b_id_q      <= 8'd0;
       b_resp_q    <= 2'd0;
     end else begin
-      vis_count_q <= vis_count_q + {9'd0, txq_wr_vis} - (bq_pop ? {2'd0, bq_nacc} : 10'd0);
+      vis_count_q <= bq_pop ? vis_count_pop : vis_count_keep;
       if (bq_pop) begin
         b_valid_q <= 1'b1;
         b_id_q    <= bq_head[17:10];
