@@ -186,28 +186,38 @@ module ard_axi_wbuf (
 
   assign axi_wb_rd_data = wb_rd_data[{dp_beat_q, 7'd0}+:128];
 
-  // Per-slice W beat arbiters, merge writes first
+  // Per-slice W beat arbiters, merge writes first. Each slice takes the first requesting port
+  // after its last grant, found as the lowest request above that port, else the lowest request,
+  // and steers its RAM write by the one-hot grant.
   reg     [ 7:0] wb_gnt;
   reg     [ 3:0] wb_found;
   reg     [11:0] wb_rr_q;
   reg     [11:0] wb_pick;
-  reg     [ 2:0] wb_idx;
+  reg     [31:0] wb_hot;
+  reg     [ 7:0] wb_req;
+  reg     [ 7:0] wb_above;
+  reg     [ 7:0] wb_first;
   integer        slice;
-  integer        step;
+  integer        req_port;
 
   always @(*) begin
     wb_gnt   = 8'd0;
     wb_found = 4'd0;
     wb_pick  = 12'd0;
+    wb_hot   = 32'd0;
     for (slice = 0; slice < 4; slice = slice + 1) begin
-      for (step = 1; step <= 8; step = step + 1) begin
-        wb_idx = wb_rr_q[slice*3+:3] + step[2:0];
-        if (!wb_found[slice] && wp_wb_valid[wb_idx] && (wp_wb_beat[wb_idx*2+:2] == slice[1:0]) &&
-            !(mg_wr_valid_q && (mg_wr_beat_q == slice[1:0]))) begin
-          wb_found[slice]     = 1'b1;
-          wb_pick[slice*3+:3] = wb_idx;
-          wb_gnt[wb_idx]      = 1'b1;
-        end
+      for (req_port = 0; req_port < 8; req_port = req_port + 1) begin
+        wb_req[req_port] = wp_wb_valid[req_port] && (wp_wb_beat[req_port*2+:2] == slice[1:0]) &&
+            !(mg_wr_valid_q && (mg_wr_beat_q == slice[1:0]));
+        wb_above[req_port] = wb_req[req_port] && (req_port[2:0] > wb_rr_q[slice*3+:3]);
+      end
+      wb_first = (|wb_above) ? wb_above : wb_req;
+      wb_first = wb_first & ~(wb_first - 8'd1);
+      wb_found[slice] = |wb_req;
+      wb_hot[slice*8+:8] = wb_first;
+      wb_gnt = wb_gnt | wb_first;
+      for (req_port = 0; req_port < 8; req_port = req_port + 1) begin
+        wb_pick[slice*3+:3] = wb_pick[slice*3+:3] | ({3{wb_first[req_port]}} & req_port[2:0]);
       end
     end
   end
@@ -231,12 +241,28 @@ module ard_axi_wbuf (
   generate
     for (beat = 0; beat < 4; beat = beat + 1) begin : g_slice
       wire slice_mg_wr = mg_wr_valid_q && (mg_wr_beat_q == beat);
-      wire [2:0] slice_port = wb_pick[beat*3+:3];
+      wire [7:0] slice_hot = wb_hot[beat*8+:8];
+      reg [6:0] slice_port_line;
+      reg [15:0] slice_port_strb;
+      reg [127:0] slice_port_data;
+      integer src;
+
+      // Steer the granted port's beat
+      always @(*) begin
+        slice_port_line = 7'd0;
+        slice_port_strb = 16'd0;
+        slice_port_data = 128'd0;
+        for (src = 0; src < 8; src = src + 1) begin
+          slice_port_line = slice_port_line | ({7{slice_hot[src]}} & wp_wb_line[src*7+:7]);
+          slice_port_strb = slice_port_strb | ({16{slice_hot[src]}} & wp_wb_strb[src*16+:16]);
+          slice_port_data = slice_port_data | ({128{slice_hot[src]}} & wp_wb_data[src*128+:128]);
+        end
+      end
+
       wire slice_wr_en = slice_mg_wr || wb_found[beat];
-      wire [6:0] slice_wr_addr = slice_mg_wr ? mg_dst_q : wp_wb_line[{3'd0, slice_port}*6'd7+:7];
-      wire [  15:0] slice_wr_be = slice_mg_wr ? mg_mask_q[beat*16+:16] : wp_wb_strb[{slice_port, 4'd0}+:16];
-      wire [ 127:0] slice_wr_data = slice_mg_wr ? wb_rd_data[beat*128+:128] :
-          wp_wb_data[{slice_port, 7'd0}+:128];
+      wire [6:0] slice_wr_addr = slice_mg_wr ? mg_dst_q : slice_port_line;
+      wire [15:0] slice_wr_be = slice_mg_wr ? mg_mask_q[beat*16+:16] : slice_port_strb;
+      wire [127:0] slice_wr_data = slice_mg_wr ? wb_rd_data[beat*128+:128] : slice_port_data;
       wire slice_dp_rd = dp_wb_rd_en && (dp_wb_rd_beat == beat);
       wire slice_mg_rd = mg_rd && (mg_rd_beat_q == beat);
       wire slice_fw_rd = fw_rd && (fw_rd_beat_q == beat);
