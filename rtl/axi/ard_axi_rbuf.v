@@ -67,14 +67,19 @@ module ard_axi_rbuf (
     end
   end
 
-  // Look up the beat each port needs next
+  // Look up the beat each port needs next. The line is read first and the beat last, because
+  // the beat index arrives late through the burst-length setting.
   reg [7:0] rb_ready;
   reg [7:0] rb_err;
+  reg [3:0] lk_valid;
+  reg [3:0] lk_err;
 
   always @(*) begin
     for (port = 0; port < 8; port = port + 1) begin
-      rb_ready[port] = rb_valid_q[{rp_lk_line[port*7+:7], rp_lk_beat[port*2+:2]}];
-      rb_err[port]   = rb_err_q[{rp_lk_line[port*7+:7], rp_lk_beat[port*2+:2]}];
+      lk_valid = rb_valid_q[rp_lk_line[port*7+:7]*4+:4];
+      lk_err = rb_err_q[rp_lk_line[port*7+:7]*4+:4];
+      rb_ready[port] = lk_valid[rp_lk_beat[port*2+:2]];
+      rb_err[port] = lk_err[rp_lk_beat[port*2+:2]];
     end
   end
 
