@@ -170,15 +170,15 @@ module ard_qos (
     end
   endgenerate
 
-  // Offer eligible ports while the insert register can load
+  // Offer eligible ports. The arbiters take the late insert-register load last.
   assign rd_load = !qos_rd_ins_valid || txq_rd_ins_ready;
   assign wr_load = !qos_wr_ins_valid || txq_wr_ins_ready;
 
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      rd_offer[port] = seq_running && rd_load && axi_rd_valid[port] && bucket_ok[port] && rd_limit_ok[port] &&
+      rd_offer[port] = seq_running && axi_rd_valid[port] && bucket_ok[port] && rd_limit_ok[port] &&
                        ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_any : rq_free_shared);
-      wr_offer[port] = seq_running && wr_load && axi_wr_valid[port] && bucket_ok[port] && wq_free_any;
+      wr_offer[port] = seq_running && axi_wr_valid[port] && bucket_ok[port] && wq_free_any;
     end
   end
 
@@ -186,6 +186,7 @@ module ard_qos (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (rd_offer),
+      .arb_take     (rd_load),
       .csr_qos_class(csr_qos_class),
       .arb_grant    (rd_grant)
   );
@@ -194,6 +195,7 @@ module ard_qos (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (wr_offer),
+      .arb_take     (wr_load),
       .csr_qos_class(csr_qos_class),
       .arb_grant    (wr_grant)
   );

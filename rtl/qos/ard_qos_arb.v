@@ -4,6 +4,7 @@ module ard_qos_arb (
     input                clk,
     input                rst_n,
     input      [    7:0] arb_req,
+    input                arb_take,
     input      [8*2-1:0] csr_qos_class,
     output reg [    7:0] arb_grant
 );
@@ -46,21 +47,24 @@ module ard_qos_arb (
   end
 
   // Grant the highest class present
+  // Pick among the requests, then let the late take signal gate the grant
+  reg [ARD_NPORT-1:0] pick;
   always @(*) begin
     if (|rt_req) begin
-      arb_grant = rr_pick(rt_req, rt_next_q);
+      pick = rr_pick(rt_req, rt_next_q);
     end else if (|ll_req) begin
-      arb_grant = rr_pick(ll_req, ll_next_q);
+      pick = rr_pick(ll_req, ll_next_q);
     end else begin
-      arb_grant = rr_pick(be_req, be_next_q);
+      pick = rr_pick(be_req, be_next_q);
     end
+    arb_grant = pick & {ARD_NPORT{arb_take}};
   end
 
   // Encode the winner
   always @(*) begin
     grant_idx = {ARD_PORT_W{1'b0}};
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      if (arb_grant[port]) begin
+      if (pick[port]) begin
         grant_idx = grant_idx | port[ARD_PORT_W-1:0];
       end
     end
@@ -72,12 +76,14 @@ module ard_qos_arb (
       rt_next_q <= {ARD_PORT_W{1'b0}};
       ll_next_q <= {ARD_PORT_W{1'b0}};
       be_next_q <= {ARD_PORT_W{1'b0}};
-    end else if (|rt_req) begin
-      rt_next_q <= grant_idx + 3'd1;
-    end else if (|ll_req) begin
-      ll_next_q <= grant_idx + 3'd1;
-    end else if (|be_req) begin
-      be_next_q <= grant_idx + 3'd1;
+    end else if (arb_take) begin
+      if (|rt_req) begin
+        rt_next_q <= grant_idx + 3'd1;
+      end else if (|ll_req) begin
+        ll_next_q <= grant_idx + 3'd1;
+      end else if (|be_req) begin
+        be_next_q <= grant_idx + 3'd1;
+      end
     end
   end
 
