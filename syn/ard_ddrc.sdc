@@ -25,12 +25,12 @@ set_output_delay -clock clk -max 550 $axi_out
 set_output_delay -clock clk -min 10 $axi_out
 
 # APB ports
-# max: the APB bridge decodes PSEL and drives PWDATA through a few gates behind its register
-set_input_delay -clock clk -max 700 $apb_in
+# max: the APB bridge launches PSEL, PADDR and PWDATA from its registers across the same fabric as AXI
+set_input_delay -clock clk -max 550 $apb_in
 # min: a bridge register beside the port
 set_input_delay -clock clk -min 30 $apb_in
 # max: the bridge muxes PRDATA from several slaves before its register
-set_output_delay -clock clk -max 700 $apb_out
+set_output_delay -clock clk -max 650 $apb_out
 # min: the bridge register beside the port
 set_output_delay -clock clk -min 10 $apb_out
 
