@@ -285,14 +285,29 @@ upper bound.
      - 5
      - 5
      - 5
-   * - **Total, ECC off, one outstanding real-time read**
+   * - **Total, ECC off, one outstanding real-time read, two ranks**
      -
      - **D + 290**
      - **D + 214**
      - **D + 131**
+   * - **Total, ECC off, one outstanding real-time read, one rank**
+     -
+     - **D + 284**
+     - **D + 208**
+     - **D + 125**
 
 The precharge-activate term takes the write recovery (WDLAT + B + WR), which exceeds the remaining RAS at
 every operating point, then RPPB, a full FAW wait and RCD.
+
+The front-end term holds while the port has at most four real-time reads outstanding, because four read
+entries are kept for real-time reads and each port has a quota of four return-buffer lines. A refresh at the
+postponement limit can close a row that was just opened for the due read. The read then pays the remaining
+RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers, because the first
+activate of that row is not counted anywhere else.
+
+A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
+writes that write waits for. No other write counts as due, so a write that blocks some other read never holds
+the due read's bank open.
 
 Further terms are added for the cases below.
 
@@ -330,8 +345,10 @@ A new write to a line is held at insert while a read of that line waits for a wr
 dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term
 covers.
 
-The real-time read latency test and the formal deadline property are not yet part of the regression. See the
-known issues in the README.
+The ``top_rt_*`` cases of ``make test`` check every real-time read against this bound, computed in the
+testbench from the programmed set, at deadline 0 and 128, with one and two ranks, all-bank and per-bank
+refresh, and at the 575 MHz and 400 MHz sets. The formal deadline proof of ``make formal`` covers the
+scheduler and bank unit at one rank and four banks.
 
 Open points of the microarchitecture
 ------------------------------------
