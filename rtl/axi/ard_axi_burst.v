@@ -24,16 +24,21 @@ module ard_axi_burst (
   wire burst_len_wrap_ok = (burst_len == 8'd1) || (burst_len == 8'd3) || (burst_len == 8'd7) ||
       (burst_len == 8'd15);
 
-  // Highest byte the burst touches
-  wire [33:0] burst_top_incr = {1'b0, burst_addr[32:12], burst_last_lo[11:0]};
+  // Highest byte the burst touches. An INCR burst stays in its 4 KB page, so its top is compared
+  // with the limit page by page and only the low part waits on the add.
   wire [33:0] burst_top_wrap = {1'b0, burst_addr | {21'd0, burst_wmask}};
-  wire [33:0] burst_top = burst_wrap ? burst_top_wrap : burst_top_incr;
+  wire [21:0] burst_page = {1'b0, burst_addr[32:12]};
+  wire burst_page_above = burst_page > map_data_limit[33:12];
+  wire burst_page_same = burst_page == map_data_limit[33:12];
+  wire burst_incr_past = burst_page_above ||
+      (burst_page_same && (burst_last_lo[11:0] >= map_data_limit[11:0]));
+  wire burst_wrap_past = burst_top_wrap >= map_data_limit;
 
   // Protocol errors answer SLVERR, addresses past the limit DECERR
   wire burst_slverr = (burst_type != ARD_AXI_INCR && burst_type != ARD_AXI_WRAP) ||
       (burst_size > 3'd4) || (!burst_wrap && burst_last_lo[12]) ||
       (burst_wrap && (!burst_len_wrap_ok || (burst_addr[11:0] != burst_aligned)));
-  wire burst_decerr = (burst_top >= map_data_limit);
+  wire burst_decerr = burst_wrap ? burst_wrap_past : burst_incr_past;
 
   assign burst_resp = burst_slverr ? ARD_RESP_SLVERR :
       (burst_decerr ? ARD_RESP_DECERR : ARD_RESP_OKAY);
