@@ -325,9 +325,11 @@ module ard_axi_wport (
   reg  [7:0] b_id_q;
   reg  [1:0] b_resp_q;
   wire [7:0] bq_nacc = bq_head[7:0];
-  wire [9:0] vis_avail = vis_count_q - (vis_pop_q ? {2'd0, vis_pop_nacc_q} : 10'd0);
+  wire [7:0] vis_pending = vis_pop_q ? vis_pop_nacc_q : 8'd0;
+  wire [9:0] vis_avail = vis_count_q - {2'd0, vis_pending};
+  wire vis_enough = ({3'd0, bq_nacc} + {3'd0, vis_pending}) <= {1'b0, vis_count_q};
 
-  assign bq_pop = bq_valid && ({2'd0, bq_nacc} <= vis_avail) && (!b_valid_q || s_bready);
+  assign bq_pop = bq_valid && vis_enough && (!b_valid_q || s_bready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
