@@ -67,6 +67,7 @@ reported but not counted. `ONLY=regex` runs part of the list and `SIMS=sim` skip
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the simulation and synthesis builds |
 | `make elab` | Elaboration check of the synthesis build: no latch, loop, undriven or multiply driven net |
+| `make synth` | Synthesis of the full design for ASAP7 with its timing, area and macro figures (needs `FLOW_HOME`; not run in CI) |
 | `make test` | The regression in `dv/tests/cases/regress.txt` |
 | `make coverage` | Line, branch and cover-point coverage in Verilator over the same list (90% target) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
@@ -89,6 +90,26 @@ test plan's timing set at 575 MHz and ECC off.
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.2% (67.1% in Verilator) | `top_util_rand` |
 | Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
 
+## Synthesis
+
+`make synth` synthesizes the full-size design from `rtl/ard_ddrc_syn.f` for ASAP7 at the slow corner (SS
+library, RVT cells) with one 1.739 ns clock. The queues and buffers map through `ard_ram_1r1w` to 16
+register-file macros (`fakeregfile_128x64`), whose Liberty and LEF views are read in place from the
+layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sdc`, and before placement
+`syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
+tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
+cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
+describes the reports.
+
+| Figure (`make synth`) | Value |
+|---|---|
+| Worst setup slack, layout estimate of the synthesis tool | +17 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -71.2 ps (10 register groups below zero, see known issues) |
+| Cells, of which registers | 302,429, of which 47,963 |
+| Cell area, macros included | 46,490 um2 |
+| Register-file macros | 16 (4,403 um2) |
+| Run time | 6.3 minutes on two threads |
+
 ## Known issues
 
 | Item | Reason |
@@ -99,7 +120,8 @@ test plan's timing set at 575 MHz and ECC off.
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
 | Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
-| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns, but with an ideal clock and wires by fan-out ten register groups still miss by up to 71 ps: the R burst address and line FIFOs of `ard_axi_rport` behind the return-buffer grant (-71 ps), the activate timers of `ard_bnk` behind the precharge timers (-33 ps), R data behind RREADY (-26 ps), the column fields of `ard_sch_col` behind the final pick (-24 ps), and the write-buffer mask, AW response, AR info and allocation paths of `ard_axi` (-16 ps to -1 ps). The inline ECC unit is not built, so its cache and correction paths are not timed |
+| Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure or equivalence proof exists yet |
 | Read order per port | Every R burst of a port is returned in AR order, whatever its ID. This is legal but lets a slow read hold back later reads with other IDs on the same port |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
