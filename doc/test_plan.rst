@@ -156,7 +156,7 @@ Targets
      - ``make test`` case ``top_util_rand``
    * - Real-time 64 B read with seven ports saturating, ECC off and on
      - the bound in the design document
-     - not yet in the regression
+     - ``make test`` cases ``top_rt_*`` (ECC off only)
 
 Tests
 -----
@@ -173,6 +173,10 @@ that overlapped the read in time. The bus models fail on any other value, on a r
 requested, on a wrong RRESP, BRESP or RLAST, on per-ID order, and on a transaction left without a response
 at the end. The device model fails on every violation of the timing rules of the specification, on a command
 while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh interval out of its bounds.
+It also models power-down, self-refresh and the frequency change. It refuses any command but PDX or SRX
+in those states, checks XP, XSR and SR, suspends the refresh interval from SRE to SRX and restarts it at
+SRX, and accepts a frequency-change request only while every rank is in self-refresh and no data is due.
+From the acknowledge on, it checks every rule with the new set.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -215,6 +219,51 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
    * - ``top_freq_switch``
      - Random traffic while the controller switches to set 1, set 2 and back to set 0. A known issue until
        the frequency switch is built
+   * - ``top_rt_*``
+     - Port 0 is real-time and reads random 64 B lines, with one, two or four reads outstanding, while
+       ports 1 to 7 saturate the controller with row-missing reads, full and partial writes and same-line
+       write, read and write chains. Each entry sets the deadline (0 or 128), one or two ranks, all-bank
+       or per-bank refresh, the 575 MHz or 400 MHz set and the refresh limit. The testbench computes the
+       bound of the design document from the programmed set, checks every read from the AR handshake to
+       its last R beat against it, and prints the worst latency beside the bound. ``top_rt_mid_2r_ab_575``
+       and ``top_rt_d0_2rd_2r_ab_400`` also read the chain lines and add the blocking-write term, and
+       ``top_rt_mid_4rd_maxrd_575`` programs QOS_CFG.MAX_RD to the number of outstanding reads
+   * - ``top_rand_modes``
+     - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
+       or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes
+       with regulators. Seeds 1 to 6 take every value of every mode, and the test prints the modes it runs
+   * - ``top_qos_token``
+     - A regulated port (rate 16/256, depth 8) gets its full bucket at once, never more column commands
+       than the depth plus the tokens added since the flood began, and the programmed rate within one
+       access, with refresh off
+   * - ``top_qos_aging``
+     - A best-effort read on port 4 completes while the seven other ports saturate as low-latency ports,
+       within AGE + 63 x RC + the real-time bound at deadline 0
+   * - ``top_qos_max_rd``
+     - Port 5 with MAX_RD = 2 never has more than two reads between RD and the last data beat at the PHY
+   * - ``top_qos_ll_latency``
+     - Latency of a low-latency port under best-effort saturation, printed, and lower on average than
+       the best-effort ports'
+   * - ``top_id_return``
+     - A row-hit read with ID 2 returns ahead of an older row-missing read with ID 1 on one port, a later
+       ID 1 hit still returns after the older ID 1 read, and no R burst is interleaved
+   * - ``top_freq_multi``, ``top_freq_multi_2r``
+     - Six switches among the three sets under random traffic on all eight ports, one and two ranks.
+       STATUS, INT_STATUS.FREQ_DONE and the device's set follow each switch, and nothing is lost or
+       duplicated
+   * - ``top_freq_ref_rt``
+     - A switch started while per-bank refreshes sit at the postponement limit and a real-time read is
+       10 cycles from its deadline. The read meets its bound and no refresh rule is broken
+   * - ``top_freq_reset``
+     - Reset once the switch has raised the frequency-change request, accesses in the first cycle after
+       reset, initialization again and a data check
+   * - ``top_pwr_states``, ``top_pwr_states_2r``
+     - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
+       one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device
+       model checks XP, XSR, SR and the refresh interval
+   * - ``top_pwr_latency``
+     - Idle page-hit read latency with power-down off (at most 12 cycles beyond RDLAT) and on (at most
+       12 cycles plus the wake-up cost)
 
 .. list-table:: Unit tests
    :header-rows: 1

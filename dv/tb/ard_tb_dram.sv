@@ -120,6 +120,22 @@ module ard_tb_dram (
   string last_rule;
   string rule_log[$];
   int n_cmd[16];
+  int rank_cmds[NR];
+
+  // Power-state statistics per rank
+  longint t_pde[NR];
+  int pd_entries[NR];
+  int sr_entries[NR];
+  longint pd_cycles[NR];
+  longint sr_cycles[NR];
+  longint sr_min_stay[NR];
+  longint xsr_min_gap[NR];
+  longint xp_min_gap[NR];
+  bit wake_pending[NR];
+  int freq_changes;
+  int freq_aborts;
+  int freq_set_seen;
+  bit freq_no_ack;
   int rd_rank_log[$];
 
   initial begin
@@ -136,6 +152,18 @@ module ard_tb_dram (
     active_set = 0;
     cyc = 0;
     violations = 0;
+    freq_changes = 0;
+    freq_aborts = 0;
+    freq_no_ack = 0;
+    for (int r = 0; r < NR; r++) begin
+      pd_entries[r] = 0;
+      sr_entries[r] = 0;
+      pd_cycles[r] = 0;
+      sr_cycles[r] = 0;
+      sr_min_stay[r] = -1;
+      xsr_min_gap[r] = -1;
+      xp_min_gap[r] = -1;
+    end
     device_reset();
   end
 
@@ -217,6 +245,8 @@ module ard_tb_dram (
       t_srx[r] = NEVER;
       t_pdx[r] = NEVER;
       pstate[r] = 0;
+      t_pde[r] = NEVER;
+      wake_pending[r] = 0;
       for (int a = 0; a < 256; a++) mr[r][a] = 8'(a ^ 8'ha5 ^ r);
       ref_on[r] = 0;
     end
@@ -324,6 +354,23 @@ module ard_tb_dram (
     end
   endfunction
 
+  // Allow at most the interval whose phase differs between the controller's timer and this model
+  function automatic void sre_owed_check(input int r, input longint now, input string what);
+    longint elapsed;
+    int total_pb = 0;
+    if (!ref_on[r] || !ref_check_en || t(ARD_T_REFI) == 0 || now < ref_base_early[r]) return;
+    if (!ref_per_bank) begin
+      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFI);
+      need(elapsed - refs_ab[r] <= 1, "refresh owed at SRE", $sformatf("%s owing %0d all-bank refreshes", what,
+                                                                       elapsed - refs_ab[r]));
+    end else if (t(ARD_T_REFIPB) > 0) begin
+      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFIPB);
+      for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
+      need(elapsed - total_pb <= 1, "refresh owed at SRE", $sformatf("%s owing %0d per-bank refreshes", what,
+                                                                     elapsed - total_pb));
+    end
+  endfunction
+
   // Refresh lower bound at each refresh command
   function automatic void ref_pullin_check(input int r, input int pair, input longint now);
     longint elapsed;
@@ -364,6 +411,7 @@ module ard_tb_dram (
     need(init_seen, "command before init", what);
     need(r == 0 || (r == 1 && two_ranks), "rank", what);
     if (r > 1) return;
+    rank_cmds[r]++;
     need(!freq_active, "frequency change", $sformatf(
          "%s during the frequency-change handshake", what));
     if (org == ARD_ORG_8B) need(ba < 8 && bg == 0, "bank address", what);
@@ -375,6 +423,14 @@ module ard_tb_dram (
       need(code == ARD_CMD_PDX, "power-down", $sformatf("%s while in power-down", what));
     need(now - t_srx[r] >= t(ARD_T_XSR), "tXSR", what);
     need(now - t_pdx[r] >= t(ARD_T_XP), "tXP", what);
+    if (wake_pending[r] && code != ARD_CMD_SRX && code != ARD_CMD_PDX) begin
+      wake_pending[r] = 0;
+      if (t_srx[r] > t_pdx[r]) begin
+        if (xsr_min_gap[r] < 0 || now - t_srx[r] < xsr_min_gap[r]) xsr_min_gap[r] = now - t_srx[r];
+      end else begin
+        if (xp_min_gap[r] < 0 || now - t_pdx[r] < xp_min_gap[r]) xp_min_gap[r] = now - t_pdx[r];
+      end
+    end
     need(now >= busy_until[r], "tRFCab", $sformatf("%s during all-bank refresh", what));
     if (code == ARD_CMD_MRW) need(now - t_mrw[r] >= t(ARD_T_MRW), "tMRW", what);
     else need(now - t_mrw[r] >= t(ARD_T_MRD), "tMRD", what);
@@ -539,8 +595,11 @@ module ard_tb_dram (
                "%s, bank %0d", what, bb));
           need(now >= closed_ready[r][bb], "tRP before SRE", $sformatf("%s, bank %0d", what, bb));
         end
+        need(pstate[r] == 0, "SRE outside idle", what);
+        sre_owed_check(r, now, what);
         pstate[r] = 2;
         t_sre[r]  = now;
+        sr_entries[r]++;
       end
 
       ARD_CMD_SRX: begin
@@ -548,18 +607,28 @@ module ard_tb_dram (
         need(now - t_sre[r] >= t(ARD_T_SR), "tSR", what);
         pstate[r] = 0;
         t_srx[r]  = now;
+        sr_cycles[r] += now - t_sre[r];
+        if (sr_min_stay[r] < 0 || now - t_sre[r] < sr_min_stay[r]) sr_min_stay[r] = now - t_sre[r];
+        wake_pending[r] = 1;
+
+        // The device refreshes itself while in self-refresh, so the interval bounds restart at the exit
         if (ref_on[r]) ref_restart(r, now, now + t(ARD_T_XSR) + 64);
       end
 
       ARD_CMD_PDE: begin
         need(pstate[r] == 0, "PDE outside idle", what);
         pstate[r] = 1;
+        t_pde[r] = now;
+        pd_entries[r]++;
       end
 
       ARD_CMD_PDX: begin
         need(pstate[r] == 1, "PDX outside power-down", what);
+        need(now - t_pde[r] >= t(ARD_T_XP), "tXP PDE to PDX", what);
         pstate[r] = 0;
         t_pdx[r]  = now;
+        pd_cycles[r] += now - t_pde[r];
+        wake_pending[r] = 1;
       end
 
       default: ;
@@ -623,6 +692,9 @@ module ard_tb_dram (
     if (phy_init_start && !init_start_q) begin
       device_reset();
       init_start_t = now;
+
+      // Initialization brings the interface back to the set that the controller loads, set 0
+      active_set = 0;
     end
     init_start_q = phy_init_start;
     if (phy_init_start && now - init_start_t >= init_delay) begin
@@ -639,14 +711,30 @@ module ard_tb_dram (
     if (phy_freq_req && !freq_active && !phy_freq_ack) begin
       freq_active = 1;
       freq_req_t  = now;
+      freq_set_seen = phy_freq_set;
+      need(init_seen, "frequency change", "request before initialization");
+      need(phy_freq_set <= 2, "frequency change", $sformatf("request for set %0d", phy_freq_set));
+      need(rd_beat.size() == 0 && wr_exp_key.size() == 0, "frequency change",
+           "request with data still due on the bus");
       for (int r = 0; r < NR; r++)
       if (r == 0 || two_ranks)
         need(pstate[r] == 2, "frequency change", $sformatf(
              "request while rank %0d is not in self-refresh", r));
     end
-    if (freq_active && now - freq_req_t >= freq_delay) begin
+    if (!rst_n) begin
+      freq_active = 0;
+    end else if (freq_active && !phy_freq_req) begin
+      // Stay on the old set when the controller gives up waiting
+      freq_active = 0;
+      freq_aborts++;
+      $display("DRAM cycle %0d: frequency change to set %0d abandoned by the controller", now, freq_set_seen);
+    end else if (freq_active) begin
+      need(phy_freq_set == freq_set_seen, "frequency change", "target set changed during the handshake");
+    end
+    if (freq_active && !freq_no_ack && now - freq_req_t >= freq_delay) begin
       freq_active = 0;
       active_set  = phy_freq_set;
+      freq_changes++;
       phy_freq_ack <= 1;
       $display("DRAM cycle %0d: frequency change to set %0d", now, phy_freq_set);
     end

@@ -928,6 +928,11 @@ module tb;
     wait_idle(100000, "traffic across frequency switches");
   endtask
 
+  `include "ard_tb_tests_rt.svh"
+  `include "ard_tb_tests_qos.svh"
+  `include "ard_tb_tests_modes.svh"
+  `include "ard_tb_tests_pwr.svh"
+
   // Select and run the test
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -958,6 +963,21 @@ module tb;
       end
       "reset_mid": test_reset_mid();
       "freq_switch": test_freq_switch();
+      "rt_bound": test_rt_bound();
+      "rand_modes": test_rand_modes();
+      "qos_token": test_qos_token();
+      "qos_aging": test_qos_aging();
+      "qos_max_rd": test_qos_max_rd();
+      "qos_ll_latency": test_qos_ll_latency();
+      "id_return": test_id_return();
+      "freq_multi": test_freq_multi();
+      "freq_ref_rt": test_freq_ref_rt();
+      "freq_reset": test_freq_reset();
+      "pwr_states": test_pwr_states();
+      "pwr_latency": begin
+        cfg_page = ARD_PAGE_OPEN;
+        test_pwr_latency();
+      end
       "partial_then_read": test_partial_then_read();
       "phy_drop": test_phy_fault(1);
       "phy_stray": test_phy_fault(0);

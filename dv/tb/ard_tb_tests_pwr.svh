@@ -1,0 +1,217 @@
+// Frequency switch and power-state tests
+
+  // Start a switch to one set and wait for STATUS to show it done
+  task automatic freq_switch_to(input int target, input int budget, output bit done);
+    logic [31:0] status;
+    logic [31:0] ints;
+    longint start = cycle;
+    apb_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_FREQ_DONE);
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (target << ARD_CTRL_FREQ_TARGET_LSB));
+    do apb_read(ARD_REG_STATUS, status);
+    while ((status[ARD_STATUS_FREQ_BUSY] || status[5:4] != target) && cycle - start < budget);
+    apb_read(ARD_REG_INT_STATUS, ints);
+    done = !status[ARD_STATUS_FREQ_BUSY] && status[5:4] == target;
+    $display("cycle %0d: switch to set %0d %s after %0d cycles, STATUS 0x%08h", cycle, target,
+             done ? "done" : "not done", cycle - start, status);
+    check(done, $sformatf("STATUS after the switch to set %0d: 0x%08h", target, status));
+    check(ints[ARD_INT_FREQ_DONE], $sformatf("INT_STATUS.FREQ_DONE after the switch to set %0d", target));
+    check(status[ARD_STATUS_RUNNING], "STATUS.RUNNING after the switch");
+    check(u_dram.active_set == target, $sformatf("device runs set %0d after the switch to set %0d",
+                                                 u_dram.active_set, target));
+  endtask
+
+  // Several switches among the three sets under random traffic on all eight ports
+  task automatic test_freq_multi();
+    int targets[6] = '{1, 2, 0, 2, 1, 0};
+    int changes;
+    bit done;
+    cfg_two_ranks = $test$plusargs("two_ranks");
+    bring_up();
+    random_knobs();
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 500, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    changes = u_dram.freq_changes;
+    foreach (targets[i]) begin
+      repeat (800 + $urandom_range(1200)) @(posedge clk);
+      $display("cycle %0d: switch %0d to set %0d under traffic", cycle, i, targets[i]);
+      freq_switch_to(targets[i], 20000, done);
+      if (!done) break;
+    end
+    check(u_dram.freq_changes - changes == $size(targets), $sformatf(
+          "%0d frequency changes at the device", u_dram.freq_changes - changes));
+    wait fork;
+    wait_idle(200000, "traffic across frequency switches");
+  endtask
+
+  // A switch while refreshes sit at the postponement limit and a real-time read nears its deadline
+  task automatic test_freq_ref_rt();
+    int deadline = 96;
+    bit done;
+    cfg_ref_pb = 1;
+    rt_bound = rt_bound_of(0, deadline, 1, 0, 1, 0, 1);
+    bring_up();
+    apb_write(ARD_REG_QOS_BASE + ARD_QOS_CFG, ARD_CLASS_RT);
+    apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
+    set_all_knobs(0, 0, 0, 100, 100, 16);
+    set_knobs(0, 0, 0, 0, 100, 100, 1);
+
+    // Saturate the rank until refreshes are postponed to the limit
+    traffic_stop = 0;
+    for (int p = 1; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        saturating_traffic(pp);
+      join_none
+    end
+    repeat (12 * tset[0][ARD_T_REFIPB]) @(posedge clk);
+    $display("cycle %0d: %0d per-bank refreshes so far", cycle, u_dram.n_cmd[ARD_CMD_REFPB]);
+
+    // Issue a real-time read and start the switch shortly before it becomes due
+    rt_on = 1;
+    post_read(0, random_line(), 3, 4, ARD_AXI_INCR, 1);
+    repeat (deadline - 10) @(posedge clk);
+    fork
+      freq_switch_to(1, 40000, done);
+      begin
+        repeat (2000) @(posedge clk);
+        traffic_stop = 1;
+      end
+    join
+    wait fork;
+    wait_idle(100000, "traffic after the switch");
+    rt_on = 0;
+    $display("real-time reads %0d, worst %0d cycles, bound %0d at set 0", rt_reads, rt_worst, rt_bound);
+    check(rt_reads >= 1, "the real-time read completed");
+    figure("rt_latency_across_switch", rt_worst, "cycles", "<=", rt_bound);
+  endtask
+
+  // Reset in the middle of a switch, then an access in the first cycle after reset
+  task automatic test_freq_reset();
+    logic [31:0] status;
+    int polls = 0;
+    bring_up();
+    random_knobs();
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 1000, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    repeat (1000) @(posedge clk);
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (2 << ARD_CTRL_FREQ_TARGET_LSB));
+
+    // Wait until the switch reaches the handshake or runs a while, then reset
+    while (!phy_freq_req && polls < 4000) begin
+      @(posedge clk);
+      polls++;
+    end
+    check(phy_freq_req, "the switch reached the frequency-change handshake");
+    repeat (5) @(posedge clk);
+    $display("cycle %0d: reset asserted during the switch", cycle);
+    disable fork;
+    @(negedge clk);
+    rst_n = 0;
+    ard_tb_ref_model::reset();
+    repeat (30) @(negedge clk);
+    for (int p = 0; p < NPORT; p++) cmdq[p].delete();
+    set_all_knobs(0, 0, 0, 100, 100, 8);
+
+    // Present accesses in the first cycle after reset, then initialize again
+    rst_n = 1;
+    post_write(0, 64'h5000, 3, 4, ARD_AXI_INCR, 1);
+    post_read(2, 64'h9000, 3, 4, ARD_AXI_INCR, 2);
+    $display("cycle %0d: reset released, accesses presented", cycle);
+    repeat (5) @(posedge clk);
+    program_controller();
+    start_controller();
+    apb_read(ARD_REG_STATUS, status);
+    check(status[5:4] == 0 && !status[ARD_STATUS_FREQ_BUSY], $sformatf("STATUS after reset 0x%08h", status));
+    wait_idle(20000, "accesses from the first cycle after reset");
+    post_read(3, 64'h5000, 3, 4, ARD_AXI_INCR, 0);
+    wait_idle(20000, "read back");
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 100, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    wait fork;
+    wait_idle(100000, "traffic after reset");
+  endtask
+
+  // Power-down and self-refresh under bursty traffic with idle gaps
+  task automatic test_pwr_states();
+    int pd_idle = 24;
+    int sr_idle = 400;
+    cfg_two_ranks = $test$plusargs("two_ranks");
+    cfg_ref_pb = $test$plusargs("per_bank");
+    bring_up();
+    apb_write(ARD_REG_PWR, (sr_idle << ARD_PWR_SR_IDLE_LSB) | pd_idle);
+    random_knobs();
+    for (int burst = 0; burst < 24; burst++) begin
+      int ports = $urandom_range(1, 3);
+      int gap = (burst % 3 == 0) ? $urandom_range(sr_idle + 100, 3 * sr_idle) : $urandom_range(5, 2 * pd_idle);
+      for (int i = 0; i < ports; i++) begin
+        automatic int pp = $urandom_range(NPORT - 1);
+        automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 + pp * 64'h40_0000;
+        fork
+          random_traffic(pp, $urandom_range(4, 30), 64'h40_0000, base);
+        join_none
+      end
+      wait fork;
+      wait_idle(50000, "burst");
+      repeat (gap) @(posedge clk);
+    end
+
+    // Report the power states each rank went through
+    for (int r = 0; r < (cfg_two_ranks ? 2 : 1); r++) begin
+      $display("rank %0d: %0d power-downs (%0d cycles), %0d self-refreshes (%0d cycles, shortest %0d)", r,
+               u_dram.pd_entries[r], u_dram.pd_cycles[r], u_dram.sr_entries[r], u_dram.sr_cycles[r],
+               u_dram.sr_min_stay[r]);
+      $display("rank %0d: shortest gap to the first command %0d after PDX (XP %0d), %0d after SRX (XSR %0d)", r,
+               u_dram.xp_min_gap[r], tset[0][ARD_T_XP], u_dram.xsr_min_gap[r], tset[0][ARD_T_XSR]);
+      check(u_dram.pd_entries[r] > 0, $sformatf("rank %0d entered power-down", r));
+      check(u_dram.sr_entries[r] > 0, $sformatf("rank %0d entered self-refresh", r));
+    end
+  endtask
+
+  // Idle page-hit read latency with power-down off and on
+  task automatic test_pwr_latency();
+    int pd_idle = 16;
+    int worst[2] = '{-1, -1};
+    int wake_cost;
+    bring_up();
+    for (int mode = 0; mode < 2; mode++) begin
+      apb_write(ARD_REG_PWR, mode ? pd_idle : 0);
+      for (int i = 0; i < 8; i++) begin
+        longint a = 64'h10_0000 + i * 64'h2_0040 + mode * 64'h40_0000;
+        int acts;
+        int pdx;
+        post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
+        wait_idle(2000, "row-opening read");
+        repeat (10 * pd_idle) @(posedge clk);
+        acts = u_dram.n_cmd[ARD_CMD_ACT];
+        pdx = u_dram.n_cmd[ARD_CMD_PDX];
+        post_read(0, a + 1024, 3, 4, ARD_AXI_INCR, 1);
+        wait_idle(2000, "page-hit read");
+        $display("cycle %0d: power-down %s, read latency %0d cycles, %0d ACT, %0d PDX", cycle,
+                 mode ? "on" : "off", lat_last[0], u_dram.n_cmd[ARD_CMD_ACT] - acts,
+                 u_dram.n_cmd[ARD_CMD_PDX] - pdx);
+        if (u_dram.n_cmd[ARD_CMD_ACT] == acts && lat_last[0] - tset[0][ARD_T_RDLAT] > worst[mode])
+          worst[mode] = lat_last[0] - tset[0][ARD_T_RDLAT];
+        if (mode == 1) check(u_dram.n_cmd[ARD_CMD_PDX] > pdx, "the read woke the rank from power-down");
+      end
+    end
+
+    // Take the wake-up cost of a read from power-down from the specification, XP cycles
+    wake_cost = tset[0][ARD_T_XP];
+    $display("FIGURE %s idle_read_wake_cost %0d cycles, specification %0d cycles", test_name,
+             worst[1] - worst[0], wake_cost);
+    check(worst[0] >= 0 && worst[1] >= 0, "page-hit samples with power-down off and on");
+    figure("read_latency_beyond_rdlat_pd_off", worst[0], "cycles", "<=", 12);
+    figure("read_latency_beyond_rdlat_pd_on", worst[1], "cycles", "<=", 12 + wake_cost);
+  endtask
