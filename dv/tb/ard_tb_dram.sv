@@ -354,6 +354,15 @@ module ard_tb_dram (
     end
   endfunction
 
+  // Count the refreshes a rank owes under the model's interval accounting
+  function automatic int owed_refreshes(input int r);
+    int total_pb = 0;
+    if (!ref_on[r] || t(ARD_T_REFI) == 0 || cyc < ref_base_early[r]) return 0;
+    if (!ref_per_bank) return int'((cyc - ref_base_early[r]) / t(ARD_T_REFI)) - refs_ab[r];
+    for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
+    return int'((cyc - ref_base_early[r]) / t(ARD_T_REFIPB)) - total_pb;
+  endfunction
+
   // Allow at most the interval whose phase differs between the controller's timer and this model
   function automatic void sre_owed_check(input int r, input longint now, input string what);
     longint elapsed;

@@ -67,13 +67,16 @@
         saturating_traffic(pp);
       join_none
     end
-    repeat (12 * tset[0][ARD_T_REFIPB]) @(posedge clk);
-    $display("cycle %0d: %0d per-bank refreshes so far", cycle, u_dram.n_cmd[ARD_CMD_REFPB]);
+    for (int n = 0; n < 40 * tset[0][ARD_T_REFIPB] && u_dram.owed_refreshes(0) < 8; n++) @(posedge clk);
+    $display("cycle %0d: %0d per-bank refreshes so far, %0d owed", cycle, u_dram.n_cmd[ARD_CMD_REFPB],
+             u_dram.owed_refreshes(0));
+    check(u_dram.owed_refreshes(0) >= 8, "refreshes postponed to the limit before the switch");
 
     // Issue a real-time read and start the switch shortly before it becomes due
     rt_on = 1;
     post_read(0, random_line(), 3, 4, ARD_AXI_INCR, 1);
     repeat (deadline - 10) @(posedge clk);
+    $display("cycle %0d: switch started with %0d refreshes owed", cycle, u_dram.owed_refreshes(0));
     fork
       freq_switch_to(1, 40000, done);
       begin

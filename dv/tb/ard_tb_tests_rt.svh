@@ -116,6 +116,7 @@
     int set;
     int limit;
     int run_cycles;
+    int port_class;
     bit shared;
     if (!$value$plusargs("rt_deadline=%d", deadline)) deadline = 0;
     if (!$value$plusargs("rt_reads=%d", reads)) reads = 1;
@@ -136,8 +137,10 @@
 
     bring_up();
     apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
+    // Allow port 0 to run as another class, as a control for the real-time cases
+    if (!$value$plusargs("rt_port_class=%d", port_class)) port_class = ARD_CLASS_RT;
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_CFG,
-              (($test$plusargs("rt_max_rd") ? reads : 0) << ARD_QOS_MAX_RD_LSB) | ARD_CLASS_RT);
+              (($test$plusargs("rt_max_rd") ? reads : 0) << ARD_QOS_MAX_RD_LSB) | port_class);
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
     set_all_knobs(0, 0, 0, 100, 100, 16);
     set_knobs(0, 0, 0, 0, 100, 100, reads);
