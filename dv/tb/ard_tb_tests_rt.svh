@@ -7,6 +7,7 @@
   longint rt_worst_t;
   int rt_reads;
   int rt_over;
+  int rt_owed_peak;
   longint rt_ar_t[256][$];
 
   always @(posedge clk) begin
@@ -14,6 +15,7 @@
       for (int i = 0; i < 256; i++) rt_ar_t[i].delete();
     end else begin
       if (s_arvalid[0] && s_arready[0] && rt_on) rt_ar_t[s_arid[7:0]].push_back(cycle);
+      if (rt_on && u_dram.owed_refreshes(0) > rt_owed_peak) rt_owed_peak = u_dram.owed_refreshes(0);
       if (s_rvalid[0] && s_rready[0] && s_rlast[0] && rt_ar_t[s_rid[7:0]].size() > 0) begin
         automatic int lat = int'(cycle - rt_ar_t[s_rid[7:0]].pop_front());
         rt_reads++;
@@ -137,6 +139,7 @@
 
     bring_up();
     apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
+
     // Allow port 0 to run as another class, as a control for the real-time cases
     if (!$value$plusargs("rt_port_class=%d", port_class)) port_class = ARD_CLASS_RT;
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_CFG,
@@ -166,6 +169,7 @@
 
     $display("real-time reads %0d, worst %0d cycles at cycle %0d, bound %0d, over the bound %0d",
              rt_reads, rt_worst, rt_worst_t, rt_bound, rt_over);
+    $display("rank 0 owed at most %0d refreshes during the run, limit %0d", rt_owed_peak, limit);
     check(rt_reads >= 50, $sformatf("%0d real-time reads measured", rt_reads));
     check(u_dram.n_cmd[cfg_ref_pb ? ARD_CMD_REFPB : ARD_CMD_REFAB] > 0, "refreshes issued during the run");
     figure("rt_worst_latency", rt_worst, "cycles", "<=", rt_bound);
