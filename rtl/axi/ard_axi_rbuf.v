@@ -166,7 +166,7 @@ module ard_axi_rbuf (
     if (!rst_n) begin
       done_q <= 8'd0;
     end else begin
-      done_q <= {7'd0, done_dp || done_fwd} << done_port;
+      done_q <= (done_dp || done_fwd) ? (8'd1 << done_port) : 8'd0;
     end
   end
 
