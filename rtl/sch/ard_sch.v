@@ -32,6 +32,10 @@ module ard_sch (
     txq_wq_wbl,
     txq_wq_mask,
     txq_wq_blocks_rd,
+    txq_rq_dep_valid,
+    txq_rq_dep_idx,
+    txq_wq_pred_valid,
+    txq_wq_pred_idx,
     txq_rd_dep_wr,
     qos_rq_age,
     qos_rq_due,
@@ -130,6 +134,10 @@ module ard_sch (
   input [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   input [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
   input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  input [ARD_RQ_N-1:0] txq_rq_dep_valid;
+  input [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
+  input [ARD_WQ_N-1:0] txq_wq_pred_valid;
+  input [ARD_WQ_N*ARD_WQ_W-1:0] txq_wq_pred_idx;
   input txq_rd_dep_wr;
   input [ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
   input [ARD_RQ_N-1:0] qos_rq_due;
@@ -190,6 +198,36 @@ module ard_sch (
   // Split the rank and bank of every entry into bit planes
   wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
+  // Find the writes that a due read waits for, and the older same-line writes that those wait
+  // for, one step of the chain per cycle. Only these inherit its priority, because a write that
+  // blocks some other read would otherwise hold the due read's bank open, and a blocker that
+  // waits for a banned older write would never issue.
+  reg [ARD_WQ_N-1:0] wq_due;
+  reg [ARD_WQ_N-1:0] wq_due_q;
+  integer dr;
+  always @* begin
+    wq_due = {ARD_WQ_N{1'b0}};
+    for (dr = 0; dr < ARD_RQ_N; dr = dr + 1) begin
+      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && qos_rq_due[dr]) begin
+        wq_due[txq_rq_dep_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
+      end
+    end
+    wq_due = wq_due & txq_wq_blocks_rd;
+    for (dr = 0; dr < ARD_WQ_N; dr = dr + 1) begin
+      if (wq_due_q[dr] && txq_wq_pred_valid[dr]) begin
+        wq_due[txq_wq_pred_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_due_q <= {ARD_WQ_N{1'b0}};
+    end else begin
+      wq_due_q <= wq_due & txq_wq_valid;
+    end
+  end
+
   // Count a write that a due read waits for as due, so that a due miss cannot close its row.
   // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
   reg due_rd_any_q;
@@ -198,7 +236,7 @@ module ard_sch (
     ent_issued = {ENT_N{1'b0}};
     if (bnk_col_issue_valid) ent_issued[{bnk_col_issue_wr, bnk_col_issue_idx}] = 1'b1;
   end
-  wire [ENT_N-1:0] ent_due = {txq_wq_blocks_rd & {ARD_WQ_N{due_rd_any_q}}, qos_rq_due} &
+  wire [ENT_N-1:0] ent_due = {wq_due_q, qos_rq_due} &
       ~ent_issued;
   reg [RB_W*ENT_N-1:0] rb_plane;
   always @* begin
@@ -383,7 +421,7 @@ module ard_sch (
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl(txq_wq_wbl),
       .txq_wq_mask(txq_wq_mask),
-      .txq_wq_blocks_rd(txq_wq_blocks_rd),
+      .txq_wq_blocks_rd(wq_due_q),
       .txq_rd_dep_wr(txq_rd_dep_wr),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
@@ -442,7 +480,7 @@ module ard_sch (
           .txq_wq_bank(txq_wq_bank),
           .txq_wq_row(txq_wq_row),
           .txq_wq_class(txq_wq_class),
-          .txq_wq_blocks_rd(txq_wq_blocks_rd),
+          .txq_wq_blocks_rd(wq_due_q),
           .qos_rq_age(qos_rq_age),
           .qos_rq_due(qos_rq_due),
           .qos_rq_aged(qos_rq_aged),

@@ -243,6 +243,10 @@ module ard_ddrc (
   wire [ARD_WQ_N-1:0] txq_wq_lock;
   wire txq_rd_dep_wr;
   wire [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  wire [ARD_RQ_N-1:0] txq_rq_dep_valid;
+  wire [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
+  wire [ARD_WQ_N-1:0] txq_wq_pred_valid;
+  wire [ARD_WQ_N*ARD_WQ_W-1:0] txq_wq_pred_idx;
 
   // Picker and row commands
   wire sch_col_valid;
@@ -685,7 +689,11 @@ module ard_ddrc (
       .txq_wq_mask        (txq_wq_mask),
       .txq_wq_lock        (txq_wq_lock),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
-      .txq_wq_blocks_rd   (txq_wq_blocks_rd)
+      .txq_wq_blocks_rd   (txq_wq_blocks_rd),
+      .txq_rq_dep_valid   (txq_rq_dep_valid),
+      .txq_rq_dep_idx     (txq_rq_dep_idx),
+      .txq_wq_pred_valid  (txq_wq_pred_valid),
+      .txq_wq_pred_idx    (txq_wq_pred_idx)
   );
 
   // Column picker and rank sub-controllers
@@ -722,6 +730,10 @@ module ard_ddrc (
       .txq_wq_mask        (txq_wq_mask),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
       .txq_wq_blocks_rd   (txq_wq_blocks_rd),
+      .txq_rq_dep_valid   (txq_rq_dep_valid),
+      .txq_rq_dep_idx     (txq_rq_dep_idx),
+      .txq_wq_pred_valid  (txq_wq_pred_valid),
+      .txq_wq_pred_idx    (txq_wq_pred_idx),
       .qos_rq_age         (qos_rq_age),
       .qos_rq_due         (qos_rq_due),
       .qos_rq_aged        (qos_rq_aged),

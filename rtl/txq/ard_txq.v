@@ -85,7 +85,11 @@ module ard_txq (
     txq_wq_mask,
     txq_wq_lock,
     txq_rd_dep_wr,
-    txq_wq_blocks_rd
+    txq_wq_blocks_rd,
+    txq_rq_dep_valid,
+    txq_rq_dep_idx,
+    txq_wq_pred_valid,
+    txq_wq_pred_idx
 );
 
   // Only widths and command codes of the shared set are used here
@@ -197,6 +201,10 @@ module ard_txq (
   output [WQ_N-1:0] txq_wq_lock;
   output reg txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
+  output [RQ_N-1:0] txq_rq_dep_valid;
+  output [RQ_N*WQ_W-1:0] txq_rq_dep_idx;
+  output [WQ_N-1:0] txq_wq_pred_valid;
+  output [WQ_N*WQ_W-1:0] txq_wq_pred_idx;
 
   // Read entries
   reg [RQ_N-1:0] rq_valid_q;
@@ -742,6 +750,23 @@ module ard_txq (
   assign txq_wq_rank = wq_rank_q;
   assign txq_wq_lock = wq_lock_q;
   assign txq_wq_blocks_rd = wq_blocks_q;
+  assign txq_rq_dep_valid = rq_dep_valid_q;
+
+  // Export the write each read waits for
+  genvar gdep;
+  generate
+    for (gdep = 0; gdep < RQ_N; gdep = gdep + 1) begin : g_dep
+      assign txq_rq_dep_idx[gdep*WQ_W+:WQ_W] = rq_dep_idx_q[gdep];
+    end
+  endgenerate
+
+  // Export the older same-line write each write waits for
+  assign txq_wq_pred_valid = wq_pred_valid_q;
+  generate
+    for (gdep = 0; gdep < WQ_N; gdep = gdep + 1) begin : g_pred
+      assign txq_wq_pred_idx[gdep*WQ_W+:WQ_W] = wq_pred_idx_q[gdep];
+    end
+  endgenerate
 
   always @* begin
     for (r = 0; r < RQ_N; r = r + 1) begin

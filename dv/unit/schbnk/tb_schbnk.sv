@@ -97,6 +97,8 @@ module tb_schbnk;
   logic [NWQ*64-1:0] wq_mask;
   logic [NWQ*8-1:0] wq_age;
   logic rd_dep_wr;
+  logic [NRQ-1:0] rq_dep_valid;
+  logic [NRQ*5-1:0] rq_dep_idx;
 
   // Model-side bookkeeping
   int rq_age_full[NRQ];
@@ -203,6 +205,10 @@ module tb_schbnk;
       .txq_wq_wbl(wq_wbl),
       .txq_wq_mask(wq_mask),
       .txq_wq_blocks_rd(wq_blocks),
+      .txq_rq_dep_valid(rq_dep_valid),
+      .txq_rq_dep_idx(rq_dep_idx),
+      .txq_wq_pred_valid('0),
+      .txq_wq_pred_idx('0),
       .txq_rd_dep_wr(rd_dep_wr),
       .qos_rq_age(rq_age),
       .qos_rq_due(rq_due),
@@ -677,6 +683,8 @@ module tb_schbnk;
       // Age entries and raise due and aged flags
       rd_dep_wr = 0;
       wq_blocks = '0;
+      rq_dep_valid = '0;
+      rq_dep_idx = '0;
       for (int q = 0; q < n_rq; q++) begin
         if (rq_valid[q]) begin
           rq_age_full[q]++;
@@ -685,6 +693,8 @@ module tb_schbnk;
           if (rq_wait_wr[q] >= 0) begin
             rd_dep_wr = 1;
             wq_blocks[rq_wait_wr[q]] = 1;
+            rq_dep_valid[q] = 1;
+            rq_dep_idx[q*5+:5] = rq_wait_wr[q][4:0];
           end
           rq_due[q] = (rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline;
           if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
@@ -775,6 +785,8 @@ module tb_schbnk;
     wq_aged = '0;
     wq_lock = '0;
     wq_blocks = '0;
+    rq_dep_valid = '0;
+    rq_dep_idx = '0;
     wq_bank = '0;
     wq_row = '0;
     wq_col = '0;
