@@ -89,7 +89,7 @@ test plan's timing set at 575 MHz and ECC off.
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% (as printed, one decimal) | `top_util_seq` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.2% (67.1% in Verilator) | `top_util_rand` |
-| Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
+| Real-time 64 B read with seven ports saturating, deadline 128, two ranks, 575 MHz | the bound in `doc/design.rst` (435 cycles) | 379 cycles; at deadline 0 the controller hangs (known issues) | `top_rt_mid_2r_ab_575` |
 
 ## Synthesis
 
@@ -119,7 +119,10 @@ describes the reports.
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
-| Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
+| Real-time read bound | With deadline 0 and seven saturating ports the scheduler stops issuing column commands while ACT and PRE alternate, and a due real-time read never gets its row (`top_rt_d0_ab_575`, `top_rt_d0_4rd_pb_575`, `top_rt_d0_2rd_2r_ab_400`). The runs at deadline 128 meet the bound. The formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
+| Outstanding-read limit | A nonzero QOS_CFG.MAX_RD makes the read-queue credit count of ard_qos overflow (`top_qos_max_rd`, `top_rt_mid_4rd_maxrd_575`) |
+| Per-bank refresh at 200 MHz on two ranks | Rank 0 falls nine refreshes behind and rank 1 pulls a bank pair three ahead under random traffic (`top_rand_modes_s4`) |
+| New frequency-switch and power-state cases | `top_freq_multi`, `top_freq_multi_2r`, `top_freq_ref_rt`, `top_freq_reset`, `top_pwr_states`, `top_pwr_states_2r` and `top_pwr_latency` are listed as known issues until the switch and the power states land |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns, but with an ideal clock and wires by fan-out ten register groups still miss by up to 71 ps: the R burst address and line FIFOs of `ard_axi_rport` behind the return-buffer grant (-71 ps), the activate timers of `ard_bnk` behind the precharge timers (-33 ps), R data behind RREADY (-26 ps), the column fields of `ard_sch_col` behind the final pick (-24 ps), and the write-buffer mask, AW response, AR info and allocation paths of `ard_axi` (-16 ps to -1 ps). The inline ECC unit is not built, so its cache and correction paths are not timed |
 | Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure or equivalence proof exists yet |
