@@ -333,9 +333,27 @@ covers.
 The real-time read latency test and the formal deadline property are not yet part of the regression. See the
 known issues in the README.
 
+Performance counters
+--------------------
+
+The counters sit in ``ard_csr`` and take their inputs from the units that know each cause. The PHY command
+outputs give the column windows, the refresh and self-refresh windows and the command counts. The write data
+beats give the masked bytes. ``ard_txq`` gives the empty flags of its two queues, and ``ard_sch`` gives one
+registered bit that some queued entry has its row open. ``ard_axi`` gives, per port, the wasted read bytes of
+each burst when it is split, and the read latency of each burst at its RLAST handshake. The latency is the
+difference of a free-running 16-bit cycle stamp taken at the AR handshake, carried with the burst through
+the AR FIFO and the burst slot, and the stamp at RLAST. A four-entry FIFO in each read port holds the stamps
+of bursts whose last beat is on its way to R, which the output credits bound.
+
+Every input is registered once. The next stage forms the category of the cycle as a one-hot vector, the
+masked-byte count of the write beat, the sum of the eight ports' wasted read bytes and the real-time
+comparisons, and registers them. The third stage adds them into the 32-bit counters, so no stage holds more
+than one 32-bit add. All counters step on the same edge under one FREEZE, which keeps the categories and
+CNT_TOTAL equal. The upper word of CNT_TOTAL steps from a flag set one cycle ahead of the lower word's wrap.
+
 Open points of the microarchitecture
 ------------------------------------
 
 The ECC cache, read-modify-write, the scrubber, the error log, the frequency switch, power-down and
-self-refresh, and the idle-cause counters are specified in the architecture but are not yet built. The
-README's known-issues list names each.
+self-refresh are specified in the architecture but are not yet built. The README's known-issues list names
+each.

@@ -783,23 +783,102 @@ Register map
      - CNT_RD_DATA
      - 0x00000000
      - RO
-     - Cycles with read data from the DRAM (error beats of a PHY fault are not counted)
+     - Data-bus cycles busy with read data
    * - 0x610
      - CNT_WR_DATA
      - 0x00000000
      - RO
-     - Cycles with write data toward the DRAM
-   * - 0x614 to 0x63C
-     - CNT_IDLE_REF, CNT_IDLE_TURN, CNT_IDLE_BANK, CNT_IDLE_CMD, CNT_IDLE_NOREQ, CNT_WASTE_BYTES,
-       CNT_READS, CNT_WRITES, CNT_ROW_HIT, CNT_ROW_MISS
+     - Data-bus cycles busy with write data
+   * - 0x614
+     - CNT_IDLE_REF
      - 0x00000000
-     - Z
-     - Idle-cause and event counters, not implemented in this release
+     - RO
+     - Idle cycles attributed to refresh
+   * - 0x618
+     - CNT_IDLE_TURN
+     - 0x00000000
+     - RO
+     - Idle cycles attributed to turnaround
+   * - 0x61C
+     - CNT_IDLE_BANK
+     - 0x00000000
+     - RO
+     - Idle cycles attributed to bank conflict
+   * - 0x620
+     - CNT_IDLE_CMD
+     - 0x00000000
+     - RO
+     - Idle cycles attributed to the command bus
+   * - 0x624
+     - CNT_IDLE_NOREQ
+     - 0x00000000
+     - RO
+     - Idle cycles with no request
+   * - 0x628
+     - CNT_WASTE_WR_32
+     - 0x00000000
+     - RO
+     - Masked write bytes with 32 B bursts
+   * - 0x62C
+     - CNT_WASTE_RD_32
+     - 0x00000000
+     - RO
+     - Read bytes that reach no port, with 32 B bursts
+   * - 0x630
+     - CNT_WASTE_WR_64
+     - 0x00000000
+     - RO
+     - Masked write bytes with 64 B bursts
+   * - 0x634
+     - CNT_WASTE_RD_64
+     - 0x00000000
+     - RO
+     - Read bytes that reach no port, with 64 B bursts
+   * - 0x638
+     - CNT_READS
+     - 0x00000000
+     - RO
+     - RD commands
+   * - 0x63C
+     - CNT_WRITES
+     - 0x00000000
+     - RO
+     - WR and MWR commands
    * - 0x640 + 4 p
      - CNT_RT_LAT p
      - 0x00000000
-     - Z
-     - Real-time latency maximum of port p, not implemented in this release
+     - RO
+     - Bits 15:0 give the largest read latency of port p while it is real-time
+   * - 0x660
+     - CNT_ACTS
+     - 0x00000000
+     - RO
+     - ACT commands
+   * - 0x664
+     - CNT_REFS
+     - 0x00000000
+     - RO
+     - REFAB and REFPB commands
+   * - 0x668
+     - CNT_ECC_CE
+     - 0x00000000
+     - RO
+     - Corrected 64-bit words (reads zero until the ECC decoder is built)
+   * - 0x66C
+     - CNT_ECC_UE
+     - 0x00000000
+     - RO
+     - Uncorrectable 64-bit words (reads zero until the ECC decoder is built)
+   * - 0x680 + 4 p
+     - CNT_RT_LATE p
+     - 0x00000000
+     - RO
+     - Reads of port p, while it is real-time, whose latency exceeded CNT_RT_BOUND p
+   * - 0x6A0 + 4 p
+     - CNT_RT_BOUND p
+     - 0x0000FFFF
+     - RW
+     - Bits 15:0 give the latency bound of port p, in cycles
 
 Fields
 ~~~~~~
@@ -1050,11 +1129,56 @@ source event in the same cycle as a write that clears its bit leaves the bit set
 Counters
 ~~~~~~~~
 
-The counters run from reset and wrap at their width. A write to CNT_CTRL changes the counting
-from the cycle after its access phase, so a count taken between two CNT_CTRL writes whose access
-phases are at cycles A and B (FREEZE written 0 at A, 1 at B) holds B - A cycles in CNT_TOTAL. Read
-CNT_TOTAL_LO before CNT_TOTAL_HI, because the read of the low word captures the high word, so the
-two reads form one 64-bit value.
+Every cycle of ``clk`` is counted in CNT_TOTAL and in exactly one of seven categories: CNT_RD_DATA,
+CNT_WR_DATA and the five idle causes CNT_IDLE_REF, CNT_IDLE_TURN, CNT_IDLE_BANK, CNT_IDLE_CMD and
+CNT_IDLE_NOREQ, which are the categories of memory efficiency of the SDRAM controller tutorial. The seven
+therefore add up to CNT_TOTAL_LO, modulo 2^32.
+
+The data bus is followed on the command timeline. A RD issued in cycle T makes cycles T to T + B - 1 busy
+with read data, and a WR or MWR makes them busy with write data, where B is 4 for a BL32 command and 2 for
+a BL16 command (``phy_cmd_bl32``). These are the cycles of the burst's data on ``phy_rd_*`` or ``phy_wr_*``
+moved back by RDLAT or WDLAT, and the timing rules keep the windows of two commands apart, so CNT_RD_DATA
+is B times the RD commands and CNT_WR_DATA is B times the WR and MWR commands counted. MRR data is not
+counted as busy. A cycle that is not busy is idle, and its cause is the first that applies in this list:
+
+#. Refresh, while STATUS.RUNNING is 0. This covers the cycles before initialization ends, a quiesce
+   and a frequency switch.
+#. No request, while the read queue and the write queue hold no entry. Power-down and self-refresh are
+   entered only in this state, so their cycles count here until a request arrives.
+#. Refresh, in the cycles from a REFAB to the end of RFCAB, from a REFPB to the end of RFCPB, and from an
+   SRE to the end of XSR after the SRX, on either rank. The cycle of the command itself is included, and
+   the windows of the active timing set are used.
+#. Turnaround, in the WDLAT + B + WTRL cycles from the last column command when it was a WR or MWR and a
+   read is queued, and in the RTW cycles from the last column command when it was a RD and a write is
+   queued.
+#. Bank conflict, while no queued entry has its row open.
+#. Command bus, otherwise: an entry with an open row waits for the pick pipeline, a column-to-column gap,
+   a rank switch or a power-down exit.
+
+The byte counters split by the burst size in CFG.BL32 at the time. A masked write byte is one with its
+``phy_wr_mask`` bit at 1 in a write data beat. A read byte that reaches no port belongs to a read access of
+an AXI burst with an OKAY response and is carried by none of the burst's R beats, where a beat carries the
+byte lanes of its transfer size. For each such burst the count grows, when the burst is split, by the number
+of accesses times the burst size minus the bytes that the burst covers. Reads answered from a queued write
+count the same, and error bursts and internal reads do not count.
+
+The read latency of a burst runs from the cycle of its AR handshake to the cycle of its RLAST handshake,
+both counted in cycles, and is kept modulo 2^16. While QOS_CFG.CLASS of port p is real-time, CNT_RT_LAT p
+keeps the largest latency of the port's read bursts, and CNT_RT_LATE p counts the bursts whose latency
+exceeds CNT_RT_BOUND p.
+
+The event counters count commands on ``phy_cmd_*`` in either slot: RD in CNT_READS, WR and MWR in
+CNT_WRITES, ACT in CNT_ACTS, and REFAB and REFPB in CNT_REFS. Internal accesses count like port accesses.
+
+The counters run from reset and wrap at their width, except CNT_RT_LAT, which only grows, and
+CNT_TOTAL, which is 64 bits. Every counter steps two cycles after the event or cycle that it counts, and
+all of them step on the same edges, so a frozen set is consistent. A write to CNT_CTRL changes the counting
+from the cycle after its access phase, so a count taken between two CNT_CTRL writes whose access phases are
+at cycles A and B (FREEZE written 0 at A, 1 at B) holds B - A cycles in CNT_TOTAL and the categories and
+events of cycles A - 1 to B - 2. To read one consistent set, write FREEZE = 1, read the counters, then
+write FREEZE = 0. CLEAR sets every counter to zero in the cycle after its write and leaves CNT_RT_BOUND
+unchanged. Read CNT_TOTAL_LO before CNT_TOTAL_HI, because the read of the low word captures the high word,
+so the two reads form one 64-bit value.
 
 Timing sets
 ~~~~~~~~~~~

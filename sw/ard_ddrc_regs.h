@@ -227,12 +227,21 @@
 #define ARD_REG_CNT_IDLE_BANK           0x61Cu
 #define ARD_REG_CNT_IDLE_CMD            0x620u
 #define ARD_REG_CNT_IDLE_NOREQ          0x624u
-#define ARD_REG_CNT_WASTE_BYTES         0x628u
-#define ARD_REG_CNT_READS               0x62Cu
-#define ARD_REG_CNT_WRITES              0x630u
-#define ARD_REG_CNT_ROW_HIT             0x634u
-#define ARD_REG_CNT_ROW_MISS            0x638u
+#define ARD_REG_CNT_WASTE_WR_32         0x628u
+#define ARD_REG_CNT_WASTE_RD_32         0x62Cu
+#define ARD_REG_CNT_WASTE_WR_64         0x630u
+#define ARD_REG_CNT_WASTE_RD_64         0x634u
+#define ARD_REG_CNT_READS               0x638u
+#define ARD_REG_CNT_WRITES              0x63Cu
 #define ARD_REG_CNT_RT_LAT_BASE         0x640u
 #define ARD_REG_CNT_RT_LAT(port)        (ARD_REG_CNT_RT_LAT_BASE + (port) * 4u)
+#define ARD_REG_CNT_ACTS                0x660u
+#define ARD_REG_CNT_REFS                0x664u
+#define ARD_REG_CNT_ECC_CE              0x668u
+#define ARD_REG_CNT_ECC_UE              0x66Cu
+#define ARD_REG_CNT_RT_LATE_BASE        0x680u
+#define ARD_REG_CNT_RT_LATE(port)       (ARD_REG_CNT_RT_LATE_BASE + (port) * 4u)
+#define ARD_REG_CNT_RT_BOUND_BASE       0x6A0u
+#define ARD_REG_CNT_RT_BOUND(port)      (ARD_REG_CNT_RT_BOUND_BASE + (port) * 4u)
 
 #endif

@@ -209,7 +209,7 @@ module ard_axi_rport_sva (
     input  [ 2:0] sl_count_q,
     input  [ 3:0] sl_split_q,
     input  [ 3:0] sl_done_q,
-    input  [183:0] sl_info_q,
+    input  [247:0] sl_info_q,
     input         s_rvalid,
     input         s_rready,
     input  [ 7:0] s_rid,
@@ -234,7 +234,7 @@ module ard_axi_rport_sva (
   // as finished.
   function automatic logic start_ok(input logic [1:0] slot, input logic [1:0] head,
                                     input logic [2:0] count, input logic [3:0] split,
-                                    input logic [3:0] done, input logic [183:0] info,
+                                    input logic [3:0] done, input logic [247:0] info,
                                     input logic ending, input logic [1:0] ending_slot);
     logic [1:0] rel = slot - head;
     logic ok = (rel < count[1:0] || count == 3'd4) && !done[slot];
@@ -242,7 +242,7 @@ module ard_axi_rport_sva (
     for (int k = 0; k < 4; k++) begin
       logic [1:0] idx = head + 2'(k);
       if (k < rel && !done[idx] && !(ending && idx == ending_slot)) begin
-        if (info[idx*46+38+:8] == info[slot*46+38+:8]) ok = 1'b0;
+        if (info[idx*62+38+:8] == info[slot*62+38+:8]) ok = 1'b0;
         older_open = 1'b1;
       end
     end

@@ -98,3 +98,22 @@ bind ard_csr ard_csr_sva u_csr_sva (
     .csr_init_start(csr_init_start),
     .csr_freq_start(csr_freq_start)
 );
+
+// Counter checker
+module ard_csr_cnt_sva (
+    input       clk,
+    input       rst_n,
+    input [6:0] s2_cat_q
+);
+
+  // Every counted cycle falls in exactly one category
+  a_one_category :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(s2_cat_q));
+
+endmodule
+
+bind ard_csr_cnt ard_csr_cnt_sva u_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .s2_cat_q(s2_cat_q)
+);

@@ -72,7 +72,11 @@ module ard_axi (
     input  [    127:0] dp_wb_wr_data,
     input  [     15:0] dp_wb_wr_strb,
     output             axi_merge_done,
-    output             axi_fwd_done
+    output             axi_fwd_done,
+    output [      7:0] axi_rd_waste_valid,
+    output [  8*7-1:0] axi_rd_waste,
+    output [      7:0] axi_rlat_valid,
+    output [ 8*16-1:0] axi_rlat
 );
 
   // Only part of the shared set is used here
@@ -96,7 +100,7 @@ module ard_axi (
   wire [      7:0] rs_alloc_valid;
   wire [      6:0] rs_alloc_line;
   wire [      7:0] rs_info_push;
-  wire [ 8*46-1:0] rs_info_data;
+  wire [ 8*62-1:0] rs_info_data;
   wire [      7:0] rs_info_full;
   wire [      7:0] rs_line_push;
   wire [  8*7-1:0] rs_line_data;
@@ -120,6 +124,17 @@ module ard_axi (
   wire [      6:0] fwd_wr_line;
   wire [      1:0] fwd_wr_beat;
   wire [    127:0] fwd_wr_data;
+
+  // Cycle stamp for read latency
+  reg [15:0] lat_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_now_q <= 16'd0;
+    end else begin
+      lat_now_q <= lat_now_q + 16'd1;
+    end
+  end
 
   genvar port;
   generate
@@ -176,6 +191,7 @@ module ard_axi (
           .s_arlen       (s_arlen[port*8+:8]),
           .s_arsize      (s_arsize[port*3+:3]),
           .s_arburst     (s_arburst[port*2+:2]),
+          .lat_now       (lat_now_q),
           .axi_rd_valid  (axi_rd_valid[port]),
           .qos_rd_ready  (qos_rd_ready[port]),
           .axi_rd_addr   (axi_rd_addr[port*33+:33]),
@@ -184,12 +200,14 @@ module ard_axi (
           .rs_alloc_valid(rs_alloc_valid[port]),
           .rs_alloc_line (rs_alloc_line),
           .rs_info_push  (rs_info_push[port]),
-          .rs_info_data  (rs_info_data[port*46+:46]),
+          .rs_info_data  (rs_info_data[port*62+:62]),
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
           .rs_line_last  (rs_line_last[port]),
-          .rs_line_full  (rs_line_full[port])
+          .rs_line_full  (rs_line_full[port]),
+          .axi_rd_waste_valid(axi_rd_waste_valid[port]),
+          .axi_rd_waste  (axi_rd_waste[port*7+:7])
       );
 
       ard_axi_rport u_rport (
@@ -197,7 +215,7 @@ module ard_axi (
           .rst_n         (rst_n),
           .csr_bl32      (csr_bl32),
           .rs_info_push  (rs_info_push[port]),
-          .rs_info_data  (rs_info_data[port*46+:46]),
+          .rs_info_data  (rs_info_data[port*62+:62]),
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
@@ -229,7 +247,10 @@ module ard_axi (
           .s_rid         (s_rid[port*8+:8]),
           .s_rdata       (s_rdata[port*128+:128]),
           .s_rresp       (s_rresp[port*2+:2]),
-          .s_rlast       (s_rlast[port])
+          .s_rlast       (s_rlast[port]),
+          .lat_now       (lat_now_q),
+          .axi_rlat_valid(axi_rlat_valid[port]),
+          .axi_rlat      (axi_rlat[port*16+:16])
       );
     end
   endgenerate

@@ -5,7 +5,7 @@ module ard_axi_rport (
     input          rst_n,
     input          csr_bl32,
     input          rs_info_push,
-    input  [ 45:0] rs_info_data,
+    input  [ 61:0] rs_info_data,
     output         rs_info_full,
     input          rs_line_push,
     input  [  6:0] rs_line_data,
@@ -37,7 +37,10 @@ module ard_axi_rport (
     output [  7:0] s_rid,
     output [127:0] s_rdata,
     output [  1:0] s_rresp,
-    output         s_rlast
+    output         s_rlast,
+    input  [ 15:0] lat_now,
+    output         axi_rlat_valid,
+    output [ 15:0] axi_rlat
 );
 
   // Only part of the shared set is used here
@@ -45,7 +48,8 @@ module ard_axi_rport (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam INFO_W = 46;
+  localparam INFO_W = 62;
+  localparam STAMP_LSB = 46;
   localparam OUT_W = 139;
   localparam OUT_DEPTH = 4;
   localparam NSLOT = 4;
@@ -312,11 +316,11 @@ module ard_axi_rport (
   wire ld_switch = re_active_q && !re_started_q && !beat_go && !sl_rdy_q[re_slot_q] && pick_sw_ok;
   wire ld = ld_next || ld_switch;
   wire [SLOT_W-1:0] ld_slot = ld_switch ? pick_sw : pick_ld;
-  wire [INFO_W-1:0] info_ld = sl_info_q[pick_ld*INFO_W+:INFO_W];
-  wire [INFO_W-1:0] info_sw = sl_info_q[pick_sw*INFO_W+:INFO_W];
+  wire [STAMP_LSB-1:0] info_ld = sl_info_q[pick_ld*INFO_W+:STAMP_LSB];
+  wire [STAMP_LSB-1:0] info_sw = sl_info_q[pick_sw*INFO_W+:STAMP_LSB];
   wire [11:0] next_ld = step_addr(info_ld[25:14], info_ld[29:27], info_ld[26], info_ld[13:2]);
   wire [11:0] next_sw = step_addr(info_sw[25:14], info_sw[29:27], info_sw[26], info_sw[13:2]);
-  wire [INFO_W-1:0] info_sel = ld_switch ? info_sw : info_ld;
+  wire [STAMP_LSB-1:0] info_sel = ld_switch ? info_sw : info_ld;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,6 +529,49 @@ module ard_axi_rport (
       .head_data (out_head),
       .full      (out_full)
   );
+
+  // Read latency: AR handshake stamp of each burst whose last beat is on its way to R
+  wire        stamp_valid;
+  wire [15:0] stamp_head;
+  // Credits bound the bursts in flight to the FIFO depth
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        stamp_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        r_last_go = out_valid && s_rready && out_head[130];
+  reg         rlat_valid_q;
+  reg  [15:0] rlat_q;
+
+  ard_axi_fifo #(
+      .WIDTH(16),
+      .DEPTH(OUT_DEPTH),
+      .CNT_W(3)
+  ) u_stamp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (re_end),
+      .push_data (sl_info_q[re_slot_q*INFO_W+STAMP_LSB+:16]),
+      .pop       (r_last_go),
+      .head_valid(stamp_valid),
+      .head_data (stamp_head),
+      .full      (stamp_full)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rlat_valid_q <= 1'b0;
+    end else begin
+      rlat_valid_q <= r_last_go && stamp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_last_go) begin
+      rlat_q <= lat_now - stamp_head;
+    end
+  end
+
+  assign axi_rlat_valid = rlat_valid_q;
+  assign axi_rlat = rlat_q;
 
   assign s_rvalid = out_valid;
   assign s_rid    = out_head[138:131];

@@ -13,6 +13,7 @@ module ard_axi_rsplit (
     input  [ 7:0] s_arlen,
     input  [ 2:0] s_arsize,
     input  [ 1:0] s_arburst,
+    input  [15:0] lat_now,
     output        axi_rd_valid,
     input         qos_rd_ready,
     output [32:0] axi_rd_addr,
@@ -21,12 +22,14 @@ module ard_axi_rsplit (
     input         rs_alloc_valid,
     input  [ 6:0] rs_alloc_line,
     output        rs_info_push,
-    output [45:0] rs_info_data,
+    output [61:0] rs_info_data,
     input         rs_info_full,
     output        rs_line_push,
     output [ 6:0] rs_line_data,
     output        rs_line_last,
-    input         rs_line_full
+    input         rs_line_full,
+    output        axi_rd_waste_valid,
+    output [ 6:0] axi_rd_waste
 );
 
   // Only part of the shared set is used here
@@ -34,7 +37,7 @@ module ard_axi_rsplit (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AR_W = 54;
+  localparam AR_W = 70;
   localparam RQ_W = 40;
 
   // AR FIFO
@@ -51,7 +54,7 @@ module ard_axi_rsplit (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (s_arvalid && s_arready),
-      .push_data ({s_arid, s_araddr, s_arlen, s_arsize, s_arburst}),
+      .push_data ({lat_now, s_arid, s_araddr, s_arlen, s_arsize, s_arburst}),
       .pop       (ar_pop),
       .head_valid(ar_valid),
       .head_data (ar_head),
@@ -60,6 +63,7 @@ module ard_axi_rsplit (
 
   assign s_arready = rst_n && !ar_full;
 
+  wire [15:0] ar_stamp = ar_head[69:54];
   wire [7:0] ar_id = ar_head[53:46];
   wire [32:0] ar_addr = ar_head[45:13];
   wire [7:0] ar_len = ar_head[12:5];
@@ -169,7 +173,37 @@ module ard_axi_rsplit (
   // Take the next burst, also in the cycle the previous split ends
   assign ar_pop       = ar_valid && seq_running && !rs_info_full && (!sp_active_q || sp_done);
   assign rs_info_push = ar_pop;
-  assign rs_info_data = {ar_id, ar_len, ar_size, ar_wrap, ar_addr[11:0], ar_wmask, ar_resp};
+  assign rs_info_data = {ar_stamp, ar_id, ar_len, ar_size, ar_wrap, ar_addr[11:0], ar_wmask, ar_resp};
+
+  // Bytes of the burst's accesses that no R beat carries: the head of the first access and the
+  // tail of the last one for INCR, the rest of the access for a wrap smaller than an access
+  wire [5:0] waste_head = csr_bl32 ? ar_addr[5:0] : {1'b0, ar_addr[4:0]};
+  wire [5:0] waste_tail = csr_bl32 ? ~ar_last_lo[5:0] : {1'b0, ~ar_last_lo[4:0]};
+  wire [6:0] waste_wrap_bytes = {1'b0, ar_wmask[5:0]} + 7'd1;
+  wire waste_wrap_small = csr_bl32 ? (ar_wmask[11:6] == 6'd0) && (ar_wmask[5:0] != 6'h3f) :
+      (ar_wmask[11:5] == 7'd0) && (ar_wmask[4:0] != 5'h1f);
+  wire [6:0] waste_acc_bytes = csr_bl32 ? 7'd64 : 7'd32;
+  wire [6:0] waste_bytes = !ar_wrap ? ({1'b0, waste_head} + {1'b0, waste_tail}) :
+      (waste_wrap_small ? waste_acc_bytes - waste_wrap_bytes : 7'd0);
+  reg        waste_valid_q;
+  reg  [6:0] waste_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waste_valid_q <= 1'b0;
+    end else begin
+      waste_valid_q <= ar_pop && (ar_resp == ARD_RESP_OKAY);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_pop) begin
+      waste_q <= waste_bytes;
+    end
+  end
+
+  assign axi_rd_waste_valid = waste_valid_q;
+  assign axi_rd_waste = waste_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -63,8 +63,19 @@ module ard_csr (
     input              txq_rq_empty,
     input              txq_wq_empty,
     // Counter events
+    input              sch_row_hit_any,
+    input      [  1:0] phy_cmd_valid,
+    input      [  7:0] phy_cmd_code,
+    input      [  1:0] phy_cmd_rank,
+    input      [  1:0] phy_cmd_bl32,
     input              phy_wr_valid,
-    input              dp_rd_cycle
+    input      [ 15:0] phy_wr_mask,
+    input      [  7:0] axi_rd_waste_valid,
+    input      [ 55:0] axi_rd_waste,
+    input      [  7:0] axi_rlat_valid,
+    input      [127:0] axi_rlat,
+    input      [  1:0] dp_ecc_ce,
+    input      [  1:0] dp_ecc_ue
 );
 
   // Only the register map and port count of the shared sets are used here
@@ -82,11 +93,13 @@ module ard_csr (
   localparam [4:0] GRP_MRW = 5'h08;
   localparam [4:0] GRP_ECC = 5'h0A;
   localparam [4:0] GRP_CNT = 5'h0C;
+  localparam [4:0] GRP_CNT2 = 5'h0D;
 
   // Word counts of the sparse groups
   localparam [4:0] MAIN_WORDS = 5'd15;
   localparam [4:0] ECC_WORDS = 5'd8;
-  localparam [4:0] CNT_WORDS = 5'd24;
+  localparam [4:0] CNT_WORDS = 5'd28;
+  localparam [4:0] CNT2_WORDS = 5'd16;
 
   // Reset values not given by the register map
   localparam [26:0] ECC_BASE_RESET = 27'h1C0_0000;
@@ -125,10 +138,7 @@ module ard_csr (
   // Sub-block read ports
   wire [15:0] tset_rd_data;
   wire [31:0] mrw_rd_data;
-  wire [31:0] cnt_total_lo;
-  wire [31:0] cnt_total_hi_snap;
-  wire [31:0] cnt_rd_data;
-  wire [31:0] cnt_wr_data;
+  wire [31:0] cnt_rd_word;
 
   // Register words as read
   wire [31:0] reg_ctrl;
@@ -165,6 +175,7 @@ module ard_csr (
       GRP_TSET0, GRP_TSET1, GRP_TSET2, GRP_MRW: apb_defined = 1'b1;
       GRP_ECC: apb_defined = (apb_word < ECC_WORDS);
       GRP_CNT: apb_defined = (apb_word < CNT_WORDS);
+      GRP_CNT2: apb_defined = (apb_word < CNT2_WORDS);
       default: apb_defined = 1'b0;
     endcase
     if (paddr[1:0] != 2'b00) begin
@@ -249,15 +260,13 @@ module ard_csr (
       GRP_TSET0, GRP_TSET1, GRP_TSET2: apb_rd_word = {16'd0, tset_rd_data};
       GRP_MRW: apb_rd_word = mrw_rd_data;
       GRP_CNT: begin
-        case (apb_word_addr)
-          ARD_REG_CNT_CTRL: apb_rd_word = {30'd0, cnt_freeze_q, 1'b0};
-          ARD_REG_CNT_TOTAL_LO: apb_rd_word = cnt_total_lo;
-          ARD_REG_CNT_TOTAL_HI: apb_rd_word = cnt_total_hi_snap;
-          ARD_REG_CNT_RD_DATA: apb_rd_word = cnt_rd_data;
-          ARD_REG_CNT_WR_DATA: apb_rd_word = cnt_wr_data;
-          default: apb_rd_word = 32'd0;
-        endcase
+        if (apb_word_addr == ARD_REG_CNT_CTRL) begin
+          apb_rd_word = {30'd0, cnt_freeze_q, 1'b0};
+        end else begin
+          apb_rd_word = cnt_rd_word;
+        end
       end
+      GRP_CNT2: apb_rd_word = cnt_rd_word;
       default: apb_rd_word = 32'd0;
     endcase
   end
@@ -501,17 +510,37 @@ module ard_csr (
 
   // Counters
   ard_csr_cnt u_cnt (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cnt_clear          (cnt_clear_q),
-      .cnt_freeze         (cnt_freeze_q),
-      .cnt_lo_read        (apb_setup && !pwrite && (paddr == ARD_REG_CNT_TOTAL_LO)),
-      .phy_wr_valid       (phy_wr_valid),
-      .dp_rd_cycle        (dp_rd_cycle),
-      .cnt_total_lo_q     (cnt_total_lo),
-      .cnt_total_hi_snap_q(cnt_total_hi_snap),
-      .cnt_rd_data_q      (cnt_rd_data),
-      .cnt_wr_data_q      (cnt_wr_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cnt_clear         (cnt_clear_q),
+      .cnt_freeze        (cnt_freeze_q),
+      .cnt_lo_read       (apb_setup && !pwrite && (paddr == ARD_REG_CNT_TOTAL_LO)),
+      .csr_bl32          (csr_bl32),
+      .csr_tim_act       (csr_tim_act),
+      .csr_qos_class     (csr_qos_class),
+      .seq_running       (seq_running),
+      .txq_rq_empty      (txq_rq_empty),
+      .txq_wq_empty      (txq_wq_empty),
+      .sch_row_hit_any   (sch_row_hit_any),
+      .phy_cmd_valid     (phy_cmd_valid),
+      .phy_cmd_code      (phy_cmd_code),
+      .phy_cmd_rank      (phy_cmd_rank),
+      .phy_cmd_bl32      (phy_cmd_bl32),
+      .phy_wr_valid      (phy_wr_valid),
+      .phy_wr_mask       (phy_wr_mask),
+      .axi_rd_waste_valid(axi_rd_waste_valid),
+      .axi_rd_waste      (axi_rd_waste),
+      .axi_rlat_valid    (axi_rlat_valid),
+      .axi_rlat          (axi_rlat),
+      .dp_ecc_ce         (dp_ecc_ce),
+      .dp_ecc_ue         (dp_ecc_ue),
+      .cnt_bound_wr      (apb_write && (apb_group == GRP_CNT2) && (apb_word[4:3] == 2'd1)),
+      .cnt_bound_idx     (apb_word[2:0]),
+      .cnt_bound_data    (pwdata[15:0]),
+      .cnt_bound_strb    (pstrb[1:0]),
+      .cnt_rd_grp        (apb_group == GRP_CNT2),
+      .cnt_rd_word       (apb_word),
+      .cnt_rd_data       (cnt_rd_word)
   );
 
 endmodule

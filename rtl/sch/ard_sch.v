@@ -79,7 +79,8 @@ module ard_sch (
     sch_row_urgent,
     sch_rq_busy,
     sch_wq_busy,
-    sch_pipe_busy
+    sch_pipe_busy,
+    sch_row_hit_any
 );
 
   // Shared definitions, of which each unit uses a part
@@ -181,6 +182,7 @@ module ard_sch (
   output [ARD_RQ_N-1:0] sch_rq_busy;
   output [ARD_WQ_N-1:0] sch_wq_busy;
   output sch_pipe_busy;
+  output sch_row_hit_any;
 
   integer e;
   integer b;
@@ -479,5 +481,8 @@ module ard_sch (
   endgenerate
 
   assign sch_pipe_busy = col_pipe_busy;
+
+  // Counter tap: some queued entry has its row open
+  assign sch_row_hit_any = |bank_hit_any_q;
 
 endmodule

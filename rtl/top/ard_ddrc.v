@@ -299,6 +299,7 @@ module ard_ddrc (
   wire [ARD_NRANK-1:0] bnk_prea_soon;
   wire [ARD_NRANK-1:0] bnk_pbr_soon;
   wire sch_pipe_busy;
+  wire sch_row_hit_any;
 
   // Refresh
   wire [ARD_NRANK-1:0] ref_req;
@@ -332,7 +333,20 @@ module ard_ddrc (
   wire [ARD_BEAT_W-1:0] dp_rb_wr_beat;
   wire [ARD_DATA_W-1:0] dp_rb_wr_data;
   wire dp_rb_wr_err;
+  // Data cycles are counted from the column commands, so this data-path flag has no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   wire dp_rd_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Counter taps
+  wire [ARD_NPORT-1:0] axi_rd_waste_valid;
+  wire [ARD_NPORT*7-1:0] axi_rd_waste;
+  wire [ARD_NPORT-1:0] axi_rlat_valid;
+  wire [ARD_NPORT*16-1:0] axi_rlat;
+
+  // Corrected and uncorrectable words per read beat, zero until the ECC decoder drives them
+  wire [1:0] dp_ecc_ce = 2'd0;
+  wire [1:0] dp_ecc_ue = 2'd0;
 
   // Read-modify-write merge into the write buffer, idle until the ECC unit drives it
   wire dp_wb_wr_valid = 1'b0;
@@ -404,8 +418,19 @@ module ard_ddrc (
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
+      .sch_row_hit_any (sch_row_hit_any),
+      .phy_cmd_valid   (phy_cmd_valid),
+      .phy_cmd_code    (phy_cmd_code),
+      .phy_cmd_rank    (phy_cmd_rank),
+      .phy_cmd_bl32    (phy_cmd_bl32),
       .phy_wr_valid    (phy_wr_valid),
-      .dp_rd_cycle     (dp_rd_cycle)
+      .phy_wr_mask     (phy_wr_mask),
+      .axi_rd_waste_valid(axi_rd_waste_valid),
+      .axi_rd_waste    (axi_rd_waste),
+      .axi_rlat_valid  (axi_rlat_valid),
+      .axi_rlat        (axi_rlat),
+      .dp_ecc_ce       (dp_ecc_ce),
+      .dp_ecc_ue       (dp_ecc_ue)
   );
 
   // Quiesce waits for the command pipeline and for read data in flight
@@ -520,7 +545,11 @@ module ard_ddrc (
       .axi_rd_done      (axi_rd_done),
       .axi_wb_rd_data   (axi_wb_rd_data),
       .axi_merge_done   (axi_merge_done),
-      .axi_fwd_done     (axi_fwd_done)
+      .axi_fwd_done     (axi_fwd_done),
+      .axi_rd_waste_valid(axi_rd_waste_valid),
+      .axi_rd_waste     (axi_rd_waste),
+      .axi_rlat_valid   (axi_rlat_valid),
+      .axi_rlat         (axi_rlat)
   );
 
   // Address decode
@@ -780,7 +809,8 @@ module ard_ddrc (
       .sch_row_urgent     (sch_row_urgent),
       .sch_rq_busy        (sch_rq_busy),
       .sch_wq_busy        (sch_wq_busy),
-      .sch_pipe_busy      (sch_pipe_busy)
+      .sch_pipe_busy      (sch_pipe_busy),
+      .sch_row_hit_any    (sch_row_hit_any)
   );
 
   // Bank state, timers and slot fill

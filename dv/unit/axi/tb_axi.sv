@@ -94,6 +94,9 @@ module tb_axi;
   wire [8*64-1:0] axi_wr_mask;
   wire [127:0] axi_wb_rd_data;
   wire axi_merge_done, axi_fwd_done;
+  wire [7:0] axi_rd_waste_valid, axi_rlat_valid;
+  wire [8*7-1:0] axi_rd_waste;
+  wire [8*16-1:0] axi_rlat;
 
   logic [7:0] txq_wr_vis = 8'd0;
   logic txq_fwd_valid = 1'b0;
@@ -191,7 +194,11 @@ module tb_axi;
       .dp_wb_wr_data    (dp_wb_wr_data),
       .dp_wb_wr_strb    (dp_wb_wr_strb),
       .axi_merge_done   (axi_merge_done),
-      .axi_fwd_done     (axi_fwd_done)
+      .axi_fwd_done     (axi_fwd_done),
+      .axi_rd_waste_valid(axi_rd_waste_valid),
+      .axi_rd_waste     (axi_rd_waste),
+      .axi_rlat_valid   (axi_rlat_valid),
+      .axi_rlat         (axi_rlat)
   );
 
   // Reference memory (what AXI ordering requires) and the DRAM model behind the controller
@@ -1085,6 +1092,81 @@ module tb_axi;
     end
   end
 
+  // Read latency and wasted read bytes, from the port pins. A burst's latency runs from its AR
+  // handshake to its RLAST handshake, and same-ID bursts finish in AR order.
+  typedef struct {
+    logic [7:0] id;
+    int cyc;
+  } ar_hs_t;
+  ar_hs_t ar_hs[NP][$];
+  int lat_pend[NP][$];
+  int n_lat_checked = 0;
+  int waste_exp[NP];
+  int waste_got[NP];
+
+  function automatic int burst_waste(input logic [32:0] a, input int len, input int size,
+                                     input int burst);
+    int unsigned lo_acc = 0, hi_acc = 0, covered = 0;
+    bit seen[int unsigned];
+    for (int i = 0; i <= len; i++) begin
+      int unsigned ba = beat_addr(a, len, size, burst, i);
+      logic [15:0] ln = beat_lanes(ba, size);
+      for (int l = 0; l < 16; l++) if (ln[l]) seen[(ba & ~32'hf) + l] = 1;
+    end
+    covered = seen.num();
+    // Count the accesses the bytes fall in
+    begin
+      bit accs[int unsigned];
+      foreach (seen[b]) accs[b - (b % acc_bytes)] = 1;
+      return accs.num() * acc_bytes - covered;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        ar_hs[p].delete();
+        lat_pend[p].delete();
+      end
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        if (axi_rlat_valid[p]) begin
+          if (lat_pend[p].size() == 0) fail($sformatf("port %0d latency reported without a burst", p));
+          else begin
+            automatic int e = lat_pend[p].pop_front();
+            if (axi_rlat[p*16+:16] !== 16'(e))
+              fail($sformatf("port %0d read latency %0d, expected %0d", p, axi_rlat[p*16+:16], e));
+            else n_lat_checked++;
+          end
+        end
+        if (axi_rd_waste_valid[p]) waste_got[p] += int'(axi_rd_waste[p*7+:7]);
+        if (s_rvalid[p] && s_rready[p] && s_rlast[p]) begin
+          automatic int f = -1;
+          foreach (ar_hs[p][i]) if (f < 0 && ar_hs[p][i].id == s_rid[p*8+:8]) f = i;
+          if (f < 0) fail($sformatf("port %0d RLAST without an AR of its ID", p));
+          else begin
+            lat_pend[p].push_back(cyc - ar_hs[p][f].cyc);
+            ar_hs[p].delete(f);
+          end
+        end
+        if (s_arvalid[p] && s_arready[p]) begin
+          automatic logic [32:0] a = s_araddr[p*33+:33];
+          automatic int len = int'(s_arlen[p*8+:8]);
+          automatic int size = int'(s_arsize[p*3+:3]);
+          automatic int burst = int'(s_arburst[p*2+:2]);
+          automatic int unsigned top = 0;
+          for (int i = 0; i <= len; i++) begin
+            automatic int unsigned ba = beat_addr(a, len, size, burst, i);
+            if (ba - (ba % (1 << size)) + (1 << size) - 1 > top) top = ba - (ba % (1 << size)) + (1 << size) - 1;
+          end
+          ar_hs[p].push_back('{s_arid[p*8+:8], cyc});
+          if (burst != 0 && top < LIMIT)
+            waste_exp[p] += burst_waste(a, len, size, burst);
+        end
+      end
+    end
+  end
+
   // Per-port workers
   task automatic run_ports(input int nops);
     for (int p = 0; p < NP; p++) begin
@@ -1134,6 +1216,15 @@ module tb_axi;
   task automatic check_lines(input string name);
     int wfree = dut.u_wbuf.u_alloc.alloc_free_cnt_q;
     int rfree = dut.u_rbuf.u_alloc.alloc_free_cnt_q;
+    int wsum = 0;
+    for (int p = 0; p < NP; p++) begin
+      if (waste_got[p] != waste_exp[p])
+        fail($sformatf("%s port %0d wasted read bytes %0d, expected %0d", name, p, waste_got[p],
+                       waste_exp[p]));
+      else n_pass++;
+      wsum += waste_got[p];
+    end
+    $display("[%0d] %s: %0d wasted read bytes, %0d latencies checked", cyc, name, wsum, n_lat_checked);
     for (int p = 0; p < NP; p++) begin
       if (done_got[p] != done_exp[p])
         fail($sformatf(
@@ -1170,6 +1261,8 @@ module tb_axi;
       racc_exp[p].delete();
       done_exp[p]  = 0;
       done_got[p]  = 0;
+      waste_exp[p] = 0;
+      waste_got[p] = 0;
       awvalid_a[p] = 0;
       wvalid_a[p]  = 0;
       arvalid_a[p] = 0;

@@ -210,12 +210,19 @@ int main(void) {
   SHOW(ARD_REG_CNT_IDLE_BANK);
   SHOW(ARD_REG_CNT_IDLE_CMD);
   SHOW(ARD_REG_CNT_IDLE_NOREQ);
-  SHOW(ARD_REG_CNT_WASTE_BYTES);
+  SHOW(ARD_REG_CNT_WASTE_WR_32);
+  SHOW(ARD_REG_CNT_WASTE_RD_32);
+  SHOW(ARD_REG_CNT_WASTE_WR_64);
+  SHOW(ARD_REG_CNT_WASTE_RD_64);
   SHOW(ARD_REG_CNT_READS);
   SHOW(ARD_REG_CNT_WRITES);
-  SHOW(ARD_REG_CNT_ROW_HIT);
-  SHOW(ARD_REG_CNT_ROW_MISS);
   SHOW(ARD_REG_CNT_RT_LAT_BASE);
+  SHOW(ARD_REG_CNT_ACTS);
+  SHOW(ARD_REG_CNT_REFS);
+  SHOW(ARD_REG_CNT_ECC_CE);
+  SHOW(ARD_REG_CNT_ECC_UE);
+  SHOW(ARD_REG_CNT_RT_LATE_BASE);
+  SHOW(ARD_REG_CNT_RT_BOUND_BASE);
 
   /* Address helpers */
   for (port = 0; port < ARD_NPORT; port++) {
@@ -227,6 +234,10 @@ int main(void) {
     SHOW_AT(label, ARD_REG_QOS(port, ARD_QOS_TOKEN));
     snprintf(label, sizeof label, "ARD_REG_CNT_RT_LAT(%u)", port);
     SHOW_AT(label, ARD_REG_CNT_RT_LAT(port));
+    snprintf(label, sizeof label, "ARD_REG_CNT_RT_LATE(%u)", port);
+    SHOW_AT(label, ARD_REG_CNT_RT_LATE(port));
+    snprintf(label, sizeof label, "ARD_REG_CNT_RT_BOUND(%u)", port);
+    SHOW_AT(label, ARD_REG_CNT_RT_BOUND(port));
   }
   for (set = 0; set < ARD_NSET; set++) {
     for (field = 0; field < ARD_TIM_N; field++) {

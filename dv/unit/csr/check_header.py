@@ -208,6 +208,9 @@ def main():
             check(dump.get(f"ARD_REG_QOS({port},{reg})") == expect, f"ARD_REG_QOS({port},{reg})")
         check(dump.get(f"ARD_REG_CNT_RT_LAT({port})") == regs["ARD_REG_CNT_RT_LAT_BASE"] + 4 * port,
               f"ARD_REG_CNT_RT_LAT({port})")
+        for reg in ("LATE", "BOUND"):
+            base = regs[f"ARD_REG_CNT_RT_{reg}_BASE"]
+            check(dump.get(f"ARD_REG_CNT_RT_{reg}({port})") == base + 4 * port, f"ARD_REG_CNT_RT_{reg}({port})")
     for tset in range(defs["ARD_NSET"]):
         for field in range(defs["ARD_TIM_N"]):
             expect = regs["ARD_REG_TSET_BASE"] + tset * regs["ARD_REG_TSET_STRIDE"] + 4 * field

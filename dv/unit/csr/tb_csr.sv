@@ -78,7 +78,18 @@ module tb_csr;
   reg txq_rq_empty;
   reg txq_wq_empty;
   reg phy_wr_valid;
-  reg dp_rd_cycle;
+  reg sch_row_hit_any;
+  reg [1:0] phy_cmd_valid;
+  reg [7:0] phy_cmd_code;
+  reg [1:0] phy_cmd_rank;
+  reg [1:0] phy_cmd_bl32;
+  reg [15:0] phy_wr_mask;
+  reg [7:0] axi_rd_waste_valid;
+  reg [55:0] axi_rd_waste;
+  reg [7:0] axi_rlat_valid;
+  reg [127:0] axi_rlat;
+  reg [1:0] dp_ecc_ce;
+  reg [1:0] dp_ecc_ue;
 
   ard_csr u_dut (
       .clk             (clk),
@@ -135,8 +146,19 @@ module tb_csr;
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
+      .sch_row_hit_any (sch_row_hit_any),
+      .phy_cmd_valid   (phy_cmd_valid),
+      .phy_cmd_code    (phy_cmd_code),
+      .phy_cmd_rank    (phy_cmd_rank),
+      .phy_cmd_bl32    (phy_cmd_bl32),
       .phy_wr_valid    (phy_wr_valid),
-      .dp_rd_cycle     (dp_rd_cycle)
+      .phy_wr_mask     (phy_wr_mask),
+      .axi_rd_waste_valid(axi_rd_waste_valid),
+      .axi_rd_waste    (axi_rd_waste),
+      .axi_rlat_valid  (axi_rlat_valid),
+      .axi_rlat        (axi_rlat),
+      .dp_ecc_ce       (dp_ecc_ce),
+      .dp_ecc_ue       (dp_ecc_ue)
   );
 
   // Clock and cycle count
@@ -385,13 +407,13 @@ module tb_csr;
       model_define(ARD_REG_ECC_CTRL + field * 4, K_ZERO, 0, 0);
     end
     model_define(ARD_REG_CNT_CTRL, K_CNTCTRL, 0, 32'h0000_0002);
-    for (field = 1; field < 24; field = field + 1) begin
-      model_define(ARD_REG_CNT_CTRL + field * 4, K_ZERO, 0, 0);
+    for (field = 1; field < 28; field = field + 1) begin
+      model_define(ARD_REG_CNT_CTRL + field * 4, K_COUNT, 0, 0);
     end
-    model_define(ARD_REG_CNT_TOTAL_LO, K_COUNT, 0, 0);
-    model_define(ARD_REG_CNT_TOTAL_HI, K_COUNT, 0, 0);
-    model_define(ARD_REG_CNT_RD_DATA, K_COUNT, 0, 0);
-    model_define(ARD_REG_CNT_WR_DATA, K_COUNT, 0, 0);
+    for (field = 0; field < 8; field = field + 1) begin
+      model_define(ARD_REG_CNT_RT_LATE_BASE + field * 4, K_COUNT, 0, 0);
+      model_define(ARD_REG_CNT_RT_BOUND_BASE + field * 4, K_RW, 32'h0000_FFFF, 32'h0000_FFFF);
+    end
     model_active_set = 2'd0;
     count_known = 1'b0;
     model_phy_fault = 1'b0;
@@ -591,23 +613,248 @@ module tb_csr;
     end
   end
 
-  // Event counts in the counting window
-  integer ev_rd;
-  integer ev_wr;
+  // Random taps while ev_drive is set, quiet and idle otherwise
   reg ev_drive;
   always @(negedge clk) begin
+    phy_cmd_valid = 2'd0;
+    phy_wr_valid = 1'b0;
+    axi_rd_waste_valid = 8'd0;
+    axi_rlat_valid = 8'd0;
+    dp_ecc_ce = 2'd0;
+    dp_ecc_ue = 2'd0;
     if (ev_drive) begin
+      if (($urandom % (seq_running ? 1500 : 20)) == 0) seq_running = !seq_running;
+      if (($urandom % 8) == 0) txq_rq_empty = ($urandom % 4) == 0;
+      if (($urandom % 8) == 0) txq_wq_empty = ($urandom % 4) == 0;
+      if (($urandom % 4) == 0) sch_row_hit_any = $urandom;
+      // A column command in slot 0, a row command in slot 1
+      if (($urandom % 9) == 0) begin
+        phy_cmd_valid[0] = 1'b1;
+        phy_cmd_code[3:0] = (($urandom % 3) == 0) ? ARD_CMD_RD : (($urandom % 2) ? ARD_CMD_WR : ARD_CMD_MWR);
+        phy_cmd_rank[0] = $urandom;
+        phy_cmd_bl32[0] = $urandom;
+      end
+      // Refresh and self-refresh are rare, so that every idle cause gets its share
+      if (($urandom % 6) == 0) begin
+        phy_cmd_valid[1] = 1'b1;
+        case ($urandom % 400)
+          0: phy_cmd_code[7:4] = (($urandom % 2) == 0) ? ARD_CMD_REFAB : ARD_CMD_REFPB;
+          1: phy_cmd_code[7:4] = (($urandom % 4) == 0) ? ARD_CMD_SRE : ARD_CMD_PDX;
+          2: phy_cmd_code[7:4] = (($urandom % 2) == 0) ? ARD_CMD_SRX : ARD_CMD_PDE;
+          10, 11, 12: phy_cmd_code[7:4] = ARD_CMD_PDE;
+          13, 14, 15, 16, 17, 18, 19, 20, 21, 22: phy_cmd_code[7:4] = ARD_CMD_PRE;
+          default: phy_cmd_code[7:4] = ARD_CMD_ACT;
+        endcase
+        phy_cmd_rank[1] = $urandom;
+      end
       phy_wr_valid = ($urandom % 3) == 0;
-      dp_rd_cycle  = ($urandom % 2) == 0;
-    end else begin
-      phy_wr_valid = 1'b0;
-      dp_rd_cycle  = 1'b0;
+      phy_wr_mask = (($urandom % 2) == 0) ? 16'd0 : 16'($urandom);
+      for (int p = 0; p < 8; p++) begin
+        axi_rd_waste_valid[p] = ($urandom % 9) == 0;
+        axi_rd_waste[p*7+:7] = $urandom % 127;
+        axi_rlat_valid[p] = ($urandom % 11) == 0;
+        axi_rlat[p*16+:16] = (($urandom % 4) == 0) ? 16'($urandom) : 16'($urandom % 400);
+      end
+      dp_ecc_ce = $urandom % 3;
+      dp_ecc_ue = (($urandom % 5) == 0) ? 2'd1 : 2'd0;
     end
   end
+
+  // Reference model of the counters, written from the specification: the category and the events
+  // of every cycle, by the cycle in which the taps are on the block's inputs
+  localparam MCYC = 32768;
+  reg [2:0] m_cat[0:MCYC-1];
+  reg [4:0] m_wr_waste[0:MCYC-1];
+  reg [9:0] m_rd_waste[0:MCYC-1];
+  reg m_bl32[0:MCYC-1];
+  reg [1:0] m_rd[0:MCYC-1];
+  reg [1:0] m_wr[0:MCYC-1];
+  reg [1:0] m_act[0:MCYC-1];
+  reg [1:0] m_ref[0:MCYC-1];
+  reg [1:0] m_ce[0:MCYC-1];
+  reg [1:0] m_ue[0:MCYC-1];
+  reg [7:0] m_rt[0:MCYC-1];
+  reg [127:0] m_lat[0:MCYC-1];
+  int m_rd_busy = 0, m_wr_busy = 0, m_rf[2] = '{0, 0}, m_turn = 0;
+  bit m_sr[2] = '{0, 0};
+  bit m_last_wr = 0;
+
+  function automatic int tim(input int f);
+    return int'(csr_tim_act[f*16+:16]);
+  endfunction
+
   always @(posedge clk) begin
-    if (phy_wr_valid) ev_wr <= ev_wr + 1;
-    if (dp_rd_cycle) ev_rd <= ev_rd + 1;
+    if (!rst_n) begin
+      m_rd_busy = 0;
+      m_wr_busy = 0;
+      m_rf = '{0, 0};
+      m_sr = '{0, 0};
+      m_turn = 0;
+      m_last_wr = 0;
+    end else begin
+      automatic bit rd = 0, wr = 0, bl = 0, ref_cmd = 0;
+      automatic int nrd = 0, nwr = 0, nact = 0, nref = 0;
+      automatic int rf_new[2] = '{0, 0};
+      automatic bit sre[2] = '{0, 0}, srx[2] = '{0, 0};
+      automatic int c = cycle % MCYC;
+      automatic int wsum = 0, rsum = 0;
+      for (int k = 0; k < 2; k++) begin
+        if (phy_cmd_valid[k]) begin
+          automatic int code = phy_cmd_code[k*4+:4];
+          automatic int r = phy_cmd_rank[k];
+          automatic int load = 0;
+          if (code == ARD_CMD_RD) begin
+            rd = 1;
+            nrd++;
+            bl = phy_cmd_bl32[k];
+          end else if (code == ARD_CMD_WR || code == ARD_CMD_MWR) begin
+            wr = 1;
+            nwr++;
+            bl = phy_cmd_bl32[k];
+          end else if (code == ARD_CMD_ACT) nact++;
+          else if (code == ARD_CMD_REFAB) begin
+            nref++;
+            load = tim(ARD_T_RFCAB);
+          end else if (code == ARD_CMD_REFPB) begin
+            nref++;
+            load = tim(ARD_T_RFCPB);
+          end else if (code == ARD_CMD_SRE) sre[r] = 1;
+          else if (code == ARD_CMD_SRX) begin
+            srx[r] = 1;
+            load = tim(ARD_T_XSR);
+          end
+          if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB || code == ARD_CMD_SRE ||
+              code == ARD_CMD_SRX)
+            ref_cmd = 1;
+          if (load > rf_new[r]) rf_new[r] = load;
+        end
+      end
+      // Category of this cycle
+      if (rd || m_rd_busy > 0) m_cat[c] = 0;
+      else if (wr || m_wr_busy > 0) m_cat[c] = 1;
+      else if (!seq_running) m_cat[c] = 2;
+      else if (txq_rq_empty && txq_wq_empty) m_cat[c] = 6;
+      else if (ref_cmd || m_rf[0] > 0 || m_rf[1] > 0 || m_sr[0] || m_sr[1]) m_cat[c] = 2;
+      else if (m_turn > 0 && (m_last_wr ? !txq_rq_empty : !txq_wq_empty)) m_cat[c] = 3;
+      else if (!sch_row_hit_any) m_cat[c] = 4;
+      else m_cat[c] = 5;
+      // Events and bytes of this cycle
+      for (int b = 0; b < 16; b++) if (phy_wr_valid && phy_wr_mask[b]) wsum++;
+      for (int p = 0; p < 8; p++) if (axi_rd_waste_valid[p]) rsum += axi_rd_waste[p*7+:7];
+      m_wr_waste[c] = wsum;
+      m_rd_waste[c] = rsum;
+      m_bl32[c] = csr_bl32;
+      m_rd[c] = nrd;
+      m_wr[c] = nwr;
+      m_act[c] = nact;
+      m_ref[c] = nref;
+      m_ce[c] = dp_ecc_ce;
+      m_ue[c] = dp_ecc_ue;
+      for (int p = 0; p < 8; p++) m_rt[c][p] = axi_rlat_valid[p] && csr_qos_class[p*2+:2] == 2;
+      m_lat[c] = axi_rlat;
+      // Windows for the next cycle
+      if (rd) m_rd_busy = bl ? 3 : 1;
+      else if (m_rd_busy > 0) m_rd_busy--;
+      if (wr) m_wr_busy = bl ? 3 : 1;
+      else if (m_wr_busy > 0) m_wr_busy--;
+      for (int r = 0; r < 2; r++) begin
+        if (rf_new[r] > 0 && rf_new[r] - 1 >= m_rf[r]) m_rf[r] = rf_new[r] - 1;
+        else if (m_rf[r] > 0) m_rf[r]--;
+        if (sre[r]) m_sr[r] = 1;
+        else if (srx[r]) m_sr[r] = 0;
+      end
+      if (wr) begin
+        m_turn = tim(ARD_T_WDLAT) + (bl ? 4 : 2) + tim(ARD_T_WTRL) - 1;
+        m_last_wr = 1;
+      end else if (rd) begin
+        m_turn = tim(ARD_T_RTW) - 1;
+        m_last_wr = 0;
+      end else if (m_turn > 0) m_turn--;
+    end
   end
+
+  // Fill the counter words of the register model from the cycles a window counts: the taps of
+  // cycles A - 1 to B - 2 for FREEZE written 0 at access cycle A and 1 at access cycle B
+  task automatic model_counters(input int a, input int b);
+    int cat_n[7];
+    longint waste[4];
+    longint ev[6];
+    int rt_max[8];
+    int rt_late[8];
+    for (int k = 0; k < 7; k++) cat_n[k] = 0;
+    for (int k = 0; k < 4; k++) waste[k] = 0;
+    for (int k = 0; k < 6; k++) ev[k] = 0;
+    for (int p = 0; p < 8; p++) begin
+      rt_max[p]  = 0;
+      rt_late[p] = 0;
+    end
+    for (int t = a - 1; t <= b - 2; t++) begin
+      automatic int c = t % MCYC;
+      cat_n[m_cat[c]]++;
+      waste[m_bl32[c] ? 2 : 0] += m_wr_waste[c];
+      waste[m_bl32[c] ? 3 : 1] += m_rd_waste[c];
+      ev[0] += m_rd[c];
+      ev[1] += m_wr[c];
+      ev[2] += m_act[c];
+      ev[3] += m_ref[c];
+      ev[4] += m_ce[c];
+      ev[5] += m_ue[c];
+      for (int p = 0; p < 8; p++) begin
+        if (m_rt[c][p]) begin
+          automatic int lat = m_lat[c][p*16+:16];
+          if (lat > rt_max[p]) rt_max[p] = lat;
+          if (lat > int'(model_value[(ARD_REG_CNT_RT_BOUND_BASE>>2)+p][15:0])) rt_late[p]++;
+        end
+      end
+    end
+    model_value[ARD_REG_CNT_TOTAL_LO>>2] = b - a;
+    model_value[ARD_REG_CNT_TOTAL_HI>>2] = 0;
+    model_value[ARD_REG_CNT_RD_DATA>>2] = cat_n[0];
+    model_value[ARD_REG_CNT_WR_DATA>>2] = cat_n[1];
+    model_value[ARD_REG_CNT_IDLE_REF>>2] = cat_n[2];
+    model_value[ARD_REG_CNT_IDLE_TURN>>2] = cat_n[3];
+    model_value[ARD_REG_CNT_IDLE_BANK>>2] = cat_n[4];
+    model_value[ARD_REG_CNT_IDLE_CMD>>2] = cat_n[5];
+    model_value[ARD_REG_CNT_IDLE_NOREQ>>2] = cat_n[6];
+    model_value[ARD_REG_CNT_WASTE_WR_32>>2] = waste[0];
+    model_value[ARD_REG_CNT_WASTE_RD_32>>2] = waste[1];
+    model_value[ARD_REG_CNT_WASTE_WR_64>>2] = waste[2];
+    model_value[ARD_REG_CNT_WASTE_RD_64>>2] = waste[3];
+    model_value[ARD_REG_CNT_READS>>2] = ev[0];
+    model_value[ARD_REG_CNT_WRITES>>2] = ev[1];
+    model_value[ARD_REG_CNT_ACTS>>2] = ev[2];
+    model_value[ARD_REG_CNT_REFS>>2] = ev[3];
+    model_value[ARD_REG_CNT_ECC_CE>>2] = ev[4];
+    model_value[ARD_REG_CNT_ECC_UE>>2] = ev[5];
+    for (int p = 0; p < 8; p++) begin
+      model_value[(ARD_REG_CNT_RT_LAT_BASE>>2)+p] = rt_max[p];
+      model_value[(ARD_REG_CNT_RT_LATE_BASE>>2)+p] = rt_late[p];
+    end
+    $display("tb_csr: model window of %0d cycles: rd %0d wr %0d ref %0d turn %0d bank %0d cmd %0d noreq %0d",
+             b - a, cat_n[0], cat_n[1], cat_n[2], cat_n[3], cat_n[4], cat_n[5], cat_n[6]);
+  endtask
+
+  // Read every counter word against the model
+  task automatic check_counters();
+    for (int w = 1; w < 28; w++) reg_read_check(ARD_REG_CNT_CTRL + w * 4);
+    for (int p = 0; p < 8; p++) reg_read_check(ARD_REG_CNT_RT_LATE_BASE + p * 4);
+  endtask
+
+  // The seven categories add up to the total
+  task automatic check_category_sum(input string what);
+    reg [31:0] total;
+    reg [31:0] sum;
+    reg [31:0] word;
+    reg err;
+    apb_xfer(1'b0, ARD_REG_CNT_TOTAL_LO, 0, 0, total, err);
+    sum = 0;
+    for (int w = 3; w <= 9; w++) begin
+      apb_xfer(1'b0, ARD_REG_CNT_CTRL + w * 4, 0, 0, word, err);
+      sum += word;
+    end
+    check(sum == total, "categories add up to the total");
+    $display("tb_csr: %0s: categories sum to %0d, total %0d", what, sum, total);
+  endtask
 
   integer word;
   integer iter;
@@ -631,9 +878,14 @@ module tb_csr;
     init_pulses = 0;
     freq_pulses = 0;
     init_seen_q = 1'b0;
-    ev_rd = 0;
-    ev_wr = 0;
     ev_drive = 1'b0;
+    sch_row_hit_any = 0;
+    phy_cmd_code = 0;
+    phy_cmd_rank = 0;
+    phy_cmd_bl32 = 0;
+    phy_wr_mask = 0;
+    axi_rd_waste = 0;
+    axi_rlat = 0;
     psel = 0;
     penable = 0;
     pwrite = 0;
@@ -653,7 +905,6 @@ module tb_csr;
     txq_rq_empty = 1;
     txq_wq_empty = 1;
     phy_wr_valid = 0;
-    dp_rd_cycle = 0;
     rst_n = 0;
     model_reset();
 
@@ -823,37 +1074,42 @@ module tb_csr;
 
     // Counters
     $display("tb_csr: counters");
+    reg_write(ARD_REG_QOS_BASE + 0 * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, 32'h2, 4'hF, 1'b0);
+    reg_write(ARD_REG_QOS_BASE + 3 * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, 32'h2, 4'hF, 1'b0);
+    reg_write(ARD_REG_QOS_BASE + 5 * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, 32'h1, 4'hF, 1'b0);
+    reg_write(ARD_REG_CNT_RT_BOUND_BASE + 0 * 4, 32'd300, 4'hF, 1'b0);
+    reg_write(ARD_REG_CNT_RT_BOUND_BASE + 3 * 4, 32'd150, 4'h1, 1'b0);
     reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
     repeat (3) @(negedge clk);
+    model_counters(0, 0);
     count_known = 1'b1;
-    reg_read_check(ARD_REG_CNT_TOTAL_LO);
-    reg_read_check(ARD_REG_CNT_TOTAL_HI);
-    reg_read_check(ARD_REG_CNT_RD_DATA);
-    reg_read_check(ARD_REG_CNT_WR_DATA);
+    check_counters();
     reg_read_check(ARD_REG_CNT_CTRL);
-    ev_rd = 0;
-    ev_wr = 0;
-    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
-    unfreeze_cycle = apb_access_cycle;
-    repeat (3) @(negedge clk);
-    ev_drive = 1'b1;
-    repeat (200 + ($urandom % 100)) @(negedge clk);
-    ev_drive = 1'b0;
-    repeat (3) @(negedge clk);
-    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
-    freeze_cycle = apb_access_cycle;
-    repeat (5) @(negedge clk);
-    model_value[ARD_REG_CNT_TOTAL_LO>>2] = freeze_cycle - unfreeze_cycle;
-    model_value[ARD_REG_CNT_RD_DATA>>2] = ev_rd;
-    model_value[ARD_REG_CNT_WR_DATA>>2] = ev_wr;
-    count_known = 1'b1;
-    reg_read_check(ARD_REG_CNT_TOTAL_LO);
-    reg_read_check(ARD_REG_CNT_TOTAL_HI);
-    reg_read_check(ARD_REG_CNT_RD_DATA);
-    reg_read_check(ARD_REG_CNT_WR_DATA);
-    reg_read_check(ARD_REG_CNT_CTRL);
-    $display("tb_csr: counted %0d cycles, %0d read and %0d write data cycles",
-             freeze_cycle - unfreeze_cycle, ev_rd, ev_wr);
+    for (iter = 0; iter < 3; iter = iter + 1) begin
+      reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+      reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+      unfreeze_cycle = apb_access_cycle;
+      seq_running = 1'b1;
+      ev_drive = 1'b1;
+      repeat (2000 + ($urandom % 1000)) @(negedge clk);
+      // Freeze in mid-traffic the last time round, after a quiet gap the others
+      if (iter != 2) begin
+        ev_drive = 1'b0;
+        repeat (3) @(negedge clk);
+      end
+      reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+      freeze_cycle = apb_access_cycle;
+      ev_drive = 1'b0;
+      repeat (5) @(negedge clk);
+      model_counters(unfreeze_cycle, freeze_cycle);
+      check_counters();
+      reg_read_check(ARD_REG_CNT_TOTAL_HI);
+      reg_read_check(ARD_REG_CNT_CTRL);
+      check_category_sum($sformatf("window %0d", iter));
+    end
+    txq_rq_empty = 1'b1;
+    txq_wq_empty = 1'b1;
+    seq_running = 1'b0;
     reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
     count_known = 1'b0;
     apb_xfer(1'b0, ARD_REG_CNT_TOTAL_LO, 0, 0, rdata, err);
@@ -865,6 +1121,28 @@ module tb_csr;
     check(rdata < 8, "total cleared");
     apb_xfer(1'b0, ARD_REG_CNT_RD_DATA, 0, 0, rdata, err);
     check(rdata == 0, "read data counter cleared");
+    apb_xfer(1'b0, ARD_REG_CNT_RT_LATE_BASE, 0, 0, rdata, err);
+    check(rdata == 0, "late count cleared");
+    apb_xfer(1'b0, ARD_REG_CNT_RT_BOUND_BASE, 0, 0, rdata, err);
+    check(rdata == 300, "bound kept by a clear");
+
+    // A category counter wraps to zero and the categories still add up, modulo 2^32
+    $display("tb_csr: category counter wrap");
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    @(negedge clk);
+    begin
+      reg [31:0] offset;
+      offset = 32'hFFFF_FFD7 - u_dut.u_cnt.cnt_cat_q[2];
+      u_dut.u_cnt.cnt_cat_q[2] = u_dut.u_cnt.cnt_cat_q[2] + offset;
+      u_dut.u_cnt.cnt_total_lo_q = u_dut.u_cnt.cnt_total_lo_q + offset;
+    end
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    repeat (100) @(negedge clk);
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    apb_xfer(1'b0, ARD_REG_CNT_IDLE_REF, 0, 0, rdata, err);
+    check(rdata < 32'd100, "refresh category wrapped through zero");
+    check_category_sum("after wrap");
+    reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
 
     // Carry into the upper word, from a lower word preset while frozen
     $display("tb_csr: total counter carry");

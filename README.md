@@ -97,7 +97,7 @@ test plan's timing set at 575 MHz and ECC off.
 | `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
-| Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
+| ECC error counters | CNT_ECC_CE and CNT_ECC_UE read zero, because the ECC decoder does not yet drive their inputs. The top-level tests of the counters are not yet written |
 | Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
 | Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
