@@ -224,7 +224,11 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
      - What it checks
    * - ``unit_axi``
      - ard_axi against a split model and a shadow memory: all burst kinds on eight ports, errors, merges,
-       forwards, buffer quotas and pools, reset and admission control
+       forwards, buffer quotas and pools, reset and admission control. A directed case holds the data of an
+       ID 1 read and expects a later ID 2 read (two accesses) and an ID 3 read to finish first, with a second
+       ID 1 read after the first, and an error burst to pass a held read. Read-modify-write fill beats enter
+       the write buffer during random traffic with merges and W beats, at 64 B and 32 B. Every burst's read
+       latency and wasted read bytes are checked against the testbench's own count from the port pins
    * - ``unit_txq``
      - ard_txq against a version-numbered reference of the ordering rules: merge, forward and pick on one entry
        at every cycle offset, the youngest-merge case, full queues, the hold rule, random traffic
@@ -236,13 +240,15 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
        round trip and range checks
    * - ``unit_qos``
      - Arbiter priority and fairness, regulator rates, outstanding limits, credits and due and aged timing
-       against a cycle model
+       against a cycle model. A bucket phase offers a read and a write of one port every cycle and checks
+       that the level never falls below zero and that the grants stay within the stated tolerance
    * - ``unit_ref``, ``unit_seq``, ``unit_phy``
      - Refresh credits, postponement, pull-in and rotation; initialization and quiesce; slot packing, read
        alignment and PHY faults
    * - ``unit_dp``, ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
      - Write fetch timing and read routing; every single-bit and a sweep of double-bit errors and poison;
-       every register; the C header against the register map
+       every register, and every counter against a cycle model of the counter rules over random taps in
+       three windows, the categories' sum, clear and a category wrap; the C header against the register map
    * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
      - The RAM wrapper's behavioral and tiled versions, and the synchronizers
 
