@@ -535,6 +535,18 @@ any window of T cycles:
 With D = 2 the bucket is full while it waits to be offered, and the refill of that cycle is lost, so such a
 port can fall short of its rate by up to one RATE/256 per two accesses.
 
+Aging and outstanding reads
+---------------------------
+
+A queue entry whose age reaches ``AGE`` is aged and is picked ahead of every entry that is neither due nor
+aged, oldest first among the aged. A best-effort read therefore completes within AGE + 63 x RC cycles plus
+the real-time bound at deadline 0 of ``doc/design.rst``, whatever the low-latency and best-effort load,
+because at most 63 older entries can be ahead of it and each needs at most one row cycle of its bank.
+
+``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
+last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
+read insert arbiter. Reads answered from a queued write count until their forward copy ends.
+
 Same-address outcomes
 ---------------------
 
