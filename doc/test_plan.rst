@@ -227,7 +227,8 @@ From the acknowledge on, it checks every rule with the new set.
        bound of the design document from the programmed set, checks every read from the AR handshake to
        its last R beat against it, and prints the worst latency beside the bound. ``top_rt_mid_2r_ab_575``
        and ``top_rt_d0_2rd_2r_ab_400`` also read the chain lines and add the blocking-write term, and
-       ``top_rt_mid_4rd_maxrd_575`` programs QOS_CFG.MAX_RD to the number of outstanding reads
+       ``top_rt_mid_4rd_maxrd_575`` programs QOS_CFG.MAX_RD to the number of outstanding reads.
+       ``top_rt_d0_rdbg_575`` runs the other ports with reads only, which separates write-related faults
    * - ``top_rand_modes``
      - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
        or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes

@@ -84,6 +84,7 @@
     while (!traffic_stop) begin
       int kind = $urandom_range(99);
       int id = k % 4;
+      if ($test$plusargs("rt_background_reads")) kind = 50 + kind / 2;
       if (kind < 15) begin
         longint line = chain_line($urandom_range(63));
         post_write(p, line, 3, 4, ARD_AXI_INCR, id, 0, $urandom_range(30, 90));
