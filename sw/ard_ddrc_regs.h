@@ -36,6 +36,10 @@
 #define ARD_STATUS_ACTIVE_SET_MASK      0x00000030u
 #define ARD_STATUS_PHY_FAULT_SHIFT      8u
 #define ARD_STATUS_PHY_FAULT_MASK       0x00000100u
+#define ARD_STATUS_FREQ_ERR_SHIFT       9u
+#define ARD_STATUS_FREQ_ERR_MASK        0x00000200u
+#define ARD_STATUS_FREQ_CAUSE_SHIFT     10u
+#define ARD_STATUS_FREQ_CAUSE_MASK      0x00000C00u
 #define ARD_STATUS_RQ_EMPTY_SHIFT       16u
 #define ARD_STATUS_RQ_EMPTY_MASK        0x00010000u
 #define ARD_STATUS_WQ_EMPTY_SHIFT       17u
@@ -119,6 +123,8 @@
 #define ARD_INT_INIT_DONE_MASK          0x00000008u
 #define ARD_INT_FREQ_DONE_SHIFT         4u
 #define ARD_INT_FREQ_DONE_MASK          0x00000010u
+#define ARD_INT_FREQ_ERR_SHIFT          5u
+#define ARD_INT_FREQ_ERR_MASK           0x00000020u
 
 /* Mode-register read result */
 #define ARD_REG_MRR_DATA                0x038u
@@ -126,6 +132,15 @@
 #define ARD_MRR_DATA_MASK               0x000000FFu
 #define ARD_MRR_VALID_SHIFT             8u
 #define ARD_MRR_VALID_MASK              0x00000100u
+
+/* Frequency switch acknowledge time-out and the causes in STATUS.FREQ_CAUSE */
+#define ARD_REG_FREQ                    0x03Cu
+#define ARD_FREQ_RESET                  0x00001000u
+#define ARD_FREQ_TIMEOUT_SHIFT          0u
+#define ARD_FREQ_TIMEOUT_MASK           0x0000FFFFu
+#define ARD_FREQ_CAUSE_BUSY             1u
+#define ARD_FREQ_CAUSE_SET              2u
+#define ARD_FREQ_CAUSE_TIMEOUT          3u
 
 /* Per-port QoS */
 #define ARD_NPORT                       8u

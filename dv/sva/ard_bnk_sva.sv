@@ -26,11 +26,14 @@ module ard_bnk_sva (
     input [     31:0] col_zero,
     input [      7:0] rd_zero,
     input [      7:0] wr_zero,
-    input [      1:0] rfc_zero
+    input [      1:0] rfc_zero,
+    input [      1:0] pwr_zero,
+    input [      1:0] pdown_q
 );
 
   localparam bit [3:0] C_ACT = 4'd1, C_RD = 4'd2, C_WR = 4'd3, C_MWR = 4'd4, C_PRE = 4'd5;
   localparam bit [3:0] C_PREA = 4'd6;
+  localparam bit [3:0] C_SRE = 4'd11, C_SRX = 4'd12, C_PDE = 4'd13, C_PDX = 4'd14;
 
   wire [3:0] code0 = bnk_slot_code[3:0];
   wire [3:0] code1 = bnk_slot_code[7:4];
@@ -51,6 +54,21 @@ module ard_bnk_sva (
   a_one_row_per_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bnk_slot_valid == 2'b11 && !col0) |-> bnk_slot_rank[0] != bnk_slot_rank[1]);
+
+  // A rank in a power state gets only its exit, and nothing before its power timer has expired
+  genvar s;
+  for (s = 0; s < 2; s = s + 1) begin : g_slot_pwr
+    wire [3:0] code = bnk_slot_code[s*4+:4];
+    wire rank = bnk_slot_rank[s];
+    wire is_exit = code == C_SRX || code == C_PDX;
+    a_pwr_exit_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnk_slot_valid[s] |-> (pdown_q[rank] == is_exit) && pwr_zero[rank]);
+    a_sre_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bnk_slot_valid[s] && code == C_SRE) |-> (open_q[rank*16+:16] == 16'd0) &&
+        (&act_zero[rank*16+:16]));
+  end
 
   // Column commands go to the open row once its timers have run out
   a_col_open :
@@ -170,7 +188,9 @@ bind ard_bnk ard_bnk_sva u_sva (
     .col_zero(col_zero),
     .rd_zero(rd_zero),
     .wr_zero(wr_zero),
-    .rfc_zero(rfc_zero)
+    .rfc_zero(rfc_zero),
+    .pwr_zero(pwr_zero),
+    .pdown_q(pdown_q)
 );
 
 bind ard_bnk_cnt ard_bnk_cnt_sva #(

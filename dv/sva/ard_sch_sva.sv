@@ -8,6 +8,8 @@ module ard_sch_sva (
     input [31:0] txq_wq_valid,
     input [ 1:0] ref_req,
     input [ 1:0] ref_urgent,
+    input [ 1:0] ref_pwr_valid,
+    input [ 1:0] ref_pwr_down,
     input        ref_pb,
     input        sch_col_valid,
     input        sch_col_wr,
@@ -23,6 +25,7 @@ module ard_sch_sva (
 );
 
   localparam bit [3:0] C_ACT = 4'd1, C_PRE = 4'd5, C_PREA = 4'd6, C_REFAB = 4'd7, C_REFPB = 4'd8;
+  localparam bit [3:0] C_SRE = 4'd11, C_SRX = 4'd12, C_PDE = 4'd13, C_PDX = 4'd14;
 
   genvar k;
 
@@ -46,11 +49,21 @@ module ard_sch_sva (
     for (k = 0; k < 2; k = k + 1) begin : g_rank
       wire [3:0] code = sch_row_code[k*4+:4];
 
-      // Row candidates carry row or refresh commands only
+      // Row candidates carry row, refresh or power commands only
       a_row_code :
       assert property (@(posedge clk) disable iff (!rst_n)
           sch_row_valid[k] |-> (code == C_ACT || code == C_PRE || code == C_PREA ||
-                                code == C_REFAB || code == C_REFPB));
+                                code == C_REFAB || code == C_REFPB || code == C_SRE ||
+                                code == C_SRX || code == C_PDE || code == C_PDX));
+
+      // Power commands only on request, and a rank in a power state gets nothing but its exit
+      a_pwr_requested :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sch_row_valid[k] && (code == C_SRE || code == C_SRX || code == C_PDE || code == C_PDX))
+          |-> $past(ref_pwr_valid[k]));
+      a_pwr_down_exit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sch_row_valid[k] && $past(ref_pwr_down[k])) |-> (code == C_SRX || code == C_PDX));
 
       // Refresh commands follow the programmed mode
       a_ref_mode :
@@ -88,6 +101,8 @@ bind ard_sch ard_sch_sva u_sva (
     .txq_wq_valid(txq_wq_valid),
     .ref_req(ref_req),
     .ref_urgent(ref_urgent),
+    .ref_pwr_valid(ref_pwr_valid),
+    .ref_pwr_down(ref_pwr_down),
     .ref_pb(ref_pb),
     .sch_col_valid(sch_col_valid),
     .sch_col_wr(sch_col_wr),

@@ -8,6 +8,9 @@ module ard_bnk (
     csr_bl32,
     csr_ref_per_bank,
     seq_own,
+    seq_cmd_valid,
+    seq_cmd_code,
+    seq_cmd_rank,
     sch_col_valid,
     sch_col_wr,
     sch_col_idx,
@@ -52,6 +55,7 @@ module ard_bnk (
     bnk_open,
     bnk_open_row,
     bnk_idle,
+    bnk_quiet,
     bnk_rd_soon,
     bnk_wr_soon,
     bnk_act_soon,
@@ -82,6 +86,9 @@ module ard_bnk (
   input csr_bl32;
   input csr_ref_per_bank;
   input seq_own;
+  input seq_cmd_valid;
+  input [ARD_CMD_W-1:0] seq_cmd_code;
+  input [ARD_RANK_W-1:0] seq_cmd_rank;
 
   input sch_col_valid;
   input sch_col_wr;
@@ -128,6 +135,7 @@ module ard_bnk (
   output [NRB-1:0] bnk_open;
   output [NRB*ARD_ROW_W-1:0] bnk_open_row;
   output reg bnk_idle;
+  output reg bnk_quiet;
   output reg [NRB-1:0] bnk_rd_soon;
   output reg [NRB-1:0] bnk_wr_soon;
   output reg [NRB-1:0] bnk_act_soon;
@@ -191,6 +199,9 @@ module ard_bnk (
   reg  [CNT_W-1:0] ld_rdlat;
   reg  [CNT_W-1:0] ld_wrdat;
   reg  [CNT_W-1:0] ap_rppb;
+  reg  [CNT_W-1:0] ld_xp;
+  reg  [CNT_W-1:0] ld_xsr;
+  reg  [CNT_W-1:0] ld_sr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ld_rcd   <= {CNT_W{1'b0}};
@@ -217,6 +228,9 @@ module ard_bnk (
       ld_rdlat <= {CNT_W{1'b0}};
       ld_wrdat <= {CNT_W{1'b0}};
       ap_rppb  <= {CNT_W{1'b0}};
+      ld_xp    <= {CNT_W{1'b0}};
+      ld_xsr   <= {CNT_W{1'b0}};
+      ld_sr    <= {CNT_W{1'b0}};
     end else begin
       ld_rcd   <= gap_load(field(csr_tim_act, ARD_T_RCD));
       ld_rppb  <= gap_load(field(csr_tim_act, ARD_T_RPPB));
@@ -242,6 +256,9 @@ module ard_bnk (
       ld_rdlat <= gap_load(field(csr_tim_act, ARD_T_RDLAT) + burst);
       ld_wrdat <= gap_load(t_wdlat + burst);
       ap_rppb  <= gap_load(field(csr_tim_act, ARD_T_RPPB) + 18'd1);
+      ld_xp    <= gap_load(field(csr_tim_act, ARD_T_XP));
+      ld_xsr   <= gap_load(field(csr_tim_act, ARD_T_XSR));
+      ld_sr    <= gap_load(field(csr_tim_act, ARD_T_SR));
     end
   end
 
@@ -270,6 +287,10 @@ module ard_bnk (
   wire [ARD_NRANK-1:0] pbr_near;
   wire [ARD_NRANK-1:0] rfc_zero;
   wire [ARD_NRANK-1:0] rfc_near;
+  wire [ARD_NRANK-1:0] pwr_zero;
+  reg [ARD_NRANK-1:0] pdown_q;
+  reg [ARD_NRANK-1:0] sref_q;
+  wire [ARD_NRANK-1:0] pwr_near;
   reg [ARD_NRANK*2-1:0] faw_ptr_q;
   wire data_zero;
 
@@ -286,7 +307,8 @@ module ard_bnk (
   wire col_rd_ok = rd_zero[col_rg];
   wire col_wr_ok = wr_zero[col_rg] && !txq_wq_lock[sch_col_idx[ARD_WQ_W-1:0]] &&
       (!col_mwr || mwr_zero[col_rb]);
-  wire col_go = sch_col_valid && !seq_own && col_row_hit && col_zero[col_rb] &&
+  wire col_awake = pwr_zero[sch_col_rank] && !pdown_q[sch_col_rank];
+  wire col_go = sch_col_valid && !seq_own && col_awake && col_row_hit && col_zero[col_rb] &&
       (sch_col_wr ? col_wr_ok : col_rd_ok);
   wire [ARD_CMD_W-1:0] col_code = !sch_col_wr ? ARD_CMD_RD : col_mwr ? ARD_CMD_MWR : ARD_CMD_WR;
 
@@ -301,6 +323,7 @@ module ard_bnk (
   reg rank_closed;
   reg rank_act_zero;
   reg pair_ok;
+  reg row_pwr_exit;
   always @* begin
     for (k = 0; k < ARD_NRANK; k = k + 1) begin
       row_code = sch_row_code[k*ARD_CMD_W+:ARD_CMD_W];
@@ -328,9 +351,17 @@ module ard_bnk (
         ARD_CMD_REFPB:
         row_ok[k] = csr_ref_per_bank && !open_q[row_rb] && act_zero[row_rb] && pair_ok &&
             pbr_zero[k];
+        ARD_CMD_PDE, ARD_CMD_SRE:
+        row_ok[k] = rank_pre_zero && rank_act_zero && rfc_zero[k] && data_zero &&
+            (rank_closed || (row_code == ARD_CMD_PDE)) && !(sch_col_valid && sch_col_rank == k[0]);
+        ARD_CMD_PDX: row_ok[k] = !sref_q[k];
+        ARD_CMD_SRX: row_ok[k] = sref_q[k];
         default: row_ok[k] = 1'b0;
       endcase
-      row_ok[k] = row_ok[k] && sch_row_valid[k] && !seq_own;
+      // Only the exit reaches a rank in a power state, after its minimum residency
+      row_pwr_exit = (row_code == ARD_CMD_PDX) || (row_code == ARD_CMD_SRX);
+      row_ok[k] = row_ok[k] && sch_row_valid[k] && !seq_own && pwr_zero[k] &&
+          (pdown_q[k] == row_pwr_exit);
     end
   end
 
@@ -412,6 +443,9 @@ module ard_bnk (
     ev_refpb = {NRB{1'b0}};
     ev_col   = {NRB{1'b0}};
     if (col_go) ev_col[col_rb] = 1'b1;
+    if (seq_cmd_valid && (seq_cmd_code == ARD_CMD_PREA)) begin
+      ev_prea[seq_cmd_rank*ARD_NBANK+:ARD_NBANK] = {ARD_NBANK{1'b1}};
+    end
     for (k = 0; k < ARD_NRANK; k = k + 1) begin
       go_rb = {k[0], sch_row_bank[k*ARD_BANK_W+:ARD_BANK_W]};
       if (row_go[k]) begin
@@ -531,6 +565,29 @@ module ard_bnk (
       wire rank_refab = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_REFAB);
       wire [CNT_W-1:0] unused_pbr_cnt;
       wire [CNT_W-1:0] unused_rfc_cnt;
+      wire [CNT_W-1:0] unused_pwr_cnt;
+      // Take the power command of the rank from the sequencer or from the row slot
+      wire seq_rank = seq_cmd_valid && (seq_cmd_rank == gr);
+      wire [ARD_CMD_W-1:0] pwr_code = seq_rank ? seq_cmd_code :
+          row_go[gr] ? sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] : ARD_CMD_NOP;
+      wire pwr_enter = (pwr_code == ARD_CMD_PDE) || (pwr_code == ARD_CMD_SRE);
+      wire pwr_exit = (pwr_code == ARD_CMD_PDX) || (pwr_code == ARD_CMD_SRX);
+      wire pwr_load = pwr_enter || pwr_exit;
+      wire [CNT_W-1:0] pwr_val = (pwr_code == ARD_CMD_SRE) ? ld_sr :
+          (pwr_code == ARD_CMD_SRX) ? ld_xsr : ld_xp;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pdown_q[gr] <= 1'b0;
+          sref_q[gr]  <= 1'b0;
+        end else if (pwr_enter) begin
+          pdown_q[gr] <= 1'b1;
+          sref_q[gr]  <= (pwr_code == ARD_CMD_SRE);
+        end else if (pwr_exit) begin
+          pdown_q[gr] <= 1'b0;
+          sref_q[gr]  <= 1'b0;
+        end
+      end
 
       for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp
         wire same_grp = rank_hit && (col_grp == gg);
@@ -622,6 +679,19 @@ module ard_bnk (
           .near(pbr_near[gr])
       );
 
+      // Self-refresh residency and exit times of the rank
+      ard_bnk_cnt #(
+          .W(CNT_W)
+      ) u_pwr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(pwr_load),
+          .load_val(pwr_val),
+          .cnt(unused_pwr_cnt),
+          .zero(pwr_zero[gr]),
+          .near(pwr_near[gr])
+      );
+
       // Hold off a precharge-all until the all-bank refresh is over
       ard_bnk_cnt #(
           .W(CNT_W)
@@ -652,7 +722,9 @@ module ard_bnk (
       .near(unused_data_near)
   );
 
-  // Export look-ahead bits to the scheduler
+  // Export look-ahead bits to the scheduler. A rank in a power state offers no column or
+  // activate until its exit has been issued and the exit time is nearly over.
+  wire [ARD_NRANK-1:0] pwr_soon = pwr_near & ~pdown_q;
   reg [1:0] soon_grp;
   reg [2:0] soon_rg;
   reg [NRB-1:0] rd_soon;
@@ -664,9 +736,9 @@ module ard_bnk (
     for (i = 0; i < NRB; i = i + 1) begin
       soon_grp = bg_org ? i[1:0] : 2'd0;
       soon_rg = {i[ARD_BANK_W], soon_grp};
-      rd_soon[i] = col_next_near[i] && rd_next_near[soon_rg];
-      wr_soon[i] = col_next_near[i] && wr_next_near[soon_rg];
-      act_soon[i] = act_near[i] && rrd_near[soon_rg] &&
+      rd_soon[i] = col_next_near[i] && rd_next_near[soon_rg] && pwr_soon[i[ARD_BANK_W]];
+      wr_soon[i] = col_next_near[i] && wr_next_near[soon_rg] && pwr_soon[i[ARD_BANK_W]];
+      act_soon[i] = act_near[i] && rrd_near[soon_rg] && pwr_soon[i[ARD_BANK_W]] &&
           faw_near[{i[ARD_BANK_W], faw_ptr_q[i[ARD_BANK_W]*2+:2]}];
     end
     for (k = 0; k < ARD_NRANK; k = k + 1) begin
@@ -701,11 +773,14 @@ module ard_bnk (
       bnk_col_issue_valid <= 1'b0;
       bnk_col_drop_valid <= 1'b0;
       bnk_idle <= 1'b0;
+      bnk_quiet <= 1'b0;
     end else begin
       bnk_ev_valid <= bnk_slot_valid;
       bnk_col_issue_valid <= col_go;
       bnk_col_drop_valid <= sch_col_valid && !col_go;
       bnk_idle <= !sch_pipe_busy && !sch_col_valid && (sch_row_valid == 2'b00) && data_zero;
+      bnk_quiet <= (&pre_zero) && (&act_zero) && (&rfc_zero) && (&pwr_zero) && data_zero &&
+          !(|bnk_slot_valid) && !seq_cmd_valid;
     end
   end
 

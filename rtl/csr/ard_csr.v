@@ -47,6 +47,7 @@ module ard_csr (
     output reg         csr_quiesce_req,
     output reg         csr_freq_start,
     output reg [  1:0] csr_freq_target,
+    output reg [ 15:0] csr_freq_timeout,
     output reg [  5:0] csr_mrw_count,
     output     [ 31:0] csr_mrw_entry,
     // Sequencer status
@@ -59,6 +60,10 @@ module ard_csr (
     input              seq_mrr_valid,
     input      [  7:0] seq_mrr_data,
     input              seq_init_done,
+    input              seq_freq_busy,
+    input              seq_freq_done,
+    input              seq_freq_err,
+    input      [  1:0] seq_freq_cause,
     input              phy_fault,
     input              txq_rq_empty,
     input              txq_wq_empty,
@@ -84,7 +89,7 @@ module ard_csr (
   localparam [4:0] GRP_CNT = 5'h0C;
 
   // Word counts of the sparse groups
-  localparam [4:0] MAIN_WORDS = 5'd15;
+  localparam [4:0] MAIN_WORDS = 5'd16;
   localparam [4:0] ECC_WORDS = 5'd8;
   localparam [4:0] CNT_WORDS = 5'd24;
 
@@ -95,7 +100,8 @@ module ard_csr (
   localparam [7:0] QOS_DEPTH_RESET = 8'd16;
 
   // Implemented interrupt sources
-  localparam [31:0] INT_BITS = (32'd1 << ARD_INT_PHY_FAULT) | (32'd1 << ARD_INT_INIT_DONE);
+  localparam [31:0] INT_BITS = (32'd1 << ARD_INT_PHY_FAULT) | (32'd1 << ARD_INT_INIT_DONE) |
+      (32'd1 << ARD_INT_FREQ_DONE) | (32'd1 << ARD_INT_FREQ_ERR);
 
   integer port_idx;
 
@@ -115,6 +121,8 @@ module ard_csr (
   // Register state without a port of its own
   reg status_phy_fault_q;
   reg [1:0] status_active_set_q;
+  reg status_freq_err_q;
+  reg [1:0] status_freq_cause_q;
   reg [31:0] int_status_q;
   reg [31:0] int_enable_q;
   reg [7:0] mrr_data_q;
@@ -178,8 +186,11 @@ module ard_csr (
   assign reg_status = ({31'd0, seq_running} << ARD_STATUS_RUNNING) |
       ({31'd0, seq_init_busy} << ARD_STATUS_INIT_BUSY) |
       ({31'd0, seq_quiesced} << ARD_STATUS_QUIESCED) |
+      ({31'd0, seq_freq_busy} << ARD_STATUS_FREQ_BUSY) |
       ({30'd0, status_active_set_q} << ARD_STATUS_ACTIVE_SET_LSB) |
       ({31'd0, status_phy_fault_q} << ARD_STATUS_PHY_FAULT) |
+      ({31'd0, status_freq_err_q} << ARD_STATUS_FREQ_ERR) |
+      ({30'd0, status_freq_cause_q} << ARD_STATUS_FREQ_CAUSE_LSB) |
       ({31'd0, txq_rq_empty} << ARD_STATUS_RQ_EMPTY) |
       ({31'd0, txq_wq_empty} << ARD_STATUS_WQ_EMPTY);
   assign reg_cfg = ({30'd0, csr_bank_org} << ARD_CFG_BANK_ORG_LSB) |
@@ -242,6 +253,7 @@ module ard_csr (
           ARD_REG_INT_STATUS: apb_rd_word = int_status_q;
           ARD_REG_INT_ENABLE: apb_rd_word = int_enable_q;
           ARD_REG_MRR_DATA: apb_rd_word = reg_mrr;
+          ARD_REG_FREQ: apb_rd_word = {16'd0, csr_freq_timeout};
           default: apb_rd_word = 32'd0;
         endcase
       end
@@ -347,6 +359,7 @@ module ard_csr (
       csr_sr_idle     <= 16'd0;
       csr_age_limit   <= ARD_AGE_RESET[11:0];
       csr_mrw_count   <= 6'd0;
+      csr_freq_timeout <= ARD_FREQ_RESET[ARD_FREQ_TIMEOUT_LSB+:16];
     end else if (apb_write) begin
       case (paddr)
         ARD_REG_PAGE: begin
@@ -371,6 +384,9 @@ module ard_csr (
         end
         ARD_REG_SEQ: begin
           if (pstrb[0]) csr_mrw_count <= pwdata[ARD_SEQ_MRW_COUNT_LSB+:6];
+        end
+        ARD_REG_FREQ: begin
+          csr_freq_timeout <= (csr_freq_timeout & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
         end
         default: ;
       endcase
@@ -423,7 +439,9 @@ module ard_csr (
       int_status_q <= ((apb_write && (paddr == ARD_REG_INT_STATUS)) ?
                        (int_status_q & ~(pwdata & apb_bits)) : int_status_q) |
           ({31'd0, phy_fault} << ARD_INT_PHY_FAULT) |
-          ({31'd0, seq_init_done} << ARD_INT_INIT_DONE);
+          ({31'd0, seq_init_done} << ARD_INT_INIT_DONE) |
+          ({31'd0, seq_freq_done} << ARD_INT_FREQ_DONE) |
+          ({31'd0, seq_freq_err} << ARD_INT_FREQ_ERR);
     end
   end
 
@@ -434,15 +452,22 @@ module ard_csr (
     if (!rst_n) begin
       status_phy_fault_q  <= 1'b0;
       status_active_set_q <= 2'd0;
+      status_freq_err_q   <= 1'b0;
+      status_freq_cause_q <= 2'd0;
       mrr_data_q          <= 8'd0;
       mrr_valid_q         <= 1'b0;
     end else begin
       if (csr_init_start) begin
         status_phy_fault_q <= 1'b0;
+        status_freq_err_q  <= 1'b0;
         mrr_valid_q        <= 1'b0;
       end
       if (phy_fault) begin
         status_phy_fault_q <= 1'b1;
+      end
+      if (seq_freq_err) begin
+        status_freq_err_q   <= 1'b1;
+        status_freq_cause_q <= seq_freq_cause;
       end
       if (seq_tim_load && (seq_tim_sel != 2'd3)) begin
         status_active_set_q <= seq_tim_sel;

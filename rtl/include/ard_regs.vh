@@ -20,6 +20,8 @@ localparam ARD_STATUS_QUIESCED = 2;
 localparam ARD_STATUS_FREQ_BUSY = 3;
 localparam ARD_STATUS_ACTIVE_SET_LSB = 4;
 localparam ARD_STATUS_PHY_FAULT = 8;
+localparam ARD_STATUS_FREQ_ERR = 9;
+localparam ARD_STATUS_FREQ_CAUSE_LSB = 10;
 localparam ARD_STATUS_RQ_EMPTY = 16;
 localparam ARD_STATUS_WQ_EMPTY = 17;
 
@@ -65,8 +67,17 @@ localparam ARD_INT_ECC_CE = 1;
 localparam ARD_INT_ECC_UE = 2;
 localparam ARD_INT_INIT_DONE = 3;
 localparam ARD_INT_FREQ_DONE = 4;
+localparam ARD_INT_FREQ_ERR = 5;
 localparam [11:0] ARD_REG_MRR_DATA = 12'h038;
 localparam ARD_MRR_VALID = 8;
+
+// Frequency switch
+localparam [11:0] ARD_REG_FREQ = 12'h03C;
+localparam ARD_FREQ_TIMEOUT_LSB = 0;
+localparam [31:0] ARD_FREQ_RESET = 32'h0000_1000;
+localparam [1:0] ARD_FREQ_CAUSE_BUSY = 2'd1;
+localparam [1:0] ARD_FREQ_CAUSE_SET = 2'd2;
+localparam [1:0] ARD_FREQ_CAUSE_TIMEOUT = 2'd3;
 
 // Per-port QoS, ARD_REG_QOS_STRIDE apart
 localparam [11:0] ARD_REG_QOS_BASE = 12'h100;

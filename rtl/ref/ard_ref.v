@@ -9,7 +9,11 @@ module ard_ref (
     csr_ref_per_bank,
     csr_two_ranks,
     csr_bank_org,
+    csr_pd_idle,
+    csr_sr_idle,
     seq_running,
+    seq_ref_hold,
+    seq_ref_restart,
     bnk_ev_valid,
     bnk_ev_code,
     bnk_ev_rank,
@@ -18,7 +22,11 @@ module ard_ref (
     ref_req,
     ref_urgent,
     ref_pb,
-    ref_bank
+    ref_bank,
+    ref_owed,
+    ref_pwr_valid,
+    ref_pwr_code,
+    ref_pwr_down
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -30,6 +38,13 @@ module ard_ref (
   localparam CREDIT_W = 5;
   localparam [3:0] LIMIT_MAX = 4'd8;
   localparam ROT_W = 3;
+  localparam IDLE_W = 16;
+
+  // Power state of a rank
+  localparam PWR_W = 2;
+  localparam [PWR_W-1:0] PWR_ON = 2'd0;
+  localparam [PWR_W-1:0] PWR_PD = 2'd1;
+  localparam [PWR_W-1:0] PWR_SR = 2'd2;
 
   input clk;
   input rst_n;
@@ -45,7 +60,11 @@ module ard_ref (
   // The rotation covers banks 0 to 7 in every organization, and the scheduler adds the pair bank.
   input [1:0] csr_bank_org;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [IDLE_W-1:0] csr_pd_idle;
+  input [IDLE_W-1:0] csr_sr_idle;
   input seq_running;
+  input seq_ref_hold;
+  input seq_ref_restart;
   input [NSLOT-1:0] bnk_ev_valid;
   input [NSLOT*ARD_CMD_W-1:0] bnk_ev_code;
   input [NSLOT*ARD_RANK_W-1:0] bnk_ev_rank;
@@ -58,12 +77,18 @@ module ard_ref (
   output reg [ARD_NRANK-1:0] ref_urgent;
   output reg ref_pb;
   output reg [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
+  output reg ref_owed;
+  output reg [ARD_NRANK-1:0] ref_pwr_valid;
+  output reg [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
+  output reg [ARD_NRANK-1:0] ref_pwr_down;
 
   reg ref_running_q;
   reg ref_started_q;
   reg [ARD_TIM_W-1:0] ref_timer_q[0:ARD_NRANK-1];
   reg signed [CREDIT_W-1:0] ref_credit_q[0:ARD_NRANK-1];
   reg [ROT_W-1:0] ref_rot_q[0:ARD_NRANK-1];
+  reg [PWR_W-1:0] ref_pwr_q[0:ARD_NRANK-1];
+  reg [IDLE_W-1:0] ref_idle_q[0:ARD_NRANK-1];
 
   wire [ARD_TIM_W-1:0] ref_interval;
   wire [ARD_TIM_W-1:0] ref_half;
@@ -77,6 +102,13 @@ module ard_ref (
   reg [ROT_W-1:0] ref_pb_bank[0:ARD_NRANK-1];
   reg signed [CREDIT_W-1:0] ref_credit_nx[0:ARD_NRANK-1];
   reg [ARD_CMD_W-1:0] ref_ev_code;
+  reg [ARD_NRANK-1:0] ref_pde_ev;
+  reg [ARD_NRANK-1:0] ref_sre_ev;
+  reg [ARD_NRANK-1:0] ref_exit_ev;
+  reg [ARD_NRANK-1:0] ref_wake;
+  reg [ARD_NRANK-1:0] ref_pd_due;
+  reg [ARD_NRANK-1:0] ref_sr_due;
+  reg [ARD_NRANK-1:0] ref_restart;
   integer rank;
   integer slot;
 
@@ -96,8 +128,19 @@ module ard_ref (
       ref_done_cnt[rank] = 2'd0;
       ref_pb_done[rank]  = 1'b0;
       ref_pb_bank[rank]  = ref_rot_q[rank];
+      ref_pde_ev[rank]   = 1'b0;
+      ref_sre_ev[rank]   = 1'b0;
+      ref_exit_ev[rank]  = 1'b0;
       for (slot = 0; slot < NSLOT; slot = slot + 1) begin
         ref_ev_code = bnk_ev_code[slot*ARD_CMD_W+:ARD_CMD_W];
+        if (bnk_ev_valid[slot] && (bnk_ev_rank[slot] == rank[0])) begin
+          case (ref_ev_code)
+            ARD_CMD_PDE: ref_pde_ev[rank] = 1'b1;
+            ARD_CMD_SRE: ref_sre_ev[rank] = 1'b1;
+            ARD_CMD_PDX, ARD_CMD_SRX: ref_exit_ev[rank] = 1'b1;
+            default: ;
+          endcase
+        end
         if (bnk_ev_valid[slot] && (bnk_ev_rank[slot] == rank[0]) &&
             ((ref_ev_code == ARD_CMD_REFAB) || (ref_ev_code == ARD_CMD_REFPB))) begin
           ref_done_cnt[rank] = ref_done_cnt[rank] + 2'd1;
@@ -114,7 +157,7 @@ module ard_ref (
   always @(*) begin
     for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
       ref_tick[rank] = ref_started_q && csr_ref_en && ref_present[rank] &&
-          (ref_timer_q[rank] <= 16'd1);
+          (ref_pwr_q[rank] != PWR_SR) && (ref_timer_q[rank] <= 16'd1);
       ref_credit_nx[rank] = ref_credit_q[rank] - $signed({3'b000, ref_done_cnt[rank]});
       if (ref_tick[rank] && (ref_credit_q[rank] != {1'b0, {(CREDIT_W - 1) {1'b1}}})) begin
         ref_credit_nx[rank] = ref_credit_nx[rank] + 5'sd1;
@@ -140,19 +183,98 @@ module ard_ref (
 
       // Offset rank 1 by half an interval
       for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
-        if (ref_start) begin
+        if (ref_start || seq_ref_restart) begin
           ref_timer_q[rank] <= (rank == 0) ? ref_interval : ref_half;
-        end else if (ref_started_q && csr_ref_en && ref_present[rank]) begin
+        end else if (ref_restart[rank]) begin
+          ref_timer_q[rank] <= ref_interval;
+        end else if (ref_started_q && csr_ref_en && ref_present[rank] &&
+                     (ref_pwr_q[rank] != PWR_SR)) begin
           if (ref_tick[rank]) begin
             ref_timer_q[rank] <= ref_interval;
           end else begin
             ref_timer_q[rank] <= ref_timer_q[rank] - 1'b1;
           end
         end
-        ref_credit_q[rank] <= ref_credit_nx[rank];
+        // The device refreshes itself in self-refresh, so the count starts again from zero at exit
+        ref_credit_q[rank] <= (seq_ref_restart || ref_restart[rank]) ? {CREDIT_W{1'b0}} :
+            ref_credit_nx[rank];
         if (ref_pb_done[rank]) begin
           ref_rot_q[rank] <= ref_pb_bank[rank] + 1'b1;
         end
+      end
+    end
+  end
+
+  // Count the cycles in which a rank has no queued access, and find the power-state requests. A
+  // rank wakes for its own traffic, for an owed refresh while in power-down, and whenever
+  // admission is stopped.
+  always @(*) begin
+    for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
+      ref_wake[rank] = txq_rank_pending[rank] || !seq_running || seq_ref_hold;
+      ref_pd_due[rank] = (csr_pd_idle != {IDLE_W{1'b0}}) && (ref_idle_q[rank] >= csr_pd_idle);
+      ref_sr_due[rank] = (csr_sr_idle != {IDLE_W{1'b0}}) && (ref_idle_q[rank] >= csr_sr_idle);
+      ref_restart[rank] = ref_exit_ev[rank] && (ref_pwr_q[rank] == PWR_SR);
+    end
+  end
+
+  // Track the power state from the issued commands
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
+        ref_pwr_q[rank]  <= PWR_ON;
+        ref_idle_q[rank] <= {IDLE_W{1'b0}};
+      end
+    end else begin
+      for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
+        if (seq_ref_restart || ref_exit_ev[rank]) begin
+          ref_pwr_q[rank] <= PWR_ON;
+        end else if (ref_pde_ev[rank]) begin
+          ref_pwr_q[rank] <= PWR_PD;
+        end else if (ref_sre_ev[rank]) begin
+          ref_pwr_q[rank] <= PWR_SR;
+        end
+        if (ref_wake[rank] || !ref_present[rank]) begin
+          ref_idle_q[rank] <= {IDLE_W{1'b0}};
+        end else if (ref_idle_q[rank] != {IDLE_W{1'b1}}) begin
+          ref_idle_q[rank] <= ref_idle_q[rank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Request entry only with no refresh owed, and exit on a wake or an owed refresh
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_pwr_valid <= {ARD_NRANK{1'b0}};
+      ref_pwr_code  <= {ARD_NRANK * ARD_CMD_W{1'b0}};
+      ref_pwr_down  <= {ARD_NRANK{1'b0}};
+    end else begin
+      for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
+        ref_pwr_down[rank] <= (ref_pwr_q[rank] != PWR_ON) && !ref_exit_ev[rank] && !seq_ref_restart;
+        ref_pwr_valid[rank] <= 1'b0;
+        ref_pwr_code[rank*ARD_CMD_W+:ARD_CMD_W] <= ARD_CMD_NOP;
+        case (ref_pwr_q[rank])
+          PWR_PD: begin
+            if (ref_wake[rank] || ref_sr_due[rank] || (ref_credit_nx[rank] > 5'sd0)) begin
+              ref_pwr_valid[rank] <= !ref_exit_ev[rank];
+              ref_pwr_code[rank*ARD_CMD_W+:ARD_CMD_W] <= ARD_CMD_PDX;
+            end
+          end
+          PWR_SR: begin
+            if (ref_wake[rank]) begin
+              ref_pwr_valid[rank] <= !ref_exit_ev[rank];
+              ref_pwr_code[rank*ARD_CMD_W+:ARD_CMD_W] <= ARD_CMD_SRX;
+            end
+          end
+          default: begin
+            if (!ref_wake[rank] && (ref_sr_due[rank] || ref_pd_due[rank]) &&
+                !ref_pde_ev[rank] && !ref_sre_ev[rank] && (ref_credit_nx[rank] <= 5'sd0)) begin
+              ref_pwr_valid[rank] <= 1'b1;
+              ref_pwr_code[rank*ARD_CMD_W+:ARD_CMD_W] <= ref_sr_due[rank] ? ARD_CMD_SRE :
+                  ARD_CMD_PDE;
+            end
+          end
+        endcase
       end
     end
   end
@@ -164,14 +286,22 @@ module ard_ref (
       ref_urgent <= {ARD_NRANK{1'b0}};
       ref_pb <= 1'b0;
       ref_bank <= {ARD_NRANK * ARD_BANK_W{1'b0}};
+      ref_owed <= 1'b0;
     end else begin
-      ref_pb <= csr_ref_per_bank;
+      ref_pb   <= csr_ref_per_bank;
+      ref_owed <= 1'b0;
       for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
-        ref_req[rank] <= ref_started_q && csr_ref_en && ref_present[rank] &&
+        // Refreshes held for a frequency switch no longer count as owed
+        if (ref_present[rank] && ((csr_ref_en && !seq_ref_hold && (ref_credit_nx[rank] > 5'sd0)) ||
+                                  (ref_pwr_q[rank] != PWR_ON))) begin
+          ref_owed <= 1'b1;
+        end
+        ref_req[rank] <= ref_started_q && csr_ref_en && ref_present[rank] && !seq_ref_hold &&
+            (ref_pwr_q[rank] == PWR_ON) &&
             ((ref_credit_nx[rank] > 5'sd0) ||
              (!txq_rank_pending[rank] && (ref_credit_nx[rank] > -ref_limit)));
-        ref_urgent[rank] <= ref_started_q && csr_ref_en && ref_present[rank] &&
-            (ref_credit_nx[rank] > 5'sd0) && (ref_credit_nx[rank] >= ref_limit);
+        ref_urgent[rank] <= ref_started_q && csr_ref_en && ref_present[rank] && !seq_ref_hold &&
+            (ref_pwr_q[rank] == PWR_ON) && (ref_credit_nx[rank] > 5'sd0) && (ref_credit_nx[rank] >= ref_limit);
         ref_bank[rank*ARD_BANK_W+:ARD_BANK_W] <= {
           1'b0, ref_pb_done[rank] ? ref_pb_bank[rank] + 1'b1 : ref_rot_q[rank]
         };

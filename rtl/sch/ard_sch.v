@@ -42,6 +42,9 @@ module ard_sch (
     ref_urgent,
     ref_pb,
     ref_bank,
+    ref_pwr_valid,
+    ref_pwr_code,
+    ref_pwr_down,
     bnk_open,
     bnk_open_row,
     bnk_col_issue_valid,
@@ -141,6 +144,9 @@ module ard_sch (
   input [ARD_NRANK-1:0] ref_urgent;
   input ref_pb;
   input [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
+  input [ARD_NRANK-1:0] ref_pwr_valid;
+  input [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
+  input [ARD_NRANK-1:0] ref_pwr_down;
 
   input [NRB-1:0] bnk_open;
   input [NRB*ARD_ROW_W-1:0] bnk_open_row;
@@ -467,6 +473,9 @@ module ard_sch (
           .ref_urgent(ref_urgent[g]),
           .ref_pb(ref_pb),
           .ref_bank(ref_bank[g*ARD_BANK_W+:ARD_BANK_W]),
+          .pwr_valid(ref_pwr_valid[g]),
+          .pwr_code(ref_pwr_code[g*ARD_CMD_W+:ARD_CMD_W]),
+          .pwr_down(ref_pwr_down[g]),
           .row_valid(sch_row_valid[g]),
           .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),

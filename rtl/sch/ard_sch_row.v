@@ -43,6 +43,9 @@ module ard_sch_row (
     ref_urgent,
     ref_pb,
     ref_bank,
+    pwr_valid,
+    pwr_code,
+    pwr_down,
     row_valid,
     row_code,
     row_bank,
@@ -113,6 +116,9 @@ module ard_sch_row (
   input ref_urgent;
   input ref_pb;
   input [ARD_BANK_W-1:0] ref_bank;
+  input pwr_valid;
+  input [ARD_CMD_W-1:0] pwr_code;
+  input pwr_down;
 
   output reg row_valid;
   output reg [ARD_CMD_W-1:0] row_code;
@@ -364,46 +370,70 @@ module ard_sch_row (
     end
   end
 
-  // Register the row candidate
+  // Close every bank before self-refresh entry
+  wire pwr_pre = (pwr_code == ARD_CMD_SRE) && (|(bank_open & all_banks));
+
+  // Register the row candidate. A rank in a power state takes only its exit.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid  <= 1'b0;
       row_code   <= ARD_CMD_NOP;
-      row_bank   <= {ARD_BANK_W{1'b0}};
-      row_row    <= {ARD_ROW_W{1'b0}};
       row_urgent <= 1'b0;
       row_own    <= 1'b0;
-      row_entry  <= {ENT_W{1'b0}};
+    end else if (pwr_down) begin
+      row_valid  <= pwr_valid;
+      row_code   <= pwr_code;
+      row_urgent <= 1'b0;
+      row_own    <= 1'b0;
     end else if (ref_allowed && ref_urgent && ref_ready) begin
       row_valid  <= 1'b1;
       row_code   <= ref_code;
-      row_bank   <= ref_cmd_bank;
       row_urgent <= 1'b1;
       row_own    <= 1'b0;
     end else if (entry_go) begin
       row_valid  <= 1'b1;
       row_code   <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
-      row_bank   <= r2_bank;
-      row_row    <= r2_row;
       row_urgent <= entry_urgent;
       row_own    <= !r2_open;
-      row_entry  <= r2_entry;
     end else if (ref_allowed && ref_ready) begin
       row_valid  <= 1'b1;
       row_code   <= ref_code;
-      row_bank   <= ref_cmd_bank;
       row_urgent <= ref_urgent;
       row_own    <= 1'b0;
     end else if (idle_valid) begin
       row_valid  <= 1'b1;
       row_code   <= ARD_CMD_PRE;
-      row_bank   <= idle_bank;
+      row_urgent <= 1'b0;
+      row_own    <= 1'b0;
+    end else if (pwr_valid && (!pwr_pre || rank_prea_soon)) begin
+      row_valid  <= 1'b1;
+      row_code   <= pwr_pre ? ARD_CMD_PREA : pwr_code;
       row_urgent <= 1'b0;
       row_own    <= 1'b0;
     end else begin
       row_valid  <= 1'b0;
       row_urgent <= 1'b0;
       row_own    <= 1'b0;
+    end
+  end
+
+  // Register the bank, row and entry of the candidate. Power commands use none of them, so these
+  // fields follow the other candidates only and the power terms stay off their select path.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_bank  <= {ARD_BANK_W{1'b0}};
+      row_row   <= {ARD_ROW_W{1'b0}};
+      row_entry <= {ENT_W{1'b0}};
+    end else if (ref_allowed && ref_urgent && ref_ready) begin
+      row_bank <= ref_cmd_bank;
+    end else if (entry_go) begin
+      row_bank  <= r2_bank;
+      row_row   <= r2_row;
+      row_entry <= r2_entry;
+    end else if (ref_allowed && ref_ready) begin
+      row_bank <= ref_cmd_bank;
+    end else if (idle_valid) begin
+      row_bank <= idle_bank;
     end
   end
 

@@ -9,12 +9,18 @@ module ard_seq (
     csr_mrw_entry,
     csr_tim_act,
     csr_two_ranks,
+    csr_freq_start,
+    csr_freq_target,
+    csr_freq_timeout,
     phy_init_done,
+    phy_freq_ack,
     phy_mrr_valid,
     phy_mrr_data,
     txq_rq_empty,
     txq_wq_empty,
     bnk_idle,
+    bnk_quiet,
+    ref_owed,
     seq_running,
     seq_init_busy,
     seq_quiesced,
@@ -24,6 +30,12 @@ module ard_seq (
     seq_mrw_idx,
     seq_mrr_valid,
     seq_mrr_data,
+    seq_freq_busy,
+    seq_freq_done,
+    seq_freq_err,
+    seq_freq_cause,
+    seq_ref_hold,
+    seq_ref_restart,
     phy_init_start,
     phy_freq_req,
     phy_freq_set,
@@ -45,19 +57,33 @@ module ard_seq (
   localparam IDX_W = 5;
   localparam GAP_W = 16;
   localparam WAIT_W = 8;
+  localparam TOUT_W = 16;
 
   // Sequencer states
-  localparam STATE_W = 4;
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_DRAIN = 4'd1;
-  localparam [STATE_W-1:0] ST_PHY = 4'd2;
-  localparam [STATE_W-1:0] ST_LOAD = 4'd3;
-  localparam [STATE_W-1:0] ST_FETCH = 4'd4;
-  localparam [STATE_W-1:0] ST_ISSUE = 4'd5;
-  localparam [STATE_W-1:0] ST_GAP = 4'd6;
-  localparam [STATE_W-1:0] ST_DONE = 4'd7;
-  localparam [STATE_W-1:0] ST_RUN = 4'd8;
-  localparam [STATE_W-1:0] ST_QUIESCE = 4'd9;
+  localparam STATE_W = 5;
+  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_W-1:0] ST_DRAIN = 5'd1;
+  localparam [STATE_W-1:0] ST_PHY = 5'd2;
+  localparam [STATE_W-1:0] ST_LOAD = 5'd3;
+  localparam [STATE_W-1:0] ST_FETCH = 5'd4;
+  localparam [STATE_W-1:0] ST_ISSUE = 5'd5;
+  localparam [STATE_W-1:0] ST_GAP = 5'd6;
+  localparam [STATE_W-1:0] ST_DONE = 5'd7;
+  localparam [STATE_W-1:0] ST_RUN = 5'd8;
+  localparam [STATE_W-1:0] ST_QUIESCE = 5'd9;
+  localparam [STATE_W-1:0] ST_FDRAIN = 5'd10;
+  localparam [STATE_W-1:0] ST_FHOLD = 5'd11;
+  localparam [STATE_W-1:0] ST_FPREA = 5'd12;
+  localparam [STATE_W-1:0] ST_FSRE = 5'd13;
+  localparam [STATE_W-1:0] ST_FPHY = 5'd14;
+  localparam [STATE_W-1:0] ST_FLOAD = 5'd15;
+  localparam [STATE_W-1:0] ST_FSRX = 5'd16;
+  localparam [STATE_W-1:0] ST_FEXIT = 5'd17;
+
+  // Cycles for a granted insert to land and for the picker and slots to empty
+  localparam [GAP_W-1:0] SETTLE = 16'd8;
+  // Cycles for a timing-set load to reach the bank timers
+  localparam [GAP_W-1:0] LOAD_SETTLE = 16'd4;
 
   input clk;
   input rst_n;
@@ -71,24 +97,36 @@ module ard_seq (
   input [ARD_TIM_BUS_W-1:0] csr_tim_act;
   /* verilator lint_on UNUSEDSIGNAL */
   input csr_two_ranks;
+  input csr_freq_start;
+  input [ARD_SET_W-1:0] csr_freq_target;
+  input [TOUT_W-1:0] csr_freq_timeout;
   input phy_init_done;
+  input phy_freq_ack;
   input phy_mrr_valid;
   input [ARD_OP_W-1:0] phy_mrr_data;
   input txq_rq_empty;
   input txq_wq_empty;
   input bnk_idle;
+  input bnk_quiet;
+  input ref_owed;
   output reg seq_running;
   output reg seq_init_busy;
   output reg seq_quiesced;
   output reg seq_init_done;
   output reg seq_tim_load;
-  output [ARD_SET_W-1:0] seq_tim_sel;
+  output reg [ARD_SET_W-1:0] seq_tim_sel;
   output [IDX_W-1:0] seq_mrw_idx;
   output reg seq_mrr_valid;
   output reg [ARD_OP_W-1:0] seq_mrr_data;
+  output reg seq_freq_busy;
+  output reg seq_freq_done;
+  output reg seq_freq_err;
+  output reg [1:0] seq_freq_cause;
+  output reg seq_ref_hold;
+  output reg seq_ref_restart;
   output reg phy_init_start;
   output phy_freq_req;
-  output [ARD_SET_W-1:0] phy_freq_set;
+  output reg [ARD_SET_W-1:0] phy_freq_set;
   output reg seq_own;
   output reg seq_cmd_valid;
   output reg [ARD_CMD_W-1:0] seq_cmd_code;
@@ -106,6 +144,10 @@ module ard_seq (
   reg [GAP_W-1:0] seq_gap_q;
   reg [GAP_W-1:0] seq_gap_cnt_q;
   reg seq_mrr_wait_q;
+  reg seq_sr_wait_q;
+  reg seq_tout_q;
+  reg seq_freq_req_q;
+  reg [TOUT_W-1:0] seq_tout_cnt_q;
 
   wire [COUNT_W-1:0] seq_count;
   wire seq_drained;
@@ -117,6 +159,10 @@ module ard_seq (
   wire [1:0] seq_present;
   wire seq_rank_sel;
   wire seq_gap_over;
+  wire [GAP_W-1:0] seq_tim_sr;
+  wire seq_last_rank;
+  wire seq_freq_ok;
+  wire seq_tout_hit;
 
   // Table size and drain condition
   assign seq_count = (csr_mrw_count > ARD_MRW_N[COUNT_W-1:0]) ? ARD_MRW_N[COUNT_W-1:0] :
@@ -135,11 +181,37 @@ module ard_seq (
   assign seq_rank_sel = seq_rank_mask_q[seq_rank_q] && seq_present[seq_rank_q];
   assign seq_gap_over = (seq_gap_cnt_q <= 16'd1) && !seq_mrr_wait_q;
 
-  // Fixed outputs until frequency switching exists
-  assign seq_tim_sel = {ARD_SET_W{1'b0}};
-  assign phy_freq_req = 1'b0;
-  assign phy_freq_set = {ARD_SET_W{1'b0}};
   assign seq_mrw_idx = seq_idx_q[IDX_W-1:0];
+
+  // Hold the request low on the reset level itself, also before the first clock edge of a reset
+  assign phy_freq_req = seq_freq_req_q && rst_n;
+
+  // Switch steps that go rank by rank end on the last present rank
+  assign seq_tim_sr = csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W];
+  assign seq_last_rank = seq_rank_q || !csr_two_ranks;
+
+  // Accept a switch only while running, to a defined set, with no other request in the same write
+  assign seq_freq_ok = (seq_state_q == ST_RUN) && !csr_init_start && !csr_quiesce_req &&
+      (csr_freq_target < ARD_NSET[ARD_SET_W-1:0]);
+  assign seq_tout_hit = (csr_freq_timeout != {TOUT_W{1'b0}}) && (seq_tout_cnt_q == {TOUT_W{1'b0}});
+
+  // Report refused requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_freq_err   <= 1'b0;
+      seq_freq_cause <= 2'd0;
+    end else begin
+      seq_freq_err <= 1'b0;
+      if (csr_freq_start && !seq_freq_ok) begin
+        seq_freq_err <= 1'b1;
+        seq_freq_cause <= (seq_state_q != ST_RUN || csr_init_start || csr_quiesce_req) ?
+            ARD_FREQ_CAUSE_BUSY : ARD_FREQ_CAUSE_SET;
+      end else if ((seq_state_q == ST_FPHY) && seq_freq_req_q && !phy_freq_ack && seq_tout_hit) begin
+        seq_freq_err   <= 1'b1;
+        seq_freq_cause <= ARD_FREQ_CAUSE_TIMEOUT;
+      end
+    end
+  end
 
   // Step the sequence
   always @(posedge clk or negedge rst_n) begin
@@ -168,14 +240,29 @@ module ard_seq (
       seq_mrr_wait_q <= 1'b0;
       seq_mrr_valid <= 1'b0;
       seq_mrr_data <= {ARD_OP_W{1'b0}};
+      seq_tim_sel <= {ARD_SET_W{1'b0}};
+      seq_freq_busy <= 1'b0;
+      seq_freq_done <= 1'b0;
+      seq_ref_hold <= 1'b0;
+      seq_ref_restart <= 1'b0;
+      seq_freq_req_q <= 1'b0;
+      phy_freq_set <= {ARD_SET_W{1'b0}};
+      seq_sr_wait_q <= 1'b0;
+      seq_tout_q <= 1'b0;
+      seq_tout_cnt_q <= {TOUT_W{1'b0}};
     end else begin
       seq_init_done <= 1'b0;
-      seq_tim_load  <= 1'b0;
+      seq_tim_load <= 1'b0;
       seq_cmd_valid <= 1'b0;
+      seq_freq_done <= 1'b0;
+      seq_ref_restart <= 1'b0;
 
-      // Count down the gap and catch the mode-register read value
+      // Count down the gap and the acknowledge time-out, and catch the mode-register read value
       if (seq_gap_cnt_q != {GAP_W{1'b0}}) begin
         seq_gap_cnt_q <= seq_gap_cnt_q - 1'b1;
+      end
+      if (seq_tout_cnt_q != {TOUT_W{1'b0}}) begin
+        seq_tout_cnt_q <= seq_tout_cnt_q - 1'b1;
       end
       if (seq_mrr_wait_q && phy_mrr_valid) begin
         seq_mrr_wait_q <= 1'b0;
@@ -206,6 +293,7 @@ module ard_seq (
           if (phy_init_done) begin
             phy_init_start <= 1'b0;
             seq_tim_load <= 1'b1;
+            seq_tim_sel <= {ARD_SET_W{1'b0}};
             seq_own <= 1'b1;
             seq_state_q <= ST_LOAD;
           end
@@ -284,6 +372,128 @@ module ard_seq (
           end else if (csr_quiesce_req) begin
             seq_running <= 1'b0;
             seq_state_q <= ST_QUIESCE;
+          end else if (csr_freq_start && seq_freq_ok) begin
+            seq_running <= 1'b0;
+            seq_freq_busy <= 1'b1;
+            phy_freq_set <= csr_freq_target;
+            seq_tout_q <= 1'b0;
+            seq_gap_cnt_q <= SETTLE;
+            seq_state_q <= ST_FDRAIN;
+          end
+        end
+
+        // Finish every queued access and the owed refreshes, then stop refresh
+        ST_FDRAIN: begin
+          if ((seq_gap_cnt_q == {GAP_W{1'b0}}) && seq_drained && !ref_owed) begin
+            seq_ref_hold  <= 1'b1;
+            seq_gap_cnt_q <= SETTLE;
+            seq_state_q   <= ST_FHOLD;
+          end
+        end
+
+        // Take the slots once a refresh already requested has had time to issue
+        ST_FHOLD: begin
+          if (seq_gap_over && seq_drained && !ref_owed) begin
+            seq_own <= 1'b1;
+            seq_rank_q <= 1'b0;
+            seq_gap_cnt_q <= 16'd2;
+            seq_state_q <= ST_FPREA;
+          end
+        end
+
+        // Precharge every rank once the bank timers allow it
+        ST_FPREA: begin
+          if (seq_gap_over && (bnk_quiet || seq_rank_q)) begin
+            seq_cmd_valid <= 1'b1;
+            seq_cmd_code <= ARD_CMD_PREA;
+            seq_cmd_rank <= seq_rank_q;
+            seq_cmd_ma <= {ARD_MA_W{1'b0}};
+            seq_cmd_op <= {ARD_OP_W{1'b0}};
+            seq_rank_q <= !seq_last_rank;
+            if (seq_last_rank) begin
+              seq_gap_cnt_q <= 16'd2;
+              seq_state_q   <= ST_FSRE;
+            end
+          end
+        end
+
+        // Enter self-refresh after tRPab
+        ST_FSRE: begin
+          if (seq_gap_over && (bnk_quiet || seq_rank_q)) begin
+            seq_cmd_valid <= 1'b1;
+            seq_cmd_code <= ARD_CMD_SRE;
+            seq_cmd_rank <= seq_rank_q;
+            seq_rank_q <= !seq_last_rank;
+            if (seq_last_rank) begin
+              seq_gap_cnt_q <= 16'd2;
+              seq_state_q   <= ST_FPHY;
+            end
+          end
+        end
+
+        // Hand the target set to the PHY after the last SRE has left the slot register. Without an
+        // acknowledge in time the old set stays.
+        ST_FPHY: begin
+          if (!seq_freq_req_q) begin
+            if (seq_gap_over) begin
+              seq_freq_req_q <= 1'b1;
+              seq_tout_cnt_q <= csr_freq_timeout;
+            end
+          end else if (phy_freq_ack) begin
+            seq_freq_req_q <= 1'b0;
+            seq_tim_load <= 1'b1;
+            seq_tim_sel <= phy_freq_set;
+            seq_gap_cnt_q <= LOAD_SETTLE;
+            seq_state_q <= ST_FLOAD;
+          end else if (seq_tout_hit) begin
+            seq_freq_req_q <= 1'b0;
+            seq_tout_q    <= 1'b1;
+            seq_gap_cnt_q <= LOAD_SETTLE;
+            seq_state_q   <= ST_FLOAD;
+          end
+        end
+
+        // Keep the minimum residency of the set now active, counted from the load
+        ST_FLOAD: begin
+          if (seq_gap_over && !phy_freq_ack) begin
+            if (!seq_sr_wait_q) begin
+              seq_sr_wait_q <= 1'b1;
+              seq_gap_cnt_q <= seq_tim_sr;
+            end else begin
+              seq_sr_wait_q <= 1'b0;
+              seq_state_q   <= ST_FSRX;
+            end
+          end
+        end
+
+        // Leave self-refresh; the bank unit holds each rank for tXSR
+        ST_FSRX: begin
+          if (bnk_quiet || seq_rank_q) begin
+            seq_cmd_valid <= 1'b1;
+            seq_cmd_code <= ARD_CMD_SRX;
+            seq_cmd_rank <= seq_rank_q;
+            seq_rank_q <= !seq_last_rank;
+            if (seq_last_rank) begin
+              seq_ref_restart <= 1'b1;
+              seq_gap_cnt_q <= 16'd2;
+              seq_state_q <= ST_FEXIT;
+            end
+          end
+        end
+
+        // Resume traffic after tXSR
+        ST_FEXIT: begin
+          if (seq_gap_over && bnk_quiet) begin
+            seq_own <= 1'b0;
+            seq_ref_hold <= 1'b0;
+            seq_freq_busy <= 1'b0;
+            seq_freq_done <= !seq_tout_q;
+            if (csr_quiesce_req) begin
+              seq_state_q <= ST_QUIESCE;
+            end else begin
+              seq_running <= 1'b1;
+              seq_state_q <= ST_RUN;
+            end
           end
         end
 

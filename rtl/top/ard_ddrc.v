@@ -80,10 +80,7 @@ module ard_ddrc (
     input        phy_init_done,
     output       phy_freq_req,
     output [1:0] phy_freq_set,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The frequency switch that answers this handshake is not built in this release.
     input        phy_freq_ack
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -102,13 +99,14 @@ module ard_ddrc (
   wire [4:0] csr_row_bits;
   wire csr_ref_per_bank;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The ECC cache, power states and frequency switch that read these are not built in this release.
+  // The ECC cache that reads this is not built in this release.
   wire [26:0] csr_ecc_base;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] csr_pd_idle;
   wire [15:0] csr_sr_idle;
   wire csr_freq_start;
   wire [1:0] csr_freq_target;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] csr_freq_timeout;
   wire [1:0] csr_page_policy;
   wire [15:0] csr_page_timer;
   wire [5:0] csr_wr_hi;
@@ -144,6 +142,12 @@ module ard_ddrc (
   wire [ARD_RANK_W-1:0] seq_cmd_rank;
   wire [ARD_MA_W-1:0] seq_cmd_ma;
   wire [ARD_OP_W-1:0] seq_cmd_op;
+  wire seq_freq_busy;
+  wire seq_freq_done;
+  wire seq_freq_err;
+  wire [1:0] seq_freq_cause;
+  wire seq_ref_hold;
+  wire seq_ref_restart;
 
   // Port accesses
   wire [ARD_NPORT-1:0] axi_rd_valid;
@@ -291,6 +295,7 @@ module ard_ddrc (
   wire [ARD_WBL_W-1:0] bnk_wr_issue_wbl;
   wire [ARD_MASK_W-1:0] bnk_wr_issue_mask;
   wire bnk_idle;
+  wire bnk_quiet;
   wire [ARD_NRANK*ARD_NBANK-1:0] bnk_rd_soon;
   wire [ARD_NRANK*ARD_NBANK-1:0] bnk_wr_soon;
   wire [ARD_NRANK*ARD_NBANK-1:0] bnk_act_soon;
@@ -305,6 +310,10 @@ module ard_ddrc (
   wire [ARD_NRANK-1:0] ref_urgent;
   wire ref_pb;
   wire [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
+  wire ref_owed;
+  wire [ARD_NRANK-1:0] ref_pwr_valid;
+  wire [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
+  wire [ARD_NRANK-1:0] ref_pwr_down;
 
   // PHY side
   wire phy_rd_beat_valid;
@@ -383,6 +392,7 @@ module ard_ddrc (
       .csr_quiesce_req (csr_quiesce_req),
       .csr_freq_start  (csr_freq_start),
       .csr_freq_target (csr_freq_target),
+      .csr_freq_timeout(csr_freq_timeout),
       .csr_mrw_count   (csr_mrw_count),
       .csr_mrw_entry   (csr_mrw_entry),
       .seq_running     (seq_running),
@@ -394,6 +404,10 @@ module ard_ddrc (
       .seq_mrr_valid   (seq_mrr_valid),
       .seq_mrr_data    (seq_mrr_data),
       .seq_init_done   (seq_init_done),
+      .seq_freq_busy   (seq_freq_busy),
+      .seq_freq_done   (seq_freq_done),
+      .seq_freq_err    (seq_freq_err),
+      .seq_freq_cause  (seq_freq_cause),
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
@@ -404,16 +418,28 @@ module ard_ddrc (
   // Quiesce waits for the command pipeline and for read data in flight
   assign seq_drained = bnk_idle && phy_rd_idle;
 
-  // Initialization and quiesce
+  // Initialization, quiesce and frequency switch
   ard_seq u_seq (
-      .clk            (clk),
-      .rst_n          (rst_core_n),
-      .csr_init_start (csr_init_start),
-      .csr_quiesce_req(csr_quiesce_req),
-      .csr_mrw_count  (csr_mrw_count),
-      .csr_mrw_entry  (csr_mrw_entry),
-      .csr_tim_act    (csr_tim_act),
-      .csr_two_ranks  (csr_two_ranks),
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .csr_init_start  (csr_init_start),
+      .csr_quiesce_req (csr_quiesce_req),
+      .csr_mrw_count   (csr_mrw_count),
+      .csr_mrw_entry   (csr_mrw_entry),
+      .csr_tim_act     (csr_tim_act),
+      .csr_two_ranks   (csr_two_ranks),
+      .csr_freq_start  (csr_freq_start),
+      .csr_freq_target (csr_freq_target),
+      .csr_freq_timeout(csr_freq_timeout),
+      .phy_freq_ack    (phy_freq_ack),
+      .bnk_quiet       (bnk_quiet),
+      .ref_owed        (ref_owed),
+      .seq_freq_busy   (seq_freq_busy),
+      .seq_freq_done   (seq_freq_done),
+      .seq_freq_err    (seq_freq_err),
+      .seq_freq_cause  (seq_freq_cause),
+      .seq_ref_hold    (seq_ref_hold),
+      .seq_ref_restart (seq_ref_restart),
       .phy_init_done  (phy_init_done),
       .phy_mrr_valid  (phy_mrr_valid),
       .phy_mrr_data   (phy_mrr_data),
@@ -750,6 +776,9 @@ module ard_ddrc (
       .ref_urgent         (ref_urgent),
       .ref_pb             (ref_pb),
       .ref_bank           (ref_bank),
+      .ref_pwr_valid      (ref_pwr_valid),
+      .ref_pwr_code       (ref_pwr_code),
+      .ref_pwr_down       (ref_pwr_down),
       .sch_col_valid      (sch_col_valid),
       .sch_col_wr         (sch_col_wr),
       .sch_col_idx        (sch_col_idx),
@@ -776,6 +805,9 @@ module ard_ddrc (
       .clk                (clk),
       .rst_n              (rst_core_n),
       .seq_own            (seq_own),
+      .seq_cmd_valid      (seq_cmd_valid),
+      .seq_cmd_code       (seq_cmd_code),
+      .seq_cmd_rank       (seq_cmd_rank),
       .csr_tim_act        (csr_tim_act),
       .csr_bank_org       (csr_bank_org),
       .csr_bl32           (csr_bl32),
@@ -824,6 +856,7 @@ module ard_ddrc (
       .bnk_open           (bnk_open),
       .bnk_open_row       (bnk_open_row),
       .bnk_idle           (bnk_idle),
+      .bnk_quiet          (bnk_quiet),
       .bnk_rd_soon        (bnk_rd_soon),
       .bnk_wr_soon        (bnk_wr_soon),
       .bnk_act_soon       (bnk_act_soon),
@@ -838,12 +871,16 @@ module ard_ddrc (
       .clk             (clk),
       .rst_n           (rst_core_n),
       .seq_running     (seq_running),
+      .seq_ref_hold    (seq_ref_hold),
+      .seq_ref_restart (seq_ref_restart),
       .csr_tim_act     (csr_tim_act),
       .csr_ref_en      (csr_ref_en),
       .csr_ref_limit   (csr_ref_limit),
       .csr_ref_per_bank(csr_ref_per_bank),
       .csr_two_ranks   (csr_two_ranks),
       .csr_bank_org    (csr_bank_org),
+      .csr_pd_idle     (csr_pd_idle),
+      .csr_sr_idle     (csr_sr_idle),
       .bnk_ev_valid    (bnk_ev_valid),
       .bnk_ev_code     (bnk_ev_code),
       .bnk_ev_rank     (bnk_ev_rank),
@@ -852,7 +889,11 @@ module ard_ddrc (
       .ref_req         (ref_req),
       .ref_urgent      (ref_urgent),
       .ref_pb          (ref_pb),
-      .ref_bank        (ref_bank)
+      .ref_bank        (ref_bank),
+      .ref_owed        (ref_owed),
+      .ref_pwr_valid   (ref_pwr_valid),
+      .ref_pwr_code    (ref_pwr_code),
+      .ref_pwr_down    (ref_pwr_down)
   );
 
   // Slot packing and read alignment

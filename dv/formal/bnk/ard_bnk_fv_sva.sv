@@ -25,6 +25,7 @@ module ard_bnk_fv_sva #(
 
   localparam [3:0] C_ACT = 4'd1, C_RD = 4'd2, C_WR = 4'd3, C_MWR = 4'd4, C_PRE = 4'd5;
   localparam [3:0] C_PREA = 4'd6, C_REFAB = 4'd7, C_REFPB = 4'd8;
+  localparam [3:0] C_SRE = 4'd11, C_SRX = 4'd12, C_PDE = 4'd13, C_PDX = 4'd14;
 
   // Timing fields, widened for sums
   function automatic [S-1:0] t(input integer f);
@@ -61,6 +62,9 @@ module ard_bnk_fv_sva #(
   wire [S-1:0] g_rfcab = t(18);
   wire [S-1:0] g_rfcpb = t(19);
   wire [S-1:0] g_pbr = t(20);
+  wire [S-1:0] g_xp = t(23);
+  wire [S-1:0] g_xsr = t(24);
+  wire [S-1:0] g_sr = t(25);
   wire bg_org = (csr_bank_org == 2'd2);
   wire pair_org = (csr_bank_org != 2'd0);
 
@@ -82,6 +86,12 @@ module ard_bnk_fv_sva #(
   reg [W-1:0] s_wr_grp[0:NRANK*4-1];
   reg [W-1:0] s_act_grp[0:NRANK*4-1];
   reg [W-1:0] s_faw[0:NRANK*4-1];
+  reg [NRANK-1:0] pd_q;
+  reg [NRANK-1:0] sr_q;
+  reg [W-1:0] s_pde[0:NRANK-1];
+  reg [W-1:0] s_pdx[0:NRANK-1];
+  reg [W-1:0] s_sre[0:NRANK-1];
+  reg [W-1:0] s_srx[0:NRANK-1];
 
   // Decode both slots
   reg [3:0] code[0:1];
@@ -99,6 +109,8 @@ module ard_bnk_fv_sva #(
   reg is_prea[0:1];
   reg is_refab[0:1];
   reg is_refpb[0:1];
+  reg is_enter[0:1];
+  reg is_exit[0:1];
   reg known[0:1];
   integer s;
   always @(*) begin
@@ -118,7 +130,10 @@ module ard_bnk_fv_sva #(
       is_prea[s] = bnk_slot_valid[s] && code[s] == C_PREA;
       is_refab[s] = bnk_slot_valid[s] && code[s] == C_REFAB;
       is_refpb[s] = bnk_slot_valid[s] && code[s] == C_REFPB;
-      known[s] = is_act[s] || is_col[s] || is_pre[s] || is_prea[s] || is_refab[s] || is_refpb[s];
+      is_enter[s] = bnk_slot_valid[s] && (code[s] == C_PDE || code[s] == C_SRE);
+      is_exit[s] = bnk_slot_valid[s] && (code[s] == C_PDX || code[s] == C_SRX);
+      known[s] = is_act[s] || is_col[s] || is_pre[s] || is_prea[s] || is_refab[s] || is_refpb[s] ||
+          is_enter[s] || is_exit[s];
     end
   end
 
@@ -140,6 +155,7 @@ module ard_bnk_fv_sva #(
   reg v_rtp;
   reg v_rfc;
   reg v_pbr;
+  reg v_pwr;
   reg [W-1:0] e;
   reg [W-1:0] e2;
   reg [W-1:0] e3;
@@ -174,6 +190,7 @@ module ard_bnk_fv_sva #(
     v_rtp = 1'b0;
     v_rfc = 1'b0;
     v_pbr = 1'b0;
+    v_pwr = 1'b0;
 
     // Slot use
     if (bnk_slot_valid[1] && !bnk_slot_valid[0]) v_slot = 1'b1;
@@ -261,6 +278,33 @@ module ard_bnk_fv_sva #(
           end
         end
 
+        // Power states: only the matching exit reaches a rank that is down, nothing else before
+        // XP after PDX or XSR after SRX, the exit after XP or SR, and no column command of the rank
+        // beside an entry
+        if (pd_q[rnk[s]]) begin
+          if (!(bnk_slot_valid[s] && code[s] == (sr_q[rnk[s]] ? C_SRX : C_PDX))) v_pwr = 1'b1;
+          if (!sr_q[rnk[s]] && s_pde[rnk[s]] < g_xp) v_pwr = 1'b1;
+          if (sr_q[rnk[s]] && s_sre[rnk[s]] < g_sr) v_pwr = 1'b1;
+        end else begin
+          if (is_exit[s]) v_pwr = 1'b1;
+          if (s_pdx[rnk[s]] < g_xp || s_srx[rnk[s]] < g_xsr) v_pwr = 1'b1;
+        end
+        if (is_enter[s]) begin
+          if ((s == 1) && is_col[0] && rnk[0] == rnk[s]) v_pwr = 1'b1;
+          if (s_refab[rnk[s]] < g_rfcab) v_rfc = 1'b1;
+          if (code[s] == C_SRE) begin
+            for (b = 0; b < NRB; b = b + 1) begin
+              if (b / NBANK == rnk[s]) begin
+                hit = (s == 1) && rb[0] == b;
+                if (open_q[b] && !(hit && ap0)) v_state = 1'b1;
+                if (hit && (is_act[0] || ap0)) v_state = 1'b1;
+                if (s_pre[b] < g_rppb || s_prea[rnk[s]] < g_rpab || s_ap[b] < ap_need[b]) v_rp = 1'b1;
+                if (s_pbk[b] < g_rfcpb) v_rfc = 1'b1;
+              end
+            end
+          end
+        end
+
         // Refresh: target banks closed and precharged, nothing else during tRFC
         if (is_refab[s] || is_refpb[s]) begin
           if (s_refab[rnk[s]] < g_rfcab) v_rfc = 1'b1;
@@ -303,7 +347,13 @@ module ard_bnk_fv_sva #(
         s_prea[i]  <= NEVER;
         s_refab[i] <= NEVER;
         s_refpb[i] <= NEVER;
+        s_pde[i]   <= NEVER;
+        s_pdx[i]   <= NEVER;
+        s_sre[i]   <= NEVER;
+        s_srx[i]   <= NEVER;
       end
+      pd_q <= {NRANK{1'b0}};
+      sr_q <= {NRANK{1'b0}};
       for (i = 0; i < NRANK * 4; i = i + 1) begin
         s_rd_grp[i] <= NEVER;
         s_wr_grp[i] <= NEVER;
@@ -324,6 +374,10 @@ module ard_bnk_fv_sva #(
         s_prea[i]  <= inc(s_prea[i]);
         s_refab[i] <= inc(s_refab[i]);
         s_refpb[i] <= inc(s_refpb[i]);
+        s_pde[i]   <= inc(s_pde[i]);
+        s_pdx[i]   <= inc(s_pdx[i]);
+        s_sre[i]   <= inc(s_sre[i]);
+        s_srx[i]   <= inc(s_srx[i]);
       end
       for (i = 0; i < NRANK * 4; i = i + 1) begin
         s_rd_grp[i] <= inc(s_rd_grp[i]);
@@ -375,6 +429,18 @@ module ard_bnk_fv_sva #(
             end
           end
           if (is_refab[s]) s_refab[rnk[s]] <= 1;
+          if (is_enter[s]) begin
+            pd_q[rnk[s]] <= 1'b1;
+            sr_q[rnk[s]] <= (code[s] == C_SRE);
+            if (code[s] == C_SRE) s_sre[rnk[s]] <= 1;
+            else s_pde[rnk[s]] <= 1;
+          end
+          if (is_exit[s]) begin
+            pd_q[rnk[s]] <= 1'b0;
+            sr_q[rnk[s]] <= 1'b0;
+            if (code[s] == C_SRX) s_srx[rnk[s]] <= 1;
+            else s_pdx[rnk[s]] <= 1;
+          end
           if (is_refpb[s]) begin
             s_refpb[rnk[s]] <= 1;
             s_pbk[rb[s]] <= 1;
@@ -420,5 +486,7 @@ module ard_bnk_fv_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !v_rfc);
   a_pbr :
   assert property (@(posedge clk) disable iff (!rst_n) !v_pbr);
+  a_pwr :
+  assert property (@(posedge clk) disable iff (!rst_n) !v_pwr);
 
 endmodule

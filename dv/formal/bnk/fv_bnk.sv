@@ -67,8 +67,8 @@ module fv_bnk (
     16'd5,
     16'd2,
     16'd2,
-    16'd2,
-    16'd2,
+    16'd3,
+    16'd5,
     16'd2,
     16'd4,
     16'd9,
@@ -150,6 +150,9 @@ module fv_bnk (
       .csr_bl32(fv_bl32_q),
       .csr_ref_per_bank(fv_per_bank_q),
       .seq_own(fv_seq_own),
+      .seq_cmd_valid(1'b0),
+      .seq_cmd_code(4'd0),
+      .seq_cmd_rank(1'b0),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(fv_col_wr),
       .sch_col_idx(fv_col_idx),
@@ -194,6 +197,7 @@ module fv_bnk (
       .bnk_open(bnk_open),
       .bnk_open_row(bnk_open_row),
       .bnk_idle(bnk_idle),
+      .bnk_quiet(),
       .bnk_rd_soon(bnk_rd_soon),
       .bnk_wr_soon(bnk_wr_soon),
       .bnk_act_soon(bnk_act_soon),
@@ -299,6 +303,8 @@ module fv_bnk (
       assert (u_bnk.ld_wrpre == u_fv_sva.g_wrpre - 1 && u_bnk.ld_ccdmw == u_fv_sva.g_ccdmw - 1);
       assert (u_bnk.ld_rfcab == u_fv_sva.g_rfcab - 1 && u_bnk.ld_rfcpb == u_fv_sva.g_rfcpb - 1);
       assert (u_bnk.ld_pbr == u_fv_sva.g_pbr - 1 && u_bnk.ap_rppb == u_fv_sva.g_rppb);
+      assert (u_bnk.ld_xp == u_fv_sva.g_xp - 1 && u_bnk.ld_xsr == u_fv_sva.g_xsr - 1);
+      assert (u_bnk.ld_sr == u_fv_sva.g_sr - 1);
     end
     if (rst_n) begin
       if (any_open) assert (u_fv_sva.s_refab[0] >= u_fv_sva.g_rfcab);
@@ -342,6 +348,12 @@ module fv_bnk (
         assert (covers(cnt_rrd[hg], u_fv_sva.s_refpb[0], u_fv_sva.g_rrdl));
       end
       assert (covers(u_bnk.g_rank[0].u_pbr.cnt_q, u_fv_sva.s_refpb[0], u_fv_sva.g_pbr));
+      assert (u_bnk.pdown_q[0] == u_fv_sva.pd_q[0] && u_bnk.sref_q[0] == u_fv_sva.sr_q[0]);
+      assert (covers(u_bnk.g_rank[0].u_pwr.cnt_q, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_pwr.cnt_q, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_pwr.cnt_q, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
+      assert (covers(u_bnk.g_rank[0].u_pwr.cnt_q, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
+      if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0]) assert (!any_open);
     end
   end
 
@@ -355,6 +367,8 @@ module fv_bnk (
       cover (u_fv_sva.is_act[0] && u_fv_sva.s_ap[fv_row_bank] ==
                              u_fv_sva.ap_need[fv_row_bank][5:0] && u_fv_sva.ap_need[fv_row_bank] > u_fv_sva.g_rppb + u_fv_sva.g_rdpre);
       c_refpb : cover (u_fv_sva.is_refpb[0] && fv_org_q == 2'd1);
+      c_act_after_srx : cover (u_fv_sva.is_act[0] && u_fv_sva.s_srx[0] == u_fv_sva.g_xsr[5:0]);
+      c_pdx_after_pde : cover (u_fv_sva.is_exit[0] && u_fv_sva.s_pde[0] == u_fv_sva.g_xp[5:0]);
     end
   end
 

@@ -65,6 +65,8 @@ module fv_ref #(
   end
 
   wire [1:0] ref_req;
+  wire [1:0] ref_pwr_valid;
+  wire [7:0] ref_pwr_code;
   wire [1:0] ref_urgent;
   wire ref_pb;
   wire [7:0] ref_bank;
@@ -78,7 +80,11 @@ module fv_ref #(
       .csr_ref_per_bank(fv_per_bank_q),
       .csr_two_ranks(fv_two_ranks_q),
       .csr_bank_org(fv_org_q),
+      .csr_pd_idle(16'd0),
+      .csr_sr_idle(16'd0),
       .seq_running(fv_seq_running),
+      .seq_ref_hold(1'b0),
+      .seq_ref_restart(1'b0),
       .bnk_ev_valid(fv_ev_valid),
       .bnk_ev_code(fv_ev_code),
       .bnk_ev_rank(fv_ev_rank),
@@ -87,8 +93,29 @@ module fv_ref #(
       .ref_req(ref_req),
       .ref_urgent(ref_urgent),
       .ref_pb(ref_pb),
-      .ref_bank(ref_bank)
+      .ref_bank(ref_bank),
+      .ref_owed(),
+      .ref_pwr_valid(ref_pwr_valid),
+      .ref_pwr_code(ref_pwr_code),
+      .ref_pwr_down()
   );
+
+  // Power commands only as requested. With both idle times zero none is requested, so the proofs
+  // below cover refresh with the power states disabled.
+  integer pslot;
+  reg [3:0] fv_pcode;
+  always @(*) begin
+    for (pslot = 0; pslot < 2; pslot = pslot + 1) begin
+      fv_pcode = fv_ev_code[pslot*4+:4];
+      if (fv_ev_valid[pslot] && (fv_pcode == ARD_CMD_PDE || fv_pcode == ARD_CMD_PDX ||
+                                 fv_pcode == ARD_CMD_SRE || fv_pcode == ARD_CMD_SRX))
+        assume (ref_pwr_valid[fv_ev_rank[pslot]] &&
+                ref_pwr_code[fv_ev_rank[pslot]*4+:4] == fv_pcode);
+    end
+  end
+  always @(*) begin
+    if (rst_n) assert (u_ref.ref_pwr_q[0] == 2'd0 && u_ref.ref_pwr_q[1] == 2'd0 && ref_pwr_valid == 2'b00);
+  end
 
   // Decode refresh events per rank
   reg [1:0] fv_ref_ev;

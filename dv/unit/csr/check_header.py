@@ -37,6 +37,7 @@ RTL_FIELDS = {
     "ARD_PWR_SR_IDLE": ("csr_sr_idle", 1),
     "ARD_AGE_LIMIT": ("csr_age_limit", 1),
     "ARD_SEQ_MRW_COUNT": ("csr_mrw_count", 1),
+    "ARD_FREQ_TIMEOUT": ("csr_freq_timeout", 1),
     "ARD_CTRL_INIT_START": ("csr_init_start", 1),
     "ARD_CTRL_QUIESCE": ("csr_quiesce_req", 1),
     "ARD_CTRL_FREQ_START": ("csr_freq_start", 1),

@@ -62,6 +62,7 @@ module tb_csr;
   wire csr_quiesce_req;
   wire csr_freq_start;
   wire [1:0] csr_freq_target;
+  wire [15:0] csr_freq_timeout;
   wire [5:0] csr_mrw_count;
   wire [31:0] csr_mrw_entry;
 
@@ -74,6 +75,10 @@ module tb_csr;
   reg seq_mrr_valid;
   reg [7:0] seq_mrr_data;
   reg seq_init_done;
+  reg seq_freq_busy = 1'b0;
+  reg seq_freq_done = 1'b0;
+  reg seq_freq_err = 1'b0;
+  reg [1:0] seq_freq_cause = 2'd0;
   reg phy_fault;
   reg txq_rq_empty;
   reg txq_wq_empty;
@@ -121,6 +126,7 @@ module tb_csr;
       .csr_quiesce_req (csr_quiesce_req),
       .csr_freq_start  (csr_freq_start),
       .csr_freq_target (csr_freq_target),
+      .csr_freq_timeout(csr_freq_timeout),
       .csr_mrw_count   (csr_mrw_count),
       .csr_mrw_entry   (csr_mrw_entry),
       .seq_running     (seq_running),
@@ -132,6 +138,10 @@ module tb_csr;
       .seq_mrr_valid   (seq_mrr_valid),
       .seq_mrr_data    (seq_mrr_data),
       .seq_init_done   (seq_init_done),
+      .seq_freq_busy   (seq_freq_busy),
+      .seq_freq_done   (seq_freq_done),
+      .seq_freq_err    (seq_freq_err),
+      .seq_freq_cause  (seq_freq_cause),
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
@@ -361,9 +371,10 @@ module tb_csr;
     model_define(ARD_REG_PWR, K_RW, 0, 32'hFFFF_FFFF);
     model_define(ARD_REG_AGE, K_RW, ARD_AGE_RESET, 32'h0000_0FFF);
     model_define(ARD_REG_SEQ, K_RW, 0, 32'h0000_003F);
-    model_define(ARD_REG_INT_STATUS, K_W1C, 0, 32'h0000_0009);
-    model_define(ARD_REG_INT_ENABLE, K_RW, 0, 32'h0000_0009);
+    model_define(ARD_REG_INT_STATUS, K_W1C, 0, 32'h0000_0039);
+    model_define(ARD_REG_INT_ENABLE, K_RW, 0, 32'h0000_0039);
     model_define(ARD_REG_MRR_DATA, K_MRR, 0, 0);
+    model_define(ARD_REG_FREQ, K_RW, ARD_FREQ_RESET, 32'h0000_FFFF);
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       model_define(ARD_REG_QOS_BASE + port * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, K_RW, 0,
                    32'h0000_FF03);
@@ -516,6 +527,7 @@ module tb_csr;
         "PWR outputs");
     check(csr_age_limit === model_value[ARD_REG_AGE>>2][11:0], "AGE output");
     check(csr_mrw_count === model_value[ARD_REG_SEQ>>2][ARD_SEQ_MRW_COUNT_LSB+:6], "SEQ output");
+    check(csr_freq_timeout === model_value[ARD_REG_FREQ>>2][ARD_FREQ_TIMEOUT_LSB+:16], "FREQ output");
     word = model_value[ARD_REG_CTRL>>2];
     check(
         csr_quiesce_req === word[ARD_CTRL_QUIESCE] && csr_freq_target === word[ARD_CTRL_FREQ_TARGET_LSB+:2],

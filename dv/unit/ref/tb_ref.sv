@@ -23,6 +23,12 @@ module tb_ref;
   wire [1:0] ref_urgent;
   wire ref_pb;
   wire [7:0] ref_bank;
+  logic [15:0] csr_pd_idle = 16'd0;
+  logic [15:0] csr_sr_idle = 16'd0;
+  wire ref_owed;
+  wire [1:0] ref_pwr_valid;
+  wire [7:0] ref_pwr_code;
+  wire [1:0] ref_pwr_down;
 
   ard_ref dut (
       .clk(clk),
@@ -33,7 +39,11 @@ module tb_ref;
       .csr_ref_per_bank(csr_ref_per_bank),
       .csr_two_ranks(csr_two_ranks),
       .csr_bank_org(csr_bank_org),
+      .csr_pd_idle(csr_pd_idle),
+      .csr_sr_idle(csr_sr_idle),
       .seq_running(seq_running),
+      .seq_ref_hold(1'b0),
+      .seq_ref_restart(1'b0),
       .bnk_ev_valid(bnk_ev_valid),
       .bnk_ev_code(bnk_ev_code),
       .bnk_ev_rank(bnk_ev_rank),
@@ -42,7 +52,11 @@ module tb_ref;
       .ref_req(ref_req),
       .ref_urgent(ref_urgent),
       .ref_pb(ref_pb),
-      .ref_bank(ref_bank)
+      .ref_bank(ref_bank),
+      .ref_owed(ref_owed),
+      .ref_pwr_valid(ref_pwr_valid),
+      .ref_pwr_code(ref_pwr_code),
+      .ref_pwr_down(ref_pwr_down)
   );
 
   always #5 clk = ~clk;
@@ -86,6 +100,15 @@ module tb_ref;
   int urgent_cycles[2];
   int refreshes[2];
 
+  // Power-state model: state 0 on, 1 power-down, 2 self-refresh
+  int mdl_pwr[2];
+  int mdl_idle[2];
+  int mdl_ofs[2];
+  bit mdl_pwr_valid[2];
+  logic [3:0] mdl_pwr_code[2];
+  bit mdl_pwr_down[2];
+  int pwr_entries[2][3];
+
   // Stimulus controls
   int interval_ab = 60;
   int interval_pb = 16;
@@ -115,6 +138,12 @@ module tb_ref;
       mdl_urgent[r] = 0;
       mdl_first_tick[r] = -1;
       sch_wait[r] = 0;
+      mdl_pwr[r] = 0;
+      mdl_idle[r] = 0;
+      mdl_ofs[r] = (r == 0) ? 0 : -1;
+      mdl_pwr_valid[r] = 0;
+      mdl_pwr_code[r] = ARD_CMD_NOP;
+      mdl_pwr_down[r] = 0;
     end
   endtask
 
@@ -126,11 +155,19 @@ module tb_ref;
     lim = limit_of();
     period = interval_of();
     for (int r = 0; r < 2; r++) begin
+      int ofs;
+      bit wake;
+      bit pd_due;
+      bit sr_due;
+      bit pde_ev;
+      bit sre_ev;
+      bit exit_ev;
       present = (r == 0) || csr_two_ranks;
-      if (mdl_started && csr_ref_en && present) begin
+      ofs = (mdl_ofs[r] < 0) ? period / 2 : mdl_ofs[r];
+      if (mdl_started && csr_ref_en && present && mdl_pwr[r] != 2) begin
         mdl_elapsed[r]++;
-        if (r == 0 ? (mdl_elapsed[r] % period == 0) :
-            (mdl_elapsed[r] >= period / 2 && (mdl_elapsed[r] - period / 2) % period == 0)) begin
+        if (ofs == 0 ? (mdl_elapsed[r] % period == 0) :
+            (mdl_elapsed[r] >= ofs && (mdl_elapsed[r] - ofs) % period == 0)) begin
           mdl_credit[r]++;
           if (mdl_first_tick[r] < 0) mdl_first_tick[r] = cyc - mdl_start_cyc;
         end
@@ -147,10 +184,57 @@ module tb_ref;
       end
       if (mdl_credit[r] > max_credit[r]) max_credit[r] = mdl_credit[r];
       if (mdl_credit[r] < min_credit[r]) min_credit[r] = mdl_credit[r];
-      mdl_req[r] = mdl_started && csr_ref_en && present &&
+      mdl_req[r] = mdl_started && csr_ref_en && present && mdl_pwr[r] == 0 &&
           (mdl_credit[r] > 0 || (!txq_rank_pending[r] && mdl_credit[r] > -lim));
-      mdl_urgent[r] = mdl_started && csr_ref_en && present && mdl_credit[r] > 0 &&
-          mdl_credit[r] >= lim;
+      mdl_urgent[r] = mdl_started && csr_ref_en && present && mdl_pwr[r] == 0 &&
+          mdl_credit[r] > 0 && mdl_credit[r] >= lim;
+
+      // Power requests from the state before this cycle's events
+      pde_ev = 0;
+      sre_ev = 0;
+      exit_ev = 0;
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_ev_valid[s] && bnk_ev_rank[s] == 1'(r)) begin
+          if (bnk_ev_code[s*4+:4] == ARD_CMD_PDE) pde_ev = 1;
+          if (bnk_ev_code[s*4+:4] == ARD_CMD_SRE) sre_ev = 1;
+          if (bnk_ev_code[s*4+:4] == ARD_CMD_PDX || bnk_ev_code[s*4+:4] == ARD_CMD_SRX) exit_ev = 1;
+        end
+      end
+      wake = txq_rank_pending[r] || !seq_running;
+      pd_due = csr_pd_idle != 0 && mdl_idle[r] >= int'(csr_pd_idle);
+      sr_due = csr_sr_idle != 0 && mdl_idle[r] >= int'(csr_sr_idle);
+      mdl_pwr_down[r] = mdl_pwr[r] != 0 && !exit_ev;
+      mdl_pwr_valid[r] = 0;
+      mdl_pwr_code[r] = ARD_CMD_NOP;
+      if (mdl_pwr[r] == 1 && (wake || sr_due || mdl_credit[r] > 0)) begin
+        mdl_pwr_valid[r] = !exit_ev;
+        mdl_pwr_code[r]  = ARD_CMD_PDX;
+      end else if (mdl_pwr[r] == 2 && wake) begin
+        mdl_pwr_valid[r] = !exit_ev;
+        mdl_pwr_code[r]  = ARD_CMD_SRX;
+      end else if (mdl_pwr[r] == 0 && !wake && (sr_due || pd_due) && !pde_ev && !sre_ev &&
+                   mdl_credit[r] <= 0) begin
+        mdl_pwr_valid[r] = 1;
+        mdl_pwr_code[r]  = sr_due ? ARD_CMD_SRE : ARD_CMD_PDE;
+      end
+
+      // Leaving self-refresh restarts the interval and the credit
+      if (exit_ev) begin
+        if (mdl_pwr[r] == 2) begin
+          mdl_credit[r] = 0;
+          mdl_elapsed[r] = 0;
+          mdl_ofs[r] = 0;
+        end
+        mdl_pwr[r] = 0;
+      end else if (pde_ev) begin
+        mdl_pwr[r] = 1;
+        pwr_entries[r][1]++;
+      end else if (sre_ev) begin
+        mdl_pwr[r] = 2;
+        pwr_entries[r][2]++;
+      end
+      if (wake || !present) mdl_idle[r] = 0;
+      else if (mdl_idle[r] < 65535) mdl_idle[r]++;
     end
     if (seq_running && !mdl_prev_running && !mdl_started) begin
       mdl_started   = 1;
@@ -181,6 +265,13 @@ module tb_ref;
                 "rank %0d bank %0d want %0d", r, ref_bank[r*4+:4], mdl_next_bank[r]));
         end
       end
+      for (int r = 0; r < 2; r++) begin
+        check(ref_pwr_valid[r] == mdl_pwr_valid[r] && ref_pwr_down[r] == mdl_pwr_down[r] &&
+              (!mdl_pwr_valid[r] || ref_pwr_code[r*4+:4] == mdl_pwr_code[r]), $sformatf(
+              "rank %0d power request %b code %0d down %b, want %b code %0d down %b", r,
+              ref_pwr_valid[r], ref_pwr_code[r*4+:4], ref_pwr_down[r], mdl_pwr_valid[r],
+              mdl_pwr_code[r], mdl_pwr_down[r]));
+      end
       check(ref_pb == mdl_pb, "per-bank flag");
       model_step();
     end
@@ -196,7 +287,12 @@ module tb_ref;
     for (int r = 0; r < 2; r++) begin
       if ((rnd() % 100) < 3) txq_rank_pending[r] = ((rnd() % 100) < busy_pct);
       if (sch_wait[r] > 0) sch_wait[r]--;
-      if (rst_n && sch_on && ref_req[r] && sch_wait[r] == 0 &&
+      if (rst_n && sch_on && ref_pwr_valid[r] && sch_wait[r] == 0 && (rnd() % 4) == 0) begin
+        bnk_ev_valid[r] = 1'b1;
+        bnk_ev_code[r*4+:4] = ref_pwr_code[r*4+:4];
+        bnk_ev_rank[r] = 1'(r);
+        sch_wait[r] = 2 + int'(rnd() % 4);
+      end else if (rst_n && sch_on && ref_req[r] && sch_wait[r] == 0 &&
           (ref_urgent[r] || (!sch_lazy && !txq_rank_pending[r]) || (rnd() % 100) < 2)) begin
         bnk_ev_valid[r] = 1'b1;
         bnk_ev_code[r*4+:4] = csr_ref_per_bank ? ARD_CMD_REFPB : ARD_CMD_REFAB;
@@ -359,6 +455,40 @@ module tb_ref;
     seq_running = 1'b1;
     repeat (interval_ab * 5) @(posedge clk);
     report("quiesce");
+
+    // Power-down and self-refresh on idle, on two ranks, then one
+    configure(1'b0, 1'b1, 8, 2'd2);
+    csr_pd_idle = 16'd20;
+    csr_sr_idle = 16'd200;
+    busy_pct = 5;
+    for (int r = 0; r < 2; r++) for (int k = 0; k < 3; k++) pwr_entries[r][k] = 0;
+    restart();
+    repeat (interval_ab * 150) @(posedge clk);
+    check(pwr_entries[0][1] > 0 && pwr_entries[0][2] > 0 && pwr_entries[1][1] > 0 &&
+          pwr_entries[1][2] > 0, $sformatf("power states entered: PD %0d/%0d, SR %0d/%0d",
+          pwr_entries[0][1], pwr_entries[1][1], pwr_entries[0][2], pwr_entries[1][2]));
+    report("power states");
+
+    // Change the static settings only in reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    configure(1'b1, 1'b0, 4, 2'd0);
+    csr_pd_idle = 16'd5;
+    csr_sr_idle = 16'd3;
+    busy_pct = 10;
+    for (int r = 0; r < 2; r++) for (int k = 0; k < 3; k++) pwr_entries[r][k] = 0;
+    restart();
+    repeat (interval_pb * 300) @(posedge clk);
+    check(pwr_entries[0][2] > 0 && pwr_entries[0][1] == 0 && pwr_entries[1][2] == 0, $sformatf(
+          "straight to self-refresh, rank 1 absent: PD %0d, SR %0d/%0d", pwr_entries[0][1],
+          pwr_entries[0][2], pwr_entries[1][2]));
+    report("self-refresh below power-down");
+    csr_pd_idle = 16'd0;
+    csr_sr_idle = 16'd0;
+    busy_pct = 50;
+    @(negedge clk);
+    rst_n = 1'b0;
+    configure(1'b0, 1'b1, 8, 2'd2);
 
     // Reset in mid-run restarts from the next rise of seq_running
     repeat (17) @(posedge clk);

@@ -20,6 +20,18 @@ module tb_seq;
   logic txq_rq_empty;
   logic txq_wq_empty;
   logic bnk_idle;
+  logic csr_freq_start = 1'b0;
+  logic [1:0] csr_freq_target = 2'd0;
+  logic [15:0] csr_freq_timeout = 16'd0;
+  logic phy_freq_ack = 1'b0;
+  logic bnk_quiet = 1'b1;
+  logic ref_owed = 1'b0;
+  wire seq_freq_busy;
+  wire seq_freq_done;
+  wire seq_freq_err;
+  wire [1:0] seq_freq_cause;
+  wire seq_ref_hold;
+  wire seq_ref_restart;
   wire seq_running;
   wire seq_init_busy;
   wire seq_quiesced;
@@ -48,12 +60,18 @@ module tb_seq;
       .csr_mrw_entry(csr_mrw_entry),
       .csr_tim_act(csr_tim_act),
       .csr_two_ranks(csr_two_ranks),
+      .csr_freq_start(csr_freq_start),
+      .csr_freq_target(csr_freq_target),
+      .csr_freq_timeout(csr_freq_timeout),
       .phy_init_done(phy_init_done),
+      .phy_freq_ack(phy_freq_ack),
       .phy_mrr_valid(phy_mrr_valid),
       .phy_mrr_data(phy_mrr_data),
       .txq_rq_empty(txq_rq_empty),
       .txq_wq_empty(txq_wq_empty),
       .bnk_idle(bnk_idle),
+      .bnk_quiet(bnk_quiet),
+      .ref_owed(ref_owed),
       .seq_running(seq_running),
       .seq_init_busy(seq_init_busy),
       .seq_quiesced(seq_quiesced),
@@ -63,6 +81,12 @@ module tb_seq;
       .seq_mrw_idx(seq_mrw_idx),
       .seq_mrr_valid(seq_mrr_valid),
       .seq_mrr_data(seq_mrr_data),
+      .seq_freq_busy(seq_freq_busy),
+      .seq_freq_done(seq_freq_done),
+      .seq_freq_err(seq_freq_err),
+      .seq_freq_cause(seq_freq_cause),
+      .seq_ref_hold(seq_ref_hold),
+      .seq_ref_restart(seq_ref_restart),
       .phy_init_start(phy_init_start),
       .phy_freq_req(phy_freq_req),
       .phy_freq_set(phy_freq_set),
@@ -99,6 +123,24 @@ module tb_seq;
     end
   endtask
 
+  // Frequency switch state
+  logic [1:0] fq_target;
+  int fq_new_sr;
+  int fq_loads;
+  int fq_ack_delay;
+  bit fq_acked;
+  bit fq_no_ack;
+  int fq_quiet_hold;
+  int fq_sre_cyc;
+  int fq_req_cyc;
+  int fq_load_cyc;
+  int fq_srx_cyc;
+  int fq_restarts;
+  int fq_done;
+  int fq_errs;
+  logic [1:0] fq_last_cause;
+  string fq_seen;
+
   // Register model: MRW table, timing set 0 and the active copy
   logic [31:0] table_mem[0:31];
   int set0_mrw;
@@ -109,11 +151,17 @@ module tb_seq;
 
   always @(posedge clk) begin
     if (seq_tim_load) begin
-      check(seq_tim_sel == 2'd0, "initialization loads set 0");
-      csr_tim_act <= '0;
-      csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrw);
-      csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrd);
-      loaded <= 1'b1;
+      if (seq_freq_busy) begin
+        check(seq_tim_sel == fq_target && fq_acked, "a switch loads its target after the acknowledge");
+        csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W] <= 16'(fq_new_sr);
+        fq_loads++;
+      end else begin
+        check(seq_tim_sel == 2'd0, "initialization loads set 0");
+        csr_tim_act <= '0;
+        csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrw);
+        csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrd);
+        loaded <= 1'b1;
+      end
     end
   end
 
@@ -206,12 +254,61 @@ module tb_seq;
     csr_two_ranks = two_ranks;
   endtask
 
+  // Frequency switch model: quiet bank timers, owed refreshes and the PHY acknowledge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      fq_quiet_hold = 0;
+      phy_freq_ack  = 1'b0;
+    end else begin
+      if (fq_quiet_hold > 0) fq_quiet_hold--;
+      bnk_quiet = (fq_quiet_hold == 0);
+      if (phy_freq_req && !fq_no_ack) begin
+        if (fq_ack_delay > 0) fq_ack_delay--;
+        else phy_freq_ack = 1'b1;
+      end else if (!phy_freq_req) begin
+        phy_freq_ack = 1'b0;
+      end
+    end
+  end
+
+  // Check the switch commands and handshake
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq_cmd_valid && seq_freq_busy) begin
+        fq_seen = {fq_seen, $sformatf(" %0d/%0d", seq_cmd_code, seq_cmd_rank)};
+        check(!phy_freq_req, "no command during the handshake");
+        check(seq_ref_hold, "refresh held while the sequencer issues");
+        check(bnk_quiet || seq_cmd_rank[0], "first command of a step waits for quiet bank timers");
+        if (seq_cmd_code == ARD_CMD_SRE) fq_sre_cyc = cyc;
+        if (seq_cmd_code == ARD_CMD_SRX) begin
+          check(cyc - fq_load_cyc >= fq_new_sr, "SR of the new set before SRX");
+          fq_srx_cyc = cyc;
+        end
+        fq_quiet_hold = 3 + int'(rnd() % 6);
+      end
+      if (phy_freq_req) begin
+        check(seq_freq_busy && seq_own, "request only inside a switch");
+        check(cyc > fq_sre_cyc, "request after the last SRE has left the slot register");
+        check(phy_freq_set == fq_target, "target set on phy_freq_set");
+        if (fq_req_cyc < 0) fq_req_cyc = cyc;
+      end
+      if (phy_freq_ack && phy_freq_req) fq_acked = 1'b1;
+      if (seq_tim_load && seq_freq_busy) fq_load_cyc = cyc;
+      if (seq_ref_restart) fq_restarts++;
+      if (seq_freq_done) fq_done++;
+      if (seq_freq_err) begin
+        fq_errs++;
+        fq_last_cause = seq_freq_cause;
+      end
+      check(!(seq_running && seq_freq_busy), "running and switching exclusive");
+    end
+  end
+
   // Check each command against the stream and its spacing
   always @(posedge clk) begin
     if (rst_n) begin
-      check(!phy_freq_req && phy_freq_set == 2'd0, "no frequency request");
       check(!(seq_running && seq_init_busy), "running and busy exclusive");
-      if (seq_cmd_valid) begin
+      if (seq_cmd_valid && !seq_freq_busy) begin
         cmds_seen++;
         check(seq_own, "command only while owning the slot");
         check(loaded, "command after the timing set load");
@@ -329,6 +426,79 @@ module tb_seq;
     $display("tb_seq: quiesce: %0d passed, %0d failed", passed, failed);
   endtask
 
+  // Request a switch and return when the controller runs again
+  task automatic freq_and_check(input string name, input logic [1:0] target, input bit two_ranks,
+                                input bit no_ack);
+    int guard;
+    int errs_before;
+    int done_before;
+    int restarts_before;
+    string want_seen;
+    fq_target = target;
+    fq_new_sr = 2 + int'(rnd() % 12);
+    fq_ack_delay = 2 + int'(rnd() % 20);
+    fq_acked = 1'b0;
+    fq_no_ack = no_ack;
+    fq_req_cyc = -1;
+    fq_load_cyc = 0;
+    fq_sre_cyc = 0;
+    fq_seen = "";
+    errs_before = fq_errs;
+    done_before = fq_done;
+    restarts_before = fq_restarts;
+    csr_freq_timeout = no_ack ? 16'd40 : 16'd0;
+
+    // Start with queued traffic and an owed refresh
+    @(negedge clk);
+    txq_rq_empty = 1'b0;
+    ref_owed = 1'b1;
+    csr_freq_target = target;
+    csr_freq_start = 1'b1;
+    @(negedge clk);
+    csr_freq_start = 1'b0;
+    @(posedge clk);
+    check(!seq_running && seq_freq_busy, {name, ": running drops, busy rises"});
+    repeat (15) @(posedge clk);
+    check(!seq_own && !seq_ref_hold, {name, ": slots and refresh kept while traffic drains"});
+
+    // A second request during the switch is refused
+    @(negedge clk);
+    csr_freq_start = 1'b1;
+    @(negedge clk);
+    csr_freq_start = 1'b0;
+    repeat (2) @(posedge clk);
+    check(fq_errs == errs_before + 1 && fq_last_cause == ARD_FREQ_CAUSE_BUSY,
+          {name, ": request during a switch refused"});
+    @(negedge clk);
+    txq_rq_empty = 1'b1;
+    repeat (15) @(posedge clk);
+    check(!seq_own && !seq_ref_hold, {name, ": slots kept while a refresh is owed"});
+    @(negedge clk);
+    ref_owed = 1'b0;
+
+    guard = 0;
+    while (!seq_running && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(seq_running && !seq_freq_busy && !seq_own && !seq_ref_hold, {name, ": running again"});
+    repeat (2) @(posedge clk);
+    want_seen = two_ranks ? " 6/0 6/1 11/0 11/1 12/0 12/1" : " 6/0 11/0 12/0";
+    check(fq_seen == want_seen, $sformatf("%s: commands%s, want%s", name, fq_seen, want_seen));
+    check(fq_req_cyc >= 0, {name, ": handshake ran"});
+    check(fq_restarts == restarts_before + 1, {name, ": refresh restarted once"});
+    if (no_ack) begin
+      check(fq_loads == 0, {name, ": no load without an acknowledge"});
+      check(fq_errs == errs_before + 2 && fq_last_cause == ARD_FREQ_CAUSE_TIMEOUT,
+            {name, ": time-out reported"});
+      check(fq_done == done_before, {name, ": no done after a time-out"});
+    end else begin
+      check(fq_acked && fq_done == done_before + 1, {name, ": load and done"});
+      check(fq_errs == errs_before + 1, {name, ": no further error"});
+    end
+    $display("tb_seq: %s: %0d passed, %0d failed", name, passed, failed);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rnd_state = seed * 32'h9e37_79b9 + 32'h7f4a_7c15;
@@ -410,6 +580,66 @@ module tb_seq;
     mrr_pending = 0;
     mrr_due = 0;
     init_and_check("init after reset", 10, 1'b1);
+
+    // Frequency switches on two ranks and one, then a PHY that never answers
+    fq_loads = 0;
+    freq_and_check("switch to set 1", 2'd1, 1'b1, 1'b0);
+    freq_and_check("switch to set 2", 2'd2, 1'b1, 1'b0);
+    init_and_check("one rank", 4, 1'b0);
+    freq_and_check("switch to set 0, one rank", 2'd0, 1'b0, 1'b0);
+    fq_loads = 0;
+    freq_and_check("PHY time-out", 2'd1, 1'b0, 1'b1);
+
+    // Invalid set, and a request while quiesced
+    begin
+      int errs_before;
+      errs_before = fq_errs;
+      @(negedge clk);
+      csr_freq_target = 2'd3;
+      csr_freq_start = 1'b1;
+      @(negedge clk);
+      csr_freq_start = 1'b0;
+      repeat (3) @(posedge clk);
+      check(fq_errs == errs_before + 1 && fq_last_cause == ARD_FREQ_CAUSE_SET && seq_running &&
+            !seq_freq_busy, "invalid set refused, still running");
+      quiesce_and_check(5);
+      @(negedge clk);
+      csr_quiesce_req = 1'b1;
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      csr_freq_target = 2'd1;
+      csr_freq_start = 1'b1;
+      @(negedge clk);
+      csr_freq_start = 1'b0;
+      repeat (3) @(posedge clk);
+      check(fq_errs == errs_before + 2 && fq_last_cause == ARD_FREQ_CAUSE_BUSY && !seq_freq_busy,
+            "request while quiesced refused");
+      @(negedge clk);
+      csr_quiesce_req = 1'b0;
+      repeat (3) @(posedge clk);
+    end
+
+    // Reset in the middle of a switch
+    @(negedge clk);
+    fq_target = 2'd2;
+    csr_freq_target = 2'd2;
+    csr_freq_start = 1'b1;
+    @(negedge clk);
+    csr_freq_start = 1'b0;
+    fq_no_ack = 1'b1;
+    csr_freq_timeout = 16'd0;
+    repeat (40) @(posedge clk);
+    check(phy_freq_req, "handshake waiting before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check(!phy_freq_req, "request low on the reset level");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    fq_no_ack = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!seq_running && !seq_own && !seq_freq_busy && !seq_ref_hold, "reset in mid-switch");
+    init_and_check("init after a reset in mid-switch", 6, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_seq failed");
