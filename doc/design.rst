@@ -279,9 +279,41 @@ covers.
 The real-time read latency test and the formal deadline property are not yet part of the regression. See the
 known issues in the README.
 
+Frequency switch and power states
+---------------------------------
+
+The frequency switch is a sequence in ``ard_seq``, which owns slot 0 of the PHY interface while it
+runs. Admission stops through ``seq_running``, the same signal that holds accesses before
+initialization, so bursts wait unsplit in the port FIFOs. The drain waits eight cycles for an insert
+already granted to land, then for empty queues, an idle command pipeline, no read data in flight
+(``phy_rd_idle``), no owed refresh and every rank awake (``ref_owed``). It then holds refresh
+(``seq_ref_hold``), waits eight more cycles for a refresh already picked to issue, and takes the slots.
+``ard_bnk`` reports ``bnk_quiet`` when every bank, rank and data timer has expired, and the sequencer
+issues PREA and SRE only when it is set. ``ard_bnk`` decodes the sequencer's PREA, SRE and SRX like its
+own commands, so its bank state and timers stay exact across the switch.
+
+The timing-set load takes two cycles to reach the timer loads in ``ard_bnk`` (the active copy, then
+the load registers), so the sequencer waits four cycles after the load before it counts SR of the new
+set and issues SRX. XSR after SRX is kept by the rank's power timer in ``ard_bnk``, and the sequencer
+resumes traffic when ``bnk_quiet`` is set again. The PHY request is raised two cycles after the last
+SRE, so the SRE leaves the slot register first.
+
+Power states are decided per rank in ``ard_ref``, which already tracks the refresh credit that entry
+and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PDX, SRE and SRX events
+of ``ard_bnk``, so a request stays raised until the command is seen and a stale request is refused by
+``ard_bnk``. The rank's row sub-controller in ``ard_sch`` issues the commands. An exit is its first
+choice and the only one while the rank is down. An entry is its last choice, after refreshes and
+idle precharges, and a self-refresh entry becomes a PREA while a bank is open.
+
+``ard_bnk`` keeps one power timer per rank, loaded with XP at PDE and PDX, SR at SRE and XSR at SRX,
+and a power-down flag per rank. A command to a rank whose timer runs or that is down is refused,
+except the exit. The look-ahead bits that the picker reads include the power timer, so a read for a
+waking rank is picked for the first cycle after XP instead of being dropped and picked again. This
+keeps the wake-up cost of an idle page-hit read at XP cycles. With the power states disabled none of
+these terms changes the column path, and the idle page-hit read stays at 12 cycles (``top_lat_idle``).
+
 Open points of the microarchitecture
 ------------------------------------
 
-The ECC cache, read-modify-write, the scrubber, the error log, the frequency switch, power-down and
-self-refresh, and the idle-cause counters are specified in the architecture but are not yet built. The
-README's known-issues list names each.
+The ECC cache, read-modify-write, the scrubber, the error log and the idle-cause counters are specified
+in the architecture but are not yet built. The README's known-issues list names each.

@@ -247,6 +247,8 @@ before slot 1 within a cycle, but both count as cycle T for every timing constra
 cycle only where no constraint between them would be violated. When a column command (RD, WR or MWR) and a
 row command share a cycle, the column command is in slot 0.
 
+The bank, row and column fields of PREA, REFAB, SRE, SRX, PDE and PDX carry no meaning.
+
 A write uses MWR when its byte mask does not cover every byte of the burst, and WR otherwise. With burst
 length B cycles (4 for BL32, 2 for BL16), write data beat k (k = 0 to B-1) of a WR or MWR issued at T is on
 ``phy_wr_*`` during cycle T + WDLAT + k. Beat k carries bytes 16k to 16k+15 of the burst.
@@ -265,9 +267,18 @@ beat on a cycle where none is expected, is a PHY fault. On a PHY fault:
 Reads issued after the read path has recovered complete normally.
 
 Initialization handshake: the controller raises ``phy_init_start`` and holds it until the PHY raises
-``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. The frequency-change handshake
-(``phy_freq_req`` with the target set on ``phy_freq_set``, answered by ``phy_freq_ack``) is reserved for the
-frequency switch and stays low in this release.
+``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. Initialization always runs the
+PHY and the controller at timing set 0.
+
+Frequency-change handshake: the controller raises ``phy_freq_req`` only during a frequency switch, while
+every rank is in self-refresh, no read or write beat is due and no command is issued. ``phy_freq_set``
+carries the target set (0 to 2) and stays stable from the start of the switch to its end. The PHY answers
+with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls,
+which happens one cycle after the controller samples the acknowledge. From that cycle on every timing rule
+uses the target set. If no acknowledge arrives within ``FREQ.TIMEOUT`` cycles the controller lowers
+``phy_freq_req`` and stays on the old set, and the PHY must then remain at the old operating point. An
+acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req`` is low while the block
+is in reset.
 
 Timing rules
 ------------
@@ -323,8 +334,14 @@ bank counts as being in one group, so the ``_L`` values apply.
        REFPB of the same rank at least PBR2PBR; REFPB to ACT of another bank of the rank at least RRDL
    * - MRW to MRW; MRW to any other command
      - MRW; MRD
-   * - SRE to SRX; SRX to any command; PDX to any command
-     - SR; XSR; XP
+   * - SRE
+     - Every bank of the rank closed (RPPB after its PRE, RPAB after a PREA), and the rank not in power-down
+   * - PDE
+     - The rank not in power-down or self-refresh; open banks are allowed
+   * - SRE to SRX; SRX to any command; PDE to PDX; PDX to any command
+     - SR; XSR; XP; XP
+   * - Any command to a rank in self-refresh or power-down
+     - Only SRX, or PDX, is issued
 
 RTW keeps the read and write data windows apart on the device side. Read data reaches the PHY boundary
 after the PHY's own delay, so a write beat on ``phy_wr_*`` can share a cycle with a read beat of an earlier RD
@@ -334,7 +351,100 @@ Refresh interval. Counting from the cycle in which initialization ends, the numb
 (REFI) that have elapsed minus the number of refreshes issued to a rank never exceeds 8 and never falls below
 -9 (eight pulled in, plus one for the half-interval offset of rank 1). In per-bank mode each REFPB covers one
 bank pair (one bank in the 8-bank organization), the eight REFPB commands of one rotation are REFIPB apart,
-and for each pair the elapsed REFI intervals minus its refreshes stay between -2 and 2.
+and for each pair the elapsed REFI intervals minus its refreshes stay between -2 and 2. Intervals keep
+counting in power-down. A rank enters self-refresh owing no refresh. From its SRE to its SRX the count is
+suspended, and at SRX it starts again from zero, so the bounds above are counted from SRX, and the lower
+bound from XSR + 64 cycles after SRX. No refresh is forced on exit, and refreshes pulled in before entry
+are not carried over.
+
+Power states and frequency switch
+---------------------------------
+
+Power-down and self-refresh on idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rank counts the cycles in which no access for it is queued. Refreshes and power commands do not
+restart the count. With ``PWR.PD_IDLE`` not zero, a rank whose count reaches PD_IDLE and that owes no
+refresh enters power-down (PDE) once its bank timers and the data bus are idle. Open rows stay open. The
+rank leaves power-down (PDX) when an access for it is queued, when a refresh becomes owed, when its count
+reaches SR_IDLE, or when the controller stops admitting accesses. Refreshes owed in power-down are
+issued after the exit, and the rank enters power-down again as soon as it owes none and its timers
+have expired, because its idle count was not restarted.
+
+With ``PWR.SR_IDLE`` not zero, a rank whose count reaches SR_IDLE and that owes no refresh enters
+self-refresh. Refreshes that can be pulled in are issued first. Open banks are closed by a PREA, and SRE
+follows the precharge time. The rank leaves self-refresh (SRX), no earlier than SR cycles after SRE, when
+an access for it is queued or when the controller stops admitting accesses. The device refreshes itself
+in self-refresh, so refresh accounting restarts at SRX as stated under the timing rules.
+
+With two ranks each rank enters and leaves its power states on its own. A value of zero disables the
+state. An SR_IDLE at or below PD_IDLE sends an idle rank straight to self-refresh.
+
+.. list-table:: Wake-up cost of a read (first R beat, beyond RDLAT)
+   :header-rows: 1
+
+   * - State of the rank
+     - Idle page-hit 64 B read
+     - Bound at set 0 (575 MHz)
+   * - Power states disabled
+     - at most 12 cycles
+     - 12
+   * - Power-down
+     - at most 12 + XP cycles
+     - 17
+   * - Self-refresh
+     - at most 12 + XSR + RCD cycles, because the row was closed for SRE
+     - 189
+
+Frequency switch
+~~~~~~~~~~~~~~~~
+
+You start a switch by writing ``CTRL`` with FREQ_START = 1 and FREQ_TARGET set to the target set, while
+``STATUS.RUNNING`` is 1. The switch runs these steps, and ``STATUS.FREQ_BUSY`` is 1 throughout:
+
+#. ``STATUS.RUNNING`` falls. New AR and AW transfers wait in the port FIFOs, unsplit, and W beats wait
+   in the port's W FIFO (``s_wready`` falls when it is full). A burst already being split stops at the
+   next access and resumes after the switch. Responses of queued accesses are returned as usual.
+#. Every queued access completes with its data. Scheduling goes on under the normal rules, so a due
+   real-time read keeps its deadline, and a refresh at the postponement limit goes ahead of every other
+   row command of its rank, including those of a due real-time read. Each rank in a power state is woken.
+#. When both queues are empty, no data is in flight, no rank owes a refresh and every rank is awake,
+   refresh is held and the controller takes the command slots. Owed refreshes are therefore zero at
+   self-refresh entry, apart from an interval that ends during the next steps.
+#. Once every bank timer has expired, each rank gets a PREA and, RPAB later, an SRE.
+#. The PHY handshake runs with the target set.
+#. On the acknowledge the active copy is loaded from the target set and ``STATUS.ACTIVE_SET`` changes.
+   After SR cycles of the new set each rank gets an SRX, and refresh restarts with zero credit and fresh
+   intervals (rank 1 half an interval later).
+#. After XSR cycles of the new set, ``STATUS.RUNNING`` rises, ``STATUS.FREQ_BUSY`` falls, admission
+   resumes and ``INT_STATUS.FREQ_DONE`` is set. If ``CTRL.QUIESCE`` is 1 at that point, the controller
+   goes to the quiesced state instead of running.
+
+Nothing queued is lost or duplicated, and no access is accepted into the queues during the switch.
+
+.. list-table:: Frequency switch errors
+   :header-rows: 1
+
+   * - Case
+     - Response
+     - State afterwards
+   * - FREQ_START while a switch runs, while the controller is not running (before initialization, during
+       initialization or a quiesce), or in a write that also sets INIT_START or QUIESCE
+     - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 1, ``INT_STATUS.FREQ_ERR`` set
+     - Unchanged: a running switch goes on, and its own completion is reported as usual
+   * - FREQ_TARGET = 3
+     - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 2, ``INT_STATUS.FREQ_ERR`` set
+     - Unchanged: the controller keeps running on its active set
+   * - No ``phy_freq_ack`` within ``FREQ.TIMEOUT`` cycles (when TIMEOUT is not zero)
+     - ``phy_freq_req`` falls, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 3,
+       ``INT_STATUS.FREQ_ERR`` set, no FREQ_DONE
+     - The active set is unchanged. The ranks leave self-refresh, refresh restarts as after a switch and
+       the controller runs again on the old set.
+
+``STATUS.FREQ_ERR`` stays set until reset or ``CTRL.INIT_START``. ``CTRL.INIT_START`` written during a
+switch is ignored, so you write it after FREQ_BUSY has fallen. A reset in the middle of a switch acts as
+every reset does: the switch is abandoned, queued accesses are discarded, and initialization then runs at
+set 0.
 
 Address map
 -----------
@@ -701,6 +811,11 @@ Register map
      - 0x00000000
      - RO
      - Last mode-register read, fields below
+   * - 0x03C
+     - FREQ
+     - 0x00001000
+     - RW
+     - Bits 15:0 give the cycles that a frequency switch waits for ``phy_freq_ack``, 0 waits without limit
    * - 0x100 + 0x10 p
      - QOS_CFG p
      - 0x00000000
@@ -823,8 +938,8 @@ Fields
    * - STATUS
      - 3
      - FREQ_BUSY
-     - Z
-     - Frequency switch in progress, not implemented in this release
+     - RO
+     - A frequency switch is in progress
    * - STATUS
      - 5:4
      - ACTIVE_SET
@@ -835,6 +950,17 @@ Fields
      - PHY_FAULT
      - RO
      - Sticky, set by a PHY fault, cleared by reset and by CTRL.INIT_START
+   * - STATUS
+     - 9
+     - FREQ_ERR
+     - RO
+     - Sticky, set by a refused or timed-out frequency switch, cleared by reset and by CTRL.INIT_START
+   * - STATUS
+     - 11:10
+     - FREQ_CAUSE
+     - RO
+     - Cause of the last frequency-switch error: 1 not accepted in this state, 2 invalid set, 3 PHY
+       time-out (0 after reset)
    * - STATUS
      - 16
      - RQ_EMPTY
@@ -943,8 +1069,13 @@ Fields
    * - INT_STATUS, INT_ENABLE
      - 4
      - FREQ_DONE
-     - Z
-     - Frequency switch done, not implemented in this release
+     - W1C, RW
+     - Set when a frequency switch completes on its target set
+   * - INT_STATUS, INT_ENABLE
+     - 5
+     - FREQ_ERR
+     - W1C, RW
+     - Set by each frequency-switch error
    * - MRR_DATA
      - 7:0
      - DATA

@@ -44,6 +44,8 @@ command-slot PHY interface that carries two commands per cycle.
 - Three traffic classes with deadlines, token-bucket regulators and outstanding-read limits.
 - Initialization from a register-loaded mode-register table, three shadowed timing sets, and a SECDED
   codec over 64-bit words.
+- Frequency switch among the three timing sets through self-refresh and the PHY handshake, with a
+  time-out, and power-down and self-refresh per rank after programmed idle times.
 
 ## Layout
 
@@ -93,16 +95,14 @@ test plan's timing set at 575 MHz and ECC off.
 
 | Item | Reason |
 |---|---|
-| `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
-| Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
 | Real-time read bound | With deadline 0 and seven saturating ports the scheduler stops issuing column commands while ACT and PRE alternate, and a due real-time read never gets its row (`top_rt_d0_ab_575`, `top_rt_d0_4rd_pb_575`, `top_rt_d0_2rd_2r_ab_400`). The runs at deadline 128 meet the bound. The formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Outstanding-read limit | A nonzero QOS_CFG.MAX_RD makes the read-queue credit count of ard_qos overflow (`top_qos_max_rd`, `top_rt_mid_4rd_maxrd_575`) |
 | Per-bank refresh at 200 MHz on two ranks | Rank 0 falls nine refreshes behind and rank 1 pulls a bank pair three ahead under random traffic (`top_rand_modes_s4`) |
-| New frequency-switch and power-state cases | `top_freq_multi`, `top_freq_multi_2r`, `top_freq_ref_rt`, `top_freq_reset`, `top_pwr_states`, `top_pwr_states_2r` and `top_pwr_latency` are listed as known issues until the switch and the power states land |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
-| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
+| Formal coverage of the power states | The refresh proof of `ard_ref` runs with both idle times at zero. The timer proof of `ard_bnk` covers PDE, PDX, SRE and SRX from the row slots, but not the PREA, SRE and SRX of a frequency switch and not a change of the active timing set |
+| Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos, ard_map, ard_seq, ard_ref and ard_bnk. ard_sch misses it by about 80 ps on the row pick, from the group rotation to the bank register of the row candidate; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
 | Read order per port | Every R burst of a port is returned in AR order, whatever its ID. This is legal but lets a slow read hold back later reads with other IDs on the same port (`top_id_return` fails) |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
