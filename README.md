@@ -45,6 +45,8 @@ command-slot PHY interface that carries two commands per cycle.
 - Three traffic classes with deadlines, token-bucket regulators and outstanding-read limits.
 - Initialization from a register-loaded mode-register table, three shadowed timing sets, and a SECDED
   codec over 64-bit words.
+- Frequency switch among the three timing sets through self-refresh and the PHY handshake, with a
+  time-out, and power-down and self-refresh per rank after programmed idle times.
 
 ## Layout
 
@@ -115,17 +117,15 @@ describes the reports.
 
 | Item | Reason |
 |---|---|
-| `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
-| Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
 | Real-time read bound | With deadline 0 and seven saturating ports the scheduler stops issuing column commands while ACT and PRE alternate, and a due real-time read never gets its row (`top_rt_d0_ab_575`, `top_rt_d0_4rd_pb_575`, `top_rt_d0_2rd_2r_ab_400`). The runs at deadline 128 meet the bound. The formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
 | Outstanding-read limit | A nonzero QOS_CFG.MAX_RD makes the read-queue credit count of ard_qos overflow (`top_qos_max_rd`, `top_rt_mid_4rd_maxrd_575`) |
 | Per-bank refresh at 200 MHz on two ranks | Rank 0 falls nine refreshes behind and rank 1 pulls a bank pair three ahead under random traffic (`top_rand_modes_s4`) |
-| New frequency-switch and power-state cases | `top_freq_multi`, `top_freq_multi_2r`, `top_freq_ref_rt`, `top_freq_reset`, `top_pwr_states`, `top_pwr_states_2r` and `top_pwr_latency` are listed as known issues until the switch and the power states land |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns, but with an ideal clock and wires by fan-out ten register groups still miss by up to 71 ps: the R burst address and line FIFOs of `ard_axi_rport` behind the return-buffer grant (-71 ps), the activate timers of `ard_bnk` behind the precharge timers (-33 ps), R data behind RREADY (-26 ps), the column fields of `ard_sch_col` behind the final pick (-24 ps), and the write-buffer mask, AW response, AR info and allocation paths of `ard_axi` (-16 ps to -1 ps). The inline ECC unit is not built, so its cache and correction paths are not timed |
 | Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure or equivalence proof exists yet |
+| Formal coverage of the power states | The refresh proof of `ard_ref` runs with both idle times at zero. The timer proof of `ard_bnk` covers PDE, PDX, SRE and SRX from the row slots, but not the PREA, SRE and SRX of a frequency switch and not a change of the active timing set |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
