@@ -295,8 +295,10 @@ own commands, so its bank state and timers stay exact across the switch.
 The timing-set load takes two cycles to reach the timer loads in ``ard_bnk`` (the active copy, then
 the load registers), so the sequencer waits four cycles after the load before it counts SR of the new
 set and issues SRX. XSR after SRX is kept by the rank's power timer in ``ard_bnk``, and the sequencer
-resumes traffic when ``bnk_quiet`` is set again. The PHY request is raised two cycles after the last
-SRE, so the SRE leaves the slot register first.
+resumes traffic when ``bnk_quiet`` is set again. ``ard_phy`` registers the handshake in both
+directions, beside the slot register, and passes the acknowledge on only while its request stands, so
+an acknowledge after a time-out is ignored. The request is raised two cycles after the last SRE, so the
+SRE reaches the PHY first.
 
 Power states are decided per rank in ``ard_ref``, which already tracks the refresh credit that entry
 and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PDX, SRE and SRX events

@@ -274,8 +274,8 @@ Frequency-change handshake: the controller raises ``phy_freq_req`` only during a
 every rank is in self-refresh, no read or write beat is due and no command is issued. ``phy_freq_set``
 carries the target set (0 to 2) and stays stable from the start of the switch to its end. The PHY answers
 with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls,
-which happens one cycle after the controller samples the acknowledge. From that cycle on every timing rule
-uses the target set. If no acknowledge arrives within ``FREQ.TIMEOUT`` cycles the controller lowers
+which happens three cycles after the acknowledge rises. From the cycle in which the acknowledge rises every
+timing rule uses the target set. If no acknowledge arrives within ``FREQ.TIMEOUT`` cycles the controller lowers
 ``phy_freq_req`` and stays on the old set, and the PHY must then remain at the old operating point. An
 acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req`` is low while the block
 is in reset.

@@ -83,7 +83,7 @@ bind ard_seq ard_seq_sva u_sva (
     .csr_two_ranks(csr_two_ranks),
     .phy_init_done(phy_init_done),
     .phy_init_start(phy_init_start),
-    .phy_freq_req(phy_freq_req),
+    .phy_freq_req(seq_freq_req),
     .phy_freq_ack(phy_freq_ack),
     .seq_freq_busy(seq_freq_busy),
     .seq_freq_done(seq_freq_done),

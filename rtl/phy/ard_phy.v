@@ -47,7 +47,13 @@ module ard_phy (
     phy_mrr_valid,
     phy_mrr_data,
     phy_fault,
-    phy_rd_idle
+    phy_rd_idle,
+    seq_freq_req,
+    seq_freq_set,
+    phy_freq_ack,
+    phy_freq_req,
+    phy_freq_set,
+    phy_freq_ack_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -130,6 +136,13 @@ module ard_phy (
   output reg [ARD_OP_W-1:0] phy_mrr_data;
   output reg phy_fault;
   output reg phy_rd_idle;
+  // Frequency-change handshake
+  input seq_freq_req;
+  input [ARD_SET_W-1:0] seq_freq_set;
+  input phy_freq_ack;
+  output phy_freq_req;
+  output reg [ARD_SET_W-1:0] phy_freq_set;
+  output reg phy_freq_ack_q;
 
   // Slot selection
   reg [NSLOT-1:0] phy_sel_valid_s0;
@@ -438,5 +451,23 @@ module ard_phy (
   always @(posedge clk) begin
     phy_rd_beat_data <= phy_rd_data;
   end
+
+  // Register the frequency-change handshake both ways. An acknowledge is passed on only while the
+  // request stands, so a late one after a time-out is ignored.
+  reg phy_freq_req_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_freq_req_q <= 1'b0;
+      phy_freq_set   <= {ARD_SET_W{1'b0}};
+      phy_freq_ack_q <= 1'b0;
+    end else begin
+      phy_freq_req_q <= seq_freq_req;
+      phy_freq_set   <= seq_freq_set;
+      phy_freq_ack_q <= phy_freq_ack && phy_freq_req_q;
+    end
+  end
+
+  // Hold the request low on the reset level itself, also before the first clock edge of a reset
+  assign phy_freq_req = phy_freq_req_q && rst_n;
 
 endmodule

@@ -37,8 +37,8 @@ module ard_seq (
     seq_ref_hold,
     seq_ref_restart,
     phy_init_start,
-    phy_freq_req,
-    phy_freq_set,
+    seq_freq_req,
+    seq_freq_set,
     seq_own,
     seq_cmd_valid,
     seq_cmd_code,
@@ -125,8 +125,8 @@ module ard_seq (
   output reg seq_ref_hold;
   output reg seq_ref_restart;
   output reg phy_init_start;
-  output phy_freq_req;
-  output reg [ARD_SET_W-1:0] phy_freq_set;
+  output seq_freq_req;
+  output reg [ARD_SET_W-1:0] seq_freq_set;
   output reg seq_own;
   output reg seq_cmd_valid;
   output reg [ARD_CMD_W-1:0] seq_cmd_code;
@@ -183,8 +183,7 @@ module ard_seq (
 
   assign seq_mrw_idx = seq_idx_q[IDX_W-1:0];
 
-  // Hold the request low on the reset level itself, also before the first clock edge of a reset
-  assign phy_freq_req = seq_freq_req_q && rst_n;
+  assign seq_freq_req = seq_freq_req_q;
 
   // Switch steps that go rank by rank end on the last present rank
   assign seq_tim_sr = csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W];
@@ -246,7 +245,7 @@ module ard_seq (
       seq_ref_hold <= 1'b0;
       seq_ref_restart <= 1'b0;
       seq_freq_req_q <= 1'b0;
-      phy_freq_set <= {ARD_SET_W{1'b0}};
+      seq_freq_set <= {ARD_SET_W{1'b0}};
       seq_sr_wait_q <= 1'b0;
       seq_tout_q <= 1'b0;
       seq_tout_cnt_q <= {TOUT_W{1'b0}};
@@ -375,7 +374,7 @@ module ard_seq (
           end else if (csr_freq_start && seq_freq_ok) begin
             seq_running <= 1'b0;
             seq_freq_busy <= 1'b1;
-            phy_freq_set <= csr_freq_target;
+            seq_freq_set <= csr_freq_target;
             seq_tout_q <= 1'b0;
             seq_gap_cnt_q <= SETTLE;
             seq_state_q <= ST_FDRAIN;
@@ -442,7 +441,7 @@ module ard_seq (
           end else if (phy_freq_ack) begin
             seq_freq_req_q <= 1'b0;
             seq_tim_load <= 1'b1;
-            seq_tim_sel <= phy_freq_set;
+            seq_tim_sel <= seq_freq_set;
             seq_gap_cnt_q <= LOAD_SETTLE;
             seq_state_q <= ST_FLOAD;
           end else if (seq_tout_hit) begin

@@ -148,6 +148,9 @@ module ard_ddrc (
   wire [1:0] seq_freq_cause;
   wire seq_ref_hold;
   wire seq_ref_restart;
+  wire seq_freq_req;
+  wire [1:0] seq_freq_set;
+  wire phy_freq_ack_q;
 
   // Port accesses
   wire [ARD_NPORT-1:0] axi_rd_valid;
@@ -431,7 +434,7 @@ module ard_ddrc (
       .csr_freq_start  (csr_freq_start),
       .csr_freq_target (csr_freq_target),
       .csr_freq_timeout(csr_freq_timeout),
-      .phy_freq_ack    (phy_freq_ack),
+      .phy_freq_ack    (phy_freq_ack_q),
       .bnk_quiet       (bnk_quiet),
       .ref_owed        (ref_owed),
       .seq_freq_busy   (seq_freq_busy),
@@ -456,8 +459,8 @@ module ard_ddrc (
       .seq_mrr_valid  (seq_mrr_valid),
       .seq_mrr_data   (seq_mrr_data),
       .phy_init_start (phy_init_start),
-      .phy_freq_req   (phy_freq_req),
-      .phy_freq_set   (phy_freq_set),
+      .seq_freq_req   (seq_freq_req),
+      .seq_freq_set   (seq_freq_set),
       .seq_own        (seq_own),
       .seq_cmd_valid  (seq_cmd_valid),
       .seq_cmd_code   (seq_cmd_code),
@@ -944,7 +947,13 @@ module ard_ddrc (
       .phy_mrr_valid    (phy_mrr_valid),
       .phy_mrr_data     (phy_mrr_data),
       .phy_fault        (phy_fault),
-      .phy_rd_idle      (phy_rd_idle)
+      .phy_rd_idle      (phy_rd_idle),
+      .seq_freq_req     (seq_freq_req),
+      .seq_freq_set     (seq_freq_set),
+      .phy_freq_ack     (phy_freq_ack),
+      .phy_freq_req     (phy_freq_req),
+      .phy_freq_set     (phy_freq_set),
+      .phy_freq_ack_q   (phy_freq_ack_q)
   );
 
   // Write data fetch and read data routing

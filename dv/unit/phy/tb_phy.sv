@@ -57,6 +57,12 @@ module tb_phy;
   wire [7:0] phy_mrr_data;
   wire phy_fault;
   wire phy_rd_idle;
+  logic seq_freq_req = 1'b0;
+  logic [1:0] seq_freq_set = 2'd0;
+  logic phy_freq_ack = 1'b0;
+  wire phy_freq_req;
+  wire [1:0] phy_freq_set;
+  wire phy_freq_ack_q;
 
   ard_phy dut (
       .clk(clk),
@@ -105,7 +111,13 @@ module tb_phy;
       .phy_mrr_valid(phy_mrr_valid),
       .phy_mrr_data(phy_mrr_data),
       .phy_fault(phy_fault),
-      .phy_rd_idle(phy_rd_idle)
+      .phy_rd_idle(phy_rd_idle),
+      .seq_freq_req(seq_freq_req),
+      .seq_freq_set(seq_freq_set),
+      .phy_freq_ack(phy_freq_ack),
+      .phy_freq_req(phy_freq_req),
+      .phy_freq_set(phy_freq_set),
+      .phy_freq_ack_q(phy_freq_ack_q)
   );
 
   always #5 clk = ~clk;
@@ -737,6 +749,33 @@ module tb_phy;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
+  // Frequency handshake: random levels on both sides, each registered once, and the acknowledge passed
+  // only while the registered request stands
+  logic freq_req_q = 1'b0;
+  logic [1:0] freq_set_q = 2'd0;
+  logic freq_ack_q = 1'b0;
+  int freq_checks = 0;
+  always @(negedge clk) begin
+    if ((rnd() % 8) == 0) seq_freq_req = !seq_freq_req;
+    if ((rnd() % 8) == 0) seq_freq_set = 2'(rnd());
+    if ((rnd() % 4) == 0) phy_freq_ack = !phy_freq_ack;
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(phy_freq_req === 1'b0, "frequency request low in reset");
+      freq_req_q <= 1'b0;
+      freq_set_q <= 2'd0;
+      freq_ack_q <= 1'b0;
+    end else begin
+      check(phy_freq_req === freq_req_q && phy_freq_set === freq_set_q &&
+            phy_freq_ack_q === freq_ack_q, "frequency handshake registered once each way");
+      freq_checks++;
+      freq_req_q <= seq_freq_req;
+      freq_set_q <= seq_freq_set;
+      freq_ack_q <= phy_freq_ack && freq_req_q;
+    end
+  end
+
   int unsigned wd_limit = 20000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit))
