@@ -145,3 +145,33 @@ localparam ARD_T_RDLAT = 28;
 localparam ARD_T_WDLAT = 29;
 localparam ARD_NSET = 3;
 localparam ARD_SET_W = 2;
+
+// Inline ECC cache
+localparam ARD_ECC_LINES = 16;
+localparam ARD_ECC_LINE_W = 4;
+localparam ARD_ECC_RT_LINES = 4;
+localparam ARD_ECC_LINE_BYTES = 64;
+localparam ARD_ECC_OFS_W = 6;
+localparam ARD_ECC_TAG_W = 25;
+localparam ARD_ECC_PIN_W = 7;
+localparam ARD_ECC_ACC_BYTES = 8;
+localparam ARD_ECC_CHK_W = 64;
+localparam ARD_ECC_WB_N = 2;
+localparam ARD_ECC_WB_W = 1;
+localparam ARD_ECC_CHKQ_N = 32;
+localparam ARD_ECC_CHKQ_W = 5;
+localparam ARD_ECC_WRQ_N = 8;
+localparam ARD_ECC_WRQ_W = 3;
+localparam ARD_ECC_REQ_IDX_W = 6;
+localparam ARD_ECC_WORD_ADDR_W = 30;
+
+// Write data sources carried by write entries
+localparam ARD_WSRC_W = 2;
+localparam [1:0] ARD_WSRC_PORT = 2'd0;
+localparam [1:0] ARD_WSRC_ECCWB = 2'd1;
+localparam [1:0] ARD_WSRC_SCRUB = 2'd2;
+localparam [1:0] ARD_WSRC_ZERO = 2'd3;
+
+// Payload of an internal read tag, in place of the return-buffer line
+localparam ARD_TAG_SCRUB_BIT = 6;
+localparam ARD_SCRUB_IDX_W = 6;
