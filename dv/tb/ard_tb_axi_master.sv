@@ -407,8 +407,21 @@ module ard_tb_axi_master #(
           lat_hist[PORT][(lat/8>31)?31 : lat/8]++;
         end
 
-        // Check response, then data of an OKAY beat
+        // Check response, then data of an OKAY beat; with ECC on a good read expects SLVERR on beats
+        // that carry an uncorrectable word
         resp_ok = (r_resp_seen == c.resp[1:0]) || (allow_slverr[PORT] && r_resp_seen == 2'd2);
+        if (ard_tb_ref_model::ecc_on && c.resp == 0) begin
+          int ecc_lo;
+          int ecc_hi;
+          int ecc_resp;
+          automatic longint ecc_a = beat_addr(c.addr, c.size, c.len, c.burst, n);
+          beat_lanes(c.addr, c.size, c.len, c.burst, n, ecc_lo, ecc_hi);
+          ecc_resp = ard_tb_ref_model::ecc_beat_resp(ecc_a - (ecc_a % 16), ecc_lo, ecc_hi);
+          if (ecc_resp == ard_tb_ref_model::RESP_EITHER)
+            resp_ok = (r_resp_seen == 2'd0) || (r_resp_seen == 2'd2);
+          else if (ecc_resp == 2) resp_ok = (r_resp_seen == 2'd2);
+          if (r_resp_seen == 2'd2 && ecc_resp != 0) ecc_slverr_beats[PORT]++;
+        end
         check(resp_ok, $sformatf(
               "port %0d read 0x%0h ID %0d beat %0d RRESP %0d, expected %0d",
               PORT,

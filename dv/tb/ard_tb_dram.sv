@@ -108,6 +108,13 @@ module ard_tb_dram (
   bit flip_next;
   int flip_beat;
   bit [127:0] flip_mask;
+  bit zero_background;
+  int stored_flips;
+
+  // Column commands to rows at or above ecc_row_min (the ECC region with one rank), counted apart
+  int ecc_row_min;
+  int n_ecc_rd;
+  int n_ecc_wr;
 
   // Status
   longint cyc;
@@ -247,9 +254,22 @@ module ard_tb_dram (
     return (r << 28) | (b << 24) | ((row & 18'h3ffff) << 6) | (col & 6'h3f);
   endfunction
 
+  // A never-written unit reads as zero when zero_background is set, because zero data has a zero check byte
   function automatic bit [255:0] load_unit(input int k);
     if (store.exists(k)) return store[k];
+    if (zero_background) return '0;
     return {8{k * 32'h9e37_79b9 + 32'h7f4a_7c15}};
+  endfunction
+
+  // Flip stored bits of one 32-byte unit; the fault stays until the bits are written again
+  function automatic void flip_stored(input int k, input bit [255:0] mask);
+    store[k] = load_unit(k) ^ mask;
+    stored_flips++;
+    if (verbose) $display("DRAM cycle %0d: stored bits flipped in unit 0x%0h", cyc, k);
+  endfunction
+
+  function automatic bit [255:0] peek_unit(input int k);
+    return load_unit(k);
   endfunction
 
   // Close banks whose auto-precharge has completed
@@ -416,6 +436,7 @@ module ard_tb_dram (
              what);
         need(now - last_wr_rank[1-r] >= last_wr_rank_b[1-r] + t(ARD_T_RKWR), "rank gap WR-RD",
              what);
+        if (ecc_row_min > 0 && open_row[r][b] >= ecc_row_min) n_ecc_rd++;
         bus_claim(now + t(ARD_T_RDLAT) - PHY_RD_DELAY, nbeat, "R", "RD");
         schedule_read(now, r, b, open_row[r][b], col, nbeat);
         rd_rank_log.push_back(r);
@@ -448,6 +469,7 @@ module ard_tb_dram (
           need(now - t_mwr[r][b] >= t(ARD_T_CCDMW), "tCCDMW", what);
           t_mwr[r][b] = now;
         end
+        if (ecc_row_min > 0 && open_row[r][b] >= ecc_row_min) n_ecc_wr++;
         bus_claim(now + t(ARD_T_WDLAT), nbeat, "W", "WR");
         for (int k = 0; k < nbeat; k++) begin
           wr_exp_key[now+t(ARD_T_WDLAT)+k]  = data_key(r, b, open_row[r][b], col + k / 2);

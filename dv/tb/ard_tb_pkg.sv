@@ -52,6 +52,7 @@ package ard_tb_pkg;
   int r_ready_pct[NPORT];
   bit allow_slverr[NPORT];
   int slverr_beats[NPORT];
+  int ecc_slverr_beats[NPORT];
   int reads_done[NPORT];
   int writes_done[NPORT];
   int lat_max[NPORT];

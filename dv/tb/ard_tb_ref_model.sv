@@ -23,6 +23,17 @@ package ard_tb_ref_model;
   int r_next;
   int commits;
 
+  // ECC word states, keyed by word address (byte address / 8); an absent word is clean
+  localparam int ECC_CLEAN = 0;
+  localparam int ECC_CORRECTABLE = 1;
+  localparam int ECC_BAD = 2;
+  localparam int ECC_EITHER = 3;
+  localparam int RESP_EITHER = -1;
+  bit ecc_on;
+  bit ecc_sub_word_poison;
+  longint ecc_access_bytes = 64;
+  int ecc_word[longint];
+
   function automatic longint key(input int h, input longint lo, input longint a);
     return (longint'(h) << 16) | (a - lo);
   endfunction
@@ -38,6 +49,7 @@ package ard_tb_ref_model;
     r_lo.delete();
     r_ar_t.delete();
     r_snap.delete();
+    ecc_word.delete();
   endfunction
 
   // Open a write record at its AW handshake
@@ -83,8 +95,62 @@ package ard_tb_ref_model;
       end
     end
 
+    if (ecc_on) ecc_commit(h);
     commits++;
     if (commits % 64 == 0) prune();
+  endfunction
+
+  // Update word states for a write at its B response. A word that the write covers whole is clean.
+  // An access with a partly written word is read, corrected and rewritten whole, which clears every
+  // correctable word of it and keeps every uncorrectable one poisoned. Where a sub-word write poisons its
+  // word instead, the word may read either way afterwards, because a merge in the queue can complete it.
+  function automatic void ecc_commit(input int h);
+    longint first_word = w_lo[h] >> 3;
+    longint last_word = w_hi[h] >> 3;
+    longint acc_words = ecc_access_bytes >> 3;
+    bit rmw_access[longint];
+    for (longint w = first_word; w <= last_word; w++) begin
+      int written = 0;
+      for (longint a = w * 8; a < w * 8 + 8; a++)
+      if (a >= w_lo[h] && a <= w_hi[h] && w_byte.exists(key(h, w_lo[h], a))) written++;
+      if (written == 8) begin
+        if (ecc_word.exists(w)) ecc_word.delete(w);
+      end else if (written > 0 && ecc_sub_word_poison) begin
+        if (!ecc_word.exists(w) || ecc_word[w] != ECC_BAD) ecc_word[w] = ECC_EITHER;
+      end else if (written > 0) begin
+        rmw_access[w/acc_words] = 1;
+      end
+    end
+    foreach (rmw_access[acc]) begin
+      for (longint w = acc * acc_words; w < (acc + 1) * acc_words; w++)
+      if (ecc_word.exists(w) && ecc_word[w] == ECC_CORRECTABLE) ecc_word.delete(w);
+    end
+  endfunction
+
+  function automatic void ecc_set(input longint byte_addr, input int state);
+    if (state == ECC_CLEAN) begin
+      if (ecc_word.exists(byte_addr >> 3)) ecc_word.delete(byte_addr >> 3);
+    end else begin
+      ecc_word[byte_addr>>3] = state;
+    end
+  endfunction
+
+  function automatic int ecc_get(input longint byte_addr);
+    return ecc_word.exists(byte_addr >> 3) ? ecc_word[byte_addr>>3] : ECC_CLEAN;
+  endfunction
+
+  // Expected RRESP of one beat: SLVERR when a word in its lanes is uncorrectable, either response when
+  // such a word only shares the 16-byte beat, OKAY otherwise
+  function automatic int ecc_beat_resp(input longint base, input int lo_lane, input int hi_lane);
+    int resp = 0;
+    if (!ecc_on) return 0;
+    for (int half = 0; half < 2; half++) begin
+      int state = ecc_get(base + half * 8);
+      bit in_lanes = (hi_lane >= half * 8) && (lo_lane <= half * 8 + 7);
+      if (state == ECC_BAD && in_lanes) return 2;
+      if (state == ECC_BAD || state == ECC_EITHER) resp = RESP_EITHER;
+    end
+    return resp;
   endfunction
 
   // Drop a write that ended in an error response
@@ -126,8 +192,13 @@ package ard_tb_ref_model;
     return h;
   endfunction
 
+  // With absent_zero set, a never-written byte must read as zero
+  bit absent_zero;
+
   function automatic void rd_snap(input int h, input longint a);
+    bit [255:0] zero_only = 256'd1;
     if (mem.exists(a)) r_snap[key(h, r_lo[h], a)] = mem[a];
+    else if (absent_zero) r_snap[key(h, r_lo[h], a)] = zero_only;
   endfunction
 
   // Check the bytes of one R beat on lanes lo_lane..hi_lane at byte address base; t is the beat's cycle

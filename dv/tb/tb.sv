@@ -928,6 +928,8 @@ module tb;
     wait_idle(100000, "traffic across frequency switches");
   endtask
 
+  `include "ard_tb_tests_ecc.svh"
+
   // Select and run the test
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -973,7 +975,11 @@ module tb;
         cfg_page = ARD_PAGE_OPEN;
         test_util(0);
       end
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_ecc_test(test_name, known);
+        if (!known) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     repeat (100) @(posedge clk);
     finish_test();

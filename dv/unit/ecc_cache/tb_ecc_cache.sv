@@ -1,0 +1,1282 @@
+// ECC cache unit testbench
+
+module tb_ecc_cache;
+
+  `include "ard_defs.vh"
+
+  localparam int LINES = 16;
+  localparam int RT_LINES = 4;
+  localparam int LINE_BYTES = 64;
+  localparam int WB_BUFS = 2;
+  localparam int RQ_N = 64;
+  localparam int WQ_N = 32;
+  localparam int FILL_IDX = 56;
+  localparam int ECCWB_IDX = 30;
+  localparam longint ECC_BASE = 64'h7000_0000;
+  localparam int WDLAT = 5;
+  localparam int RDLAT = 12;
+
+  // Clock and reset
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = ~clk;
+
+  // DUT inputs
+  logic csr_ecc_en;
+  logic csr_bl32;
+  logic csr_ecc_flush;
+  logic txq_ecc_req_valid;
+  logic txq_ecc_req_wr;
+  logic [5:0] txq_ecc_req_idx;
+  logic [27:0] txq_ecc_req_laddr;
+  logic txq_ecc_req_rt;
+  logic [2:0] txq_ecc_req_port;
+  logic bnk_col_issue_valid;
+  logic bnk_col_issue_wr;
+  logic [5:0] bnk_col_issue_idx;
+  logic bnk_wr_issue_valid;
+  logic [6:0] bnk_wr_issue_wbl;
+  logic [1:0] col_wsrc;
+  logic dp_chk_pop;
+  logic dp_wchk_valid;
+  logic [1:0] dp_wchk_beat;
+  logic dp_wchk_last;
+  logic [1:0] dp_wchk_en;
+  logic [15:0] dp_wchk_data;
+  logic dp_ecc_wb_rd_en;
+  logic dp_ecc_wb_rd_buf;
+  logic [1:0] dp_ecc_wb_rd_beat;
+  logic dp_fill_valid;
+  logic [3:0] dp_fill_line;
+  logic [1:0] dp_fill_beat;
+  logic [127:0] dp_fill_data;
+  logic dp_fill_err;
+  logic qos_ird_ready;
+  logic qos_iwr_ready;
+
+  // DUT outputs
+  wire ecc_rsp_valid;
+  wire ecc_rsp_wr;
+  wire [5:0] ecc_rsp_idx;
+  wire ecc_rsp_ok;
+  wire ecc_rsp_ready;
+  wire [3:0] ecc_rsp_line;
+  wire [15:0] ecc_line_full;
+  wire ecc_chk_valid;
+  wire [63:0] ecc_chk_data;
+  wire [27:0] ecc_chk_laddr;
+  wire [2:0] ecc_chk_port;
+  wire [127:0] ecc_wb_rd_data;
+  wire ecc_ird_valid;
+  wire [8:0] ecc_ird_tag;
+  wire [27:0] ecc_ird_laddr;
+  wire ecc_ird_eline;
+  wire [1:0] ecc_ird_class;
+  wire ecc_ird_rsv;
+  wire ecc_iwr_valid;
+  wire [1:0] ecc_iwr_src;
+  wire [6:0] ecc_iwr_buf;
+  wire [63:0] ecc_iwr_mask;
+  wire [27:0] ecc_iwr_laddr;
+  wire ecc_iwr_eline;
+  wire [1:0] ecc_iwr_class;
+  wire ecc_iwr_rsv;
+  wire ecc_flush_busy;
+  wire scrub_init_busy;
+  wire scrub_init_done;
+  wire scrub_wb_stale;
+
+  ard_ecc u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_ecc_en       (csr_ecc_en),
+      .csr_bl32         (csr_bl32),
+      .csr_ecc_flush    (csr_ecc_flush),
+      .ecc_flush_busy   (ecc_flush_busy),
+      .txq_ecc_req_valid(txq_ecc_req_valid),
+      .txq_ecc_req_wr   (txq_ecc_req_wr),
+      .txq_ecc_req_idx  (txq_ecc_req_idx),
+      .txq_ecc_req_laddr(txq_ecc_req_laddr),
+      .txq_ecc_req_rt   (txq_ecc_req_rt),
+      .txq_ecc_req_port (txq_ecc_req_port),
+      .ecc_rsp_valid    (ecc_rsp_valid),
+      .ecc_rsp_wr       (ecc_rsp_wr),
+      .ecc_rsp_idx      (ecc_rsp_idx),
+      .ecc_rsp_ok       (ecc_rsp_ok),
+      .ecc_rsp_ready    (ecc_rsp_ready),
+      .ecc_rsp_line     (ecc_rsp_line),
+      .ecc_line_full    (ecc_line_full),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr (bnk_col_issue_wr),
+      .bnk_col_issue_idx(bnk_col_issue_idx),
+      .bnk_wr_issue_valid(bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl (bnk_wr_issue_wbl),
+      .col_wsrc         (col_wsrc),
+      .ecc_chk_valid    (ecc_chk_valid),
+      .ecc_chk_data     (ecc_chk_data),
+      .ecc_chk_laddr    (ecc_chk_laddr),
+      .ecc_chk_port     (ecc_chk_port),
+      .dp_chk_pop       (dp_chk_pop),
+      .dp_wchk_valid    (dp_wchk_valid),
+      .dp_wchk_beat     (dp_wchk_beat),
+      .dp_wchk_last     (dp_wchk_last),
+      .dp_wchk_en       (dp_wchk_en),
+      .dp_wchk_data     (dp_wchk_data),
+      .dp_ecc_wb_rd_en  (dp_ecc_wb_rd_en),
+      .dp_ecc_wb_rd_buf (dp_ecc_wb_rd_buf),
+      .dp_ecc_wb_rd_beat(dp_ecc_wb_rd_beat),
+      .ecc_wb_rd_data   (ecc_wb_rd_data),
+      .dp_fill_valid    (dp_fill_valid),
+      .dp_fill_line     (dp_fill_line),
+      .dp_fill_beat     (dp_fill_beat),
+      .dp_fill_data     (dp_fill_data),
+      .dp_fill_err      (dp_fill_err),
+      .ecc_ird_valid    (ecc_ird_valid),
+      .ecc_ird_tag      (ecc_ird_tag),
+      .ecc_ird_laddr    (ecc_ird_laddr),
+      .ecc_ird_eline    (ecc_ird_eline),
+      .ecc_ird_class    (ecc_ird_class),
+      .ecc_ird_rsv      (ecc_ird_rsv),
+      .qos_ird_ready    (qos_ird_ready),
+      .ecc_iwr_valid    (ecc_iwr_valid),
+      .ecc_iwr_src      (ecc_iwr_src),
+      .ecc_iwr_buf      (ecc_iwr_buf),
+      .ecc_iwr_mask     (ecc_iwr_mask),
+      .ecc_iwr_laddr    (ecc_iwr_laddr),
+      .ecc_iwr_eline    (ecc_iwr_eline),
+      .ecc_iwr_class    (ecc_iwr_class),
+      .ecc_iwr_rsv      (ecc_iwr_rsv),
+      .qos_iwr_ready    (qos_iwr_ready),
+      .csr_scrub_en     (1'b0),
+      .csr_scrub_init   (1'b0),
+      .csr_scrub_start  (27'd0),
+      .csr_scrub_end    (27'd0),
+      .csr_scrub_interval(24'd0),
+      .map_data_limit   (34'(ECC_BASE)),
+      .seq_running      (1'b1),
+      .scrub_init_busy  (scrub_init_busy),
+      .scrub_init_done  (scrub_init_done),
+      .txq_wr_ins_valid (1'b0),
+      .txq_wr_ins_laddr (28'd0),
+      .scrub_wb_stale   (scrub_wb_stale),
+      .txq_scrub_wb_drop(1'b0),
+      .dp_scrub_rd_done (1'b0),
+      .dp_scrub_rd_ce   (8'd0),
+      .dp_scrub_rd_ue   (8'd0),
+      .dp_scrub_wb_done (1'b0)
+  );
+
+  // ECC line address, in 32-byte units, of a data line
+  function automatic longint ecc_line_of(input longint laddr);
+    longint line = (ECC_BASE >> 5) + (laddr >> 3);
+    return line & ~longint'(1);
+  endfunction
+
+  //------------------------------------------------------------------
+  // Checks
+  //------------------------------------------------------------------
+
+  int passed;
+  int failed;
+  bit trace;
+
+  longint last_alloc = -10;
+  longint last_free = -10;
+  int prev_op_line = -1;
+  longint cycle;
+  longint max_cycles;
+  int seed;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  //------------------------------------------------------------------
+  // Independent model of the cache
+  //------------------------------------------------------------------
+
+  bit m_valid[LINES];
+  longint m_tag[LINES];
+  byte unsigned m_chk[LINES][LINE_BYTES];
+  bit m_bval[LINES][LINE_BYTES];
+  bit m_dirty[LINES][LINE_BYTES];
+  int m_pin[LINES];
+  int m_gpin[LINES];
+  bit m_fill[LINES];
+  bit m_fill_class_rt[LINES];
+  bit m_wbp[LINES];
+  int m_vptr;
+  bit m_buf_busy[WB_BUFS];
+  byte unsigned m_buf_data[WB_BUFS][LINE_BYTES];
+  bit m_buf_mask[WB_BUFS][LINE_BYTES];
+  int m_buf_line[WB_BUFS];
+  longint m_buf_ecc_line[WB_BUFS];
+
+  // Requests and their expected responses, and internal requests the model expects
+  typedef struct {
+    bit wr;
+    int idx;
+    longint laddr;
+    bit rt;
+    int port;
+  } req_t;
+  typedef struct {
+    bit ok;
+    bit ready;
+    bit hit;
+    int line;
+    int wb_line;
+  } rsp_t;
+  req_t stage1_q[$];
+  req_t stage2_q[$];
+  rsp_t rsp_expect[$];
+  req_t rsp_req[$];
+  int fill_expect[$];
+  int wb_expect[$];
+
+  // Counters of what the run exercised
+  int n_hit;
+  int n_miss_alloc;
+  int n_refused;
+  int n_dirty_victim;
+  int n_reserve_refusal;
+  int n_wb;
+  int n_wb_hit;
+  int n_redirty;
+  int n_fill;
+  int n_fill_err;
+  int n_rd;
+  int n_wr;
+
+  function automatic longint tag_of(input longint laddr);
+    return (laddr >> 3) & ~longint'(1);
+  endfunction
+
+  function automatic int ofs_of(input longint laddr);
+    return int'(((laddr >> 1) & 7) << 3);
+  endfunction
+
+  function automatic bit line_full(input int i);
+    for (int b = 0; b < LINE_BYTES; b++) if (!m_bval[i][b]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit line_dirty(input int i);
+    for (int b = 0; b < LINE_BYTES; b++) if (m_dirty[i][b]) return 1;
+    return 0;
+  endfunction
+
+  // State that a lookup decides on
+  typedef struct {
+    bit valid[LINES];
+    longint tag[LINES];
+    bit bval[LINES][LINE_BYTES];
+    bit dirty[LINES];
+    int pin[LINES];
+    int gpin[LINES];
+    bit fill[LINES];
+    bit wbp[LINES];
+    int vptr;
+    bit buf_busy[WB_BUFS];
+  } view_t;
+
+  function automatic view_t take_view();
+    view_t v;
+    for (int i = 0; i < LINES; i++) begin
+      v.valid[i] = m_valid[i];
+      v.tag[i] = m_tag[i];
+      for (int b = 0; b < LINE_BYTES; b++) v.bval[i][b] = m_bval[i][b];
+      v.dirty[i] = line_dirty(i);
+      v.pin[i] = m_pin[i];
+      v.gpin[i] = m_gpin[i];
+      v.fill[i] = m_fill[i];
+      v.wbp[i] = m_wbp[i];
+    end
+    v.vptr = m_vptr;
+    for (int b = 0; b < WB_BUFS; b++) v.buf_busy[b] = m_buf_busy[b];
+    return v;
+  endfunction
+
+  view_t view_last;
+  view_t view_stale;
+
+  // Find the victim of a class: 0 invalid, 1 clean, 2 dirty; -1 if none
+  function automatic int find_victim(input view_t v, input int kind);
+    for (int k = 0; k < LINES; k++) begin
+      int i = (v.vptr + k) % LINES;
+      bit idle = v.pin[i] == 0 && !v.fill[i] && !v.wbp[i];
+      if (!idle) continue;
+      if (kind == 0 && !v.valid[i]) return i;
+      if (kind == 1 && v.valid[i] && !v.dirty[i]) return i;
+      if (kind == 2 && v.valid[i] && v.dirty[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_buf();
+    for (int b = 0; b < WB_BUFS; b++) if (!m_buf_busy[b]) return b;
+    return -1;
+  endfunction
+
+  function automatic int general_pinned(input view_t v);
+    int n = 0;
+    for (int i = 0; i < LINES; i++) if (v.gpin[i] > 0) n++;
+    return n;
+  endfunction
+
+  // Start a write-back of line i into buffer b: copy, clear dirty bits, expect an ECCWB write
+  function automatic void start_wb(input int i, input int b);
+    m_buf_busy[b] = 1;
+    m_buf_line[b] = i;
+    m_buf_ecc_line[b] = m_tag[i];
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      m_buf_data[b][k] = m_chk[i][k];
+      m_buf_mask[b][k] = m_dirty[i][k];
+      m_dirty[i][k] = 0;
+    end
+    m_wbp[i] = 1;
+    wb_expect.push_back(b);
+    n_wb++;
+  endfunction
+
+  // Decide one lookup. Stage one compares tags and picks the victim on the state at the end of the cycle
+  // before its request cycle (early); stage two sees the line that the previous lookup allocated, refuses a
+  // victim that the previous lookup took, and checks pins, the reserve and buffers on the state at the
+  // end of the request cycle (late).
+  function automatic rsp_t lookup(input req_t r, input view_t early, input view_t late,
+                                  input int prev_line, input bit prev_alloc);
+    rsp_t rsp;
+    int hit = -1;
+    int victim;
+    bit dirty_victim;
+    longint tag = tag_of(r.laddr);
+    bit general = r.wr || !r.rt;
+    bit free_wb = 0;
+    rsp.ok = 0;
+    rsp.ready = 0;
+    rsp.hit = 0;
+    rsp.line = 0;
+    rsp.wb_line = -1;
+    for (int b = 0; b < WB_BUFS; b++) if (!late.buf_busy[b]) free_wb = 1;
+    for (int i = 0; i < LINES; i++) if (late.valid[i] && late.tag[i] == tag) hit = i;
+    if (hit >= 0) begin
+      if (general && late.gpin[hit] == 0 && general_pinned(late) >= LINES - RT_LINES) begin
+        n_reserve_refusal++;
+        return rsp;
+      end
+      rsp.ok = 1;
+      rsp.hit = 1;
+      rsp.line = hit;
+      n_hit++;
+      if (late.wbp[hit]) n_wb_hit++;
+      if (!r.wr) begin
+        rsp.ready = 1;
+        for (int w = 0; w < 8; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
+      end
+      return rsp;
+    end
+    if (general && general_pinned(late) >= LINES - RT_LINES) begin
+      n_reserve_refusal++;
+      return rsp;
+    end
+    victim = find_victim(early, 0);
+    if (victim < 0) victim = find_victim(early, 1);
+    dirty_victim = 0;
+    if (victim < 0) begin
+      victim = find_victim(early, 2);
+      dirty_victim = victim >= 0;
+    end
+    if (victim < 0 || victim == prev_line) begin
+      n_refused++;
+      return rsp;
+    end
+    if (!dirty_victim) begin
+      rsp.ok = 1;
+      rsp.line = victim;
+      n_miss_alloc++;
+      return rsp;
+    end
+    if (free_wb) begin
+      rsp.wb_line = victim;
+      n_dirty_victim++;
+    end else n_refused++;
+    return rsp;
+  endfunction
+
+  // Apply a decided lookup at the end of its second stage
+  function automatic void apply_lookup(input req_t r, inout rsp_t rsp);
+    bit general = r.wr || !r.rt;
+    int i = rsp.line;
+    if (!rsp.ok) begin
+      if (rsp.wb_line >= 0) begin
+        start_wb(rsp.wb_line, free_buf());
+        m_vptr = (rsp.wb_line + 1) % LINES;
+      end
+      return;
+    end
+    if (!rsp.hit) begin
+      m_valid[i] = 1;
+      m_tag[i] = tag_of(r.laddr);
+      for (int k = 0; k < LINE_BYTES; k++) begin
+        m_bval[i][k]  = 0;
+        m_dirty[i][k] = 0;
+      end
+      m_vptr = (i + 1) % LINES;
+      last_alloc = cycle;
+    end
+    m_pin[i]++;
+    if (general) m_gpin[i]++;
+    if (!r.wr && !rsp.ready && !m_fill[i] && !line_full(i)) begin
+      m_fill[i] = 1;
+      m_fill_class_rt[i] = r.rt;
+      fill_expect.push_back(i);
+    end
+  endfunction
+
+  //------------------------------------------------------------------
+  // Testbench agents: queue entries, column issue, data path and the DRAM of the ECC region
+  //------------------------------------------------------------------
+
+  // Entry states
+  localparam int E_FREE = 0;
+  localparam int E_WANT = 1;
+  localparam int E_ASKED = 2;
+  localparam int E_PINNED = 3;
+  localparam int E_ISSUED = 4;
+
+  int rq_state[RQ_N];
+  longint rq_laddr[RQ_N];
+  bit rq_rt[RQ_N];
+  int rq_port[RQ_N];
+  int rq_line[RQ_N];
+  bit rq_ready[RQ_N];
+  int rq_wait[RQ_N];
+  int wq_state[WQ_N];
+  longint wq_laddr[WQ_N];
+  int wq_line[WQ_N];
+  int wq_wait[WQ_N];
+
+  // Check bytes the last write gave each data word, and the DRAM copy of the ECC region
+  byte unsigned golden[longint];
+  byte unsigned dram[longint];
+
+  // Reads issued, in RD order, with the check bytes they must carry
+  typedef struct {
+    bit fill;
+    longint laddr;
+    longint issued;
+    int port;
+    byte unsigned chk_old[8];
+    byte unsigned chk_new[8];
+  } rd_rec_t;
+  rd_rec_t rd_fifo[$];
+
+  // Writes issued, waiting for their check-byte beats
+  typedef struct {
+    longint laddr;
+    longint start;
+  } wr_rec_t;
+  wr_rec_t wr_fifo[$];
+
+  // Fills accepted and fills whose RD issued, waiting for data
+  typedef struct {
+    int line;
+    longint ecc_line;
+    longint due;
+    bit err;
+  } fill_rec_t;
+  fill_rec_t fill_wait[$];
+  fill_rec_t fill_data[$];
+
+  // Write-backs accepted, waiting for their WR, and WRs waiting for buffer reads
+  typedef struct {
+    int buf_index;
+    longint start;
+  } wb_rec_t;
+  wb_rec_t wb_wait[$];
+  wb_rec_t wb_read[$];
+  int wb_read_beat;
+  int wb_read_buf;
+  bit wb_read_pending;
+  int wb_read_expect_buf;
+  int wb_read_expect_beat;
+
+  // Stimulus settings
+  int n_tags;
+  int req_pct;
+  int wr_pct;
+  int rt_pct;
+  int issue_pct;
+  int fill_err_pct;
+  int wb_delay_max;
+  bit stop_requests;
+
+  function automatic byte unsigned dram_byte(input longint a);
+    if (dram.exists(a)) return dram[a];
+    return 8'(a * 8'h3b + 8'h11);
+  endfunction
+
+  function automatic logic [63:0] pack_bytes(input byte unsigned bytes[8]);
+    logic [63:0] v;
+    for (int w = 0; w < 8; w++) v[w*8+:8] = bytes[w];
+    return v;
+  endfunction
+
+  function automatic longint word_index(input longint laddr, input int w);
+    return laddr * 4 + w;
+  endfunction
+
+  function automatic longint ecc_addr_of_word(input longint word);
+    return ECC_BASE + word;
+  endfunction
+
+  function automatic byte unsigned golden_of(input longint word);
+    if (golden.exists(word)) return golden[word];
+    return dram_byte(ecc_addr_of_word(word));
+  endfunction
+
+  function automatic longint pick_laddr();
+    longint tag = $urandom_range(n_tags - 1);
+    return 28'h10_0000 + tag * 16 + $urandom_range(7) * 2;
+  endfunction
+
+  // Issue pipeline state between T and T+1
+  longint last_col;
+  bit col_next_valid;
+  bit col_next_wr;
+  logic [5:0] col_next_idx;
+  bit col_issue_fill;
+  int col_issue_wb;
+  int fill_data_beat;
+  int wchk_beat;
+  int wr_owner[$];
+  byte unsigned m_buf_data_copy[WB_BUFS][LINE_BYTES];
+  bit m_buf_mask_copy[WB_BUFS][LINE_BYTES];
+
+  bit flushing;
+  int buf_free_next = -1;
+
+  // The order in which a flush invalidates lines is not specified, so the first allocation after a flush
+  // sets the model's victim pointer
+  bit vptr_adopt;
+
+  function automatic bit m_valid_before_alloc(input int i);
+    return m_valid[i] || m_pin[i] != 0;
+  endfunction
+
+  function automatic void move_allocation(input int from, input int to);
+    m_valid[to] = m_valid[from];
+    m_tag[to] = m_tag[from];
+    m_pin[to] = m_pin[from];
+    m_gpin[to] = m_gpin[from];
+    m_fill[to] = m_fill[from];
+    m_fill_class_rt[to] = m_fill_class_rt[from];
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      m_bval[to][k]  = m_bval[from][k];
+      m_dirty[to][k] = m_dirty[from][k];
+      m_chk[to][k]   = m_chk[from][k];
+    end
+    m_valid[from] = 0;
+    m_pin[from] = 0;
+    m_gpin[from] = 0;
+    m_fill[from] = 0;
+    foreach (fill_expect[q]) if (fill_expect[q] == from) fill_expect[q] = to;
+    m_vptr = (to + 1) % LINES;
+    if (prev_op_line == from) prev_op_line = to;
+    view_last = take_view();
+    view_stale.vptr = to;
+    $display("cycle %0d: first allocation after the flush took line %0d", cycle, to);
+  endfunction
+
+  // A write-back that the flush started: find its line by ECC address and copy it as the model would
+  function automatic void adopt_flush_wb(input logic [27:0] laddr, input int b);
+    int line = -1;
+    for (int i = 0; i < LINES; i++) if (m_valid[i] && (m_tag[i] >> 1) == longint'(laddr >> 4)) line = i;
+    check(line >= 0 && m_pin[line] == 0 && !m_wbp[line] && !m_fill[line] && line_dirty(line), $sformatf(
+          "flush write-back of ECC line 0x%0h: model line %0d is no dirty idle line", laddr, line));
+    if (line >= 0) start_wb(line, b);
+  endfunction
+
+  // A read issues only once the check bytes of every issued write to its ECC line are in, as the queue's
+  // ordering and the write latency guarantee
+  function automatic bit write_pending(input longint laddr);
+    foreach (wr_fifo[q]) if (tag_of(wr_fifo[q].laddr) == tag_of(laddr)) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint m_tag_ecc(input int i);
+    return ecc_line_from_tag(m_tag[i]);
+  endfunction
+
+  function automatic longint ecc_line_from_tag(input longint tag);
+    return ecc_line_of(tag << 3);
+  endfunction
+
+  // One cycle of the testbench at the falling edge: check registered outputs, drive inputs, update the model
+  rsp_t pending_rsp[$];
+  req_t pending_req[$];
+
+  task automatic tick();
+    req_t new_req;
+    bit have_req = 0;
+    bit col_used = 0;
+    req_t decided_req;
+    rsp_t decided_rsp;
+    bit have_decision = 0;
+    bit rd_issue = 0;
+    int rd_issue_idx = -1;
+    bit wr_issue = 0;
+    int wr_issue_idx = -1;
+    bit wb_issue = 0;
+    int wb_issue_buf = -1;
+    bit fill_issue = 0;
+    bit fill_beat = 0;
+    fill_rec_t fill_now;
+    int fill_beat_no = 0;
+    bit wchk_now = 0;
+    int wchk_beat_no = 0;
+    bit [1:0] wchk_en = 0;
+    bit [15:0] wchk_bytes = 0;
+    byte unsigned snap_before[8];
+
+    // Free a write-back buffer the cycle after dp read its last beat
+    if (buf_free_next >= 0) m_buf_busy[buf_free_next] = 0;
+    buf_free_next = -1;
+
+    // Keep the state at the end of the cycle before last, for a design whose second stage decides on it
+    view_stale = view_last;
+    view_last = take_view();
+
+    // Check the response of the lookup decided in the previous cycle
+    if (ecc_rsp_valid) begin
+      if (pending_rsp.size() == 0) check(0, "response without a request");
+      else begin
+        rsp_t e = pending_rsp.pop_front();
+        req_t r = pending_req.pop_front();
+        check(ecc_rsp_wr == r.wr && ecc_rsp_idx == 6'(r.idx), $sformatf(
+              "response echoes wr %0d idx %0d, expected %0d %0d", ecc_rsp_wr, ecc_rsp_idx, r.wr, r.idx));
+        check(ecc_rsp_ok == e.ok, $sformatf("%s idx %0d laddr 0x%0h: ok %0d, model %0d",
+                                            r.wr ? "write" : "read", r.idx, r.laddr, ecc_rsp_ok, e.ok));
+        if (vptr_adopt && ecc_rsp_ok && e.ok && !e.hit && ecc_rsp_line != 4'(e.line) &&
+            !m_valid_before_alloc(ecc_rsp_line)) begin
+          move_allocation(e.line, ecc_rsp_line);
+          e.line = ecc_rsp_line;
+        end
+        if (ecc_rsp_ok && e.ok && !e.hit) vptr_adopt = 0;
+        if (ecc_rsp_ok && e.ok) begin
+          check(ecc_rsp_line == 4'(e.line), $sformatf("idx %0d laddr 0x%0h: line %0d, model %0d", r.idx,
+                                                      r.laddr, ecc_rsp_line, e.line));
+          if (!r.wr)
+            check(ecc_rsp_ready == e.ready, $sformatf(
+                  "read idx %0d laddr 0x%0h: ready %0d, model %0d", r.idx, r.laddr, ecc_rsp_ready,
+                  e.ready));
+        end
+        if (r.wr) begin
+          if (e.ok) begin
+            wq_state[r.idx] = E_PINNED;
+            wq_line[r.idx] = e.line;
+            wq_wait[r.idx] = $urandom_range(6);
+          end else wq_state[r.idx] = E_WANT;
+        end else begin
+          if (e.ok) begin
+            rq_state[r.idx] = E_PINNED;
+            rq_line[r.idx] = e.line;
+            rq_ready[r.idx] = e.ready;
+            rq_wait[r.idx] = $urandom_range(6);
+          end else rq_state[r.idx] = E_WANT;
+        end
+      end
+    end else begin
+      check(pending_rsp.size() == 0, "response missing two cycles after a request");
+      if (pending_rsp.size() != 0) begin
+        void'(pending_rsp.pop_front());
+        void'(pending_req.pop_front());
+      end
+    end
+
+    // Check the full flags against the state at the end of the previous cycle; a flush invalidates
+    // lines at times the model does not follow
+    for (int i = 0; i < LINES; i++)
+    if (!flushing && m_valid[i])
+      check(ecc_line_full[i] == line_full(i), $sformatf(
+            "line %0d full flag %0d, model full %0d", i, ecc_line_full[i], line_full(i)));
+
+    // Update read readiness from the full flags
+    for (int k = 0; k < RQ_N; k++)
+    if (rq_state[k] == E_PINNED && !rq_ready[k] && ecc_line_full[rq_line[k]]) rq_ready[k] = 1;
+
+    // Pick this cycle's column command, at most one every four cycles as with BL32: a pending
+    // write-back, a fill, a write or a read
+    if (cycle < last_col + 4) begin
+    end else if (wb_wait.size() > 0 && cycle >= wb_wait[0].start && $urandom_range(99) < issue_pct) begin
+      wb_issue = 1;
+      wb_issue_buf = wb_wait[0].buf_index;
+    end else if (fill_wait.size() > 0 && cycle >= fill_wait[0].due && $urandom_range(99) < issue_pct) begin
+      fill_issue = 1;
+    end else if ($urandom_range(99) < issue_pct) begin
+      int start = $urandom_range(RQ_N + WQ_N - 1);
+      for (int k = 0; k < RQ_N + WQ_N && !rd_issue && !wr_issue; k++) begin
+        int e = (start + k) % (RQ_N + WQ_N);
+        if (e < RQ_N) begin
+          if (rq_state[e] == E_PINNED && rq_ready[e] && !write_pending(rq_laddr[e])) begin
+            if (rq_wait[e] > 0) rq_wait[e]--;
+            else begin
+              rd_issue = 1;
+              rd_issue_idx = e;
+            end
+          end
+        end else if (wq_state[e-RQ_N] == E_PINNED && wr_fifo.size() < 8) begin
+          if (wq_wait[e-RQ_N] > 0) wq_wait[e-RQ_N]--;
+          else begin
+            wr_issue = 1;
+            wr_issue_idx = e - RQ_N;
+          end
+        end
+      end
+    end
+
+    // Drive the issue: WR at T on bnk_wr_issue, every column command at T+1 on bnk_col_issue
+    bnk_wr_issue_valid = wb_issue || wr_issue;
+    bnk_wr_issue_wbl = wb_issue ? 7'(wb_issue_buf) : 7'd0;
+    col_wsrc = wb_issue ? ARD_WSRC_ECCWB : ARD_WSRC_PORT;
+    bnk_col_issue_valid = col_next_valid;
+    bnk_col_issue_wr = col_next_wr;
+    bnk_col_issue_idx = col_next_idx;
+    col_next_valid = wb_issue || wr_issue || rd_issue || fill_issue;
+    if (col_next_valid) last_col = cycle;
+    col_next_wr = wb_issue || wr_issue;
+    col_next_idx = wb_issue ? 6'(ECCWB_IDX) : wr_issue ? 6'(wr_issue_idx) :
+        rd_issue ? 6'(rd_issue_idx) : 6'(FILL_IDX);
+
+    // Record the commands whose T+1 is this cycle
+    if (bnk_col_issue_valid && !bnk_col_issue_wr) begin
+      rd_rec_t rec;
+      int idx = bnk_col_issue_idx;
+      rec.issued = cycle;
+      if (col_issue_fill) begin
+        rec.fill = 1;
+        rec.laddr = 0;
+        rec.port = 0;
+      end else begin
+        int line = rq_line[idx];
+        rec.fill = 0;
+        rec.laddr = rq_laddr[idx];
+        rec.port = rq_port[idx];
+        for (int w = 0; w < 8; w++) rec.chk_old[w] = m_chk[line][ofs_of(rec.laddr)+w];
+        for (int w = 0; w < 8; w++) rec.chk_new[w] = rec.chk_old[w];
+        for (int w = 0; w < 8; w++)
+        check(m_bval[line][ofs_of(rec.laddr)+w], $sformatf(
+              "read idx %0d issued with check byte %0d of line %0d invalid in the model", idx, w, line));
+        rq_state[idx] = E_FREE;
+        n_rd++;
+      end
+      rd_fifo.push_back(rec);
+    end
+    col_issue_fill = fill_issue;
+    if (fill_issue) begin
+      fill_rec_t f = fill_wait.pop_front();
+      f.due = cycle + RDLAT;
+      f.err = $urandom_range(99) < fill_err_pct;
+      fill_data.push_back(f);
+    end
+    if (wr_issue) begin
+      wr_rec_t w;
+      w.laddr = wq_laddr[wr_issue_idx];
+      w.start = cycle + WDLAT;
+      wr_fifo.push_back(w);
+      wq_state[wr_issue_idx] = E_ISSUED;
+      n_wr++;
+    end
+    if (wb_issue) begin
+      wb_rec_t w = wb_wait.pop_front();
+      w.start = cycle + WDLAT - 3;
+      wb_read.push_back(w);
+    end
+
+    // Drive fill data
+    dp_fill_valid = 0;
+    dp_fill_err = 0;
+    if (fill_data.size() > 0 && cycle >= fill_data[0].due) begin
+      fill_now = fill_data[0];
+      fill_beat_no = fill_data_beat;
+      dp_fill_valid = 1;
+      dp_fill_line = 4'(fill_now.line);
+      dp_fill_beat = 2'(fill_beat_no);
+      dp_fill_err = fill_now.err && fill_beat_no == 1;
+      for (int k = 0; k < 16; k++)
+      dp_fill_data[k*8+:8] = dram_byte(fill_now.ecc_line * 32 + fill_beat_no * 16 + k);
+      fill_beat = 1;
+      fill_data_beat++;
+      if (fill_data_beat == 4) begin
+        fill_data_beat = 0;
+        void'(fill_data.pop_front());
+      end
+    end
+
+    // Drive check-byte beats of issued writes
+    dp_wchk_valid = 0;
+    if (wr_fifo.size() > 0 && cycle >= wr_fifo[0].start) begin
+      wchk_now = 1;
+      wchk_beat_no = wchk_beat;
+      wchk_en = 2'($urandom_range(3));
+      if ($urandom_range(3) == 0) wchk_en = 2'b11;
+      wchk_bytes = 16'($urandom);
+      dp_wchk_valid = 1;
+      dp_wchk_beat = 2'(wchk_beat_no);
+      dp_wchk_last = wchk_beat_no == 3;
+      dp_wchk_en = wchk_en;
+      dp_wchk_data = wchk_bytes;
+      wchk_beat++;
+    end
+
+    // Pop the check FIFO with beat 0 of each burst, a few cycles after the RD
+    dp_chk_pop = 0;
+    if (ecc_chk_valid && rd_fifo.size() > 0 && cycle >= rd_fifo[0].issued + RDLAT) begin
+      rd_rec_t rec = rd_fifo.pop_front();
+      dp_chk_pop = 1;
+      if (!rec.fill) begin
+        bit ok = 1;
+        for (int w = 0; w < 8; w++) begin
+          byte unsigned seen = ecc_chk_data[w*8+:8];
+          if (seen != rec.chk_old[w] && seen != rec.chk_new[w]) ok = 0;
+        end
+        check(ok, $sformatf("check bytes of read 0x%0h: 0x%016h, model 0x%016h", rec.laddr,
+                            ecc_chk_data, pack_bytes(rec.chk_new)));
+        check(ecc_chk_laddr == 28'(rec.laddr) && ecc_chk_port == 3'(rec.port), $sformatf(
+              "check FIFO head laddr 0x%0h port %0d, expected 0x%0h port %0d", ecc_chk_laddr,
+              ecc_chk_port, rec.laddr, rec.port));
+      end
+    end else if (ecc_chk_valid && rd_fifo.size() == 0) begin
+      check(0, "check FIFO holds an entry for no issued RD");
+    end else if (!ecc_chk_valid && rd_fifo.size() > 0 && cycle >= rd_fifo[0].issued + 2) begin
+      check(0, $sformatf("check FIFO empty two cycles after the RD at cycle %0d", rd_fifo[0].issued));
+    end
+
+    // Drive write-back buffer reads
+    dp_ecc_wb_rd_en = 0;
+    if (wb_read_pending) begin
+      int b = wb_read_expect_buf;
+      for (int k = 0; k < 16; k++)
+      if (m_buf_mask_copy[b][wb_read_expect_beat*16+k])
+        check(ecc_wb_rd_data[k*8+:8] == m_buf_data_copy[b][wb_read_expect_beat*16+k], $sformatf(
+              "write-back buffer %0d beat %0d byte %0d: 0x%02h, model 0x%02h", b, wb_read_expect_beat,
+              k, ecc_wb_rd_data[k*8+:8], m_buf_data_copy[b][wb_read_expect_beat*16+k]));
+      wb_read_pending = 0;
+    end
+    if (wb_read.size() > 0 && cycle >= wb_read[0].start) begin
+      dp_ecc_wb_rd_en = 1;
+      dp_ecc_wb_rd_buf = wb_read[0].buf_index[0];
+      dp_ecc_wb_rd_beat = 2'(wb_read_beat);
+      wb_read_pending = 1;
+      wb_read_expect_buf = wb_read[0].buf_index;
+      wb_read_expect_beat = wb_read_beat;
+      wb_read_beat++;
+      if (wb_read_beat == 4) begin
+        wb_read_beat = 0;
+        buf_free_next = wb_read[0].buf_index;
+        void'(wb_read.pop_front());
+      end
+    end
+
+    // Accept internal requests
+    qos_ird_ready = $urandom_range(3) != 0;
+    qos_iwr_ready = $urandom_range(3) != 0;
+    if (ecc_ird_valid && qos_ird_ready) begin
+      int pos = -1;
+      foreach (fill_expect[q]) if (pos < 0 && fill_expect[q] == int'(ecc_ird_tag[3:0])) pos = q;
+      if (pos < 0) check(0, $sformatf("fill request with tag 0x%0h not expected", ecc_ird_tag));
+      else begin
+        int i = fill_expect[pos];
+        fill_rec_t f;
+        fill_expect.delete(pos);
+        check(ecc_ird_tag == {ARD_TAG_ECCFILL, 7'(i)} && ecc_ird_eline && ecc_ird_rsv &&
+              longint'(ecc_ird_laddr >> 4) == (m_tag[i] >> 1), $sformatf(
+              "fill request tag 0x%0h laddr 0x%0h eline %0d rsv %0d, model line %0d of region 0x%0h",
+              ecc_ird_tag, ecc_ird_laddr, ecc_ird_eline, ecc_ird_rsv, i, m_tag[i] >> 1));
+        if (m_fill_class_rt[i]) check(ecc_ird_class == ARD_CLASS_RT, "fill of a real-time read has class RT");
+        f.line = i;
+        f.ecc_line = m_tag_ecc(i);
+        f.due = cycle + $urandom_range(2, 20);
+        fill_wait.push_back(f);
+        n_fill++;
+      end
+    end
+    if (ecc_iwr_valid && qos_iwr_ready) begin
+      int pos = -1;
+      if (flushing && ecc_iwr_buf < WB_BUFS && !m_buf_busy[ecc_iwr_buf]) adopt_flush_wb(ecc_iwr_laddr, ecc_iwr_buf);
+      foreach (wb_expect[q]) if (pos < 0 && wb_expect[q] == int'(ecc_iwr_buf)) pos = q;
+      if (pos < 0) check(0, $sformatf("write-back request from buffer %0d not expected", ecc_iwr_buf));
+      else begin
+        int b = wb_expect[pos];
+        wb_rec_t w;
+        bit mask_ok = 1;
+        wb_expect.delete(pos);
+        for (int k = 0; k < LINE_BYTES; k++) if (ecc_iwr_mask[k] != m_buf_mask[b][k]) mask_ok = 0;
+        check(ecc_iwr_src == ARD_WSRC_ECCWB && ecc_iwr_buf == 7'(b) && mask_ok && ecc_iwr_eline &&
+              ecc_iwr_rsv && longint'(ecc_iwr_laddr >> 4) == (m_buf_ecc_line[b] >> 1), $sformatf(
+              "write-back src %0d buf %0d mask 0x%016h laddr 0x%0h eline %0d rsv %0d, model buf %0d region 0x%0h",
+              ecc_iwr_src, ecc_iwr_buf, ecc_iwr_mask, ecc_iwr_laddr, ecc_iwr_eline, ecc_iwr_rsv, b,
+              m_buf_ecc_line[b] >> 1));
+        w.buf_index = b;
+        w.start = cycle + $urandom_range(2, wb_delay_max);
+        wb_wait.push_back(w);
+        for (int k = 0; k < LINE_BYTES; k++) begin
+          m_buf_data_copy[b][k] = m_buf_data[b][k];
+          m_buf_mask_copy[b][k] = m_buf_mask[b][k];
+        end
+      end
+    end
+
+    // Make a lookup request for one waiting entry
+    txq_ecc_req_valid = 0;
+    if (!stop_requests && $urandom_range(99) < req_pct) begin
+      int start = $urandom_range(RQ_N + WQ_N - 1);
+      for (int k = 0; k < RQ_N + WQ_N && !have_req; k++) begin
+        int e = (start + k) % (RQ_N + WQ_N);
+        if (e < RQ_N && e < FILL_IDX && rq_state[e] == E_WANT) begin
+          new_req.wr = 0;
+          new_req.idx = e;
+          new_req.laddr = rq_laddr[e];
+          new_req.rt = rq_rt[e];
+          new_req.port = rq_port[e];
+          rq_state[e] = E_ASKED;
+          have_req = 1;
+        end else if (e >= RQ_N && e - RQ_N < ECCWB_IDX && wq_state[e-RQ_N] == E_WANT) begin
+          new_req.wr = 1;
+          new_req.idx = e - RQ_N;
+          new_req.laddr = wq_laddr[e-RQ_N];
+          new_req.rt = 0;
+          new_req.port = 0;
+          wq_state[e-RQ_N] = E_ASKED;
+          have_req = 1;
+        end
+      end
+    end
+    if (have_req) begin
+      txq_ecc_req_valid = 1;
+      txq_ecc_req_wr = new_req.wr;
+      txq_ecc_req_idx = 6'(new_req.idx);
+      txq_ecc_req_laddr = 28'(new_req.laddr);
+      txq_ecc_req_rt = new_req.rt;
+      txq_ecc_req_port = 3'(new_req.port);
+    end
+
+    // Decide the lookup that reaches its second stage in this cycle, against the state before this cycle
+    if (stage1_q.size() > 0) begin
+      decided_req = stage1_q.pop_front();
+      decided_rsp = lookup(decided_req, view_stale, take_view(), prev_op_line, 0);
+      have_decision = 1;
+      if (trace)
+        $display("cycle %0d: lookup %s idx %0d laddr 0x%0h rt %0d: ok %0d hit %0d ready %0d line %0d wb %0d vptr %0d",
+                 cycle, decided_req.wr ? "write" : "read", decided_req.idx, decided_req.laddr,
+                 decided_req.rt, decided_rsp.ok, decided_rsp.hit, decided_rsp.ready, decided_rsp.line,
+                 decided_rsp.wb_line, m_vptr);
+    end
+    if (have_req) stage1_q.push_back(new_req);
+
+    // Apply this cycle's events to the model: fill data, check-byte beats, pins, write-back ends
+    if (fill_beat && !fill_now.err) begin
+      for (int k = 0; k < 16; k++) begin
+        int b = fill_beat_no * 16 + k;
+        if (!m_bval[fill_now.line][b]) m_chk[fill_now.line][b] = dp_fill_data[k*8+:8];
+      end
+    end
+    if (fill_beat && fill_beat_no == 3) begin
+      if (fill_now.err) begin
+        fill_expect.push_back(fill_now.line);
+        n_fill_err++;
+      end else begin
+        for (int b = 0; b < LINE_BYTES; b++) m_bval[fill_now.line][b] = 1;
+        m_fill[fill_now.line] = 0;
+      end
+    end
+    if (wchk_now) begin
+      wr_rec_t w = wr_fifo[0];
+      int idx = wr_owner[0];
+      int line = wq_line[idx];
+      for (int k = 0; k < 2; k++)
+      if (wchk_en[k]) begin
+        int b = ofs_of(w.laddr) + wchk_beat_no * 2 + k;
+        if (m_wbp[line] && !m_dirty[line][b]) n_redirty++;
+        m_chk[line][b] = wchk_bytes[k*8+:8];
+        m_bval[line][b] = 1;
+        m_dirty[line][b] = 1;
+        golden[word_index(w.laddr, wchk_beat_no * 2 + k)] = wchk_bytes[k*8+:8];
+      end
+      if (wchk_beat_no == 3) begin
+        m_pin[line]--;
+        m_gpin[line]--;
+        wq_state[idx] = E_FREE;
+        void'(wr_fifo.pop_front());
+        void'(wr_owner.pop_front());
+        wchk_beat = 0;
+      end
+    end
+    if (wr_issue) wr_owner.push_back(wr_issue_idx);
+
+    // Snapshot after the check-byte beats, for a read whose T+1 is this cycle
+    if (bnk_col_issue_valid && !bnk_col_issue_wr && !rd_fifo[$].fill) begin
+      int line = rq_line[bnk_col_issue_idx];
+      for (int w = 0; w < 8; w++) begin
+        rd_fifo[$].chk_new[w] = m_chk[line][ofs_of(rd_fifo[$].laddr)+w];
+        check(rd_fifo[$].chk_new[w] == golden_of(word_index(rd_fifo[$].laddr, w)), $sformatf(
+              "model line %0d byte %0d disagrees with the last written check byte", line, w));
+      end
+      m_pin[line]--;
+      if (!rq_rt[bnk_col_issue_idx]) m_gpin[line]--;
+    end
+
+    // Apply the decided lookup
+    prev_op_line = -1;
+    if (have_decision) begin
+      apply_lookup(decided_req, decided_rsp);
+      pending_rsp.push_back(decided_rsp);
+      pending_req.push_back(decided_req);
+      if (decided_rsp.ok) prev_op_line = decided_rsp.line;
+      if (decided_rsp.wb_line >= 0) prev_op_line = decided_rsp.wb_line;
+    end
+
+    // End a write-back at its WR's T+1: free the line only if unpinned and clean after this cycle
+    if (bnk_col_issue_valid && bnk_col_issue_wr && col_issue_wb >= 0) begin
+      int b = col_issue_wb;
+      int line = m_buf_line[b];
+      for (int k = 0; k < LINE_BYTES; k++)
+      if (m_buf_mask[b][k]) dram[ecc_line_from_tag(m_buf_ecc_line[b]) * 32 + k] = m_buf_data[b][k];
+      m_wbp[line] = 0;
+      if (m_pin[line] == 0 && !line_dirty(line)) begin
+        m_valid[line] = 0;
+        last_free = cycle;
+      end
+      if (trace)
+        $display("cycle %0d: write-back of line %0d from buffer %0d at its WR: pins %0d dirty %0d, %s",
+                 cycle, line, b, m_pin[line], line_dirty(line), m_valid[line] ? "kept" : "freed");
+    end
+    col_issue_wb = wb_issue ? wb_issue_buf : -1;
+  endtask
+
+
+  //------------------------------------------------------------------
+  // Sequences
+  //------------------------------------------------------------------
+
+  // Fill free entries with new work
+  task automatic refill_entries(input int reads, input int writes);
+    int added_r = 0;
+    int added_w = 0;
+    for (int k = 0; k < FILL_IDX && added_r < reads; k++)
+    if (rq_state[k] == E_FREE && $urandom_range(3) == 0) begin
+      rq_state[k] = E_WANT;
+      rq_laddr[k] = pick_laddr();
+      rq_rt[k] = $urandom_range(99) < rt_pct;
+      rq_port[k] = $urandom_range(7);
+      added_r++;
+    end
+    for (int k = 0; k < ECCWB_IDX && added_w < writes; k++)
+    if (wq_state[k] == E_FREE && $urandom_range(3) == 0) begin
+      wq_state[k] = E_WANT;
+      wq_laddr[k] = pick_laddr();
+      added_w++;
+    end
+  endtask
+
+  function automatic bit all_idle();
+    for (int k = 0; k < RQ_N; k++) if (rq_state[k] != E_FREE) return 0;
+    for (int k = 0; k < WQ_N; k++) if (wq_state[k] != E_FREE) return 0;
+    return stage1_q.size() == 0 && pending_rsp.size() == 0 && fill_expect.size() == 0 &&
+        fill_wait.size() == 0 && fill_data.size() == 0 && wr_fifo.size() == 0 &&
+        wb_expect.size() == 0 && wb_wait.size() == 0 && wb_read.size() == 0 && rd_fifo.size() == 0;
+  endfunction
+
+  task automatic run_phase(input string name, input int cycles, input int reads, input int writes);
+    $display("cycle %0d: phase %s: %0d cycles, %0d ECC lines in use", cycle, name, cycles, n_tags);
+    stop_requests = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (c % 4 == 0) refill_entries(reads, writes);
+      tick();
+    end
+    drain(name);
+  endtask
+
+  task automatic drain(input string name);
+    int c = 0;
+    while (!all_idle() && c < 20000) begin
+      @(negedge clk);
+      tick();
+      c++;
+    end
+    check(all_idle(), $sformatf("%s drains within 20000 cycles", name));
+    $display("cycle %0d: %s drained: %0d hits (%0d during write-back), %0d allocations, %0d dirty victims, %0d refusals, %0d reserve refusals, %0d fills (%0d with errors), %0d write-backs, %0d re-dirtied bytes, %0d RD, %0d WR; %0d passed, %0d failed",
+             cycle, name, n_hit, n_wb_hit, n_miss_alloc, n_dirty_victim, n_refused, n_reserve_refusal,
+             n_fill, n_fill_err, n_wb, n_redirty, n_rd, n_wr, passed, failed);
+  endtask
+
+  // Flush, then compare the DRAM copy of every written check byte with the last written value
+  task automatic flush_and_audit(input string name);
+    int c = 0;
+    int bad = 0;
+    @(negedge clk);
+    flushing = 1;
+    csr_ecc_flush = 1;
+    tick();
+    @(negedge clk);
+    csr_ecc_flush = 0;
+    tick();
+    while ((ecc_flush_busy || !all_idle()) && c < 20000) begin
+      @(negedge clk);
+      if (!ecc_flush_busy && all_idle()) break;
+      tick();
+      c++;
+    end
+    check(!ecc_flush_busy, $sformatf("%s: flush ends", name));
+    flushing = 0;
+    vptr_adopt = 1;
+    for (int i = 0; i < LINES; i++)
+    if (m_valid[i] && m_pin[i] == 0 && !m_wbp[i] && !line_dirty(i)) m_valid[i] = 0;
+    foreach (golden[w]) begin
+      byte unsigned stored = dram_byte(ecc_addr_of_word(w));
+      if (stored != golden[w]) begin
+        bad++;
+        if (bad <= 4)
+          $display("word 0x%0h: DRAM check byte 0x%02h, last written 0x%02h", w, stored, golden[w]);
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d written check bytes reached the DRAM copy wrongly", name, bad,
+                              golden.size()));
+    for (int i = 0; i < LINES; i++) check(!line_dirty(i), $sformatf("%s: line %0d clean after the flush", name, i));
+  endtask
+
+  // Directed: write-back copy clears dirty bits; a write during the write-back keeps the line
+  task automatic directed_redirty();
+    $display("cycle %0d: directed ecc_writeback_redirty", cycle);
+    wb_delay_max = 150;
+    n_tags = 17;
+    req_pct = 100;
+    issue_pct = 100;
+    rt_pct = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 17; k++) begin
+        wq_state[k] = E_WANT;
+        wq_laddr[k] = 28'h10_0000 + k * 16 + round * 2;
+      end
+      for (int c = 0; c < 400; c++) begin
+        @(negedge clk);
+        if (c == 60 + round * 7)
+          for (int k = 17; k < 20; k++) begin
+            wq_state[k] = E_WANT;
+            wq_laddr[k] = 28'h10_0000 + (k - 17) * 16 + 8;
+          end
+        tick();
+      end
+      drain($sformatf("re-dirty round %0d", round));
+    end
+    check(n_redirty > 0 && n_wb_hit > 0, $sformatf(
+          "writes hit lines during their write-back (%0d) and re-dirtied bytes (%0d)", n_wb_hit, n_redirty));
+    wb_delay_max = 30;
+  endtask
+
+  //------------------------------------------------------------------
+  // Main
+  //------------------------------------------------------------------
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk)
+    if (cycle == max_cycles) begin
+      check(0, $sformatf("watchdog: cycle budget of %0d spent", max_cycles));
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_ecc_cache failed");
+    end
+
+  always @(posedge clk)
+    if (cycle % 20000 == 0 && cycle > 0)
+      $display("cycle %0d: %0d RD, %0d WR, %0d write-backs, %0d checks failed", cycle, n_rd, n_wr, n_wb,
+               failed);
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    trace = $test$plusargs("trace");
+
+    void'($urandom(seed));
+    $display("tb_ecc_cache: seed %0d", seed);
+    csr_ecc_en = 1;
+    csr_bl32 = 1;
+    csr_ecc_flush = 0;
+    txq_ecc_req_valid = 0;
+    txq_ecc_req_wr = 0;
+    txq_ecc_req_idx = 0;
+    txq_ecc_req_laddr = 0;
+    txq_ecc_req_rt = 0;
+    txq_ecc_req_port = 0;
+    bnk_col_issue_valid = 0;
+    bnk_col_issue_wr = 0;
+    bnk_col_issue_idx = 0;
+    bnk_wr_issue_valid = 0;
+    bnk_wr_issue_wbl = 0;
+    col_wsrc = 0;
+    dp_chk_pop = 0;
+    dp_wchk_valid = 0;
+    dp_wchk_beat = 0;
+    dp_wchk_last = 0;
+    dp_wchk_en = 0;
+    dp_wchk_data = 0;
+    dp_ecc_wb_rd_en = 0;
+    dp_ecc_wb_rd_buf = 0;
+    dp_ecc_wb_rd_beat = 0;
+    dp_fill_valid = 0;
+    dp_fill_line = 0;
+    dp_fill_beat = 0;
+    dp_fill_data = 0;
+    dp_fill_err = 0;
+    qos_ird_ready = 0;
+    qos_iwr_ready = 0;
+    for (int i = 0; i < LINES; i++) begin
+      m_valid[i] = 0;
+      m_pin[i] = 0;
+      m_gpin[i] = 0;
+      m_fill[i] = 0;
+      m_wbp[i] = 0;
+    end
+    m_vptr = 0;
+    col_issue_wb = -1;
+    last_col = -10;
+    for (int k = 0; k < RQ_N; k++) rq_state[k] = E_FREE;
+    for (int k = 0; k < WQ_N; k++) wq_state[k] = E_FREE;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    repeat (3) @(negedge clk);
+
+    // Directed cases first, then random traffic over few and many ECC lines
+    directed_redirty();
+    flush_and_audit("re-dirty");
+
+    fill_err_pct = 0;
+    n_tags = 8;
+    req_pct = 60;
+    wr_pct = 40;
+    rt_pct = 20;
+    issue_pct = 70;
+    run_phase("hits on 8 lines", 3000, 6, 3);
+    n_tags = 40;
+    run_phase("misses and evictions on 40 lines", 6000, 8, 6);
+    fill_err_pct = 10;
+    rt_pct = 50;
+    run_phase("fills with errors, half real-time", 4000, 10, 4);
+    flush_and_audit("random traffic");
+    n_tags = 24;
+    issue_pct = 20;
+    rt_pct = 10;
+    run_phase("pins held long, reserve pressure", 5000, 20, 10);
+    flush_and_audit("reserve pressure");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ecc_cache failed");
+    $finish;
+  end
+
+endmodule
