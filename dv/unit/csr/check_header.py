@@ -15,6 +15,7 @@ DUMP_C = os.path.join(os.path.dirname(os.path.abspath(__file__)), "check_header.
 REGS_VH = os.path.join(ROOT, "rtl", "include", "ard_regs.vh")
 DEFS_VH = os.path.join(ROOT, "rtl", "include", "ard_defs.vh")
 CSR_V = os.path.join(ROOT, "rtl", "csr", "ard_csr.v")
+CSR_ECC_V = os.path.join(ROOT, "rtl", "csr", "ard_csr_ecc.v")
 
 # Header fields and the register block port that carries each, with the number of copies
 RTL_FIELDS = {
@@ -49,10 +50,35 @@ RTL_FIELDS = {
     "ARD_QOS_RATE": ("csr_qos_rate", 8),
     "ARD_QOS_DEPTH": ("csr_qos_depth", 8),
     "ARD_TSET_VALUE": ("csr_tim_act", 32),
+    "ARD_ECC_CTRL_SCRUB_EN": ("csr_scrub_en", 1),
+    "ARD_ECC_CTRL_INIT_BUSY": ("scrub_init_busy", 1),
+    "ARD_ECC_CTRL_INIT_DONE": ("scrub_init_done", 1),
+    "ARD_ECC_CTRL_FLUSH_BUSY": ("ecc_flush_busy", 1),
+    "ARD_SCRUB_LINE": ("csr_scrub_start", 1),
+    "ARD_SCRUB_INTERVAL": ("csr_scrub_interval", 1),
+    "ARD_ERR_INFO_SYNDROME": ("dp_err_syndrome", 2),
+    "ARD_ERR_INFO_UE": ("dp_err_ue", 2),
+    "ARD_ERR_INFO_SOURCE": ("dp_err_src", 1),
+    "ARD_ERR_INFO_PORT": ("dp_err_port", 1),
 }
 
 # Fields that share one register word, where the name prefix does not tell
-QOS_WORDS = {
+FIELD_WORDS = {
+    "ARD_ECC_CTRL_SCRUB_EN": "ECC_CTRL",
+    "ARD_ECC_CTRL_INIT_START": "ECC_CTRL",
+    "ARD_ECC_CTRL_CNT_CLEAR": "ECC_CTRL",
+    "ARD_ECC_CTRL_INIT_BUSY": "ECC_CTRL",
+    "ARD_ECC_CTRL_INIT_DONE": "ECC_CTRL",
+    "ARD_ECC_CTRL_FLUSH_BUSY": "ECC_CTRL",
+    "ARD_SCRUB_LINE": "SCRUB_LINE",
+    "ARD_SCRUB_INTERVAL": "SCRUB_RATE",
+    "ARD_ERR_ADDR_WORD": "ERR_ADDR",
+    "ARD_ERR_INFO_SYNDROME": "ERR_INFO",
+    "ARD_ERR_INFO_UE": "ERR_INFO",
+    "ARD_ERR_INFO_SOURCE": "ERR_INFO",
+    "ARD_ERR_INFO_PORT": "ERR_INFO",
+    "ARD_ERR_INFO_OVERFLOW": "ERR_INFO",
+    "ARD_ERR_INFO_VALID": "ERR_INFO",
     "ARD_QOS_CLASS": "QOS_CFG",
     "ARD_QOS_MAX_RD": "QOS_CFG",
     "ARD_QOS_DEADLINE_VAL": "QOS_DEADLINE",
@@ -127,6 +153,7 @@ def main():
     regs = parse_vh(REGS_VH)
     defs = parse_vh(DEFS_VH)
     ports = parse_ports(CSR_V)
+    ports.update(parse_ports(CSR_ECC_V))
     passed = 0
     failed = 0
 
@@ -185,7 +212,7 @@ def main():
             port, copies = RTL_FIELDS[base]
             check(port in ports and ports[port] == width * copies,
                   f"{name} width {width} against port {port} ({ports.get(port)} bits, {copies} copies)")
-        word = QOS_WORDS.get(base, base.split("_")[1])
+        word = FIELD_WORDS.get(base, base.split("_")[1])
         for other, other_mask in words.get(word, []):
             check(other_mask & mask == 0, f"{name} overlaps {other}")
         words.setdefault(word, []).append((name, mask))

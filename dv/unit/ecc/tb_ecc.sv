@@ -3,6 +3,7 @@
 module tb_ecc;
 
   `include "ard_ecc_defs.vh"
+  `include "ard_defs.vh"
 
   localparam CODE_W = 72;
   localparam RANDOM_WORDS = 2000;
@@ -168,9 +169,481 @@ module tb_ecc;
       check(dec_syndrome === 8'd0, "unit data word clean");
     end
 
+    // Clocked units
+    log_test();
+    scrub_test();
+
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $fatal(1, "tb_ecc failed");
     $finish;
   end
+
+  // Clock for the log and scrubber tests
+  reg clk;
+  reg rst_n;
+  integer cycle;
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    forever #5 clk = ~clk;
+  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Error log under test
+  reg [1:0] dp_err_valid;
+  reg [1:0] dp_err_ue;
+  reg [15:0] dp_err_syndrome;
+  reg [28:0] dp_err_beat_addr;
+  reg [2:0] dp_err_port;
+  reg [1:0] dp_err_src;
+  reg log_rearm;
+  reg log_cnt_clear;
+  wire log_valid;
+  wire log_overflow;
+  wire [29:0] log_addr;
+  wire [7:0] log_syndrome;
+  wire log_ue;
+  wire [2:0] log_port;
+  wire [1:0] log_src;
+  wire [31:0] log_ce_count;
+  wire [31:0] log_ue_count;
+  wire log_ce_event;
+  wire log_ue_event;
+
+  ard_ecc_log u_log (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_err_valid    (dp_err_valid),
+      .dp_err_ue       (dp_err_ue),
+      .dp_err_syndrome (dp_err_syndrome),
+      .dp_err_beat_addr(dp_err_beat_addr),
+      .dp_err_port     (dp_err_port),
+      .dp_err_src      (dp_err_src),
+      .log_rearm       (log_rearm),
+      .log_cnt_clear   (log_cnt_clear),
+      .log_valid       (log_valid),
+      .log_overflow    (log_overflow),
+      .log_addr        (log_addr),
+      .log_syndrome    (log_syndrome),
+      .log_ue          (log_ue),
+      .log_port        (log_port),
+      .log_src         (log_src),
+      .log_ce_count    (log_ce_count),
+      .log_ue_count    (log_ue_count),
+      .log_ce_event    (log_ce_event),
+      .log_ue_event    (log_ue_event)
+  );
+
+  // Log model
+  reg m_valid;
+  reg m_overflow;
+  reg [29:0] m_addr;
+  reg [7:0] m_syn;
+  reg m_ue;
+  reg [2:0] m_port;
+  reg [1:0] m_src;
+  longint m_ce;
+  longint m_ue_n;
+  reg m_ce_ev;
+  reg m_ue_ev;
+
+  task automatic log_model_step;
+    m_ce_ev = 0;
+    m_ue_ev = 0;
+    if (log_rearm) begin
+      m_valid = 0;
+      m_overflow = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (dp_err_valid[k]) begin
+        if (dp_err_ue[k]) m_ue_ev = 1;
+        else m_ce_ev = 1;
+        if (!log_rearm) begin
+          if (!m_valid) begin
+            m_valid = 1;
+            m_addr = {dp_err_beat_addr, k[0]};
+            m_syn = dp_err_syndrome[k*8+:8];
+            m_ue = dp_err_ue[k];
+            m_port = dp_err_port;
+            m_src = dp_err_src;
+          end else begin
+            m_overflow = 1;
+          end
+        end
+      end
+    end
+    if (log_cnt_clear) begin
+      m_ce = 0;
+      m_ue_n = 0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (dp_err_valid[k] && dp_err_ue[k]) m_ue_n++;
+        if (dp_err_valid[k] && !dp_err_ue[k]) m_ce++;
+      end
+      if (m_ce > 32'hFFFF_FFFF) m_ce = 32'hFFFF_FFFF;
+      if (m_ue_n > 32'hFFFF_FFFF) m_ue_n = 32'hFFFF_FFFF;
+    end
+  endtask
+
+  task automatic log_compare(input [8*32-1:0] what);
+    check(log_valid === m_valid && log_overflow === m_overflow, {what, ": log valid and overflow"});
+    if (m_valid) begin
+      check(log_addr === m_addr && log_syndrome === m_syn && log_ue === m_ue && log_port === m_port &&
+            log_src === m_src, {what, ": logged error"});
+    end
+    check(log_ce_count === m_ce[31:0] && log_ue_count === m_ue_n[31:0], {what, ": counts"});
+    check(log_ce_event === m_ce_ev && log_ue_event === m_ue_ev, {what, ": interrupt pulses"});
+  endtask
+
+  task automatic log_drive_random(input int err_pct);
+    dp_err_valid = 2'b00;
+    for (int k = 0; k < 2; k++) dp_err_valid[k] = ($urandom % 100) < err_pct;
+    dp_err_ue = $urandom;
+    dp_err_syndrome = $urandom;
+    dp_err_beat_addr = {$urandom};
+    dp_err_port = $urandom;
+    dp_err_src = $urandom % 3;
+    log_rearm = ($urandom % 40) == 0;
+    log_cnt_clear = ($urandom % 200) == 0;
+  endtask
+
+  task automatic log_test;
+    $display("tb_ecc: error log, 4000 random cycles");
+    dp_err_valid = 0;
+    log_rearm = 0;
+    log_cnt_clear = 0;
+    m_valid = 0;
+    m_overflow = 0;
+    m_ce = 0;
+    m_ue_n = 0;
+    m_ce_ev = 0;
+    m_ue_ev = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int i = 0; i < 4000; i++) begin
+      @(negedge clk);
+      log_drive_random((i / 500) % 2 ? 50 : 5);
+      log_model_step();
+      @(negedge clk);
+      log_compare("random");
+      dp_err_valid = 0;
+      log_rearm = 0;
+      log_cnt_clear = 0;
+      log_model_step();
+    end
+
+    // Counters hold at the maximum
+    $display("tb_ecc: counter saturation");
+    @(negedge clk);
+    u_log.log_ce_count = 32'hFFFF_FFFD;
+    u_log.log_ue_count = 32'hFFFF_FFFE;
+    m_ce = 32'hFFFF_FFFD;
+    m_ue_n = 32'hFFFF_FFFE;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      dp_err_valid = 2'b11;
+      dp_err_ue = (i % 2) ? 2'b11 : 2'b00;
+      log_model_step();
+      @(negedge clk);
+      log_compare("saturation");
+      dp_err_valid = 0;
+      log_model_step();
+    end
+    check(log_ce_count == 32'hFFFF_FFFF && log_ue_count == 32'hFFFF_FFFF, "both counters at the maximum");
+  endtask
+
+  // Scrubber under test
+  reg csr_ecc_en;
+  reg csr_bl32;
+  reg csr_scrub_en;
+  reg csr_scrub_init;
+  reg [26:0] csr_scrub_start;
+  reg [26:0] csr_scrub_end;
+  reg [23:0] csr_scrub_interval;
+  reg [33:0] map_data_limit;
+  reg seq_running;
+  wire scrub_init_busy;
+  wire scrub_init_done;
+  wire scrub_req_valid;
+  wire scrub_req_write;
+  wire [27:0] scrub_req_laddr;
+  wire [63:0] scrub_req_mask;
+  wire [1:0] scrub_req_src;
+  reg scrub_req_ready;
+  reg txq_wr_ins_valid;
+  reg [27:0] txq_wr_ins_laddr;
+  wire scrub_wb_stale;
+  reg dp_scrub_rd_done;
+  reg [7:0] dp_scrub_rd_ce;
+  reg [7:0] dp_scrub_rd_ue;
+  reg dp_scrub_wb_done;
+  reg txq_scrub_wb_drop;
+
+  ard_ecc_scrub u_scrub (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_ecc_en        (csr_ecc_en),
+      .csr_bl32          (csr_bl32),
+      .csr_scrub_en      (csr_scrub_en),
+      .csr_scrub_init    (csr_scrub_init),
+      .csr_scrub_start   (csr_scrub_start),
+      .csr_scrub_end     (csr_scrub_end),
+      .csr_scrub_interval(csr_scrub_interval),
+      .map_data_limit    (map_data_limit),
+      .seq_running       (seq_running),
+      .scrub_init_busy   (scrub_init_busy),
+      .scrub_init_done   (scrub_init_done),
+      .scrub_req_valid   (scrub_req_valid),
+      .scrub_req_write   (scrub_req_write),
+      .scrub_req_laddr   (scrub_req_laddr),
+      .scrub_req_mask    (scrub_req_mask),
+      .scrub_req_src     (scrub_req_src),
+      .scrub_req_ready   (scrub_req_ready),
+      .txq_wr_ins_valid  (txq_wr_ins_valid),
+      .txq_wr_ins_laddr  (txq_wr_ins_laddr),
+      .scrub_wb_stale    (scrub_wb_stale),
+      .dp_scrub_rd_done  (dp_scrub_rd_done),
+      .dp_scrub_rd_ce    (dp_scrub_rd_ce),
+      .dp_scrub_rd_ue    (dp_scrub_rd_ue),
+      .dp_scrub_wb_done  (dp_scrub_wb_done),
+      .txq_scrub_wb_drop (txq_scrub_wb_drop)
+  );
+
+  // Handshakes seen at the scrubber's request port
+  typedef struct {
+    int cycle;
+    bit write;
+    reg [27:0] laddr;
+    reg [63:0] mask;
+    reg [1:0] src;
+  } scrub_req_t;
+  scrub_req_t req_log[$];
+  always @(posedge clk) begin
+    if (rst_n && scrub_req_valid && scrub_req_ready) begin
+      req_log.push_back('{cycle, scrub_req_write, scrub_req_laddr, scrub_req_mask, scrub_req_src});
+    end
+  end
+
+  // Valid holds until taken, with stable fields
+  reg req_wait_q;
+  reg [27:0] req_laddr_q;
+  reg req_write_q;
+  always @(posedge clk) begin
+    if (rst_n && req_wait_q) begin
+      check(scrub_req_valid && scrub_req_laddr == req_laddr_q && scrub_req_write == req_write_q,
+            "scrub request held until taken");
+    end
+    req_wait_q  <= rst_n && scrub_req_valid && !scrub_req_ready;
+    req_laddr_q <= scrub_req_laddr;
+    req_write_q <= scrub_req_write;
+  end
+
+  function automatic [63:0] word_bytes(input [7:0] words);
+    for (int w = 0; w < 8; w++) word_bytes[w*8+:8] = {8{words[w]}};
+  endfunction
+
+  // Initialization writes every access of the range once, with zero data
+  task automatic init_case(input bit bl32, input [26:0] start, input [26:0] stop, input [33:0] limit);
+    int step;
+    longint first;
+    longint last;
+    longint expect_addr;
+    int count;
+    int busy_cycles;
+    bit done_seen;
+    $display("tb_ecc: init %0s, lines 0x%0h to 0x%0h, limit 0x%0h", bl32 ? "BL32" : "BL16", start, stop, limit);
+    csr_bl32 = bl32;
+    csr_scrub_start = start;
+    csr_scrub_end = stop;
+    map_data_limit = limit;
+    csr_scrub_en = 0;
+    step = bl32 ? 2 : 1;
+    first = start * 2;
+    last = (stop == 0) ? (limit >> 5) : stop * 2;
+    repeat (3) @(negedge clk);
+    req_log.delete();
+    csr_scrub_init = 1;
+    @(negedge clk);
+    csr_scrub_init = 0;
+    check(scrub_init_busy === 1'b1, "init busy after start");
+    done_seen = 0;
+    busy_cycles = 0;
+    while (!done_seen && busy_cycles < 20000) begin
+      @(negedge clk);
+      scrub_req_ready = ($urandom % 3) != 0;
+      seq_running = ($urandom % 20) != 0;
+      if (scrub_init_done) done_seen = 1;
+      busy_cycles++;
+    end
+    scrub_req_ready = 0;
+    seq_running = 1;
+    @(negedge clk);
+    check(done_seen && !scrub_init_busy, "init done and idle");
+    count = 0;
+    expect_addr = first;
+    foreach (req_log[i]) begin
+      check(req_log[i].write && req_log[i].src == ARD_WSRC_ZERO && req_log[i].mask == '1, "init write");
+      check(req_log[i].laddr == expect_addr[27:0], "init writes in address order");
+      expect_addr += step;
+      count++;
+    end
+    check(count == ((last > first) ? (last - first + step - 1) / step : 0), "every line of the range written once");
+    $display("tb_ecc: %0d init writes", count);
+  endtask
+
+  // Scrub walk with answers from a random data path
+  task automatic scrub_case(input bit bl32, input [26:0] start, input [26:0] stop, input int interval,
+                            input int reads);
+    int step;
+    longint first;
+    longint last;
+    longint expect_addr;
+    int rd_seen;
+    int wb_expected;
+    int wb_dropped;
+    int last_rd_cycle;
+    reg [7:0] ce;
+    reg [7:0] ue;
+    reg stale;
+    int guard;
+    $display("tb_ecc: scrub %0s, lines 0x%0h to 0x%0h, interval %0d, %0d reads", bl32 ? "BL32" : "BL16",
+             start, stop, interval, reads);
+    csr_bl32 = bl32;
+    csr_scrub_start = start;
+    csr_scrub_end = stop;
+    csr_scrub_interval = interval;
+    step = bl32 ? 2 : 1;
+    first = start * 2;
+    last = stop * 2;
+    repeat (2) @(negedge clk);
+    req_log.delete();
+    csr_scrub_en = 1;
+    expect_addr = first;
+    rd_seen = 0;
+    wb_expected = 0;
+    wb_dropped = 0;
+    last_rd_cycle = -1000000;
+    guard = 0;
+    while (rd_seen < reads && guard < 200000) begin
+      // Wait for the read
+      while (req_log.size() == 0 && guard < 200000) begin
+        @(negedge clk);
+        scrub_req_ready = ($urandom % 2) == 0;
+        guard++;
+      end
+      if (req_log.size() == 0) break;
+      check(!req_log[0].write, "scrub starts with a read");
+      check(req_log[0].laddr == expect_addr[27:0], "scrub read address");
+      check(req_log[0].cycle - last_rd_cycle >= interval, "scrub interval kept");
+      last_rd_cycle = req_log[0].cycle;
+      void'(req_log.pop_front());
+      rd_seen++;
+      scrub_req_ready = 0;
+
+      // Other writes, some of them to the scrubbed line
+      stale = 0;
+      repeat ($urandom % 6) begin
+        @(negedge clk);
+        txq_wr_ins_valid = ($urandom % 2) == 0;
+        txq_wr_ins_laddr = ($urandom % 4 == 0) ? expect_addr[27:0] + (bl32 ? ($urandom % 2) : 0) : $urandom;
+        if (txq_wr_ins_valid && ((bl32 && txq_wr_ins_laddr[27:1] == expect_addr[27:1]) ||
+                                 txq_wr_ins_laddr == expect_addr[27:0])) stale = 1;
+      end
+      @(negedge clk);
+      txq_wr_ins_valid = 0;
+
+      // Decode result
+      ce = ($urandom % 3 == 0) ? $urandom : 8'd0;
+      ue = ($urandom % 4 == 0) ? $urandom : 8'd0;
+      if (!bl32) begin
+        ce[7:4] = 0;
+        ue[7:4] = 0;
+      end
+      dp_scrub_rd_done = 1;
+      dp_scrub_rd_ce = ce;
+      dp_scrub_rd_ue = ue;
+      @(negedge clk);
+      dp_scrub_rd_done = 0;
+      if ((ce & ~ue) != 0) begin
+        if (stale) wb_dropped++;
+        else wb_expected++;
+        repeat (3) begin
+          @(negedge clk);
+          scrub_req_ready = !stale && ($urandom % 2) == 0;
+        end
+        while (!stale && req_log.size() == 0 && guard < 200000) begin
+          @(negedge clk);
+          scrub_req_ready = ($urandom % 2) == 0;
+          guard++;
+        end
+        scrub_req_ready = 0;
+        if (!stale) begin
+          check(req_log.size() == 1 && req_log[0].write && req_log[0].src == ARD_WSRC_SCRUB &&
+                req_log[0].laddr == expect_addr[27:0] && req_log[0].mask == word_bytes(ce & ~ue),
+                "scrub write-back of the corrected words");
+          void'(req_log.pop_front());
+          check(scrub_wb_stale === 1'b0, "no stale flag without a write to the line");
+          // End the write-back, by its data fetch or a drop at insert
+          repeat ($urandom % 4) @(negedge clk);
+          if ($urandom % 4 == 0) txq_scrub_wb_drop = 1;
+          else dp_scrub_wb_done = 1;
+          @(negedge clk);
+          txq_scrub_wb_drop = 0;
+          dp_scrub_wb_done = 0;
+        end else begin
+          check(req_log.size() == 0 || !req_log[0].write, "no write-back after a newer write to the line");
+        end
+      end
+      expect_addr += step;
+      if (expect_addr >= last) expect_addr = first;
+    end
+    csr_scrub_en = 0;
+    repeat (interval + 10) @(negedge clk);
+    check(rd_seen == reads, "scrub reads seen");
+    $display("tb_ecc: %0d scrub reads, %0d write-backs, %0d dropped as stale", rd_seen, wb_expected, wb_dropped);
+  endtask
+
+  task automatic scrub_test;
+    csr_ecc_en = 1;
+    csr_bl32 = 1;
+    csr_scrub_en = 0;
+    csr_scrub_init = 0;
+    csr_scrub_start = 0;
+    csr_scrub_end = 0;
+    csr_scrub_interval = 0;
+    map_data_limit = 34'h0_0000_4000;
+    seq_running = 1;
+    scrub_req_ready = 0;
+    txq_wr_ins_valid = 0;
+    txq_wr_ins_laddr = 0;
+    dp_scrub_rd_done = 0;
+    dp_scrub_rd_ce = 0;
+    dp_scrub_rd_ue = 0;
+    dp_scrub_wb_done = 0;
+    txq_scrub_wb_drop = 0;
+    init_case(1, 27'd0, 27'd0, 34'h0_0000_4000);
+    init_case(0, 27'd5, 27'd69, 34'h0_0000_4000);
+    init_case(1, 27'h100, 27'h0, 34'h0_0000_6000);
+    init_case(1, 27'd40, 27'd40, 34'h0_0000_6000);
+    scrub_case(1, 27'd10, 27'd30, 0, 60);
+    scrub_case(0, 27'd3, 27'd9, 7, 40);
+    scrub_case(1, 27'd0, 27'd4, 25, 30);
+  endtask
+
+  // Stop a run that no longer makes progress: the cycle watchdog fails the test
+  int unsigned wd_limit = 200000;
+  initial begin
+    if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_ecc: cycle watchdog at %0d cycles", wd_limit);
+  end
+  always @(posedge clk) begin
+    if (cycle == wd_limit) begin
+      $display("tb_ecc: scrubber state %0d, request valid %b, %0d requests logged", u_scrub.scrub_state_q,
+               scrub_req_valid, req_log.size());
+      $display("0 passed, 1 failed");
+      $fatal(1, "tb_ecc: cycle watchdog expired after %0d cycles", wd_limit);
+    end
+  end
+  final $display("tb_ecc: %0d cycles", cycle);
 
 endmodule
