@@ -10,4 +10,5 @@ ard_ref_sva.sv
 ard_sch_sva.sv
 ard_seq_sva.sv
 ard_txq_sva.sv
+ard_ecc_sva.sv
 ard_ddrc_cover.sv

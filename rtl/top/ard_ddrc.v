@@ -125,11 +125,114 @@ module ard_ddrc (
   wire [ARD_TIM_BUS_W-1:0] csr_tim_act;
   wire csr_init_start;
   wire csr_quiesce_req;
+  wire csr_ecc_flush;
+  wire csr_scrub_en;
+  wire csr_scrub_init;
+  wire [26:0] csr_scrub_start;
+  wire [26:0] csr_scrub_end;
+  wire [23:0] csr_scrub_interval;
   wire [5:0] csr_mrw_count;
   wire [31:0] csr_mrw_entry;
 
+  // Inline ECC
+  wire ecc_flush_busy;
+  wire scrub_init_busy;
+  wire scrub_init_done;
+  wire txq_scrub_wb_drop;
+  wire ecc_ird_valid;
+  wire [ARD_TAG_W-1:0] ecc_ird_tag;
+  wire [ARD_LADDR_W-1:0] ecc_ird_laddr;
+  wire ecc_ird_eline;
+  wire [ARD_CLASS_W-1:0] ecc_ird_class;
+  wire ecc_ird_rsv;
+  wire qos_ird_ready;
+  wire ecc_iwr_valid;
+  wire [ARD_WSRC_W-1:0] ecc_iwr_src;
+  wire [ARD_WBL_W-1:0] ecc_iwr_buf;
+  wire [ARD_MASK_W-1:0] ecc_iwr_mask;
+  wire [ARD_LADDR_W-1:0] ecc_iwr_laddr;
+  wire ecc_iwr_eline;
+  wire [ARD_CLASS_W-1:0] ecc_iwr_class;
+  wire ecc_iwr_rsv;
+  wire qos_iwr_ready;
+  wire [ARD_LADDR_W-1:0] map_ird_laddr;
+  wire map_ird_rank;
+  wire [ARD_BANK_W-1:0] map_ird_bank;
+  wire [ARD_ROW_W-1:0] map_ird_row;
+  wire [ARD_COL_W-1:0] map_ird_col;
+  wire [ARD_LADDR_W-1:0] map_iwr_laddr;
+  wire map_iwr_rank;
+  wire [ARD_BANK_W-1:0] map_iwr_bank;
+  wire [ARD_ROW_W-1:0] map_iwr_row;
+  wire [ARD_COL_W-1:0] map_iwr_col;
+  wire txq_ecc_req_valid;
+  wire txq_ecc_req_wr;
+  wire [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
+  wire [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
+  wire txq_ecc_req_rt;
+  wire [ARD_PORT_W-1:0] txq_ecc_req_port;
+  wire ecc_rsp_valid;
+  wire ecc_rsp_wr;
+  wire [ARD_ECC_REQ_IDX_W-1:0] ecc_rsp_idx;
+  wire ecc_rsp_ok;
+  wire ecc_rsp_ready;
+  wire [ARD_ECC_LINE_W-1:0] ecc_rsp_line;
+  wire [ARD_ECC_LINES-1:0] ecc_line_full;
+  wire [ARD_WSRC_W-1:0] col_wsrc;
+  wire [7:0] col_poison;
+  wire [ARD_TAG_W-1:0] col_tag;
+  wire [ARD_RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
+  wire [ARD_WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
+  wire [ARD_WQ_N*8-1:0] txq_wq_poison;
+  wire [ARD_WBL_W-1:0] txq_rmw_wbl;
+  wire [ARD_MASK_W-1:0] txq_rmw_mask;
+  wire axi_wb_wr_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read-modify-write and the scrub write-back check are not connected in this release.
+  wire [4:0] dp_rmw_idx;
+  wire dp_wb_wr_valid;
+  wire [ARD_WBL_W-1:0] dp_wb_wr_line;
+  wire [ARD_BEAT_W-1:0] dp_wb_wr_beat;
+  wire [ARD_DATA_W-1:0] dp_wb_wr_data;
+  wire [ARD_STRB_W-1:0] dp_wb_wr_strb;
+  wire dp_rmw_done_valid;
+  wire [4:0] dp_rmw_done_idx;
+  wire [7:0] dp_rmw_done_poison;
+  wire scrub_wb_stale;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ecc_chk_valid;
+  wire [ARD_ECC_CHK_W-1:0] ecc_chk_data;
+  wire [ARD_LADDR_W-1:0] ecc_chk_laddr;
+  wire [ARD_PORT_W-1:0] ecc_chk_port;
+  wire dp_chk_pop;
+  wire dp_wchk_valid;
+  wire [ARD_BEAT_W-1:0] dp_wchk_beat;
+  wire dp_wchk_last;
+  wire [1:0] dp_wchk_en;
+  wire [15:0] dp_wchk_data;
+  wire dp_ecc_wb_rd_en;
+  wire [ARD_ECC_WB_W-1:0] dp_ecc_wb_rd_buf;
+  wire [ARD_BEAT_W-1:0] dp_ecc_wb_rd_beat;
+  wire [ARD_DATA_W-1:0] ecc_wb_rd_data;
+  wire dp_fill_valid;
+  wire [ARD_ECC_LINE_W-1:0] dp_fill_line;
+  wire [ARD_BEAT_W-1:0] dp_fill_beat;
+  wire [ARD_DATA_W-1:0] dp_fill_data;
+  wire dp_fill_err;
+  wire dp_scrub_rd_done;
+  wire [7:0] dp_scrub_rd_ce;
+  wire [7:0] dp_scrub_rd_ue;
+  wire dp_scrub_wb_done;
+  wire [1:0] dp_err_valid;
+  wire [1:0] dp_err_ue;
+  wire [15:0] dp_err_syndrome;
+  wire [28:0] dp_err_beat_addr;
+  wire [ARD_PORT_W-1:0] dp_err_port;
+  wire [1:0] dp_err_src;
+
   // Sequencer
   wire seq_running;
+  wire port_admit;
   wire seq_init_busy;
   wire seq_quiesced;
   wire seq_init_done;
@@ -174,6 +277,8 @@ module ard_ddrc (
   wire [ARD_NPORT-1:0] qos_wr_ready;
   wire qos_rd_ins_valid;
   wire [ARD_PORT_W-1:0] qos_rd_ins_port;
+  wire [ARD_TAG_KIND_W-1:0] qos_rd_ins_kind;
+  wire [ARD_WSRC_W-1:0] qos_wr_ins_src;
   wire [ARD_CLASS_W-1:0] qos_rd_ins_class;
   wire [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   wire [ARD_RANK_W-1:0] qos_rd_ins_rank;
@@ -203,6 +308,7 @@ module ard_ddrc (
   wire txq_rd_alloc_valid;
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
+  wire txq_rd_alloc_int;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -253,7 +359,10 @@ module ard_ddrc (
   wire [ARD_ROW_W-1:0] sch_col_row;
   wire [ARD_COL_W-1:0] sch_col_colad;
   wire sch_col_ap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The picker always sends the port kind, which the entry's own kind replaces.
   wire [ARD_TAG_W-1:0] sch_col_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ARD_WBL_W-1:0] sch_col_wbl;
   wire [ARD_MASK_W-1:0] sch_col_mask;
   wire [ARD_NRANK-1:0] sch_row_valid;
@@ -385,6 +494,21 @@ module ard_ddrc (
       .csr_freq_target (csr_freq_target),
       .csr_mrw_count   (csr_mrw_count),
       .csr_mrw_entry   (csr_mrw_entry),
+      .csr_scrub_en      (csr_scrub_en),
+      .csr_scrub_init    (csr_scrub_init),
+      .csr_scrub_start   (csr_scrub_start),
+      .csr_scrub_end     (csr_scrub_end),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ecc_flush     (csr_ecc_flush),
+      .scrub_init_busy   (scrub_init_busy),
+      .scrub_init_done   (scrub_init_done),
+      .ecc_flush_busy    (ecc_flush_busy),
+      .dp_err_valid      (dp_err_valid),
+      .dp_err_ue         (dp_err_ue),
+      .dp_err_syndrome   (dp_err_syndrome),
+      .dp_err_beat_addr  (dp_err_beat_addr),
+      .dp_err_port       (dp_err_port),
+      .dp_err_src        (dp_err_src),
       .seq_running     (seq_running),
       .seq_init_busy   (seq_init_busy),
       .seq_quiesced    (seq_quiesced),
@@ -440,6 +564,9 @@ module ard_ddrc (
       .seq_cmd_op     (seq_cmd_op)
   );
 
+  // Hold port accesses unsplit while memory initialization runs
+  assign port_admit = seq_running && !scrub_init_busy;
+
   // AXI ports, write buffer and return buffer
   ard_axi u_axi (
       .clk              (clk),
@@ -473,7 +600,7 @@ module ard_ddrc (
       .s_rdata          (s_rdata),
       .s_rresp          (s_rresp),
       .s_rlast          (s_rlast),
-      .seq_running      (seq_running),
+      .seq_running      (port_admit),
       .map_data_limit   (map_data_limit),
       .csr_bl32         (csr_bl32),
       .qos_rd_ready     (qos_rd_ready),
@@ -531,6 +658,20 @@ module ard_ddrc (
       .map_wr_bank   (map_wr_bank),
       .map_wr_row    (map_wr_row),
       .map_wr_col    (map_wr_col),
+      .ecc_ird_laddr (ecc_ird_laddr),
+      .ecc_iwr_laddr (ecc_iwr_laddr),
+      .ecc_ird_eline (ecc_ird_eline),
+      .ecc_iwr_eline (ecc_iwr_eline),
+      .map_ird_laddr (map_ird_laddr),
+      .map_ird_rank  (map_ird_rank),
+      .map_ird_bank  (map_ird_bank),
+      .map_ird_row   (map_ird_row),
+      .map_ird_col   (map_ird_col),
+      .map_iwr_laddr (map_iwr_laddr),
+      .map_iwr_rank  (map_iwr_rank),
+      .map_iwr_bank  (map_iwr_bank),
+      .map_iwr_row   (map_iwr_row),
+      .map_iwr_col   (map_iwr_col),
       .map_data_limit(map_data_limit)
   );
 
@@ -539,6 +680,32 @@ module ard_ddrc (
       .clk               (clk),
       .rst_n             (rst_core_n),
       .seq_running       (seq_running),
+      .csr_ecc_en        (csr_ecc_en),
+      .ecc_ird_valid     (ecc_ird_valid),
+      .ecc_ird_tag       (ecc_ird_tag),
+      .ecc_ird_class     (ecc_ird_class),
+      .ecc_ird_rsv       (ecc_ird_rsv),
+      .map_ird_laddr     (map_ird_laddr),
+      .map_ird_rank      (map_ird_rank),
+      .map_ird_bank      (map_ird_bank),
+      .map_ird_row       (map_ird_row),
+      .map_ird_col       (map_ird_col),
+      .ecc_iwr_valid     (ecc_iwr_valid),
+      .ecc_iwr_src       (ecc_iwr_src),
+      .ecc_iwr_buf       (ecc_iwr_buf),
+      .ecc_iwr_mask      (ecc_iwr_mask),
+      .ecc_iwr_class     (ecc_iwr_class),
+      .ecc_iwr_rsv       (ecc_iwr_rsv),
+      .map_iwr_laddr     (map_iwr_laddr),
+      .map_iwr_rank      (map_iwr_rank),
+      .map_iwr_bank      (map_iwr_bank),
+      .map_iwr_row       (map_iwr_row),
+      .map_iwr_col       (map_iwr_col),
+      .txq_rd_alloc_int  (txq_rd_alloc_int),
+      .qos_ird_ready     (qos_ird_ready),
+      .qos_iwr_ready     (qos_iwr_ready),
+      .qos_rd_ins_kind   (qos_rd_ins_kind),
+      .qos_wr_ins_src    (qos_wr_ins_src),
       .axi_rd_valid      (axi_rd_valid),
       .axi_rd_addr       (axi_rd_addr),
       .axi_rd_rbl        (axi_rd_rbl),
@@ -603,6 +770,26 @@ module ard_ddrc (
   ard_txq u_txq (
       .clk                (clk),
       .rst_n              (rst_core_n),
+      .csr_ecc_en         (csr_ecc_en),
+      .qos_rd_ins_kind    (qos_rd_ins_kind),
+      .qos_wr_ins_src     (qos_wr_ins_src),
+      .ecc_rsp_valid      (ecc_rsp_valid),
+      .ecc_rsp_wr         (ecc_rsp_wr),
+      .ecc_rsp_idx        (ecc_rsp_idx),
+      .ecc_rsp_ok         (ecc_rsp_ok),
+      .ecc_rsp_ready      (ecc_rsp_ready),
+      .ecc_rsp_line       (ecc_rsp_line),
+      .ecc_line_full      (ecc_line_full),
+      .txq_rd_alloc_int   (txq_rd_alloc_int),
+      .txq_ecc_req_valid  (txq_ecc_req_valid),
+      .txq_ecc_req_wr     (txq_ecc_req_wr),
+      .txq_ecc_req_idx    (txq_ecc_req_idx),
+      .txq_ecc_req_laddr  (txq_ecc_req_laddr),
+      .txq_ecc_req_rt     (txq_ecc_req_rt),
+      .txq_ecc_req_port   (txq_ecc_req_port),
+      .txq_rq_kind        (txq_rq_kind),
+      .txq_wq_src         (txq_wq_src),
+      .txq_wq_poison      (txq_wq_poison),
       .qos_rd_ins_valid   (qos_rd_ins_valid),
       .qos_rd_ins_port    (qos_rd_ins_port),
       .qos_rd_ins_class   (qos_rd_ins_class),
@@ -789,7 +976,7 @@ module ard_ddrc (
       .sch_col_row        (sch_col_row),
       .sch_col_colad      (sch_col_colad),
       .sch_col_ap         (sch_col_ap),
-      .sch_col_tag        (sch_col_tag),
+      .sch_col_tag        (col_tag),
       .sch_col_wbl        (sch_col_wbl),
       .sch_col_mask       (sch_col_mask),
       .sch_row_valid      (sch_row_valid),
@@ -906,6 +1093,98 @@ module ard_ddrc (
       .phy_rd_idle      (phy_rd_idle)
   );
 
+  // Inline ECC: check-byte cache, scrubber and internal requests
+  ard_ecc u_ecc (
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .csr_ecc_en         (csr_ecc_en),
+      .csr_bl32           (csr_bl32),
+      .csr_ecc_flush      (csr_ecc_flush),
+      .csr_scrub_en       (csr_scrub_en),
+      .csr_scrub_init     (csr_scrub_init),
+      .csr_scrub_start    (csr_scrub_start),
+      .csr_scrub_end      (csr_scrub_end),
+      .csr_scrub_interval (csr_scrub_interval),
+      .map_data_limit     (map_data_limit),
+      .seq_running        (seq_running),
+      .ecc_flush_busy     (ecc_flush_busy),
+      .scrub_init_busy    (scrub_init_busy),
+      .scrub_init_done    (scrub_init_done),
+      .txq_ecc_req_valid  (txq_ecc_req_valid),
+      .txq_ecc_req_wr     (txq_ecc_req_wr),
+      .txq_ecc_req_idx    (txq_ecc_req_idx),
+      .txq_ecc_req_laddr  (txq_ecc_req_laddr),
+      .txq_ecc_req_rt     (txq_ecc_req_rt),
+      .txq_ecc_req_port   (txq_ecc_req_port),
+      .ecc_rsp_valid      (ecc_rsp_valid),
+      .ecc_rsp_wr         (ecc_rsp_wr),
+      .ecc_rsp_idx        (ecc_rsp_idx),
+      .ecc_rsp_ok         (ecc_rsp_ok),
+      .ecc_rsp_ready      (ecc_rsp_ready),
+      .ecc_rsp_line       (ecc_rsp_line),
+      .ecc_line_full      (ecc_line_full),
+      .ecc_ird_valid      (ecc_ird_valid),
+      .ecc_ird_tag        (ecc_ird_tag),
+      .ecc_ird_laddr      (ecc_ird_laddr),
+      .ecc_ird_eline      (ecc_ird_eline),
+      .ecc_ird_class      (ecc_ird_class),
+      .ecc_ird_rsv        (ecc_ird_rsv),
+      .qos_ird_ready      (qos_ird_ready),
+      .ecc_iwr_valid      (ecc_iwr_valid),
+      .ecc_iwr_src        (ecc_iwr_src),
+      .ecc_iwr_buf        (ecc_iwr_buf),
+      .ecc_iwr_mask       (ecc_iwr_mask),
+      .ecc_iwr_laddr      (ecc_iwr_laddr),
+      .ecc_iwr_eline      (ecc_iwr_eline),
+      .ecc_iwr_class      (ecc_iwr_class),
+      .ecc_iwr_rsv        (ecc_iwr_rsv),
+      .qos_iwr_ready      (qos_iwr_ready),
+      .txq_wr_ins_valid   (qos_wr_ins_valid && txq_wr_ins_ready),
+      .txq_wr_ins_laddr   (qos_wr_ins_laddr),
+      .scrub_wb_stale     (scrub_wb_stale),
+      .txq_scrub_wb_drop  (txq_scrub_wb_drop),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr   (bnk_col_issue_wr),
+      .bnk_col_issue_idx  (bnk_col_issue_idx),
+      .bnk_wr_issue_valid (bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl   (bnk_wr_issue_wbl),
+      .col_wsrc           (col_wsrc),
+      .ecc_chk_valid      (ecc_chk_valid),
+      .ecc_chk_data       (ecc_chk_data),
+      .ecc_chk_laddr      (ecc_chk_laddr),
+      .ecc_chk_port       (ecc_chk_port),
+      .dp_chk_pop         (dp_chk_pop),
+      .dp_wchk_valid      (dp_wchk_valid),
+      .dp_wchk_beat       (dp_wchk_beat),
+      .dp_wchk_last       (dp_wchk_last),
+      .dp_wchk_en         (dp_wchk_en),
+      .dp_wchk_data       (dp_wchk_data),
+      .dp_ecc_wb_rd_en    (dp_ecc_wb_rd_en),
+      .dp_ecc_wb_rd_buf   (dp_ecc_wb_rd_buf),
+      .dp_ecc_wb_rd_beat  (dp_ecc_wb_rd_beat),
+      .ecc_wb_rd_data     (ecc_wb_rd_data),
+      .dp_fill_valid      (dp_fill_valid),
+      .dp_fill_line       (dp_fill_line),
+      .dp_fill_beat       (dp_fill_beat),
+      .dp_fill_data       (dp_fill_data),
+      .dp_fill_err        (dp_fill_err),
+      .dp_scrub_rd_done   (dp_scrub_rd_done),
+      .dp_scrub_rd_ce     (dp_scrub_rd_ce),
+      .dp_scrub_rd_ue     (dp_scrub_rd_ue),
+      .dp_scrub_wb_done   (dp_scrub_wb_done)
+  );
+
+  // Give the picked entry's tag kind, write source and poison to the slots and the data path
+  assign col_tag = {txq_rq_kind[sch_col_idx*ARD_TAG_KIND_W+:ARD_TAG_KIND_W], sch_col_tag[ARD_RBL_W-1:0]};
+  assign col_wsrc = txq_wq_src[sch_col_idx[ARD_WQ_W-1:0]*ARD_WSRC_W+:ARD_WSRC_W];
+  assign col_poison = txq_wq_poison[sch_col_idx[ARD_WQ_W-1:0]*8+:8];
+
+  // Hold the RMW ports idle until the queues and the write buffer take them
+  assign txq_scrub_wb_drop = 1'b0;
+  assign txq_rmw_wbl = {ARD_WBL_W{1'b0}};
+  assign txq_rmw_mask = {ARD_MASK_W{1'b0}};
+  assign axi_wb_wr_ready = 1'b0;
+
   // Write data fetch and read data routing
   ard_dp u_dp (
       .clk               (clk),
@@ -916,7 +1195,50 @@ module ard_ddrc (
       .bnk_wr_issue_valid(bnk_wr_issue_valid),
       .bnk_wr_issue_wbl  (bnk_wr_issue_wbl),
       .bnk_wr_issue_mask (bnk_wr_issue_mask),
+      .col_wsrc          (col_wsrc),
+      .col_poison        (col_poison),
       .axi_wb_rd_data    (axi_wb_rd_data),
+      .dp_ecc_wb_rd_en   (dp_ecc_wb_rd_en),
+      .dp_ecc_wb_rd_buf  (dp_ecc_wb_rd_buf),
+      .dp_ecc_wb_rd_beat (dp_ecc_wb_rd_beat),
+      .ecc_wb_rd_data    (ecc_wb_rd_data),
+      .dp_wchk_valid     (dp_wchk_valid),
+      .dp_wchk_beat      (dp_wchk_beat),
+      .dp_wchk_last      (dp_wchk_last),
+      .dp_wchk_en        (dp_wchk_en),
+      .dp_wchk_data      (dp_wchk_data),
+      .ecc_chk_valid     (ecc_chk_valid),
+      .ecc_chk_data      (ecc_chk_data),
+      .ecc_chk_laddr     (ecc_chk_laddr),
+      .ecc_chk_port      (ecc_chk_port),
+      .dp_chk_pop        (dp_chk_pop),
+      .dp_fill_valid     (dp_fill_valid),
+      .dp_fill_line      (dp_fill_line),
+      .dp_fill_beat      (dp_fill_beat),
+      .dp_fill_data      (dp_fill_data),
+      .dp_fill_err       (dp_fill_err),
+      .dp_scrub_rd_done  (dp_scrub_rd_done),
+      .dp_scrub_rd_ce    (dp_scrub_rd_ce),
+      .dp_scrub_rd_ue    (dp_scrub_rd_ue),
+      .dp_scrub_wb_done  (dp_scrub_wb_done),
+      .dp_rmw_idx        (dp_rmw_idx),
+      .txq_rmw_wbl       (txq_rmw_wbl),
+      .txq_rmw_mask      (txq_rmw_mask),
+      .dp_wb_wr_valid    (dp_wb_wr_valid),
+      .dp_wb_wr_line     (dp_wb_wr_line),
+      .dp_wb_wr_beat     (dp_wb_wr_beat),
+      .dp_wb_wr_data     (dp_wb_wr_data),
+      .dp_wb_wr_strb     (dp_wb_wr_strb),
+      .axi_wb_wr_ready   (axi_wb_wr_ready),
+      .dp_rmw_done_valid (dp_rmw_done_valid),
+      .dp_rmw_done_idx   (dp_rmw_done_idx),
+      .dp_rmw_done_poison     (dp_rmw_done_poison),
+      .dp_err_valid      (dp_err_valid),
+      .dp_err_ue         (dp_err_ue),
+      .dp_err_syndrome   (dp_err_syndrome),
+      .dp_err_beat_addr  (dp_err_beat_addr),
+      .dp_err_port       (dp_err_port),
+      .dp_err_src        (dp_err_src),
       .phy_rd_beat_valid (phy_rd_beat_valid),
       .phy_rd_beat_data  (phy_rd_beat_data),
       .phy_rd_beat_tag   (phy_rd_beat_tag),
