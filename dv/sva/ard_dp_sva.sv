@@ -15,7 +15,29 @@ module ard_dp_sva (
     input        dp_rb_wr_valid,
     input        sched_full,
     input        sched_head_due,
-    input        eng_busy
+    input        eng_busy,
+    // ECC paths
+    input        csr_ecc_en,
+    input        ecc_chk_valid,
+    input        dp_chk_pop,
+    input        phy_rd_beat_err,
+    input [ 1:0] phy_rd_beat_idx,
+    input        dp_rb_wr_err,
+    input        dp_ecc_wb_rd_en,
+    input        dp_scrub_buf_rd_en,
+    input        dp_wchk_valid,
+    input        dp_fill_valid,
+    input [ 1:0] dp_err_valid,
+    input        dp_int_valid,
+    input        dp_wb_wr_valid,
+    input        dp_rmw_done_valid,
+    input        dp_scrub_rd_done,
+    input        rmw_in_valid,
+    input [ 3:0] rmw_fifo_wr_ptr,
+    input [ 3:0] rmw_fifo_rd_ptr,
+    input        data_valid_s1,
+    input [ 1:0] data_src_s1,
+    input [15:0] dp_wr_mask
 );
 
   localparam DUE_W = 64;
@@ -81,6 +103,59 @@ module ard_dp_sva (
       phy_rd_beat_valid && (phy_rd_beat_tag[8:7] == 2'd0) |=> dp_rb_wr_valid)
   else $error("ard_dp: port read beat lost");
 
+  // ECC off leaves every ECC path idle
+  a_ecc_off_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !csr_ecc_en |-> !dp_chk_pop && !dp_fill_valid && !dp_wchk_valid && (dp_err_valid == 2'b00) &&
+      !dp_int_valid && !dp_ecc_wb_rd_en && !dp_scrub_buf_rd_en && !dp_scrub_rd_done && !dp_rmw_done_valid)
+  else $error("ard_dp: ECC path active with ECC off");
+
+  a_ecc_off_raw_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !csr_ecc_en && $past(!csr_ecc_en) && dp_rb_wr_valid |-> dp_rb_wr_err == $past(phy_rd_beat_err))
+  else $error("ard_dp: return error changed with ECC off");
+
+  // Check bytes come from a FIFO entry pushed at RD issue
+  a_chk_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_chk_pop |-> ecc_chk_valid)
+  else $error("ard_dp: check-byte FIFO popped while empty");
+
+  a_chk_pop_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_ecc_en && phy_rd_beat_valid |-> dp_chk_pop == (phy_rd_beat_idx == 2'd0))
+  else $error("ard_dp: check-byte pop not on beat 0");
+
+  // One write source read per cycle, each followed by its beat
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({dp_wb_rd_en, dp_ecc_wb_rd_en, dp_scrub_buf_rd_en}))
+  else $error("ard_dp: two write sources read in one cycle");
+
+  a_src_fetch_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ecc_wb_rd_en || dp_scrub_buf_rd_en |=> ##1 dp_wr_valid)
+  else $error("ard_dp: internal write beat not presented");
+
+  a_wchk_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wchk_valid |-> dp_wr_valid)
+  else $error("ard_dp: check bytes without a write beat");
+
+  // With ECC on a data word is written whole or not at all
+  a_ecc_word_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_valid_s1 && csr_ecc_en && (data_src_s1 != 2'd1) |=>
+      (dp_wr_mask[7:0] == 8'h00 || dp_wr_mask[7:0] == 8'hFF) &&
+      (dp_wr_mask[15:8] == 8'h00 || dp_wr_mask[15:8] == 8'hFF))
+  else $error("ard_dp: part of a word written with ECC on");
+
+  // The merge FIFO absorbs every fill beat
+  a_rmw_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_in_valid |-> !((rmw_fifo_wr_ptr[3] != rmw_fifo_rd_ptr[3]) && (rmw_fifo_wr_ptr[2:0] == rmw_fifo_rd_ptr[2:0])))
+  else $error("ard_dp: RMW merge FIFO overflow");
+
+  a_rmw_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_rmw_done_valid |-> $past(dp_wb_wr_valid))
+  else $error("ard_dp: RMW reported before its last beat was written");
+
   a_rb_only_port_beat :
   assert property (@(posedge clk) disable iff (!rst_n) dp_rb_wr_valid |-> $past(
       phy_rd_beat_valid && (phy_rd_beat_tag[8:7] == 2'd0)
@@ -104,5 +179,26 @@ bind ard_dp ard_dp_sva u_dp_sva (
     .dp_rb_wr_valid    (dp_rb_wr_valid),
     .sched_full        (u_wr.sched_full),
     .sched_head_due    (u_wr.sched_head_due),
-    .eng_busy          (u_wr.eng_busy_q)
+    .eng_busy          (u_wr.eng_busy_q),
+    .csr_ecc_en        (csr_ecc_en),
+    .ecc_chk_valid     (ecc_chk_valid),
+    .dp_chk_pop        (dp_chk_pop),
+    .phy_rd_beat_err   (phy_rd_beat_err),
+    .phy_rd_beat_idx   (phy_rd_beat_idx),
+    .dp_rb_wr_err      (dp_rb_wr_err),
+    .dp_ecc_wb_rd_en   (dp_ecc_wb_rd_en),
+    .dp_scrub_buf_rd_en(dp_scrub_buf_rd_en),
+    .dp_wchk_valid     (dp_wchk_valid),
+    .dp_fill_valid     (dp_fill_valid),
+    .dp_err_valid      (dp_err_valid),
+    .dp_int_valid      (dp_int_valid),
+    .dp_wb_wr_valid    (dp_wb_wr_valid),
+    .dp_rmw_done_valid (dp_rmw_done_valid),
+    .dp_scrub_rd_done  (dp_scrub_rd_done),
+    .rmw_in_valid      (u_rmw.rmw_in_valid),
+    .rmw_fifo_wr_ptr   (u_rmw.mfifo_wr_ptr_q),
+    .rmw_fifo_rd_ptr   (u_rmw.mfifo_rd_ptr_q),
+    .data_valid_s1     (u_wr.data_valid_s1),
+    .data_src_s1       (u_wr.data_src_s1),
+    .dp_wr_mask        (dp_wr_mask)
 );

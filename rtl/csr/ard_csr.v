@@ -23,6 +23,22 @@ module ard_csr (
     output reg [  4:0] csr_row_bits,
     output reg         csr_ref_per_bank,
     output reg [ 26:0] csr_ecc_base,
+    // ECC scrubber and error log
+    output             csr_scrub_en,
+    output             csr_scrub_init,
+    output     [ 26:0] csr_scrub_start,
+    output     [ 26:0] csr_scrub_end,
+    output     [ 23:0] csr_scrub_interval,
+    output reg         csr_ecc_flush,
+    input              scrub_init_busy,
+    input              scrub_init_done,
+    input              ecc_flush_busy,
+    input      [  1:0] dp_err_valid,
+    input      [  1:0] dp_err_ue,
+    input      [ 15:0] dp_err_syndrome,
+    input      [ 28:0] dp_err_beat_addr,
+    input      [  2:0] dp_err_port,
+    input      [  1:0] dp_err_src,
     // Run-time settings
     output reg [  1:0] csr_page_policy,
     output reg [ 15:0] csr_page_timer,
@@ -95,7 +111,8 @@ module ard_csr (
   localparam [7:0] QOS_DEPTH_RESET = 8'd16;
 
   // Implemented interrupt sources
-  localparam [31:0] INT_BITS = (32'd1 << ARD_INT_PHY_FAULT) | (32'd1 << ARD_INT_INIT_DONE);
+  localparam [31:0] INT_BITS = (32'd1 << ARD_INT_PHY_FAULT) | (32'd1 << ARD_INT_ECC_CE) |
+      (32'd1 << ARD_INT_ECC_UE) | (32'd1 << ARD_INT_INIT_DONE);
 
   integer port_idx;
 
@@ -125,6 +142,9 @@ module ard_csr (
   // Sub-block read ports
   wire [15:0] tset_rd_data;
   wire [31:0] mrw_rd_data;
+  wire [31:0] ecc_rd_data;
+  wire ecc_int_ce;
+  wire ecc_int_ue;
   wire [31:0] cnt_total_lo;
   wire [31:0] cnt_total_hi_snap;
   wire [31:0] cnt_rd_data;
@@ -248,6 +268,7 @@ module ard_csr (
       GRP_QOS: apb_rd_word = reg_qos;
       GRP_TSET0, GRP_TSET1, GRP_TSET2: apb_rd_word = {16'd0, tset_rd_data};
       GRP_MRW: apb_rd_word = mrw_rd_data;
+      GRP_ECC: apb_rd_word = ecc_rd_data;
       GRP_CNT: begin
         case (apb_word_addr)
           ARD_REG_CNT_CTRL: apb_rd_word = {30'd0, cnt_freeze_q, 1'b0};
@@ -284,14 +305,17 @@ module ard_csr (
     if (!rst_n) begin
       csr_init_start  <= 1'b0;
       csr_freq_start  <= 1'b0;
+      csr_ecc_flush   <= 1'b0;
       csr_quiesce_req <= 1'b0;
       csr_freq_target <= 2'd0;
     end else begin
       csr_init_start <= 1'b0;
       csr_freq_start <= 1'b0;
+      csr_ecc_flush  <= 1'b0;
       if (apb_write && (paddr == ARD_REG_CTRL)) begin
         csr_init_start <= pwdata[ARD_CTRL_INIT_START] && pstrb[0];
         csr_freq_start <= pwdata[ARD_CTRL_FREQ_START] && pstrb[0];
+        csr_ecc_flush  <= pwdata[ARD_CTRL_ECC_FLUSH] && pstrb[1];
         if (pstrb[0]) begin
           csr_quiesce_req <= pwdata[ARD_CTRL_QUIESCE];
           csr_freq_target <= pwdata[ARD_CTRL_FREQ_TARGET_LSB+:2];
@@ -423,6 +447,8 @@ module ard_csr (
       int_status_q <= ((apb_write && (paddr == ARD_REG_INT_STATUS)) ?
                        (int_status_q & ~(pwdata & apb_bits)) : int_status_q) |
           ({31'd0, phy_fault} << ARD_INT_PHY_FAULT) |
+          ({31'd0, ecc_int_ce} << ARD_INT_ECC_CE) |
+          ({31'd0, ecc_int_ue} << ARD_INT_ECC_UE) |
           ({31'd0, seq_init_done} << ARD_INT_INIT_DONE);
     end
   end
@@ -497,6 +523,34 @@ module ard_csr (
       .mrw_rd_data  (mrw_rd_data),
       .seq_mrw_idx  (seq_mrw_idx),
       .csr_mrw_entry(csr_mrw_entry)
+  );
+
+  // ECC, scrub and error log
+  ard_csr_ecc u_ecc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ecc_wr_en         (apb_write && (apb_group == GRP_ECC)),
+      .ecc_wr_word       (apb_word[2:0]),
+      .ecc_wr_data       (pwdata),
+      .ecc_wr_strb       (pstrb),
+      .ecc_rd_word       (apb_word[2:0]),
+      .ecc_rd_data       (ecc_rd_data),
+      .csr_scrub_en      (csr_scrub_en),
+      .csr_scrub_init    (csr_scrub_init),
+      .csr_scrub_start   (csr_scrub_start),
+      .csr_scrub_end     (csr_scrub_end),
+      .csr_scrub_interval(csr_scrub_interval),
+      .scrub_init_busy   (scrub_init_busy),
+      .scrub_init_done   (scrub_init_done),
+      .ecc_flush_busy    (ecc_flush_busy),
+      .dp_err_valid      (dp_err_valid),
+      .dp_err_ue         (dp_err_ue),
+      .dp_err_syndrome   (dp_err_syndrome),
+      .dp_err_beat_addr  (dp_err_beat_addr),
+      .dp_err_port       (dp_err_port),
+      .dp_err_src        (dp_err_src),
+      .ecc_int_ce        (ecc_int_ce),
+      .ecc_int_ue        (ecc_int_ue)
   );
 
   // Counters

@@ -2,3 +2,5 @@ ard_csr.v
 ard_csr_tset.v
 ard_csr_mrw.v
 ard_csr_cnt.v
+ard_csr_ecc.v
+../ecc/ard_ecc_log.v

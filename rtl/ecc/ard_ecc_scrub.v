@@ -67,6 +67,7 @@ module ard_ecc_scrub (
   wire scrub_empty;
   wire scrub_req_take;
   wire scrub_snoop_hit;
+  wire [WORDS-1:0] scrub_fix_all;
   wire [WORDS-1:0] scrub_fix;
   wire [ARD_MASK_W-1:0] scrub_fix_bytes;
 
@@ -89,8 +90,12 @@ module ard_ecc_scrub (
   assign scrub_empty = ({1'b0, scrub_first_q} >= scrub_end_q);
   assign scrub_req_take = scrub_req_valid && scrub_req_ready;
 
-  // Words to write back: corrected and not uncorrectable
-  assign scrub_fix = dp_scrub_rd_ce & ~dp_scrub_rd_ue;
+  // Words to write back: corrected and not uncorrectable. One word of a fully corrected access is
+  // left to the next pass, so the write-back is always a masked write that ard_dp can still turn
+  // into a write of no bytes when a newer write reaches the line after this request.
+  assign scrub_fix_all = dp_scrub_rd_ce & ~dp_scrub_rd_ue;
+  assign scrub_fix = (csr_bl32 ? &scrub_fix_all : &scrub_fix_all[3:0]) ?
+      (scrub_fix_all & (csr_bl32 ? 8'h7F : 8'hF7)) : scrub_fix_all;
 
   generate
     for (word_idx = 0; word_idx < WORDS; word_idx = word_idx + 1) begin : g_fix

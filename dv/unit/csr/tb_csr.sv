@@ -20,6 +20,8 @@ module tb_csr;
   localparam K_COUNT = 8;
   localparam K_ZERO = 9;
   localparam K_MRR = 10;
+  localparam K_ECCCTRL = 11;
+  localparam K_ERRLOG = 12;
 
   reg clk;
   reg rst_n;
@@ -42,6 +44,21 @@ module tb_csr;
   wire [4:0] csr_row_bits;
   wire csr_ref_per_bank;
   wire [26:0] csr_ecc_base;
+  wire csr_scrub_en;
+  wire csr_scrub_init;
+  wire [26:0] csr_scrub_start;
+  wire [26:0] csr_scrub_end;
+  wire [23:0] csr_scrub_interval;
+  wire csr_ecc_flush;
+  reg scrub_init_busy;
+  reg scrub_init_done;
+  reg ecc_flush_busy;
+  reg [1:0] dp_err_valid;
+  reg [1:0] dp_err_ue;
+  reg [15:0] dp_err_syndrome;
+  reg [28:0] dp_err_beat_addr;
+  reg [2:0] dp_err_port;
+  reg [1:0] dp_err_src;
   wire [1:0] csr_page_policy;
   wire [15:0] csr_page_timer;
   wire [5:0] csr_wr_hi;
@@ -101,6 +118,21 @@ module tb_csr;
       .csr_row_bits    (csr_row_bits),
       .csr_ref_per_bank(csr_ref_per_bank),
       .csr_ecc_base    (csr_ecc_base),
+      .csr_scrub_en      (csr_scrub_en),
+      .csr_scrub_init    (csr_scrub_init),
+      .csr_scrub_start   (csr_scrub_start),
+      .csr_scrub_end     (csr_scrub_end),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ecc_flush     (csr_ecc_flush),
+      .scrub_init_busy   (scrub_init_busy),
+      .scrub_init_done   (scrub_init_done),
+      .ecc_flush_busy    (ecc_flush_busy),
+      .dp_err_valid      (dp_err_valid),
+      .dp_err_ue         (dp_err_ue),
+      .dp_err_syndrome   (dp_err_syndrome),
+      .dp_err_beat_addr  (dp_err_beat_addr),
+      .dp_err_port       (dp_err_port),
+      .dp_err_src        (dp_err_src),
       .csr_page_policy (csr_page_policy),
       .csr_page_timer  (csr_page_timer),
       .csr_wr_hi       (csr_wr_hi),
@@ -181,6 +213,16 @@ module tb_csr;
   reg model_mrr_valid;
   reg count_known;
   reg [7:0] model_mrr_data;
+  reg model_init_done;
+  reg model_log_valid;
+  reg model_log_overflow;
+  reg [29:0] model_log_addr;
+  reg [7:0] model_log_syn;
+  reg model_log_ue;
+  reg [2:0] model_log_port;
+  reg [1:0] model_log_src;
+  reg [31:0] model_ce_count;
+  reg [31:0] model_ue_count;
 
   // Test plan's timing set per field: 575, 400 and 200 MHz
   function automatic [15:0] tset_reset(input integer set, input integer field);
@@ -361,8 +403,8 @@ module tb_csr;
     model_define(ARD_REG_PWR, K_RW, 0, 32'hFFFF_FFFF);
     model_define(ARD_REG_AGE, K_RW, ARD_AGE_RESET, 32'h0000_0FFF);
     model_define(ARD_REG_SEQ, K_RW, 0, 32'h0000_003F);
-    model_define(ARD_REG_INT_STATUS, K_W1C, 0, 32'h0000_0009);
-    model_define(ARD_REG_INT_ENABLE, K_RW, 0, 32'h0000_0009);
+    model_define(ARD_REG_INT_STATUS, K_W1C, 0, 32'h0000_000F);
+    model_define(ARD_REG_INT_ENABLE, K_RW, 0, 32'h0000_000F);
     model_define(ARD_REG_MRR_DATA, K_MRR, 0, 0);
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       model_define(ARD_REG_QOS_BASE + port * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, K_RW, 0,
@@ -381,9 +423,24 @@ module tb_csr;
     for (field = 0; field < ARD_MRW_N; field = field + 1) begin
       model_define(ARD_REG_MRW_BASE + field * 4, K_RW, 0, 32'hFFFF_FF07);
     end
-    for (field = 0; field < 8; field = field + 1) begin
-      model_define(ARD_REG_ECC_CTRL + field * 4, K_ZERO, 0, 0);
-    end
+    model_define(ARD_REG_ECC_CTRL, K_ECCCTRL, 0, 32'h0000_0001);
+    model_define(ARD_REG_SCRUB_START, K_RW, 0, 32'h07FF_FFFF);
+    model_define(ARD_REG_SCRUB_END, K_RW, 0, 32'h07FF_FFFF);
+    model_define(ARD_REG_SCRUB_RATE, K_RW, ARD_SCRUB_RATE_RESET, 32'h00FF_FFFF);
+    model_define(ARD_REG_ERR_ADDR, K_ERRLOG, 0, 0);
+    model_define(ARD_REG_ERR_INFO, K_ERRLOG, 0, 0);
+    model_define(ARD_REG_ERR_CE_COUNT, K_ERRLOG, 0, 0);
+    model_define(ARD_REG_ERR_UE_COUNT, K_ERRLOG, 0, 0);
+    model_init_done = 1'b0;
+    model_log_valid = 1'b0;
+    model_log_overflow = 1'b0;
+    model_log_addr = 0;
+    model_log_syn = 0;
+    model_log_ue = 0;
+    model_log_port = 0;
+    model_log_src = 0;
+    model_ce_count = 0;
+    model_ue_count = 0;
     model_define(ARD_REG_CNT_CTRL, K_CNTCTRL, 0, 32'h0000_0002);
     for (field = 1; field < 24; field = field + 1) begin
       model_define(ARD_REG_CNT_CTRL + field * 4, K_ZERO, 0, 0);
@@ -415,6 +472,23 @@ module tb_csr;
             (txq_wq_empty << ARD_STATUS_WQ_EMPTY);
       end
       K_MRR: model_read = {23'd0, model_mrr_valid, model_mrr_data};
+      K_ECCCTRL: begin
+        model_read = model_value[word] | (scrub_init_busy << ARD_ECC_CTRL_INIT_BUSY) |
+            (model_init_done << ARD_ECC_CTRL_INIT_DONE) | (ecc_flush_busy << ARD_ECC_CTRL_FLUSH_BUSY);
+      end
+      K_ERRLOG: begin
+        case (addr)
+          ARD_REG_ERR_ADDR: model_read = {2'd0, model_log_addr};
+          ARD_REG_ERR_INFO: begin
+            model_read = (model_log_valid << ARD_ERR_INFO_VALID) |
+                (model_log_overflow << ARD_ERR_INFO_OVERFLOW) |
+                (model_log_syn << ARD_ERR_INFO_SYNDROME_LSB) | (model_log_ue << ARD_ERR_INFO_UE) |
+                (model_log_src << ARD_ERR_INFO_SOURCE_LSB) | (model_log_port << ARD_ERR_INFO_PORT_LSB);
+          end
+          ARD_REG_ERR_CE_COUNT: model_read = model_ce_count;
+          default: model_read = model_ue_count;
+        endcase
+      end
       K_ZERO, K_UNDEF: model_read = 32'd0;
       default: model_read = model_value[word];
     endcase
@@ -427,7 +501,7 @@ module tb_csr;
     word = addr >> 2;
     bits = strobe_bits(strb) & model_rw_bits[word];
     case (model_kind[word])
-      K_RW, K_STATIC, K_CTRL, K_CNTCTRL: begin
+      K_RW, K_STATIC, K_CTRL, K_CNTCTRL, K_ECCCTRL: begin
         model_value[word] = (model_value[word] & ~bits) | (data & bits);
       end
       K_W1C:   model_value[word] = model_value[word] & ~(data & strobe_bits(strb));
@@ -436,6 +510,19 @@ module tb_csr;
     if (addr == ARD_REG_CTRL && strb[0] && data[ARD_CTRL_INIT_START]) begin
       model_phy_fault = 1'b0;
       model_mrr_valid = 1'b0;
+    end
+    if (addr == ARD_REG_CTRL && strb[1] && data[ARD_CTRL_ECC_FLUSH]) model_flush_pulses++;
+    if (addr == ARD_REG_ECC_CTRL && strb[0] && data[ARD_ECC_CTRL_INIT_START]) begin
+      model_init_done = 1'b0;
+      model_init_pulses++;
+    end
+    if (addr == ARD_REG_ECC_CTRL && strb[0] && data[ARD_ECC_CTRL_CNT_CLEAR]) begin
+      model_ce_count = 0;
+      model_ue_count = 0;
+    end
+    if (addr == ARD_REG_ERR_INFO && strb[3] && data[ARD_ERR_INFO_VALID]) begin
+      model_log_valid = 1'b0;
+      model_log_overflow = 1'b0;
     end
   endtask
 
@@ -498,6 +585,11 @@ module tb_csr;
               csr_ref_per_bank === word[ARD_CFG_REF_PER_BANK],
         "CFG outputs");
     check(csr_ecc_base === model_value[ARD_REG_ECC_BASE>>2][26:0], "ECC_BASE output");
+    check(csr_scrub_en === model_value[ARD_REG_ECC_CTRL>>2][ARD_ECC_CTRL_SCRUB_EN] &&
+              csr_scrub_start === model_value[ARD_REG_SCRUB_START>>2][26:0] &&
+              csr_scrub_end === model_value[ARD_REG_SCRUB_END>>2][26:0] &&
+              csr_scrub_interval === model_value[ARD_REG_SCRUB_RATE>>2][23:0],
+          "scrub outputs");
     word = model_value[ARD_REG_PAGE>>2];
     check(
         csr_page_policy === word[ARD_PAGE_POLICY_LSB+:2] && csr_page_timer === word[ARD_PAGE_TIMER_LSB+:16],
@@ -580,6 +672,49 @@ module tb_csr;
   // Pulse monitors
   integer init_pulses;
   integer freq_pulses;
+  integer flush_pulses = 0;
+  integer scrub_init_pulses = 0;
+  integer model_flush_pulses = 0;
+  integer model_init_pulses = 0;
+  always @(posedge clk) begin
+    if (rst_n && csr_ecc_flush) flush_pulses <= flush_pulses + 1;
+    if (rst_n && csr_scrub_init) scrub_init_pulses <= scrub_init_pulses + 1;
+  end
+
+  // One cycle of decode events, applied to the log model
+  task automatic err_event(input [1:0] valid, input [1:0] ue);
+    @(negedge clk);
+    dp_err_valid = valid;
+    dp_err_ue = ue;
+    dp_err_syndrome = $urandom;
+    dp_err_beat_addr = {$urandom};
+    dp_err_port = $urandom;
+    dp_err_src = $urandom % 3;
+    for (int k = 0; k < 2; k++) begin
+      if (valid[k]) begin
+        if (ue[k]) begin
+          model_ue_count = model_ue_count + 1;
+          model_value[ARD_REG_INT_STATUS>>2][ARD_INT_ECC_UE] = 1'b1;
+        end else begin
+          model_ce_count = model_ce_count + 1;
+          model_value[ARD_REG_INT_STATUS>>2][ARD_INT_ECC_CE] = 1'b1;
+        end
+        if (!model_log_valid) begin
+          model_log_valid = 1'b1;
+          model_log_addr = {dp_err_beat_addr, k[0]};
+          model_log_syn = dp_err_syndrome[k*8+:8];
+          model_log_ue = ue[k];
+          model_log_port = dp_err_port;
+          model_log_src = dp_err_src;
+        end else begin
+          model_log_overflow = 1'b1;
+        end
+      end
+    end
+    @(negedge clk);
+    dp_err_valid = 2'b00;
+    repeat (2) @(negedge clk);
+  endtask
   reg init_seen_q;
   always @(posedge clk) begin
     if (rst_n && csr_init_start) init_pulses <= init_pulses + 1;
@@ -654,6 +789,15 @@ module tb_csr;
     txq_wq_empty = 1;
     phy_wr_valid = 0;
     dp_rd_cycle = 0;
+    scrub_init_busy = 0;
+    scrub_init_done = 0;
+    ecc_flush_busy = 0;
+    dp_err_valid = 0;
+    dp_err_ue = 0;
+    dp_err_syndrome = 0;
+    dp_err_beat_addr = 0;
+    dp_err_port = 0;
+    dp_err_src = 0;
     rst_n = 0;
     model_reset();
 
@@ -820,6 +964,63 @@ module tb_csr;
       check(csr_mrw_entry === model_value[(ARD_REG_MRW_BASE+field*4)>>2],
             "table entry at sequencer index");
     end
+
+    // ECC status, log, counters and interrupts
+    $display("tb_csr: ECC registers and error log");
+    for (iter = 0; iter < 8; iter = iter + 1) begin
+      {scrub_init_busy, ecc_flush_busy} = iter[1:0];
+      reg_read_check(ARD_REG_ECC_CTRL);
+    end
+    scrub_init_busy = 1'b0;
+    ecc_flush_busy = 1'b0;
+    @(negedge clk);
+    scrub_init_done = 1'b1;
+    @(negedge clk);
+    scrub_init_done = 1'b0;
+    model_init_done = 1'b1;
+    reg_read_check(ARD_REG_ECC_CTRL);
+    reg_write(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_INIT_START, 4'h1, 1'b0);
+    reg_read_check(ARD_REG_ECC_CTRL);
+    reg_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF, 1'b0);
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    reg_write(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, 1'b0);
+    reg_write(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, 1'b0);
+    for (iter = 0; iter < 60; iter = iter + 1) begin
+      err_event($urandom, $urandom);
+      if (iter % 5 == 0) begin
+        reg_read_check(ARD_REG_ERR_ADDR);
+        reg_read_check(ARD_REG_ERR_INFO);
+        reg_read_check(ARD_REG_ERR_CE_COUNT);
+        reg_read_check(ARD_REG_ERR_UE_COUNT);
+        reg_read_check(ARD_REG_INT_STATUS);
+      end
+      // Rearm with the wrong byte strobe first, which keeps the log
+      if (iter % 7 == 3) reg_write(ARD_REG_ERR_INFO, 32'hFFFF_FFFF, 4'h7, 1'b0);
+      if (iter % 7 == 6) reg_write(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, 1'b0);
+      if (iter % 23 == 22) reg_write(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, 1'b0);
+      if (iter % 11 == 10) reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_ECC_CE, 4'hF, 1'b0);
+    end
+    reg_read_check(ARD_REG_ERR_ADDR);
+    reg_read_check(ARD_REG_ERR_INFO);
+    reg_read_check(ARD_REG_ERR_CE_COUNT);
+    reg_read_check(ARD_REG_ERR_UE_COUNT);
+    reg_read_check(ARD_REG_INT_STATUS);
+    reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_ECC_UE, 4'hF, 1'b0);
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    err_event(2'b01, 2'b00);
+    check_outputs();
+    check(irq === 1'b0, "corrected error masked");
+    err_event(2'b10, 2'b10);
+    check_outputs();
+    check(irq === 1'b1, "uncorrectable error raises irq");
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    reg_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_ECC_FLUSH, 4'h2, 1'b0);
+    reg_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_ECC_FLUSH, 4'h1, 1'b0);
+    repeat (2) @(negedge clk);
+    check(flush_pulses == model_flush_pulses, "one flush pulse per CTRL.ECC_FLUSH write");
+    check(scrub_init_pulses == model_init_pulses, "one init pulse per ECC_CTRL.INIT_START write");
+    check(model_flush_pulses > 0 && model_init_pulses > 0, "flush and init pulses exercised");
+    check_outputs();
 
     // Counters
     $display("tb_csr: counters");

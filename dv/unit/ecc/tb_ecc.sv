@@ -505,6 +505,7 @@ module tb_ecc;
     int last_rd_cycle;
     reg [7:0] ce;
     reg [7:0] ue;
+    reg [7:0] fix;
     reg stale;
     int guard;
     $display("tb_ecc: scrub %0s, lines 0x%0h to 0x%0h, interval %0d, %0d reads", bl32 ? "BL32" : "BL16",
@@ -555,7 +556,8 @@ module tb_ecc;
 
       // Decode result
       ce = ($urandom % 3 == 0) ? $urandom : 8'd0;
-      ue = ($urandom % 4 == 0) ? $urandom : 8'd0;
+      if ($urandom % 8 == 0) ce = 8'hFF;
+      ue = ($urandom % 4 == 0 && ce != 8'hFF) ? $urandom : 8'd0;
       if (!bl32) begin
         ce[7:4] = 0;
         ue[7:4] = 0;
@@ -565,6 +567,9 @@ module tb_ecc;
       dp_scrub_rd_ue = ue;
       @(negedge clk);
       dp_scrub_rd_done = 0;
+      // A fully corrected access leaves its top word to the next pass
+      fix = ce & ~ue;
+      if (fix == (bl32 ? 8'hFF : 8'h0F)) fix[bl32 ? 7 : 3] = 1'b0;
       if ((ce & ~ue) != 0) begin
         if (stale) wb_dropped++;
         else wb_expected++;
@@ -580,7 +585,7 @@ module tb_ecc;
         scrub_req_ready = 0;
         if (!stale) begin
           check(req_log.size() == 1 && req_log[0].write && req_log[0].src == ARD_WSRC_SCRUB &&
-                req_log[0].laddr == expect_addr[27:0] && req_log[0].mask == word_bytes(ce & ~ue),
+                req_log[0].laddr == expect_addr[27:0] && req_log[0].mask == word_bytes(fix),
                 "scrub write-back of the corrected words");
           void'(req_log.pop_front());
           check(scrub_wb_stale === 1'b0, "no stale flag without a write to the line");
