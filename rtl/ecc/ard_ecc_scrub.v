@@ -155,7 +155,7 @@ module ard_ecc_scrub (
           if (scrub_init_pending_q) begin
             scrub_init_pending_q <= 1'b0;
             scrub_laddr_q        <= scrub_first_q;
-            if (scrub_empty) begin
+            if (scrub_empty || !csr_ecc_en) begin
               scrub_init_busy <= 1'b0;
               scrub_init_done <= 1'b1;
             end else begin

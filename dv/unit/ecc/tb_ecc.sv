@@ -488,7 +488,8 @@ module tb_ecc;
       expect_addr += step;
       count++;
     end
-    check(count == ((last > first) ? (last - first + step - 1) / step : 0), "every line of the range written once");
+    check(count == ((last > first && csr_ecc_en) ? (last - first + step - 1) / step : 0),
+          "every line of the range written once, none with ECC off");
     $display("tb_ecc: %0d init writes", count);
   endtask
 
@@ -631,9 +632,30 @@ module tb_ecc;
     init_case(0, 27'd5, 27'd69, 34'h0_0000_4000);
     init_case(1, 27'h100, 27'h0, 34'h0_0000_6000);
     init_case(1, 27'd40, 27'd40, 34'h0_0000_6000);
+    csr_ecc_en = 0;
+    init_case(1, 27'd0, 27'd16, 34'h0_0000_6000);
+    csr_ecc_en = 1;
     scrub_case(1, 27'd10, 27'd30, 0, 60);
     scrub_case(0, 27'd3, 27'd9, 7, 40);
     scrub_case(1, 27'd0, 27'd4, 25, 30);
+
+    // Nothing is read with ECC off or while the controller is not running
+    $display("tb_ecc: scrub idle with ECC off or traffic stopped");
+    req_log.delete();
+    csr_scrub_interval = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      csr_ecc_en = pass == 1;
+      seq_running = pass == 0;
+      csr_scrub_en = 1;
+      scrub_req_ready = 1;
+      repeat (200) @(negedge clk);
+      check(req_log.size() == 0, "no scrub request");
+      csr_scrub_en = 0;
+      scrub_req_ready = 0;
+      repeat (2) @(negedge clk);
+    end
+    csr_ecc_en = 1;
+    seq_running = 1;
   endtask
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
