@@ -188,7 +188,7 @@ module ard_ddrc (
   wire [ARD_MASK_W-1:0] txq_rmw_mask;
   wire axi_wb_wr_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read-modify-write and the scrub write-back check are not connected in this release.
+  // Read-modify-write is not connected in this release.
   wire [4:0] dp_rmw_idx;
   wire dp_wb_wr_valid;
   wire [ARD_WBL_W-1:0] dp_wb_wr_line;
@@ -198,8 +198,8 @@ module ard_ddrc (
   wire dp_rmw_done_valid;
   wire [4:0] dp_rmw_done_idx;
   wire [7:0] dp_rmw_done_poison;
-  wire scrub_wb_stale;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire scrub_wb_stale;
   wire ecc_chk_valid;
   wire [ARD_ECC_CHK_W-1:0] ecc_chk_data;
   wire [ARD_LADDR_W-1:0] ecc_chk_laddr;
@@ -1221,6 +1221,7 @@ module ard_ddrc (
       .dp_scrub_rd_ce    (dp_scrub_rd_ce),
       .dp_scrub_rd_ue    (dp_scrub_rd_ue),
       .dp_scrub_wb_done  (dp_scrub_wb_done),
+      .scrub_wb_stale    (scrub_wb_stale),
       .dp_rmw_idx        (dp_rmw_idx),
       .txq_rmw_wbl       (txq_rmw_wbl),
       .txq_rmw_mask      (txq_rmw_mask),
