@@ -244,6 +244,11 @@ module ard_ecc_cache (
   reg [OFS_W-1:0] s2_ofs;
   reg [LBYTES-1:0] s2_acc_mask;
   reg s2_group_valid;
+  reg s2_hit_gen;
+  reg s2_hit_fill;
+  reg s2_hit_full;
+  reg [LINES-1:0] line_group_valid;
+  wire [LINE_W-1:0] wb_line;
   reg s2_allowed;
   reg s2_vic_ok;
   reg s2_wb_free;
@@ -408,10 +413,21 @@ module ard_ecc_cache (
 
     s2_ofs = ofs_of(s1_laddr[3:0], csr_bl32);
     s2_acc_mask = (csr_bl32 ? {{(LBYTES - 8) {1'b0}}, 8'hFF} : {{(LBYTES - 8) {1'b0}}, 8'h0F}) << s2_ofs;
-    s2_group_valid = &(line_cvalid_q[s2_hit_line] | ~s2_acc_mask);
+
+    // Select the hit line's state with the one-hot vector, which is earlier than its index
+    for (i = 0; i < LINES; i = i + 1) begin
+      line_group_valid[i] = &(line_cvalid_q[i] | ~s2_acc_mask);
+    end
+    s2_group_valid = |(s2_hit_vec & line_group_valid);
+    s2_hit_gen = |(s2_hit_vec & line_gen);
+    s2_hit_fill = |(s2_hit_vec & fill_pend_q);
+    s2_hit_full = 1'b0;
+    for (i = 0; i < LINES; i = i + 1) begin
+      s2_hit_full = s2_hit_full || (s2_hit_vec[i] && (&line_cvalid_q[i]));
+    end
 
     // A non-RT pin of a line without one needs a free general line
-    s2_allowed = s1_rt || (s2_hit && line_gen[s2_hit_line]) || (gen_count < GEN_LINES[CNT_W-1:0]);
+    s2_allowed = s1_rt || s2_hit_gen || (gen_count < GEN_LINES[CNT_W-1:0]);
 
     // The victim chosen in stage one must still be idle and untouched
     s2_vic_ok = s1_vic_any && !touch_q[s1_vic] && line_idle[s1_vic];
@@ -432,8 +448,7 @@ module ard_ecc_cache (
           op_pin = 1'b1;
           rsp_ok = 1'b1;
           rsp_ready = !s1_wr && s2_group_valid;
-          op_fill = !s1_wr && !s2_group_valid && !fill_pend_q[s2_hit_line] &&
-              !(&line_cvalid_q[s2_hit_line]);
+          op_fill = !s1_wr && !s2_group_valid && !s2_hit_fill && !s2_hit_full;
         end
       end else if (s2_vic_ok && s2_allowed) begin
         op_line = s1_vic;
@@ -455,6 +470,9 @@ module ard_ecc_cache (
       end
     end
   end
+
+  // A write-back always copies the stage-one victim or flush line, known a cycle early
+  assign wb_line = s1_valid ? s1_vic : s1_fl_line;
 
   // Decode issue and data-path events
   assign rdi_valid = csr_ecc_en && bnk_col_issue_valid && !bnk_col_issue_wr;
@@ -814,9 +832,9 @@ module ard_ecc_cache (
           wbb_busy_q[i] <= 1'b1;
           wbb_req_q[i] <= 1'b1;
           wbb_rt_q[i] <= s1_rt;
-          wbb_line_q[i] <= op_line;
-          wbb_eaddr_q[i] <= {line_tag_q[op_line], 3'b000};
-          wbb_mask_q[i] <= line_dirty_q[op_line];
+          wbb_line_q[i] <= wb_line;
+          wbb_eaddr_q[i] <= {line_tag_q[wb_line], 3'b000};
+          wbb_mask_q[i] <= line_dirty_q[wb_line];
         end else begin
           if (wb_req_valid && wb_req_ready && wb_pick == i[WB_W-1:0]) begin
             wbb_req_q[i] <= 1'b0;
@@ -832,7 +850,7 @@ module ard_ecc_cache (
   always @(posedge clk) begin
     for (i = 0; i < WB_N; i = i + 1) begin
       if (op_wb && s2_wb_buf == i[WB_W-1:0]) begin
-        wbb_data_q[i] <= line_chk_q[op_line];
+        wbb_data_q[i] <= line_chk_q[wb_line];
       end
     end
     ecc_wb_rd_data <= wbb_data_q[dp_ecc_wb_rd_buf][dp_ecc_wb_rd_beat*ARD_DATA_W+:ARD_DATA_W];
