@@ -139,6 +139,7 @@ module ard_ddrc (
   wire scrub_init_busy;
   wire scrub_init_done;
   wire txq_scrub_wb_drop;
+  wire scrub_snoop_valid;
   wire ecc_ird_valid;
   wire [ARD_TAG_W-1:0] ecc_ird_tag;
   wire [ARD_LADDR_W-1:0] ecc_ird_laddr;
@@ -1093,6 +1094,9 @@ module ard_ddrc (
       .phy_rd_idle      (phy_rd_idle)
   );
 
+  // Show the scrubber every write insert except its own write-back
+  assign scrub_snoop_valid = qos_wr_ins_valid && txq_wr_ins_ready && (qos_wr_ins_src != ARD_WSRC_SCRUB);
+
   // Inline ECC: check-byte cache, scrubber and internal requests
   ard_ecc u_ecc (
       .clk                (clk),
@@ -1139,7 +1143,7 @@ module ard_ddrc (
       .ecc_iwr_class      (ecc_iwr_class),
       .ecc_iwr_rsv        (ecc_iwr_rsv),
       .qos_iwr_ready      (qos_iwr_ready),
-      .txq_wr_ins_valid   (qos_wr_ins_valid && txq_wr_ins_ready),
+      .txq_wr_ins_valid   (scrub_snoop_valid),
       .txq_wr_ins_laddr   (qos_wr_ins_laddr),
       .scrub_wb_stale     (scrub_wb_stale),
       .txq_scrub_wb_drop  (txq_scrub_wb_drop),
