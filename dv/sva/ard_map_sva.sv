@@ -16,6 +16,15 @@ module ard_map_sva (
     input [ 31:0] map_wr_bank,
     input [143:0] map_wr_row,
     input [ 47:0] map_wr_col,
+    input [ 27:0] ecc_ird_laddr,
+    input         ecc_ird_eline,
+    input [ 27:0] map_ird_laddr,
+    input         map_ird_rank,
+    input [  3:0] map_ird_bank,
+    input [ 17:0] map_ird_row,
+    input         map_iwr_rank,
+    input [  3:0] map_iwr_bank,
+    input [ 17:0] map_iwr_row,
     input [ 33:0] map_data_limit
 );
 
@@ -40,6 +49,26 @@ module ard_map_sva (
       {csr_bank_org, csr_two_ranks, csr_bl32, csr_row_bits, csr_ecc_en} |=> map_data_limit == $past(
       limit_expect
   ));
+
+  // Check the internal decode ranges
+  a_int_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_bank_org == 2'd0 |-> !map_ird_bank[3] && !map_iwr_bank[3]);
+  a_int_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    config_legal |-> ((map_ird_row | map_iwr_row) & ~row_mask) == 18'd0);
+  a_int_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !csr_two_ranks |-> !map_ird_rank && !map_iwr_rank);
+
+  // Keep the ECC line of every data line inside the check region
+  wire [34:0] ecc_line_low = {2'd0, map_ird_laddr, 5'd0};
+  wire [34:0] ecc_data_bytes = {2'd0, ecc_ird_laddr, 5'd0};
+  wire [34:0] ecc_region_low = limit_full & 35'h1_ffff_ffff;
+  a_ecc_line_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    config_legal && csr_ecc_en && ecc_ird_eline && ecc_data_bytes < limit_full |->
+      ecc_line_low >= ecc_region_low && (!csr_bl32 || !map_ird_laddr[0]));
 
   genvar port;
   generate
@@ -85,5 +114,14 @@ bind ard_map ard_map_sva u_sva (
     .map_wr_bank   (map_wr_bank),
     .map_wr_row    (map_wr_row),
     .map_wr_col    (map_wr_col),
+    .ecc_ird_laddr (ecc_ird_laddr),
+    .ecc_ird_eline (ecc_ird_eline),
+    .map_ird_laddr (map_ird_laddr),
+    .map_ird_rank(map_ird_rank),
+    .map_ird_bank(map_ird_bank),
+    .map_ird_row(map_ird_row),
+    .map_iwr_rank(map_iwr_rank),
+    .map_iwr_bank(map_iwr_bank),
+    .map_iwr_row(map_iwr_row),
     .map_data_limit(map_data_limit)
 );

@@ -4,6 +4,15 @@ module ard_qos_sva (
     input         clk,
     input         rst_n,
     input         seq_running,
+    input         csr_ecc_en,
+    input         ecc_ird_valid,
+    input         ecc_ird_rsv,
+    input         ecc_iwr_valid,
+    input         ecc_iwr_rsv,
+    input         qos_ird_ready,
+    input         qos_iwr_ready,
+    input [  1:0] qos_rd_ins_kind,
+    input [  1:0] qos_wr_ins_src,
     input [  7:0] axi_rd_valid,
     input [  7:0] axi_wr_valid,
     input [ 15:0] csr_qos_class,
@@ -15,10 +24,10 @@ module ard_qos_sva (
     input [  7:0] qos_wr_ready,
     input         qos_rd_ins_valid,
     input [  2:0] qos_rd_ins_port,
-    input [ 65:0] rd_ins_data,
+    input [ 67:0] rd_ins_data,
     input         qos_wr_ins_valid,
     input [  2:0] qos_wr_ins_port,
-    input [129:0] wr_ins_data,
+    input [131:0] wr_ins_data,
     input [  6:0] rq_free_q,
     input [  5:0] wq_free_q
 );
@@ -92,12 +101,52 @@ module ard_qos_sva (
   a_wr_credit :
   assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ready != 8'd0 |-> wq_free_q != 6'd0);
 
+  // Internal requests go first and keep their own reserve
+  a_ird_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid |-> qos_rd_ready == 8'd0);
+  a_iwr_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_iwr_valid |-> qos_wr_ready == 8'd0);
+  a_ird_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_ird_ready |-> ecc_ird_valid);
+  a_iwr_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_iwr_ready |-> ecc_iwr_valid);
+  a_ird_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_ird_ready |-> rq_free_q > (ecc_ird_rsv ? 7'd0 : 7'd1));
+  a_iwr_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_iwr_ready |-> wq_free_q > (ecc_iwr_rsv ? 6'd0 : 6'd1));
+  a_ird_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_ird_ready |=> qos_rd_ins_valid && qos_rd_ins_port == 3'd0);
+  a_port_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ready != 8'd0 |=> qos_rd_ins_kind == 2'd0);
+  a_port_src :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ready != 8'd0 |=> qos_wr_ins_src == 2'd0);
+  a_ecc_port_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ecc_en && qos_rd_ready != 8'd0 |-> rq_free_q > 7'd4);
+  a_ecc_port_wr_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ecc_en && qos_wr_ready != 8'd0 |-> wq_free_q > 6'd2);
+
 endmodule
 
 bind ard_qos ard_qos_sva u_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .seq_running     (seq_running),
+    .csr_ecc_en      (csr_ecc_en),
+    .ecc_ird_valid   (ecc_ird_valid),
+    .ecc_ird_rsv     (ecc_ird_rsv),
+    .ecc_iwr_valid   (ecc_iwr_valid),
+    .ecc_iwr_rsv     (ecc_iwr_rsv),
+    .qos_ird_ready   (qos_ird_ready),
+    .qos_iwr_ready   (qos_iwr_ready),
+    .qos_rd_ins_kind (qos_rd_ins_kind),
+    .qos_wr_ins_src  (qos_wr_ins_src),
     .axi_rd_valid    (axi_rd_valid),
     .axi_wr_valid    (axi_wr_valid),
     .csr_qos_class   (csr_qos_class),

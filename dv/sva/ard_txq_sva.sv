@@ -204,3 +204,99 @@ bind ard_txq ard_txq_sva u_sva (
     .wq_next_idx_q      (wq_next_idx_q),
     .wq_next_valid_q    (wq_next_valid_q)
 );
+
+// Queue-side ECC request checker
+
+module ard_txq_ecc_sva (
+    input        clk,
+    input        rst_n,
+    input        rd_alloc,
+    input [ 5:0] rd_alloc_idx,
+    input        wr_alloc,
+    input [ 4:0] wr_alloc_idx,
+    input [63:0] rq_valid,
+    input [63:0] rq_dep_valid,
+    input [31:0] wq_elig,
+    input        ecc_rsp_valid,
+    input        ecc_rsp_wr,
+    input [ 5:0] ecc_rsp_idx,
+    input [63:0] rq_ok_q,
+    input [63:0] rq_pinned_q,
+    input [63:0] rq_busy_q,
+    input [31:0] wq_ok_q,
+    input [31:0] wq_busy_q,
+    input        pick_valid_q,
+    input        pick_wr_q,
+    input [ 5:0] pick_idx_q,
+    input        txq_ecc_req_valid,
+    input        txq_ecc_req_wr,
+    input [ 5:0] txq_ecc_req_idx
+);
+
+  // Requests name live entries that still need their line
+  a_pick_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && !pick_wr_q |-> rq_valid[pick_idx_q] && !rq_dep_valid[pick_idx_q] &&
+      !rq_ok_q[pick_idx_q] && !rq_pinned_q[pick_idx_q] && rq_busy_q[pick_idx_q]);
+  a_pick_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && pick_wr_q |-> !wq_ok_q[pick_idx_q[4:0]] && wq_busy_q[pick_idx_q[4:0]]);
+  a_req_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q |=> txq_ecc_req_valid && txq_ecc_req_wr == $past(pick_wr_q) &&
+      txq_ecc_req_idx == $past(pick_idx_q));
+
+  // Responses only for requests in flight
+  a_rsp_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_rsp_valid && !ecc_rsp_wr |-> rq_busy_q[ecc_rsp_idx] && rq_valid[ecc_rsp_idx]);
+  a_rsp_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_rsp_valid && ecc_rsp_wr |-> wq_busy_q[ecc_rsp_idx[4:0]]);
+
+  // Readiness and pins are kept until the entry is reused
+  a_read_ok_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rq_ok_q != 64'd0 && !rd_alloc |=> (($past(rq_ok_q) & ~rq_ok_q) == 64'd0));
+  a_write_ok_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wq_ok_q != 32'd0 && !wr_alloc |=> (($past(wq_ok_q) & ~wq_ok_q) == 32'd0));
+  a_busy_fresh_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_alloc |=> !rq_busy_q[$past(rd_alloc_idx)] && !rq_pinned_q[$past(rd_alloc_idx)]);
+  a_busy_fresh_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_alloc |=> !wq_busy_q[$past(wr_alloc_idx)]);
+
+  // Only eligible writes ask for a grant
+  a_write_elig :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wq_busy_q & ~wq_ok_q & ~$past(wq_busy_q) & ~$past(wq_elig)) == 32'd0);
+
+endmodule
+
+bind ard_txq_ecc ard_txq_ecc_sva u_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_alloc         (rd_alloc),
+    .rd_alloc_idx     (rd_alloc_idx),
+    .wr_alloc         (wr_alloc),
+    .wr_alloc_idx     (wr_alloc_idx),
+    .rq_valid         (rq_valid),
+    .rq_dep_valid     (rq_dep_valid),
+    .wq_elig          (wq_elig),
+    .ecc_rsp_valid    (ecc_rsp_valid),
+    .ecc_rsp_wr       (ecc_rsp_wr),
+    .ecc_rsp_idx      (ecc_rsp_idx),
+    .rq_ok_q          (rq_ok_q),
+    .rq_pinned_q      (rq_pinned_q),
+    .rq_busy_q        (rq_busy_q),
+    .wq_ok_q          (wq_ok_q),
+    .wq_busy_q        (wq_busy_q),
+    .pick_valid_q     (pick_valid_q),
+    .pick_wr_q        (pick_wr_q),
+    .pick_idx_q       (pick_idx_q),
+    .txq_ecc_req_valid(txq_ecc_req_valid),
+    .txq_ecc_req_wr   (txq_ecc_req_wr),
+    .txq_ecc_req_idx  (txq_ecc_req_idx)
+);

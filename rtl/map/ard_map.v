@@ -14,6 +14,10 @@ module ard_map (
     input      [8*33-1:0] axi_rd_addr,
     input      [8*33-1:0] axi_wr_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+    input      [    27:0] ecc_ird_laddr,
+    input      [    27:0] ecc_iwr_laddr,
+    input                 ecc_ird_eline,
+    input                 ecc_iwr_eline,
     output     [     7:0] map_rd_rank,
     output     [ 8*4-1:0] map_rd_bank,
     output     [8*18-1:0] map_rd_row,
@@ -22,6 +26,16 @@ module ard_map (
     output     [ 8*4-1:0] map_wr_bank,
     output     [8*18-1:0] map_wr_row,
     output     [ 8*6-1:0] map_wr_col,
+    output     [    27:0] map_ird_laddr,
+    output                map_ird_rank,
+    output     [     3:0] map_ird_bank,
+    output     [    17:0] map_ird_row,
+    output     [     5:0] map_ird_col,
+    output     [    27:0] map_iwr_laddr,
+    output                map_iwr_rank,
+    output     [     3:0] map_iwr_bank,
+    output     [    17:0] map_iwr_row,
+    output     [     5:0] map_iwr_col,
     output reg [    33:0] map_data_limit
 );
 
@@ -64,6 +78,64 @@ module ard_map (
       );
     end
   endgenerate
+
+  // Find the ECC access that holds each internal line's check bytes
+  wire [28:0] ird_eline_addr;
+  wire [28:0] iwr_eline_addr;
+  wire [28:0] ird_addr;
+  wire [28:0] iwr_addr;
+
+  ard_map_ecc_addr u_ird_ecc_addr (
+      .csr_bank_org (csr_bank_org),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_bl32     (csr_bl32),
+      .csr_row_bits (csr_row_bits),
+      .ecc_data_addr(ecc_ird_laddr[27:3]),
+      .ecc_line_addr(ird_eline_addr)
+  );
+
+  ard_map_ecc_addr u_iwr_ecc_addr (
+      .csr_bank_org (csr_bank_org),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_bl32     (csr_bl32),
+      .csr_row_bits (csr_row_bits),
+      .ecc_data_addr(ecc_iwr_laddr[27:3]),
+      .ecc_line_addr(iwr_eline_addr)
+  );
+
+  assign ird_addr = ecc_ird_eline ? ird_eline_addr : {1'b0, ecc_ird_laddr};
+  assign iwr_addr = ecc_iwr_eline ? iwr_eline_addr : {1'b0, ecc_iwr_laddr};
+
+  // Queues compare bits 32:5 and tell ECC lines apart by their kind
+  assign map_ird_laddr = ird_addr[ARD_LADDR_W-1:0];
+  assign map_iwr_laddr = iwr_addr[ARD_LADDR_W-1:0];
+
+  // Decode internal traffic over the full 34-bit space
+  ard_map_decode u_ird_decode (
+      .csr_bank_org (csr_bank_org),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_map      (csr_map),
+      .csr_bl32     (csr_bl32),
+      .csr_row_bits (csr_row_bits),
+      .dec_addr     (ird_addr),
+      .dec_rank     (map_ird_rank),
+      .dec_bank     (map_ird_bank),
+      .dec_row      (map_ird_row),
+      .dec_col      (map_ird_col)
+  );
+
+  ard_map_decode u_iwr_decode (
+      .csr_bank_org (csr_bank_org),
+      .csr_two_ranks(csr_two_ranks),
+      .csr_map      (csr_map),
+      .csr_bl32     (csr_bl32),
+      .csr_row_bits (csr_row_bits),
+      .dec_addr     (iwr_addr),
+      .dec_rank     (map_iwr_rank),
+      .dec_bank     (map_iwr_bank),
+      .dec_row      (map_iwr_row),
+      .dec_col      (map_iwr_col)
+  );
 
   // Compute the capacity exponent
   reg [5:0] cap_exp;

@@ -4,6 +4,7 @@ module ard_qos (
     input             clk,
     input             rst_n,
     input             seq_running,
+    input             csr_ecc_en,
     input  [     7:0] axi_rd_valid,
     // Bits below 32 B are not part of a line address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -29,11 +30,32 @@ module ard_qos (
     input  [8*16-1:0] csr_qos_rate,
     input  [ 8*8-1:0] csr_qos_depth,
     input  [    11:0] csr_age_limit,
+    input             ecc_ird_valid,
+    input  [     8:0] ecc_ird_tag,
+    input  [     1:0] ecc_ird_class,
+    input             ecc_ird_rsv,
+    input  [    27:0] map_ird_laddr,
+    input             map_ird_rank,
+    input  [     3:0] map_ird_bank,
+    input  [    17:0] map_ird_row,
+    input  [     5:0] map_ird_col,
+    input             ecc_iwr_valid,
+    input  [     1:0] ecc_iwr_src,
+    input  [     6:0] ecc_iwr_buf,
+    input  [    63:0] ecc_iwr_mask,
+    input  [     1:0] ecc_iwr_class,
+    input             ecc_iwr_rsv,
+    input  [    27:0] map_iwr_laddr,
+    input             map_iwr_rank,
+    input  [     3:0] map_iwr_bank,
+    input  [    17:0] map_iwr_row,
+    input  [     5:0] map_iwr_col,
     input             txq_rd_ins_ready,
     input             txq_wr_ins_ready,
     input             txq_rd_alloc_valid,
     input  [     5:0] txq_rd_alloc_idx,
     input  [     2:0] txq_rd_alloc_port,
+    input             txq_rd_alloc_int,
     input             txq_wr_alloc_valid,
     input  [     4:0] txq_wr_alloc_idx,
     // Write entries have no deadline, so their owner is not kept
@@ -44,8 +66,11 @@ module ard_qos (
     input  [     1:0] txq_wr_rel_cnt,
     output [     7:0] qos_rd_ready,
     output [     7:0] qos_wr_ready,
+    output            qos_ird_ready,
+    output            qos_iwr_ready,
     output            qos_rd_ins_valid,
     output [     2:0] qos_rd_ins_port,
+    output [     1:0] qos_rd_ins_kind,
     output [     1:0] qos_rd_ins_class,
     output [    27:0] qos_rd_ins_laddr,
     output            qos_rd_ins_rank,
@@ -55,6 +80,7 @@ module ard_qos (
     output [     6:0] qos_rd_ins_rbl,
     output            qos_wr_ins_valid,
     output [     2:0] qos_wr_ins_port,
+    output [     1:0] qos_wr_ins_src,
     output [     1:0] qos_wr_ins_class,
     output [    27:0] qos_wr_ins_laddr,
     output            qos_wr_ins_rank,
@@ -75,8 +101,8 @@ module ard_qos (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam RD_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
-  localparam WR_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
+  localparam RD_DATA_W = ARD_TAG_KIND_W + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
+  localparam WR_DATA_W = ARD_WSRC_W + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
   localparam RQ_FREE_W = ARD_RQ_W + 1;
   localparam WQ_FREE_W = ARD_WQ_W + 1;
   localparam OUT_W = 8;
@@ -84,8 +110,18 @@ module ard_qos (
   reg     [          RQ_FREE_W-1:0] rq_free_q;
   reg     [          WQ_FREE_W-1:0] wq_free_q;
   wire                              rq_free_any;
+  wire                              rq_free_int;
+  wire                              rq_free_rt;
   wire                              rq_free_shared;
   wire                              wq_free_any;
+  wire                              wq_free_int;
+  wire                              wq_free_port;
+  wire                              int_rd_grant;
+  wire                              int_wr_grant;
+  wire    [          ARD_NPORT-1:0] ins_rd_grant;
+  wire    [          ARD_NPORT-1:0] ins_wr_grant;
+  reg     [           ARD_RQ_N-1:0] rq_int_q;
+  wire    [           ARD_RQ_N-1:0] rq_due_port;
   wire                              rd_load;
   wire                              wr_load;
   wire    [          ARD_NPORT-1:0] bucket_ok;
@@ -115,14 +151,21 @@ module ard_qos (
       rq_free_q <= ARD_RQ_N[RQ_FREE_W-1:0];
       wq_free_q <= ARD_WQ_N[WQ_FREE_W-1:0];
     end else begin
-      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |rd_grant} + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
-      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
+      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
+      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |ins_wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
     end
   end
 
+  // Keep entries back for internal and real-time traffic
+  // With ECC on the last read and write entry serve only ECC fills and write-backs.
   assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
-  assign rq_free_shared = (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
+  assign rq_free_int    = (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign rq_free_rt     = csr_ecc_en ? (rq_free_q > ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) : rq_free_any;
+  assign rq_free_shared = csr_ecc_en ? (rq_free_q > (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0])) :
+                                       (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
   assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
+  assign wq_free_int    = (wq_free_q > {{(WQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign wq_free_port   = csr_ecc_en ? (wq_free_q > ARD_WQ_INT_RSV[WQ_FREE_W-1:0]) : wq_free_any;
 
   // Count outstanding reads per port
   // The limit check is registered for both grant outcomes to keep the
@@ -174,11 +217,17 @@ module ard_qos (
   assign rd_load = !qos_rd_ins_valid || txq_rd_ins_ready;
   assign wr_load = !qos_wr_ins_valid || txq_wr_ins_ready;
 
+  // Grant internal requests ahead of every port
+  assign int_rd_grant = ecc_ird_valid && rd_load && (ecc_ird_rsv ? rq_free_any : rq_free_int);
+  assign int_wr_grant = ecc_iwr_valid && wr_load && (ecc_iwr_rsv ? wq_free_any : wq_free_int);
+
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      rd_offer[port] = seq_running && rd_load && axi_rd_valid[port] && bucket_ok[port] && rd_limit_ok[port] &&
-                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_any : rq_free_shared);
-      wr_offer[port] = seq_running && wr_load && axi_wr_valid[port] && bucket_ok[port] && wq_free_any;
+      rd_offer[port] = seq_running && rd_load && !ecc_ird_valid && axi_rd_valid[port] && bucket_ok[port] &&
+                       rd_limit_ok[port] &&
+                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_rt : rq_free_shared);
+      wr_offer[port] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&
+                       wq_free_port;
     end
   end
 
@@ -200,11 +249,18 @@ module ard_qos (
 
   assign qos_rd_ready = rd_grant;
   assign qos_wr_ready = wr_grant;
+  assign qos_ird_ready = int_rd_grant;
+  assign qos_iwr_ready = int_wr_grant;
+
+  // Load an internal request through the port 0 slot of the insert register
+  assign ins_rd_grant = int_rd_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : rd_grant;
+  assign ins_wr_grant = int_wr_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : wr_grant;
 
   // Gather each port's request fields
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       rd_data_in[port*RD_DATA_W+:RD_DATA_W] = {
+        ARD_TAG_PORT,
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
         axi_rd_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
         map_rd_rank[port],
@@ -214,6 +270,7 @@ module ard_qos (
         axi_rd_rbl[port*ARD_RBL_W+:ARD_RBL_W]
       };
       wr_data_in[port*WR_DATA_W+:WR_DATA_W] = {
+        ARD_WSRC_PORT,
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
         axi_wr_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
         map_wr_rank[port],
@@ -224,6 +281,31 @@ module ard_qos (
         axi_wr_mask[port*ARD_MASK_W+:ARD_MASK_W]
       };
     end
+    if (int_rd_grant) begin
+      rd_data_in[0+:RD_DATA_W] = {
+        ecc_ird_tag[ARD_TAG_W-1-:ARD_TAG_KIND_W],
+        ecc_ird_class,
+        map_ird_laddr,
+        map_ird_rank,
+        map_ird_bank,
+        map_ird_row,
+        map_ird_col,
+        ecc_ird_tag[ARD_RBL_W-1:0]
+      };
+    end
+    if (int_wr_grant) begin
+      wr_data_in[0+:WR_DATA_W] = {
+        ecc_iwr_src,
+        ecc_iwr_class,
+        map_iwr_laddr,
+        map_iwr_rank,
+        map_iwr_bank,
+        map_iwr_row,
+        map_iwr_col,
+        ecc_iwr_buf,
+        ecc_iwr_mask
+      };
+    end
   end
 
   // Register the winners
@@ -232,7 +314,7 @@ module ard_qos (
   ) u_rd_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (rd_grant),
+      .ins_grant  (ins_rd_grant),
       .ins_data_in(rd_data_in),
       .ins_ready  (txq_rd_ins_ready),
       .ins_valid  (qos_rd_ins_valid),
@@ -245,7 +327,7 @@ module ard_qos (
   ) u_wr_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (wr_grant),
+      .ins_grant  (ins_wr_grant),
       .ins_data_in(wr_data_in),
       .ins_ready  (txq_wr_ins_ready),
       .ins_valid  (qos_wr_ins_valid),
@@ -253,9 +335,9 @@ module ard_qos (
       .ins_data   (wr_ins_data)
   );
 
-  assign {qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
+  assign {qos_rd_ins_kind, qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
           qos_rd_ins_col, qos_rd_ins_rbl} = rd_ins_data;
-  assign {qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
+  assign {qos_wr_ins_src, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
           qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} = wr_ins_data;
 
   // Age the queue entries
@@ -285,8 +367,19 @@ module ard_qos (
       .age_next        (rq_age_next),
       .csr_qos_class   (csr_qos_class),
       .csr_qos_deadline(csr_qos_deadline),
-      .age_due         (qos_rq_due)
+      .age_due         (rq_due_port)
   );
+
+  // Keep deadlines off internal entries, which ride the port 0 slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_int_q <= {ARD_RQ_N{1'b0}};
+    end else if (txq_rd_alloc_valid) begin
+      rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
+    end
+  end
+
+  assign qos_rq_due = rq_due_port & ~rq_int_q;
 
   ard_qos_age #(
       .ENTRIES(ARD_WQ_N),

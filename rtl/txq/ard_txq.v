@@ -4,8 +4,10 @@ module ard_txq (
     clk,
     rst_n,
     csr_bl32,
+    csr_ecc_en,
     qos_rd_ins_valid,
     qos_rd_ins_port,
+    qos_rd_ins_kind,
     qos_rd_ins_class,
     qos_rd_ins_laddr,
     qos_rd_ins_rank,
@@ -15,6 +17,7 @@ module ard_txq (
     qos_rd_ins_rbl,
     qos_wr_ins_valid,
     qos_wr_ins_port,
+    qos_wr_ins_src,
     qos_wr_ins_class,
     qos_wr_ins_laddr,
     qos_wr_ins_rank,
@@ -41,11 +44,19 @@ module ard_txq (
     sch_wq_busy,
     axi_merge_done,
     axi_fwd_done,
+    ecc_rsp_valid,
+    ecc_rsp_wr,
+    ecc_rsp_idx,
+    ecc_rsp_ok,
+    ecc_rsp_ready,
+    ecc_rsp_line,
+    ecc_line_full,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
+    txq_rd_alloc_int,
     txq_wr_alloc_valid,
     txq_wr_alloc_idx,
     txq_wr_alloc_port,
@@ -64,6 +75,12 @@ module ard_txq (
     txq_rq_empty,
     txq_wq_empty,
     txq_rank_pending,
+    txq_ecc_req_valid,
+    txq_ecc_req_wr,
+    txq_ecc_req_idx,
+    txq_ecc_req_laddr,
+    txq_ecc_req_rt,
+    txq_ecc_req_port,
     txq_rq_valid,
     txq_rq_ready,
     txq_rq_hit,
@@ -73,6 +90,7 @@ module ard_txq (
     txq_rq_col,
     txq_rq_class,
     txq_rq_rbl,
+    txq_rq_kind,
     txq_wq_valid,
     txq_wq_ready,
     txq_wq_hit,
@@ -83,6 +101,8 @@ module ard_txq (
     txq_wq_class,
     txq_wq_wbl,
     txq_wq_mask,
+    txq_wq_src,
+    txq_wq_poison,
     txq_wq_lock,
     txq_rd_dep_wr,
     txq_wq_blocks_rd
@@ -101,13 +121,16 @@ module ard_txq (
   localparam SLOT_W = ARD_RANK_W + ARD_BANK_W;
   localparam HALF_MASK_W = ARD_MASK_W / 2;
   localparam REL_W = 2;
+  localparam WORDS = ARD_MASK_W / 8;
 
   input clk;
   input rst_n;
   input csr_bl32;
+  input csr_ecc_en;
 
   input qos_rd_ins_valid;
   input [ARD_PORT_W-1:0] qos_rd_ins_port;
+  input [ARD_TAG_KIND_W-1:0] qos_rd_ins_kind;
   input [ARD_CLASS_W-1:0] qos_rd_ins_class;
   input [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   input [ARD_RANK_W-1:0] qos_rd_ins_rank;
@@ -118,6 +141,7 @@ module ard_txq (
 
   input qos_wr_ins_valid;
   input [ARD_PORT_W-1:0] qos_wr_ins_port;
+  input [ARD_WSRC_W-1:0] qos_wr_ins_src;
   input [ARD_CLASS_W-1:0] qos_wr_ins_class;
   input [ARD_LADDR_W-1:0] qos_wr_ins_laddr;
   input [ARD_RANK_W-1:0] qos_wr_ins_rank;
@@ -149,12 +173,20 @@ module ard_txq (
   input [WQ_N-1:0] sch_wq_busy;
   input axi_merge_done;
   input axi_fwd_done;
+  input ecc_rsp_valid;
+  input ecc_rsp_wr;
+  input [ARD_ECC_REQ_IDX_W-1:0] ecc_rsp_idx;
+  input ecc_rsp_ok;
+  input ecc_rsp_ready;
+  input [ARD_ECC_LINE_W-1:0] ecc_rsp_line;
+  input [ARD_ECC_LINES-1:0] ecc_line_full;
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
   output reg txq_rd_alloc_valid;
   output reg [RQ_W-1:0] txq_rd_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_rd_alloc_port;
+  output reg txq_rd_alloc_int;
   output reg txq_wr_alloc_valid;
   output reg [WQ_W-1:0] txq_wr_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -173,6 +205,12 @@ module ard_txq (
   output reg txq_rq_empty;
   output reg txq_wq_empty;
   output reg [ARD_NRANK-1:0] txq_rank_pending;
+  output txq_ecc_req_valid;
+  output txq_ecc_req_wr;
+  output [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
+  output [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
+  output txq_ecc_req_rt;
+  output [ARD_PORT_W-1:0] txq_ecc_req_port;
 
   output [RQ_N-1:0] txq_rq_valid;
   output [RQ_N-1:0] txq_rq_ready;
@@ -183,6 +221,7 @@ module ard_txq (
   output reg [RQ_N*ARD_COL_W-1:0] txq_rq_col;
   output reg [RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
   output reg [RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  output reg [RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
 
   output [WQ_N-1:0] txq_wq_valid;
   output [WQ_N-1:0] txq_wq_ready;
@@ -194,6 +233,8 @@ module ard_txq (
   output reg [WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   output reg [WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   output reg [WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  output reg [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
+  output [WQ_N*WORDS-1:0] txq_wq_poison;
   output [WQ_N-1:0] txq_wq_lock;
   output reg txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
@@ -211,6 +252,8 @@ module ard_txq (
   reg [ARD_RBL_W-1:0] rq_rbl_q[0:RQ_N-1];
   reg [ARD_LADDR_W-1:0] rq_laddr_q[0:RQ_N-1];
   reg [WQ_W-1:0] rq_dep_idx_q[0:RQ_N-1];
+  reg [ARD_TAG_KIND_W-1:0] rq_kind_q[0:RQ_N-1];
+  reg [RQ_N-1:0] rq_eline_q;
 
   // Write entries
   reg [WQ_N-1:0] wq_valid_q;
@@ -230,6 +273,25 @@ module ard_txq (
   reg [ARD_LADDR_W-1:0] wq_laddr_q[0:WQ_N-1];
   reg [WQ_W-1:0] wq_pred_idx_q[0:WQ_N-1];
   reg [RQ_N-1:0] wq_rdmask_q[0:WQ_N-1];
+  reg [ARD_WSRC_W-1:0] wq_src_q[0:WQ_N-1];
+  reg [WQ_N-1:0] wq_eline_q;
+  reg [WQ_N-1:0] wq_port_q;
+  reg [WQ_N-1:0] wq_elig_q;
+
+  // ECC line state
+  wire rd_ins_eline;
+  wire wr_ins_eline;
+  wire rd_ins_port;
+  wire wr_ins_port;
+  wire [RQ_N-1:0] rq_ecc_ok_d;
+  wire [WQ_N-1:0] wq_ecc_ok_d;
+  // Only the wait flags of live entries are read, by the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RQ_N-1:0] rq_ecc_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [RQ_N-1:0] rq_rt;
+  reg [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
+  reg [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
 
   // Copy slots
   reg fwd_active_q;
@@ -364,6 +426,44 @@ module ard_txq (
       .next_valid_q(wq_next_valid_q)
   );
 
+  // Request ECC lines for entries
+  ard_txq_ecc u_ecc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_alloc         (rd_do_entry),
+      .rd_alloc_idx     (rq_next_idx_q),
+      .rd_alloc_needs   (csr_ecc_en && !rd_ins_eline),
+      .rd_alloc_port    (rd_ins_port ? qos_rd_ins_port : {ARD_PORT_W{1'b0}}),
+      .wr_alloc         (wr_do_entry),
+      .wr_alloc_idx     (wq_next_idx_q),
+      .wr_alloc_needs   (csr_ecc_en && !wr_ins_eline),
+      .rq_valid         (rq_valid_q),
+      .rq_dep_valid     (rq_dep_valid_q),
+      .rq_rt            (rq_rt),
+      .rq_laddr         (rq_laddr_flat),
+      .wq_elig          (wq_elig_q),
+      .wq_laddr         (wq_laddr_flat),
+      .ecc_rsp_valid    (ecc_rsp_valid),
+      .ecc_rsp_wr       (ecc_rsp_wr),
+      .ecc_rsp_idx      (ecc_rsp_idx),
+      .ecc_rsp_ok       (ecc_rsp_ok),
+      .ecc_rsp_ready    (ecc_rsp_ready),
+      .ecc_rsp_line     (ecc_rsp_line),
+      .ecc_line_full    (ecc_line_full),
+      .rq_ecc_ok_d      (rq_ecc_ok_d),
+      .rq_ecc_wait      (rq_ecc_wait),
+      .wq_ecc_ok_d      (wq_ecc_ok_d),
+      .txq_ecc_req_valid(txq_ecc_req_valid),
+      .txq_ecc_req_wr   (txq_ecc_req_wr),
+      .txq_ecc_req_idx  (txq_ecc_req_idx),
+      .txq_ecc_req_laddr(txq_ecc_req_laddr),
+      .txq_ecc_req_rt   (txq_ecc_req_rt),
+      .txq_ecc_req_port (txq_ecc_req_port)
+  );
+
+  // Poison per word arrives with read-modify-write
+  assign txq_wq_poison = {WQ_N * WORDS{1'b0}};
+
   // Decode column issues
   always @* begin
     rd_issue_hot = {RQ_N{1'b0}};
@@ -420,15 +520,22 @@ module ard_txq (
 
   // Compare insert lines with every entry. A write issuing this cycle is skipped, because it is no
   // longer a hazard and a pointer to it would dangle once its entry is reused.
+  // ECC lines share bits 32:5 with data lines, so their kind is part of the compare.
+  assign rd_ins_eline = qos_rd_ins_kind == ARD_TAG_ECCFILL;
+  assign wr_ins_eline = qos_wr_ins_src == ARD_WSRC_ECCWB;
+  assign rd_ins_port = qos_rd_ins_kind == ARD_TAG_PORT;
+  assign wr_ins_port = qos_wr_ins_src == ARD_WSRC_PORT;
+
   always @* begin
     rd_young_idx = {WQ_W{1'b0}};
     wr_young_idx = {WQ_W{1'b0}};
     for (w = 0; w < WQ_N; w = w + 1) begin
       rd_young_hot[w] = wq_valid_q[w] && wq_young_q[w] && !wr_issue_hot[w] &&
-          wq_laddr_q[w] == qos_rd_ins_laddr;
-      wq_covers_read[w] = (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
+          wq_laddr_q[w] == qos_rd_ins_laddr && wq_eline_q[w] == rd_ins_eline;
+      wq_covers_read[w] = wq_port_q[w] && (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
           (!csr_bl32 || (&wq_mask_q[w][ARD_MASK_W-1:HALF_MASK_W]));
-      wr_line_hot[w] = wq_valid_q[w] && wq_laddr_q[w] == qos_wr_ins_laddr;
+      wr_line_hot[w] = wq_valid_q[w] && wq_laddr_q[w] == qos_wr_ins_laddr &&
+          wq_eline_q[w] == wr_ins_eline;
       wr_young_hot[w] = wr_line_hot[w] && wq_young_q[w] && !wr_issue_hot[w];
       wr_covers_old[w] = ~|(wq_mask_q[w] & ~qos_wr_ins_mask);
       if (rd_young_hot[w]) begin
@@ -439,7 +546,8 @@ module ard_txq (
       end
     end
     for (r = 0; r < RQ_N; r = r + 1) begin
-      wr_older_reads[r] = rq_valid_q[r] && !rd_issue_hot[r] && rq_laddr_q[r] == qos_wr_ins_laddr;
+      wr_older_reads[r] = rq_valid_q[r] && !rd_issue_hot[r] && rq_laddr_q[r] == qos_wr_ins_laddr &&
+          rq_eline_q[r] == wr_ins_eline;
     end
     rd_young_any = |rd_young_hot;
     wr_young_any = |wr_young_hot;
@@ -447,11 +555,11 @@ module ard_txq (
 
   // Decide forward, merge and hold
   always @* begin
-    rd_fwd_ok = |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
-    wr_merge_ok = |(wr_young_hot & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
+    rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
+    wr_merge_ok = wr_ins_port && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
     wr_adopt = |(wr_young_hot & wr_covers_old);
     wr_line_waits = |(wr_line_hot & wq_blocks_q);
-    wr_same_read = qos_rd_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr;
+    wr_same_read = qos_rd_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr && rd_ins_eline == wr_ins_eline;
   end
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
@@ -525,11 +633,13 @@ module ard_txq (
         rq_rbl_q[r] <= {ARD_RBL_W{1'b0}};
         rq_laddr_q[r] <= {ARD_LADDR_W{1'b0}};
         rq_dep_idx_q[r] <= {WQ_W{1'b0}};
+        rq_kind_q[r] <= ARD_TAG_PORT;
       end
+      rq_eline_q <= {RQ_N{1'b0}};
     end else begin
       rq_valid_q <= rq_valid_d;
       rq_dep_valid_q <= rq_dep_valid_d;
-      rq_ready_q <= rq_valid_d & ~rq_dep_valid_d;
+      rq_ready_q <= rq_valid_d & ~rq_dep_valid_d & rq_ecc_ok_d;
       for (r = 0; r < RQ_N; r = r + 1) begin
         if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
           rq_rank_q[r] <= qos_rd_ins_rank;
@@ -541,6 +651,8 @@ module ard_txq (
           rq_laddr_q[r] <= qos_rd_ins_laddr;
           rq_dep_idx_q[r] <= rd_young_idx;
           rq_hit_q[r] <= rd_ins_hit;
+          rq_kind_q[r] <= qos_rd_ins_kind;
+          rq_eline_q[r] <= rd_ins_eline;
         end else begin
           rq_hit_q[r] <= hit_next(
               rq_hit_q[r],
@@ -570,6 +682,9 @@ module ard_txq (
       wq_pred_valid_q <= {WQ_N{1'b0}};
       wq_blocks_q <= {WQ_N{1'b0}};
       wq_lock_q <= {WQ_N{1'b0}};
+      wq_elig_q <= {WQ_N{1'b0}};
+      wq_eline_q <= {WQ_N{1'b0}};
+      wq_port_q <= {WQ_N{1'b0}};
       for (w = 0; w < WQ_N; w = w + 1) begin
         wq_bank_q[w] <= {ARD_BANK_W{1'b0}};
         wq_row_q[w] <= {ARD_ROW_W{1'b0}};
@@ -580,12 +695,14 @@ module ard_txq (
         wq_laddr_q[w] <= {ARD_LADDR_W{1'b0}};
         wq_pred_idx_q[w] <= {WQ_W{1'b0}};
         wq_rdmask_q[w] <= {RQ_N{1'b0}};
+        wq_src_q[w] <= ARD_WSRC_PORT;
       end
     end else begin
       wq_valid_q <= wq_valid_d;
       wq_pred_valid_q <= wq_pred_valid_d;
       wq_lock_q <= wq_lock_d;
-      wq_ready_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d;
+      wq_elig_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d;
+      wq_ready_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d & wq_ecc_ok_d;
       for (w = 0; w < WQ_N; w = w + 1) begin
         if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
           wq_rank_q[w] <= qos_wr_ins_rank;
@@ -601,6 +718,9 @@ module ard_txq (
           wq_young_q[w] <= 1'b1;
           wq_blocks_q[w] <= 1'b0;
           wq_hit_q[w] <= wr_ins_hit;
+          wq_src_q[w] <= qos_wr_ins_src;
+          wq_eline_q[w] <= wr_ins_eline;
+          wq_port_q[w] <= wr_ins_port;
         end else begin
           wq_rdmask_q[w] <= wq_rdmask_q[w] & ~rd_issue_hot;
           wq_hit_q[w] <= hit_next(
@@ -683,6 +803,7 @@ module ard_txq (
       txq_rd_alloc_valid <= 1'b0;
       txq_rd_alloc_idx <= {RQ_W{1'b0}};
       txq_rd_alloc_port <= {ARD_PORT_W{1'b0}};
+      txq_rd_alloc_int <= 1'b0;
       txq_wr_alloc_valid <= 1'b0;
       txq_wr_alloc_idx <= {WQ_W{1'b0}};
       txq_wr_alloc_port <= {ARD_PORT_W{1'b0}};
@@ -706,13 +827,14 @@ module ard_txq (
       txq_rd_alloc_valid <= rd_do_entry;
       txq_rd_alloc_idx <= rq_next_idx_q;
       txq_rd_alloc_port <= qos_rd_ins_port;
+      txq_rd_alloc_int <= !rd_ins_port;
       txq_wr_alloc_valid <= wr_do_entry;
       txq_wr_alloc_idx <= wq_next_idx_q;
       txq_wr_alloc_port <= qos_wr_ins_port;
       txq_rd_rel_cnt <= {1'b0, |rd_issue_hot} + {1'b0, fwd_release};
       txq_wr_rel_cnt <= {1'b0, |wr_issue_hot} + {1'b0, wr_do_merge};
       txq_wr_vis <= {ARD_NPORT{1'b0}};
-      if (wr_take) begin
+      if (wr_take && wr_ins_port) begin
         txq_wr_vis[qos_wr_ins_port] <= 1'b1;
       end
       txq_fwd_valid <= rd_do_fwd;
@@ -750,6 +872,9 @@ module ard_txq (
       txq_rq_col[r*ARD_COL_W+:ARD_COL_W] = rq_col_q[r];
       txq_rq_class[r*ARD_CLASS_W+:ARD_CLASS_W] = rq_class_q[r];
       txq_rq_rbl[r*ARD_RBL_W+:ARD_RBL_W] = rq_rbl_q[r];
+      txq_rq_kind[r*ARD_TAG_KIND_W+:ARD_TAG_KIND_W] = rq_kind_q[r];
+      rq_rt[r] = rq_class_q[r] == ARD_CLASS_RT;
+      rq_laddr_flat[r*ARD_LADDR_W+:ARD_LADDR_W] = rq_laddr_q[r];
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
       txq_wq_bank[w*ARD_BANK_W+:ARD_BANK_W] = wq_bank_q[w];
@@ -758,6 +883,8 @@ module ard_txq (
       txq_wq_class[w*ARD_CLASS_W+:ARD_CLASS_W] = wq_class_q[w];
       txq_wq_wbl[w*ARD_WBL_W+:ARD_WBL_W] = wq_wbl_q[w];
       txq_wq_mask[w*ARD_MASK_W+:ARD_MASK_W] = wq_mask_q[w];
+      txq_wq_src[w*ARD_WSRC_W+:ARD_WSRC_W] = wq_src_q[w];
+      wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] = wq_laddr_q[w];
     end
   end
 

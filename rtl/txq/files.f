@@ -1,2 +1,3 @@
 ard_txq_free.v
+ard_txq_ecc.v
 ard_txq.v

@@ -12,12 +12,13 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang --top fv_txq -I . ard_txq_free.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
+read_slang --top fv_txq -I . ard_txq_free.v ard_txq_ecc.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
 prep -top fv_txq
 
 [files]
 ../../../rtl/include/ard_defs.vh
 ../../../rtl/txq/ard_txq_free.v
+../../../rtl/txq/ard_txq_ecc.v
 ../../../rtl/txq/ard_txq.v
 ard_txq_fv_sva.sv
 fv_txq.sv

@@ -66,6 +66,7 @@ module fv_txq (
   wire txq_rd_alloc_valid;
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
+  wire txq_rd_alloc_int;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -84,6 +85,12 @@ module fv_txq (
   wire txq_rq_empty;
   wire txq_wq_empty;
   wire [ARD_NRANK-1:0] txq_rank_pending;
+  wire txq_ecc_req_valid;
+  wire txq_ecc_req_wr;
+  wire [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
+  wire [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
+  wire txq_ecc_req_rt;
+  wire [ARD_PORT_W-1:0] txq_ecc_req_port;
   wire [ARD_RQ_N-1:0] txq_rq_valid;
   wire [ARD_RQ_N-1:0] txq_rq_ready;
   wire [ARD_RQ_N-1:0] txq_rq_hit;
@@ -93,6 +100,7 @@ module fv_txq (
   wire [ARD_RQ_N*ARD_COL_W-1:0] txq_rq_col;
   wire [ARD_RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
   wire [ARD_RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  wire [ARD_RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
   wire [ARD_WQ_N-1:0] txq_wq_valid;
   wire [ARD_WQ_N-1:0] txq_wq_ready;
   wire [ARD_WQ_N-1:0] txq_wq_hit;
@@ -103,6 +111,8 @@ module fv_txq (
   wire [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   wire [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   wire [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  wire [ARD_WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
+  wire [ARD_WQ_N*8-1:0] txq_wq_poison;
   wire [ARD_WQ_N-1:0] txq_wq_lock;
   wire txq_rd_dep_wr;
   wire [ARD_WQ_N-1:0] txq_wq_blocks_rd;
@@ -111,8 +121,10 @@ module fv_txq (
       .clk(clk),
       .rst_n(rst_n),
       .csr_bl32(fv_bl32_q),
+      .csr_ecc_en(1'b0),
       .qos_rd_ins_valid(fv_rd_valid),
       .qos_rd_ins_port({ARD_PORT_W{1'b0}}),
+      .qos_rd_ins_kind(ARD_TAG_PORT),
       .qos_rd_ins_class({ARD_CLASS_W{1'b0}}),
       .qos_rd_ins_laddr(rd_laddr),
       .qos_rd_ins_rank(1'b0),
@@ -122,6 +134,7 @@ module fv_txq (
       .qos_rd_ins_rbl({ARD_RBL_W{1'b0}}),
       .qos_wr_ins_valid(fv_wr_valid),
       .qos_wr_ins_port({ARD_PORT_W{1'b0}}),
+      .qos_wr_ins_src(ARD_WSRC_PORT),
       .qos_wr_ins_class({ARD_CLASS_W{1'b0}}),
       .qos_wr_ins_laddr(wr_laddr),
       .qos_wr_ins_rank(1'b0),
@@ -148,11 +161,19 @@ module fv_txq (
       .sch_wq_busy(sch_wq_busy),
       .axi_merge_done(fv_merge_done),
       .axi_fwd_done(fv_fwd_done),
+      .ecc_rsp_valid(1'b0),
+      .ecc_rsp_wr(1'b0),
+      .ecc_rsp_idx({ARD_ECC_REQ_IDX_W{1'b0}}),
+      .ecc_rsp_ok(1'b0),
+      .ecc_rsp_ready(1'b0),
+      .ecc_rsp_line({ARD_ECC_LINE_W{1'b0}}),
+      .ecc_line_full({ARD_ECC_LINES{1'b0}}),
       .txq_rd_ins_ready(txq_rd_ins_ready),
       .txq_wr_ins_ready(txq_wr_ins_ready),
       .txq_rd_alloc_valid(txq_rd_alloc_valid),
       .txq_rd_alloc_idx(txq_rd_alloc_idx),
       .txq_rd_alloc_port(txq_rd_alloc_port),
+      .txq_rd_alloc_int(txq_rd_alloc_int),
       .txq_wr_alloc_valid(txq_wr_alloc_valid),
       .txq_wr_alloc_idx(txq_wr_alloc_idx),
       .txq_wr_alloc_port(txq_wr_alloc_port),
@@ -171,6 +192,12 @@ module fv_txq (
       .txq_rq_empty(txq_rq_empty),
       .txq_wq_empty(txq_wq_empty),
       .txq_rank_pending(txq_rank_pending),
+      .txq_ecc_req_valid(txq_ecc_req_valid),
+      .txq_ecc_req_wr(txq_ecc_req_wr),
+      .txq_ecc_req_idx(txq_ecc_req_idx),
+      .txq_ecc_req_laddr(txq_ecc_req_laddr),
+      .txq_ecc_req_rt(txq_ecc_req_rt),
+      .txq_ecc_req_port(txq_ecc_req_port),
       .txq_rq_valid(txq_rq_valid),
       .txq_rq_ready(txq_rq_ready),
       .txq_rq_hit(txq_rq_hit),
@@ -180,6 +207,7 @@ module fv_txq (
       .txq_rq_col(txq_rq_col),
       .txq_rq_class(txq_rq_class),
       .txq_rq_rbl(txq_rq_rbl),
+      .txq_rq_kind(txq_rq_kind),
       .txq_wq_valid(txq_wq_valid),
       .txq_wq_ready(txq_wq_ready),
       .txq_wq_hit(txq_wq_hit),
@@ -190,6 +218,8 @@ module fv_txq (
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl(txq_wq_wbl),
       .txq_wq_mask(txq_wq_mask),
+      .txq_wq_src(txq_wq_src),
+      .txq_wq_poison(txq_wq_poison),
       .txq_wq_lock(txq_wq_lock),
       .txq_rd_dep_wr(txq_rd_dep_wr),
       .txq_wq_blocks_rd(txq_wq_blocks_rd)

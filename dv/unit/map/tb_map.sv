@@ -34,8 +34,19 @@ module tb_map;
   logic [         3:0] int_bank;
   logic [        17:0] int_row;
   logic [         5:0] int_col;
-  logic [        32:0] ecc_data_addr;
-  logic [        33:6] ecc_line_addr;
+  logic [        27:0] ird_laddr_in;
+  logic [        27:0] iwr_laddr_in;
+  logic                ird_rank;
+  logic [         3:0] ird_bank;
+  logic [        17:0] ird_row;
+  logic [         5:0] ird_col;
+  logic                int_wr_rank;
+  logic [         3:0] int_wr_bank;
+  logic [        17:0] int_wr_row;
+  logic [         5:0] int_wr_col;
+  logic                int_eline;
+  logic [        27:0] int_laddr;
+  logic [        27:0] int_wr_laddr;
 
   int                  n_pass = 0;
   int                  n_fail = 0;
@@ -59,6 +70,10 @@ module tb_map;
       .csr_ecc_en    (csr_ecc_en),
       .axi_rd_addr   (axi_rd_addr),
       .axi_wr_addr   (axi_wr_addr),
+      .ecc_ird_laddr (ird_laddr_in),
+      .ecc_ird_eline (int_eline),
+      .ecc_iwr_laddr (iwr_laddr_in),
+      .ecc_iwr_eline (!int_eline),
       .map_rd_rank   (map_rd_rank),
       .map_rd_bank   (map_rd_bank),
       .map_rd_row    (map_rd_row),
@@ -67,10 +82,20 @@ module tb_map;
       .map_wr_bank   (map_wr_bank),
       .map_wr_row    (map_wr_row),
       .map_wr_col    (map_wr_col),
+      .map_ird_laddr (int_laddr),
+      .map_ird_rank  (ird_rank),
+      .map_ird_bank  (ird_bank),
+      .map_ird_row   (ird_row),
+      .map_ird_col   (ird_col),
+      .map_iwr_laddr (int_wr_laddr),
+      .map_iwr_rank  (int_wr_rank),
+      .map_iwr_bank  (int_wr_bank),
+      .map_iwr_row   (int_wr_row),
+      .map_iwr_col   (int_wr_col),
       .map_data_limit(map_data_limit)
   );
 
-  // Decoder for internal traffic reaches the full 34-bit space
+  // Reference decoder over the full 34-bit space
   ard_map_decode u_int_decode (
       .csr_bank_org (csr_bank_org),
       .csr_two_ranks(csr_two_ranks),
@@ -82,14 +107,6 @@ module tb_map;
       .dec_bank     (int_bank),
       .dec_row      (int_row),
       .dec_col      (int_col)
-  );
-
-  ard_map_ecc_addr u_ecc_addr (
-      .csr_bank_org (csr_bank_org),
-      .csr_two_ranks(csr_two_ranks),
-      .csr_row_bits (csr_row_bits),
-      .ecc_data_addr(ecc_data_addr[32:9]),
-      .ecc_line_addr(ecc_line_addr)
   );
 
   initial clk = 1'b0;
@@ -329,7 +346,9 @@ module tb_map;
     longint unsigned cap;
     longint unsigned expect_limit;
     longint unsigned ecc_base;
+    longint unsigned access;
     cap = 64'd1 << cap_exp;
+    access = csr_bl32 ? 64 : 32;
     expect_limit = csr_ecc_en ? (cap / 8) * 7 : cap;
     if (expect_limit > 64'h3_ffff_ffff) expect_limit = 64'h3_ffff_ffff;
     @(posedge clk);
@@ -345,12 +364,34 @@ module tb_map;
       data = {$urandom(), $urandom()} % top;
       if (r == 0) data = 0;
       if (r == 1) data = top - 1;
-      ecc_data_addr = data[32:0];
-      #1;
-      expect_line = (ecc_base + data / 8) / 64;
-      check(64'(ecc_line_addr) == expect_line, "ECC line address");
-      check(64'(ecc_line_addr) * 64 >= ecc_base && 64'(ecc_line_addr) * 64 < cap,
-            "ECC line inside the check region");
+      // Read port takes the ECC line, write port the data line, then the other way round
+      for (int side = 0; side < 2; side++) begin
+        logic [33:0] eline_bytes;
+        logic [28:0] got_e;
+        logic [28:0] got_d;
+        int_eline = (side == 0);
+        ird_laddr_in = data[32:5];
+        iwr_laddr_in = data[32:5];
+        #1;
+        expect_line = (ecc_base + data / 8) / access * access;
+        eline_bytes = expect_line[33:0];
+        if (side == 0) begin
+          got_e = {ird_rank, ird_bank, ird_row, ird_col};
+          got_d = {int_wr_rank, int_wr_bank, int_wr_row, int_wr_col};
+          check(int_laddr == eline_bytes[32:5], "ECC line address, read port");
+          check(int_wr_laddr == data[32:5], "data line address, write port");
+        end else begin
+          got_e = {int_wr_rank, int_wr_bank, int_wr_row, int_wr_col};
+          got_d = {ird_rank, ird_bank, ird_row, ird_col};
+          check(int_wr_laddr == eline_bytes[32:5], "ECC line address, write port");
+          check(int_laddr == data[32:5], "data line address, read port");
+        end
+        check(expect_line >= ecc_base && expect_line + access <= cap, "ECC line inside the check region");
+        check(got_e == ref_decode(eline_bytes), "ECC line decode through the internal port");
+        check(got_d == ref_decode({1'b0, data[32:0]} & ~34'(access - 1)),
+              "data line decode through the internal port");
+        check_ranges(got_e, "ECC line");
+      end
     end
   endtask
 
@@ -369,7 +410,9 @@ module tb_map;
     axi_rd_addr = '0;
     axi_wr_addr = '0;
     int_addr = '0;
-    ecc_data_addr = '0;
+    int_eline = 1'b0;
+    ird_laddr_in = '0;
+    iwr_laddr_in = '0;
     repeat (3) @(posedge clk);
     #1;
     check(map_data_limit == 0, "data limit cleared in reset");

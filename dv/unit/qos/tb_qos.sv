@@ -6,6 +6,8 @@ module tb_qos;
   localparam int RQ_N = 64;
   localparam int WQ_N = 32;
   localparam int RT_RSV = 4;
+  localparam int INT_RSV = 4;
+  localparam int WQ_INT_RSV = 2;
   localparam int CLASS_BE = 0;
   localparam int CLASS_LL = 1;
   localparam int CLASS_RT = 2;
@@ -72,6 +74,32 @@ module tb_qos;
   logic [        63:0] qos_rq_aged;
   logic [    32*8-1:0] qos_wq_age;
   logic [        31:0] qos_wq_aged;
+  logic                csr_ecc_en;
+  logic                ecc_ird_valid;
+  logic [         8:0] ecc_ird_tag;
+  logic [         1:0] ecc_ird_class;
+  logic                ecc_ird_rsv;
+  logic [        27:0] map_ird_laddr;
+  logic                map_ird_rank;
+  logic [         3:0] map_ird_bank;
+  logic [        17:0] map_ird_row;
+  logic [         5:0] map_ird_col;
+  logic                ecc_iwr_valid;
+  logic [         1:0] ecc_iwr_src;
+  logic [         6:0] ecc_iwr_buf;
+  logic [        63:0] ecc_iwr_mask;
+  logic [         1:0] ecc_iwr_class;
+  logic                ecc_iwr_rsv;
+  logic [        27:0] map_iwr_laddr;
+  logic                map_iwr_rank;
+  logic [         3:0] map_iwr_bank;
+  logic [        17:0] map_iwr_row;
+  logic [         5:0] map_iwr_col;
+  logic                txq_rd_alloc_int;
+  logic                qos_ird_ready;
+  logic                qos_iwr_ready;
+  logic [         1:0] qos_rd_ins_kind;
+  logic [         1:0] qos_wr_ins_src;
 
   ard_qos dut (.*);
 
@@ -103,8 +131,14 @@ module tb_qos;
   int m_wr_ptr[3];
   bit m_rd_ins_valid;
   bit m_wr_ins_valid;
-  logic [65:0] m_rd_ins;
-  logic [129:0] m_wr_ins;
+  logic [67:0] m_rd_ins;
+  logic [131:0] m_wr_ins;
+  bit m_rq_int[RQ_N];
+  bit exp_ird_grant;
+  bit exp_iwr_grant;
+  int int_pct = 0;
+  int ird_grants = 0;
+  int iwr_grants = 0;
   int m_rd_ins_port;
   int m_wr_ins_port;
   int m_rq_age[RQ_N];
@@ -175,12 +209,19 @@ module tb_qos;
     bit wr_load;
     rd_load = !m_rd_ins_valid || txq_rd_ins_ready;
     wr_load = !m_wr_ins_valid || txq_wr_ins_ready;
+    // Internal requests go first and may reach into the internal reserve
+    exp_ird_grant = ecc_ird_valid && rd_load && m_rq_free > (ecc_ird_rsv ? 0 : 1);
+    exp_iwr_grant = ecc_iwr_valid && wr_load && m_wq_free > (ecc_iwr_rsv ? 0 : 1);
     for (int p = 0; p < NPORT; p++) begin
       bit credit;
-      credit = (port_class(p) == CLASS_RT) ? (m_rq_free >= 1) : (m_rq_free > RT_RSV);
-      rd_offer[p] = seq_running && rd_load && axi_rd_valid[p] && token_ok(p) && m_lim_ok[p] &&
-          credit;
-      wr_offer[p] = seq_running && wr_load && axi_wr_valid[p] && token_ok(p) && m_wq_free >= 1;
+      int keep;
+      keep = (port_class(p) == CLASS_RT) ? 0 : RT_RSV;
+      if (csr_ecc_en) keep += INT_RSV;
+      credit = m_rq_free > keep;
+      rd_offer[p] = seq_running && rd_load && !ecc_ird_valid && axi_rd_valid[p] && token_ok(p) &&
+          m_lim_ok[p] && credit;
+      wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
+          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0);
     end
     exp_rd_grant = pick(rd_offer, m_rd_ptr);
     exp_wr_grant = pick(wr_offer, m_wr_ptr);
@@ -212,6 +253,7 @@ module tb_qos;
       m_rd_ins_valid = 1;
       m_rd_ins_port = p;
       m_rd_ins = {
+        2'd0,
         csr_qos_class[p*2+:2],
         axi_rd_addr[p*33+5+:28],
         map_rd_rank[p],
@@ -219,6 +261,19 @@ module tb_qos;
         map_rd_row[p*18+:18],
         map_rd_col[p*6+:6],
         axi_rd_rbl[p*7+:7]
+      };
+    end else if (exp_ird_grant) begin
+      m_rd_ins_valid = 1;
+      m_rd_ins_port = 0;
+      m_rd_ins = {
+        ecc_ird_tag[8:7],
+        ecc_ird_class,
+        map_ird_laddr,
+        map_ird_rank,
+        map_ird_bank,
+        map_ird_row,
+        map_ird_col,
+        ecc_ird_tag[6:0]
       };
     end else if (txq_rd_ins_ready) begin
       m_rd_ins_valid = 0;
@@ -229,6 +284,7 @@ module tb_qos;
       m_wr_ins_valid = 1;
       m_wr_ins_port = p;
       m_wr_ins = {
+        2'd0,
         csr_qos_class[p*2+:2],
         axi_wr_addr[p*33+5+:28],
         map_wr_rank[p],
@@ -238,22 +294,37 @@ module tb_qos;
         axi_wr_wbl[p*7+:7],
         axi_wr_mask[p*64+:64]
       };
+    end else if (exp_iwr_grant) begin
+      m_wr_ins_valid = 1;
+      m_wr_ins_port = 0;
+      m_wr_ins = {
+        ecc_iwr_src,
+        ecc_iwr_class,
+        map_iwr_laddr,
+        map_iwr_rank,
+        map_iwr_bank,
+        map_iwr_row,
+        map_iwr_col,
+        ecc_iwr_buf,
+        ecc_iwr_mask
+      };
     end else if (txq_wr_ins_ready) begin
       m_wr_ins_valid = 0;
     end
     // Credits
-    m_rq_free = m_rq_free - (exp_rd_grant >= 0 ? 1 : 0) + int'(txq_rd_rel_cnt);
-    m_wq_free = m_wq_free - (exp_wr_grant >= 0 ? 1 : 0) + int'(txq_wr_rel_cnt);
+    m_rq_free = m_rq_free - ((exp_rd_grant >= 0 || exp_ird_grant) ? 1 : 0) + int'(txq_rd_rel_cnt);
+    m_wq_free = m_wq_free - ((exp_wr_grant >= 0 || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
     // Entry ages
     for (int e = 0; e < RQ_N; e++) begin
       if (txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) begin
         m_rq_age[e]  = 0;
         m_rq_port[e] = int'(txq_rd_alloc_port);
+        m_rq_int[e]  = txq_rd_alloc_int;
       end else if (m_rq_age[e] < AGE_MAX) begin
         m_rq_age[e]++;
       end
       m_rq_aged[e] = m_rq_age[e] >= int'(csr_age_limit);
-      m_rq_due[e] = port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
+      m_rq_due[e] = !m_rq_int[e] && port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
           == CLASS_RT && m_rq_age[e] >= int'(csr_qos_deadline[m_rq_port[e]*12+:12]);
     end
     for (int e = 0; e < WQ_N; e++) begin
@@ -268,6 +339,9 @@ module tb_qos;
     logic [NPORT-1:0] exp_wr_ready;
     exp_rd_ready = (exp_rd_grant >= 0) ? (8'd1 << exp_rd_grant) : 8'd0;
     exp_wr_ready = (exp_wr_grant >= 0) ? (8'd1 << exp_wr_grant) : 8'd0;
+    check(qos_ird_ready == exp_ird_grant && qos_iwr_ready == exp_iwr_grant, $sformatf(
+          "internal grants %b%b, model %b%b", qos_ird_ready, qos_iwr_ready, exp_ird_grant,
+          exp_iwr_grant));
     check(qos_rd_ready == exp_rd_ready, $sformatf(
           "read grant %b, model %b", qos_rd_ready, exp_rd_ready));
     check(qos_wr_ready == exp_wr_ready, $sformatf(
@@ -275,14 +349,14 @@ module tb_qos;
     check(qos_rd_ins_valid == m_rd_ins_valid, "read insert valid");
     if (m_rd_ins_valid) begin
       check(
-          int'(qos_rd_ins_port) == m_rd_ins_port && {qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank,
+          int'(qos_rd_ins_port) == m_rd_ins_port && {qos_rd_ins_kind, qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank,
             qos_rd_ins_bank, qos_rd_ins_row, qos_rd_ins_col, qos_rd_ins_rbl} == m_rd_ins,
           "read insert fields");
     end
     check(qos_wr_ins_valid == m_wr_ins_valid, "write insert valid");
     if (m_wr_ins_valid) begin
       check(
-          int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
+          int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_src, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
             qos_wr_ins_bank, qos_wr_ins_row, qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} == m_wr_ins,
           "write insert fields");
     end
@@ -364,10 +438,40 @@ module tb_qos;
   endfunction
 
   // Advance the environment after a clock edge
+  task automatic new_ird();
+    ecc_ird_valid = $urandom_range(0, 99) < int_pct;
+    ecc_ird_tag = 9'($urandom());
+    ecc_ird_class = 2'($urandom_range(0, 2));
+    ecc_ird_rsv = 1'($urandom());
+    map_ird_laddr = 28'($urandom());
+    map_ird_rank = 1'($urandom());
+    map_ird_bank = 4'($urandom());
+    map_ird_row = 18'($urandom());
+    map_ird_col = 6'($urandom());
+  endtask
+
+  task automatic new_iwr();
+    ecc_iwr_valid = $urandom_range(0, 99) < int_pct;
+    ecc_iwr_src = 2'($urandom_range(1, 3));
+    ecc_iwr_buf = 7'($urandom());
+    ecc_iwr_mask = {$urandom(), $urandom()};
+    ecc_iwr_class = 2'($urandom_range(0, 2));
+    ecc_iwr_rsv = 1'($urandom());
+    map_iwr_laddr = 28'($urandom());
+    map_iwr_rank = 1'($urandom());
+    map_iwr_bank = 4'($urandom());
+    map_iwr_row = 18'($urandom());
+    map_iwr_col = 6'($urandom());
+  endtask
+
   task automatic env_update(input logic [NPORT-1:0] rd_taken, input logic [NPORT-1:0] wr_taken,
                             input bit rd_inserted, input int rd_port, input bit wr_inserted,
-                            input int wr_port);
+                            input int wr_port, input bit ird_taken, input bit iwr_taken,
+                            input bit rd_ins_int);
     int freed;
+    // Internal requests hold until granted
+    if (ird_taken || !ecc_ird_valid) new_ird();
+    if (iwr_taken || !ecc_iwr_valid) new_iwr();
     // Port requests: next one after a handshake, idle ones may start
     for (int p = 0; p < NPORT; p++) begin
       if (rd_taken[p]) begin
@@ -394,6 +498,7 @@ module tb_qos;
         txq_rd_alloc_valid = 1;
         txq_rd_alloc_idx   = 6'(idx);
         txq_rd_alloc_port  = 3'(rd_port);
+        txq_rd_alloc_int   = rd_ins_int;
       end
     end
     txq_wr_alloc_valid = 0;
@@ -447,6 +552,9 @@ module tb_qos;
     bit wr_ins;
     int rd_port;
     int wr_port;
+    bit ird_taken;
+    bit iwr_taken;
+    bit rd_ins_int;
     for (int c = 0; c < cycles; c++) begin
       #7;
       model_eval();
@@ -457,6 +565,13 @@ module tb_qos;
       wr_ins   = qos_wr_ins_valid && txq_wr_ins_ready;
       rd_port  = int'(qos_rd_ins_port);
       wr_port  = int'(qos_wr_ins_port);
+      rd_ins_int = qos_rd_ins_kind != 2'd0;
+      ird_taken = qos_ird_ready;
+      iwr_taken = qos_iwr_ready;
+      if (ird_taken) ird_grants++;
+      if (iwr_taken) iwr_grants++;
+      if (ird_taken && !ecc_ird_rsv) check(m_rq_free > 1, "scrub read took the ECC reserve");
+      if (iwr_taken && !ecc_iwr_rsv) check(m_wq_free > 1, "scrub write took the ECC reserve");
       for (int p = 0; p < NPORT; p++) begin
         if (rd_taken[p]) rd_grants[p]++;
         if (wr_taken[p]) wr_grants[p]++;
@@ -473,15 +588,20 @@ module tb_qos;
           max_seen_out[p] = m_out[p] + int'(rd_taken[p]);
       end
       if (rd_taken != 0 && port_class(exp_rd_grant) != CLASS_RT) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > RT_RSV,
-              "shared read entries left for real-time");
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > RT_RSV + (csr_ecc_en ? INT_RSV : 0),
+              "shared read entries left for real-time and internal traffic");
+      end
+      if (rd_taken != 0 && csr_ecc_en) begin
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > INT_RSV,
+              "read entries left for internal traffic");
       end
       @(posedge clk);
       #1;
       cycle++;
       model_commit();
       compare_ages();
-      env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port);
+      env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port, ird_taken, iwr_taken,
+                 rd_ins_int);
     end
   endtask
 
@@ -510,8 +630,11 @@ module tb_qos;
   // Drain the queues and outstanding reads between phases
   task automatic drain();
     int saved_req;
+    int saved_int;
     saved_req = req_pct;
+    saved_int = int_pct;
     req_pct   = 0;
+    int_pct   = 0;
     idle_ports();
     queues_hold = 0;
     rel_pct = 500;
@@ -519,6 +642,7 @@ module tb_qos;
     ready_pct = 100;
     run(300);
     req_pct = saved_req;
+    int_pct = saved_int;
   endtask
 
   task automatic reset_all();
@@ -534,6 +658,11 @@ module tb_qos;
     txq_rd_alloc_idx = '0;
     txq_wr_alloc_idx = '0;
     txq_rd_alloc_port = '0;
+    txq_rd_alloc_int = 1'b0;
+    ecc_ird_valid = 1'b0;
+    ecc_iwr_valid = 1'b0;
+    new_ird();
+    new_iwr();
     txq_wr_alloc_port = '0;
     txq_rd_rel_cnt = '0;
     txq_wr_rel_cnt = '0;
@@ -557,6 +686,7 @@ module tb_qos;
       m_rq_port[e] = 0;
       m_rq_due[e]  = 0;
       m_rq_aged[e] = 0;
+      m_rq_int[e]  = 0;
       rq_used[e]   = 0;
     end
     for (int e = 0; e < WQ_N; e++) begin
@@ -782,6 +912,83 @@ module tb_qos;
     drain();
   endtask
 
+  task automatic phase_ecc_credits();
+    int fills;
+    // ECC on, queues never release: best-effort reads stop above both reserves, real-time reads
+    // above the internal one, scrub reads and writes above the last entry, ECC fills take it
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    csr_ecc_en = 1'b1;
+    req_pct = 100;
+    ready_pct = 100;
+    done_pct = 100;
+    queues_hold = 1;
+    idle_ports();
+    clear_counts();
+    new_read(0);
+    new_write(0);
+    for (int c = 0; c < 200; c++) begin
+      run(1);
+      for (int p = 1; p < NPORT; p++) begin
+        axi_rd_valid[p] = 0;
+        axi_wr_valid[p] = 0;
+      end
+    end
+    check(rd_grants[0] == RQ_N - RT_RSV - INT_RSV, $sformatf("ECC on: best-effort reads stop at %0d",
+                                                            rd_grants[0]));
+    check(wr_grants[0] == WQ_N - WQ_INT_RSV, $sformatf("ECC on: port writes stop at %0d", wr_grants[0]));
+    set_port(6, CLASS_RT, 0, 1, 0, 0);
+    new_read(6);
+    for (int c = 0; c < 60; c++) begin
+      run(1);
+      for (int p = 0; p < NPORT; p++) if (p != 6) axi_rd_valid[p] = 0;
+      axi_wr_valid = '0;
+    end
+    check(rd_grants[6] == RT_RSV, $sformatf("ECC on: real-time reads use their reserve: %0d", rd_grants[6]));
+
+    // Scrub traffic stops one short, then ECC fills and write-backs take the last entries
+    idle_ports();
+    int_pct = 100;
+    ird_grants = 0;
+    iwr_grants = 0;
+    fills = 0;
+    for (int c = 0; c < 60; c++) begin
+      ecc_ird_rsv = 1'b0;
+      ecc_iwr_rsv = 1'b0;
+      run(1);
+      idle_ports();
+    end
+    check(ird_grants == INT_RSV - 1 && iwr_grants == WQ_INT_RSV - 1,
+          $sformatf("ECC on: scrub traffic stops with one entry left (%0d reads, %0d writes)", ird_grants,
+                    iwr_grants));
+    for (int c = 0; c < 20; c++) begin
+      ecc_ird_rsv = 1'b1;
+      ecc_iwr_rsv = 1'b1;
+      run(1);
+      idle_ports();
+    end
+    check(ird_grants == INT_RSV && iwr_grants == WQ_INT_RSV && rq_count == RQ_N && wq_count == WQ_N,
+          "ECC on: fills and write-backs take the last entries");
+    int_pct = 0;
+    ecc_ird_valid = 1'b0;
+    ecc_iwr_valid = 1'b0;
+    queues_hold = 0;
+    drain();
+    $display("tb_qos: ECC reserves done");
+  endtask
+
+  task automatic phase_ecc_random(input int rounds);
+    csr_ecc_en = 1'b1;
+    for (int r = 0; r < rounds; r++) begin
+      int_pct = $urandom_range(5, 80);
+      phase_random(1);
+    end
+    int_pct = 0;
+    drain();
+    csr_ecc_en = 1'b0;
+    $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted", ird_grants,
+             iwr_grants);
+  endtask
+
   task automatic phase_deadline();
     int due_cycle;
     int aged_cycle;
@@ -851,6 +1058,7 @@ module tb_qos;
     csr_qos_rate = '0;
     csr_qos_depth = {NPORT{8'd1}};
     csr_age_limit = 12'd256;
+    csr_ecc_en = 1'b0;
     axi_rd_addr = '0;
     axi_rd_rbl = '0;
     axi_wr_addr = '0;
@@ -880,6 +1088,10 @@ module tb_qos;
     phase_credits();
     phase_reset();
     phase_random(6);
+    phase_ecc_credits();
+    phase_ecc_random(4);
+    csr_ecc_en = 1'b0;
+    phase_credits();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");
     $finish;

@@ -16,6 +16,16 @@ module tb_txq;
 
   // DUT inputs
   reg csr_bl32;
+  reg csr_ecc_en;
+  reg [1:0] qos_rd_ins_kind;
+  reg [1:0] qos_wr_ins_src;
+  reg ecc_rsp_valid;
+  reg ecc_rsp_wr;
+  reg [5:0] ecc_rsp_idx;
+  reg ecc_rsp_ok;
+  reg ecc_rsp_ready;
+  reg [3:0] ecc_rsp_line;
+  reg [15:0] ecc_line_full;
   reg qos_rd_ins_valid;
   reg [2:0] qos_rd_ins_port;
   reg [1:0] qos_rd_ins_class;
@@ -60,6 +70,16 @@ module tb_txq;
   wire txq_rd_alloc_valid;
   wire [5:0] txq_rd_alloc_idx;
   wire [2:0] txq_rd_alloc_port;
+  wire txq_rd_alloc_int;
+  wire txq_ecc_req_valid;
+  wire txq_ecc_req_wr;
+  wire [5:0] txq_ecc_req_idx;
+  wire [27:0] txq_ecc_req_laddr;
+  wire txq_ecc_req_rt;
+  wire [2:0] txq_ecc_req_port;
+  wire [64*2-1:0] txq_rq_kind;
+  wire [32*2-1:0] txq_wq_src;
+  wire [32*8-1:0] txq_wq_poison;
   wire txq_wr_alloc_valid;
   wire [4:0] txq_wr_alloc_idx;
   wire [2:0] txq_wr_alloc_port;
@@ -105,6 +125,26 @@ module tb_txq;
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_bl32           (csr_bl32),
+      .csr_ecc_en         (csr_ecc_en),
+      .qos_rd_ins_kind    (qos_rd_ins_kind),
+      .qos_wr_ins_src     (qos_wr_ins_src),
+      .ecc_rsp_valid      (ecc_rsp_valid),
+      .ecc_rsp_wr         (ecc_rsp_wr),
+      .ecc_rsp_idx        (ecc_rsp_idx),
+      .ecc_rsp_ok         (ecc_rsp_ok),
+      .ecc_rsp_ready      (ecc_rsp_ready),
+      .ecc_rsp_line       (ecc_rsp_line),
+      .ecc_line_full      (ecc_line_full),
+      .txq_rd_alloc_int   (txq_rd_alloc_int),
+      .txq_ecc_req_valid  (txq_ecc_req_valid),
+      .txq_ecc_req_wr     (txq_ecc_req_wr),
+      .txq_ecc_req_idx    (txq_ecc_req_idx),
+      .txq_ecc_req_laddr  (txq_ecc_req_laddr),
+      .txq_ecc_req_rt     (txq_ecc_req_rt),
+      .txq_ecc_req_port   (txq_ecc_req_port),
+      .txq_rq_kind        (txq_rq_kind),
+      .txq_wq_src         (txq_wq_src),
+      .txq_wq_poison      (txq_wq_poison),
       .qos_rd_ins_valid   (qos_rd_ins_valid),
       .qos_rd_ins_port    (qos_rd_ins_port),
       .qos_rd_ins_class   (qos_rd_ins_class),
@@ -312,6 +352,7 @@ module tb_txq;
   int wr_accepted_cycle;
   int rd_ins_count = 0;
   int wr_ins_count = 0;
+  int port_wr_ins_count = 0;
   int fwd_count = 0;
   int merge_count = 0;
   int adopt_count = 0;
@@ -321,6 +362,46 @@ module tb_txq;
   int drop_lock_count = 0;
   int hold_wr_count = 0;
   int hold_rd_count = 0;
+
+  // ECC model: kinds of inserts, line pins and grants
+  localparam int ELINE_BASE = 192;
+  localparam int KIND_PORT = 0;
+  localparam int KIND_FILL = 2;
+  localparam int KIND_INT = 3;
+  localparam int SRC_PORT = 0;
+  localparam int SRC_ECCWB = 1;
+  localparam int SRC_SCRUB = 2;
+  localparam int SRC_ZERO = 3;
+  bit ecc_mix = 1'b0;
+  int rd_pend_kind = KIND_PORT;
+  int rd_pend_class;
+  int wr_pend_src = SRC_PORT;
+  int acc_rd_kind;
+  int acc_rd_class;
+  int acc_wr_src;
+  int rq_kind_of[RQ_N];
+  bit rq_rt_of[RQ_N];
+  int rq_port_of[RQ_N];
+  int rq_dep_serial[RQ_N];
+  int wq_src_of[WQ_N];
+  int wq_serial_of[WQ_N];
+  int write_serial = 0;
+  bit live_serial[int];
+  bit m_pinned[RQ_N];
+  bit m_rd_ok[RQ_N];
+  int m_line[RQ_N];
+  bit m_rd_busy[RQ_N];
+  bit m_granted[WQ_N];
+  bit m_wr_busy[WQ_N];
+  int rsp_due_q[$];
+  bit rsp_wr_q[$];
+  int rsp_idx_q[$];
+  int p_rsp_ok = 75;
+  int ecc_req_count = 0;
+  int ecc_ok_count = 0;
+  int ecc_rt_first = 0;
+  int last_ecc_req_cycle = -10;
+  bit last_ecc_req_wr;
 
   // Traffic mix
   int p_rd = 40;
@@ -394,11 +475,20 @@ module tb_txq;
     b = find_free(1'b0);
     rbl_used[b] = 1'b1;
     rd_pend = 1'b1;
-    rd_pend_line = line;
+    rd_pend_kind = KIND_PORT;
+    if (ecc_mix) begin
+      int k;
+      k = rnd(100);
+      if (k < 15) rd_pend_kind = KIND_FILL;
+      else if (k < 30) rd_pend_kind = KIND_INT;
+    end
+    rd_pend_line = (rd_pend_kind == KIND_FILL) ? ELINE_BASE + line : line;
     rd_pend_rbl = b;
+    rd_pend_class = rnd(3);
     qos_rd_ins_valid = 1'b1;
-    qos_rd_ins_port = 3'(rnd(8));
-    qos_rd_ins_class = 2'(rnd(3));
+    qos_rd_ins_kind = 2'(rd_pend_kind);
+    qos_rd_ins_port = (rd_pend_kind == KIND_PORT) ? 3'(rnd(8)) : 3'd0;
+    qos_rd_ins_class = 2'(rd_pend_class);
     qos_rd_ins_laddr = line_laddr(line);
     qos_rd_ins_rank = line_rank(line);
     qos_rd_ins_bank = line_bank(line);
@@ -415,11 +505,20 @@ module tb_txq;
     version++;
     for (int i = 0; i < nbyte; i++) wbuf[b][i] = mask[i] ? version : -1;
     wr_pend = 1'b1;
-    wr_pend_line = line;
+    wr_pend_src = SRC_PORT;
+    if (ecc_mix) begin
+      int k;
+      k = rnd(100);
+      if (k < 12) wr_pend_src = SRC_ECCWB;
+      else if (k < 20) wr_pend_src = SRC_SCRUB;
+      else if (k < 26) wr_pend_src = SRC_ZERO;
+    end
+    wr_pend_line = (wr_pend_src == SRC_ECCWB) ? ELINE_BASE + line : line;
     wr_pend_wbl = b;
     wr_pend_mask = mask;
     qos_wr_ins_valid = 1'b1;
-    qos_wr_ins_port = 3'(rnd(8));
+    qos_wr_ins_src = 2'(wr_pend_src);
+    qos_wr_ins_port = (wr_pend_src == SRC_PORT) ? 3'(rnd(8)) : 3'd0;
     qos_wr_ins_class = 2'(rnd(3));
     qos_wr_ins_laddr = line_laddr(line);
     qos_wr_ins_rank = line_rank(line);
@@ -430,10 +529,20 @@ module tb_txq;
     qos_wr_ins_mask = mask;
   endtask
 
-  // Does a read entry of this line wait for a write
+  // Does a read entry of this line wait, for a write or for its check bytes
   function automatic bit line_read_waits(input int line);
     for (int r = 0; r < rq_n; r++) begin
       if (txq_rq_valid[r] && !txq_rq_ready[r] && rq_known[r] && rd_line[rq_rbl_of[r]] == line)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Does a read entry of this line wait for a write that has not issued
+  function automatic bit line_read_waits_write(input int line);
+    for (int r = 0; r < rq_n; r++) begin
+      if (rq_known[r] && rd_line[rq_rbl_of[r]] == line && rq_dep_serial[r] >= 0 &&
+          live_serial.exists(rq_dep_serial[r]))
         return 1'b1;
     end
     return 1'b0;
@@ -492,17 +601,29 @@ module tb_txq;
       check(!rq_known[idx], $sformatf("read entry %0d allocated twice", idx));
       rq_known[idx] = 1'b1;
       rq_rbl_of[idx] = acc_rd_rbl;
+      rq_kind_of[idx] = acc_rd_kind;
+      rq_rt_of[idx] = acc_rd_class == 2;
+      rq_port_of[idx] = acc_rd_port;
+      rq_dep_serial[idx] = -1;
+      if (line_writes[acc_rd_line].size() > 0)
+        rq_dep_serial[idx] = wq_serial_of[line_writes[acc_rd_line][$]];
+      m_pinned[idx] = 1'b0;
+      m_rd_ok[idx] = !csr_ecc_en || acc_rd_kind == KIND_FILL;
+      m_rd_busy[idx] = 1'b0;
+      check(txq_rd_alloc_int == (acc_rd_kind != KIND_PORT) && txq_rq_kind[idx*2+:2] == 2'(acc_rd_kind),
+            "read entry kind");
       last_rd_alloc_idx = idx;
       last_rd_fwd = 1'b0;
       check(txq_rd_alloc_port == 3'(acc_rd_port) && txq_rq_rbl[idx*7+:7] == 7'(acc_rd_rbl) &&
-            txq_rq_row[idx*18+:18] == line_row(acc_rd_line) &&
-            txq_rq_bank[idx*4+:4] == line_bank(acc_rd_line) &&
-            txq_rq_rank[idx] == line_rank(acc_rd_line),
+            txq_rq_row[idx*18+:18] == line_row(acc_rd_line % ELINE_BASE) &&
+            txq_rq_bank[idx*4+:4] == line_bank(acc_rd_line % ELINE_BASE) &&
+            txq_rq_rank[idx] == line_rank(acc_rd_line % ELINE_BASE),
             "read entry fields");
     end
     if (acc_rd && txq_fwd_valid) begin
       int youngest;
       check(!fwd_busy, "second forward while one is in flight");
+      check(acc_rd_kind == KIND_PORT, "forward to an internal read");
       check(txq_fwd_rbl == 7'(acc_rd_rbl), "forward return line");
       youngest = line_writes[acc_rd_line].size() > 0 ? line_writes[acc_rd_line][$] : -1;
       check(youngest >= 0 && txq_fwd_wbl == 7'(wq_wbl_of[youngest]),
@@ -510,6 +631,7 @@ module tb_txq;
       if (youngest >= 0) begin
         check(csr_bl32 ? (&wq_mask_of[youngest]) : (&wq_mask_of[youngest][31:0]),
               "forward from a write that does not cover the read");
+        check(wq_src_of[youngest] == SRC_PORT, "forward from an internal write");
       end
       fwd_busy = 1'b1;
       fwd_timer = copy_delay_fixed > 0 ? copy_delay_fixed : 1 + rnd(copy_delay_max);
@@ -522,13 +644,21 @@ module tb_txq;
     // Write insert outcome
     hits = int'(txq_wr_alloc_valid) + int'(txq_mrg_valid) + int'(txq_free_valid);
     check(hits == int'(acc_wr), $sformatf("write insert outcome count %0d", hits));
-    check(txq_wr_vis == (acc_wr ? (8'h1 << acc_wr_port) : 8'h0), "write visibility pulse");
+    check(txq_wr_vis == ((acc_wr && acc_wr_src == SRC_PORT) ? (8'h1 << acc_wr_port) : 8'h0),
+          "write visibility pulse");
     if (txq_wr_vis != 8'h0) vis_count++;
     if (acc_wr && txq_wr_alloc_valid) begin
       int idx;
       idx = txq_wr_alloc_idx;
       check(!wq_known[idx], $sformatf("write entry %0d allocated twice", idx));
       wq_known[idx] = 1'b1;
+      wq_src_of[idx] = acc_wr_src;
+      write_serial++;
+      wq_serial_of[idx] = write_serial;
+      live_serial[write_serial] = 1'b1;
+      m_granted[idx] = !csr_ecc_en || acc_wr_src == SRC_ECCWB;
+      m_wr_busy[idx] = 1'b0;
+      check(txq_wq_src[idx*2+:2] == 2'(acc_wr_src), "write entry source");
       wq_line_of[idx] = acc_wr_line;
       wq_wbl_of[idx] = acc_wr_wbl;
       wq_mask_of[idx] = acc_wr_mask;
@@ -538,13 +668,15 @@ module tb_txq;
       last_wr_merged = 1'b0;
       check(txq_wr_alloc_port == 3'(acc_wr_port) && txq_wq_wbl[idx*7+:7] == 7'(acc_wr_wbl) &&
             txq_wq_mask[idx*64+:64] == acc_wr_mask && txq_wq_row[idx*18+:18] ==
-            line_row(acc_wr_line), "write entry fields");
+            line_row(acc_wr_line % ELINE_BASE), "write entry fields");
     end
     if (acc_wr && (txq_mrg_valid || txq_free_valid)) begin
       int youngest;
       youngest = line_writes[acc_wr_line].size() > 0 ? line_writes[acc_wr_line][$] : -1;
       last_wr_merged = 1'b1;
       check(youngest >= 0, "merge into a line without a queued write");
+      check(acc_wr_src == SRC_PORT && (youngest < 0 || wq_src_of[youngest] == SRC_PORT),
+            "merge of or into an internal write");
       if (youngest >= 0) begin
         if (txq_mrg_valid) begin
           check(!mrg_busy, "second merge copy while one is in flight");
@@ -581,6 +713,100 @@ module tb_txq;
     rd_rel_seen = txq_rd_rel_cnt;
     wr_rel_seen = txq_wr_rel_cnt;
     check(rd_credit <= RQ_N && wr_credit <= WQ_N, "credit count above queue size");
+  endtask
+
+  // ECC cache stand-in: check each line request, answer it two cycles later
+  task automatic step_ecc();
+    ecc_rsp_valid = 1'b0;
+    ecc_rsp_wr = 1'b0;
+    ecc_rsp_idx = 6'd0;
+    ecc_rsp_ok = 1'b0;
+    ecc_rsp_ready = 1'b0;
+    ecc_rsp_line = 4'd0;
+
+    // Check the request against the queue rules
+    if (txq_ecc_req_valid) begin
+      int idx;
+      idx = txq_ecc_req_idx;
+      ecc_req_count++;
+      check(csr_ecc_en, "ECC line request with ECC off");
+      check(last_ecc_req_cycle != cycle - 1 || last_ecc_req_wr != txq_ecc_req_wr ||
+                txq_ecc_req_wr || !txq_ecc_req_rt || rq_rt_of[idx],
+            "ECC request order");
+      if (txq_ecc_req_wr) begin
+        int line;
+        check(idx < WQ_N && wq_known[idx], $sformatf("ECC request for free write entry %0d", idx));
+        line = wq_line_of[idx];
+        check(wq_src_of[idx] != SRC_ECCWB, "ECC request for a write-back");
+        check(!m_granted[idx] && !m_wr_busy[idx], $sformatf("second ECC request for write entry %0d", idx));
+        check(line_writes[line].size() > 0 && line_writes[line][0] == idx,
+              $sformatf("ECC request for write entry %0d behind an older write", idx));
+        check(txq_ecc_req_laddr == line_laddr(line % ELINE_BASE) && !txq_ecc_req_rt,
+              "ECC request fields of a write");
+        m_wr_busy[idx] = 1'b1;
+      end else begin
+        int line;
+        check(rq_known[idx], $sformatf("ECC request for free read entry %0d", idx));
+        line = rd_line[rq_rbl_of[idx]];
+        check(rq_kind_of[idx] != KIND_FILL, "ECC request for an ECC fill");
+        check(!m_pinned[idx] && !m_rd_busy[idx], $sformatf("second ECC request for read entry %0d", idx));
+        check(rq_dep_serial[idx] < 0 || !live_serial.exists(rq_dep_serial[idx]),
+              $sformatf("ECC request for read entry %0d that waits for a write", idx));
+        check(txq_ecc_req_laddr == line_laddr(line % ELINE_BASE) && txq_ecc_req_rt == rq_rt_of[idx] &&
+              txq_ecc_req_port == ((rq_kind_of[idx] == KIND_PORT) ? 3'(rq_port_of[idx]) : 3'd0),
+              "ECC request fields of a read");
+        if (txq_ecc_req_rt) ecc_rt_first++;
+        m_rd_busy[idx] = 1'b1;
+      end
+      last_ecc_req_cycle = cycle;
+      last_ecc_req_wr = txq_ecc_req_wr;
+      rsp_due_q.push_back(cycle + 2);
+      rsp_wr_q.push_back(txq_ecc_req_wr);
+      rsp_idx_q.push_back(idx);
+    end
+
+    // Answer the oldest request when it is due
+    if (rsp_due_q.size() > 0 && rsp_due_q[0] == cycle) begin
+      int idx;
+      bit wr;
+      void'(rsp_due_q.pop_front());
+      wr = rsp_wr_q.pop_front();
+      idx = rsp_idx_q.pop_front();
+      ecc_rsp_valid = 1'b1;
+      ecc_rsp_wr = wr;
+      ecc_rsp_idx = 6'(idx);
+      ecc_rsp_ok = rnd(100) < p_rsp_ok;
+      ecc_rsp_ready = rnd(2) == 0;
+      ecc_rsp_line = 4'(rnd(16));
+      if (ecc_rsp_ok) ecc_ok_count++;
+      if (wr) begin
+        m_wr_busy[idx] = 1'b0;
+        if (ecc_rsp_ok) m_granted[idx] = 1'b1;
+      end else begin
+        m_rd_busy[idx] = 1'b0;
+        if (ecc_rsp_ok) begin
+          m_pinned[idx] = 1'b1;
+          m_line[idx] = ecc_rsp_line;
+          if (ecc_rsp_ready) m_rd_ok[idx] = 1'b1;
+        end
+      end
+    end
+
+    // Fill lines now and then, and drop them on reallocation
+    if (csr_ecc_en && rnd(6) == 0) ecc_line_full[rnd(16)] ^= 1'b1;
+    for (int r = 0; r < rq_n; r++) begin
+      if (rq_known[r] && m_pinned[r] && ecc_line_full[m_line[r]]) m_rd_ok[r] = 1'b1;
+    end
+
+    // An entry is ready only once its ECC line allows it
+    for (int r = 0; r < rq_n; r++) begin
+      if (txq_rq_ready[r] && rq_known[r])
+        check(m_rd_ok[r], $sformatf("read entry %0d ready before its check bytes are valid", r));
+    end
+    for (int w = 0; w < wq_n; w++) begin
+      if (txq_wq_ready[w] && wq_known[w])
+        check(m_granted[w], $sformatf("write entry %0d ready before its line grant", w));
+    end
   endtask
 
   // Check row-hit flags against the bank model
@@ -713,11 +939,14 @@ module tb_txq;
           for (int i = 0; i < nbyte; i++) if (p2_mask[i]) dram[line][i] = wbuf[p2_buf][i];
           wbl_used[p2_buf] = 1'b0;
           retire_write(p2_idx);
+          check(m_granted[p2_idx], $sformatf("write entry %0d issued without its ECC line", p2_idx));
+          live_serial.delete(wq_serial_of[p2_idx]);
           wq_known[p2_idx] = 1'b0;
           wr_issue_count++;
         end else begin
           check(rq_known[p2_idx] && rq_rbl_of[p2_idx] == p2_buf, "read issue bookkeeping");
           check_read(p2_buf, 0, rd_line[p2_buf]);
+          check(m_rd_ok[p2_idx], $sformatf("read entry %0d issued before its check bytes", p2_idx));
           rq_known[p2_idx] = 1'b0;
           rd_issue_cycle = cycle;
           rd_issue_idx = p2_idx;
@@ -908,7 +1137,7 @@ module tb_txq;
     bit same_line;
     acc_rd = 1'b0;
     acc_wr = 1'b0;
-    same_line = qos_rd_ins_valid && qos_wr_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr;
+    same_line = qos_rd_ins_valid && qos_wr_ins_valid && rd_pend_line == wr_pend_line;
 
     // Hold causes
     if (qos_rd_ins_valid && !txq_rd_ins_ready) begin
@@ -921,7 +1150,7 @@ module tb_txq;
             "write insert held without cause");
     end
     if (qos_wr_ins_valid && txq_wr_ins_ready) begin
-      check(!same_line && !line_read_waits(wr_pend_line),
+      check(!same_line && !line_read_waits_write(wr_pend_line),
             "write accepted while a read of its line waits");
     end
 
@@ -931,6 +1160,8 @@ module tb_txq;
       acc_rd_rbl = rd_pend_rbl;
       acc_rd_line = rd_pend_line;
       acc_rd_port = qos_rd_ins_port;
+      acc_rd_kind = rd_pend_kind;
+      acc_rd_class = rd_pend_class;
       rd_line[rd_pend_rbl] = rd_pend_line;
       for (int i = 0; i < nbyte; i++) rd_expect[rd_pend_rbl][i] = ref_mem[rd_pend_line][i];
       rd_pend = 1'b0;
@@ -943,11 +1174,13 @@ module tb_txq;
       acc_wr_wbl = wr_pend_wbl;
       acc_wr_line = wr_pend_line;
       acc_wr_port = qos_wr_ins_port;
+      acc_wr_src = wr_pend_src;
       acc_wr_mask = wr_pend_mask;
       for (int i = 0; i < nbyte; i++) if (wr_pend_mask[i]) ref_mem[wr_pend_line][i] = version_of(wr_pend_wbl, i);
       wr_pend = 1'b0;
       wr_credit--;
       wr_ins_count++;
+      if (wr_pend_src == SRC_PORT) port_wr_ins_count++;
       wr_accepted_cycle = cycle;
     end
   endtask
@@ -964,6 +1197,7 @@ module tb_txq;
     cycle++;
     step_copies();
     step_reports();
+    step_ecc();
     step_hit_check();
     drive_open();
     step_pick(slot0_used);
@@ -1372,6 +1606,16 @@ module tb_txq;
 
     // Reset state
     csr_bl32 = 1'b1;
+    csr_ecc_en = 1'b0;
+    qos_rd_ins_kind = 2'd0;
+    qos_wr_ins_src = 2'd0;
+    ecc_rsp_valid = 1'b0;
+    ecc_rsp_wr = 1'b0;
+    ecc_rsp_idx = 6'd0;
+    ecc_rsp_ok = 1'b0;
+    ecc_rsp_ready = 1'b0;
+    ecc_rsp_line = 4'd0;
+    ecc_line_full = 16'd0;
     qos_rd_ins_valid = 1'b0;
     qos_rd_ins_port = 3'h0;
     qos_rd_ins_class = 2'h0;
@@ -1442,7 +1686,19 @@ module tb_txq;
     random_phase("random BL32 wide", 4000, 64);
     csr_bl32 = 1'b0;
     random_phase("random BL16", 8000, RAND_LINES);
-    check(vis_count == wr_ins_count, "one visibility pulse per write");
+    csr_bl32 = 1'b1;
+    csr_ecc_en = 1'b1;
+    random_phase("random BL32 ECC on", 8000, RAND_LINES);
+    ecc_mix = 1'b1;
+    random_phase("random BL32 ECC on, internal traffic", 12000, RAND_LINES);
+    csr_bl32 = 1'b0;
+    random_phase("random BL16 ECC on, internal traffic", 8000, RAND_LINES);
+    ecc_mix = 1'b0;
+    csr_ecc_en = 1'b0;
+    $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d", cycle, ecc_req_count,
+             ecc_ok_count, ecc_rt_first);
+    check(ecc_req_count > 1000 && ecc_ok_count > 500, "ECC line requests exercised");
+    check(vis_count == port_wr_ins_count, "one visibility pulse per port write");
     check(rd_done_count == rd_ins_count, "every read answered once");
 
     $display("%0d passed, %0d failed", passed, failed);
@@ -1452,7 +1708,7 @@ module tb_txq;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
-  int unsigned wd_limit = 90000;
+  int unsigned wd_limit = 160000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_txq: cycle watchdog at %0d cycles", wd_limit);
   end

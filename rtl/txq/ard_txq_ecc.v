@@ -1,0 +1,244 @@
+// Queue-side ECC line requests
+
+module ard_txq_ecc (
+    clk,
+    rst_n,
+    rd_alloc,
+    rd_alloc_idx,
+    rd_alloc_needs,
+    rd_alloc_port,
+    wr_alloc,
+    wr_alloc_idx,
+    wr_alloc_needs,
+    rq_valid,
+    rq_dep_valid,
+    rq_rt,
+    rq_laddr,
+    wq_elig,
+    wq_laddr,
+    ecc_rsp_valid,
+    ecc_rsp_wr,
+    ecc_rsp_idx,
+    ecc_rsp_ok,
+    ecc_rsp_ready,
+    ecc_rsp_line,
+    ecc_line_full,
+    rq_ecc_ok_d,
+    rq_ecc_wait,
+    wq_ecc_ok_d,
+    txq_ecc_req_valid,
+    txq_ecc_req_wr,
+    txq_ecc_req_idx,
+    txq_ecc_req_laddr,
+    txq_ecc_req_rt,
+    txq_ecc_req_port
+);
+
+  // Only widths of the shared set are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RQ_N = ARD_RQ_N;
+  localparam RQ_W = ARD_RQ_W;
+  localparam WQ_N = ARD_WQ_N;
+  localparam WQ_W = ARD_WQ_W;
+  localparam REQ_W = ARD_ECC_REQ_IDX_W;
+
+  input clk;
+  input rst_n;
+
+  input rd_alloc;
+  input [RQ_W-1:0] rd_alloc_idx;
+  input rd_alloc_needs;
+  input [ARD_PORT_W-1:0] rd_alloc_port;
+  input wr_alloc;
+  input [WQ_W-1:0] wr_alloc_idx;
+  input wr_alloc_needs;
+
+  input [RQ_N-1:0] rq_valid;
+  input [RQ_N-1:0] rq_dep_valid;
+  input [RQ_N-1:0] rq_rt;
+  input [RQ_N*ARD_LADDR_W-1:0] rq_laddr;
+  input [WQ_N-1:0] wq_elig;
+  input [WQ_N*ARD_LADDR_W-1:0] wq_laddr;
+
+  input ecc_rsp_valid;
+  input ecc_rsp_wr;
+  input [REQ_W-1:0] ecc_rsp_idx;
+  input ecc_rsp_ok;
+  input ecc_rsp_ready;
+  input [ARD_ECC_LINE_W-1:0] ecc_rsp_line;
+  input [ARD_ECC_LINES-1:0] ecc_line_full;
+
+  output reg [RQ_N-1:0] rq_ecc_ok_d;
+  output [RQ_N-1:0] rq_ecc_wait;
+  output reg [WQ_N-1:0] wq_ecc_ok_d;
+
+  output reg txq_ecc_req_valid;
+  output reg txq_ecc_req_wr;
+  output reg [REQ_W-1:0] txq_ecc_req_idx;
+  output reg [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
+  output reg txq_ecc_req_rt;
+  output reg [ARD_PORT_W-1:0] txq_ecc_req_port;
+
+  // Read entry state
+  reg [RQ_N-1:0] rq_ok_q;
+  reg [RQ_N-1:0] rq_pinned_q;
+  reg [RQ_N-1:0] rq_busy_q;
+  reg [ARD_ECC_LINE_W-1:0] rq_line_q[0:RQ_N-1];
+  reg [ARD_PORT_W-1:0] rq_port_q[0:RQ_N-1];
+
+  // Write entry state
+  reg [WQ_N-1:0] wq_ok_q;
+  reg [WQ_N-1:0] wq_busy_q;
+
+  // Pick stage
+  reg pick_valid_q;
+  reg pick_wr_q;
+  reg [REQ_W-1:0] pick_idx_q;
+  reg turn_wr_q;
+
+  reg [RQ_N-1:0] rd_cand;
+  reg [RQ_N-1:0] rt_cand;
+  reg [WQ_N-1:0] wr_cand;
+  reg [RQ_N-1:0] rd_pool;
+  reg [RQ_W-1:0] rd_first;
+  reg [WQ_W-1:0] wr_first;
+  reg pick_rd;
+  reg pick_wr;
+  reg [RQ_N-1:0] rd_busy_d;
+  reg [WQ_N-1:0] wr_busy_d;
+  reg [RQ_N-1:0] rd_rsp_hot;
+  reg [WQ_N-1:0] wr_rsp_hot;
+
+  integer r;
+  integer w;
+
+  // Decode responses
+  always @* begin
+    rd_rsp_hot = {RQ_N{1'b0}};
+    wr_rsp_hot = {WQ_N{1'b0}};
+    if (ecc_rsp_valid && !ecc_rsp_wr) begin
+      rd_rsp_hot[ecc_rsp_idx[RQ_W-1:0]] = 1'b1;
+    end
+    if (ecc_rsp_valid && ecc_rsp_wr) begin
+      wr_rsp_hot[ecc_rsp_idx[WQ_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Pick one entry per cycle, real-time reads first, then reads and writes in turn
+  always @* begin
+    rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q;
+    rt_cand = rd_cand & rq_rt;
+    wr_cand = wq_elig & ~wq_ok_q & ~wq_busy_q;
+    rd_pool = (|rt_cand) ? rt_cand : rd_cand;
+    rd_first = {RQ_W{1'b0}};
+    for (r = RQ_N - 1; r >= 0; r = r - 1) begin
+      if (rd_pool[r]) begin
+        rd_first = r[RQ_W-1:0];
+      end
+    end
+    wr_first = {WQ_W{1'b0}};
+    for (w = WQ_N - 1; w >= 0; w = w - 1) begin
+      if (wr_cand[w]) begin
+        wr_first = w[WQ_W-1:0];
+      end
+    end
+    pick_rd = (|rt_cand) || ((|rd_cand) && (!turn_wr_q || !(|wr_cand)));
+    pick_wr = !pick_rd && (|wr_cand);
+  end
+
+  // Compute the next ECC state of every entry
+  always @* begin
+    for (r = 0; r < RQ_N; r = r + 1) begin
+      if (rd_alloc && rd_alloc_idx == r[RQ_W-1:0]) begin
+        rq_ecc_ok_d[r] = !rd_alloc_needs;
+        rd_busy_d[r]   = 1'b0;
+      end else begin
+        rq_ecc_ok_d[r] = rq_ok_q[r] || (rd_rsp_hot[r] && ecc_rsp_ok && ecc_rsp_ready) ||
+            (rq_pinned_q[r] && ecc_line_full[rq_line_q[r]]);
+        rd_busy_d[r] = (rq_busy_q[r] && !rd_rsp_hot[r]) ||
+            (pick_rd && rd_first == r[RQ_W-1:0]);
+      end
+    end
+    for (w = 0; w < WQ_N; w = w + 1) begin
+      if (wr_alloc && wr_alloc_idx == w[WQ_W-1:0]) begin
+        wq_ecc_ok_d[w] = !wr_alloc_needs;
+        wr_busy_d[w]   = 1'b0;
+      end else begin
+        wq_ecc_ok_d[w] = wq_ok_q[w] || (wr_rsp_hot[w] && ecc_rsp_ok);
+        wr_busy_d[w] = (wq_busy_q[w] && !wr_rsp_hot[w]) || (pick_wr && wr_first == w[WQ_W-1:0]);
+      end
+    end
+  end
+
+  assign rq_ecc_wait = rq_valid & ~rq_ok_q;
+
+  // Update entry state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_ok_q <= {RQ_N{1'b0}};
+      rq_pinned_q <= {RQ_N{1'b0}};
+      rq_busy_q <= {RQ_N{1'b0}};
+      wq_ok_q <= {WQ_N{1'b0}};
+      wq_busy_q <= {WQ_N{1'b0}};
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        rq_line_q[r] <= {ARD_ECC_LINE_W{1'b0}};
+        rq_port_q[r] <= {ARD_PORT_W{1'b0}};
+      end
+    end else begin
+      rq_ok_q <= rq_ecc_ok_d;
+      rq_busy_q <= rd_busy_d;
+      wq_ok_q <= wq_ecc_ok_d;
+      wq_busy_q <= wr_busy_d;
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        if (rd_alloc && rd_alloc_idx == r[RQ_W-1:0]) begin
+          rq_pinned_q[r] <= 1'b0;
+          rq_port_q[r] <= rd_alloc_port;
+        end else if (rd_rsp_hot[r] && ecc_rsp_ok) begin
+          rq_pinned_q[r] <= 1'b1;
+          rq_line_q[r] <= ecc_rsp_line;
+        end
+      end
+    end
+  end
+
+  // Register the pick, then send it with its line address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_wr_q <= 1'b0;
+      pick_idx_q <= {REQ_W{1'b0}};
+      turn_wr_q <= 1'b0;
+      txq_ecc_req_valid <= 1'b0;
+      txq_ecc_req_wr <= 1'b0;
+      txq_ecc_req_idx <= {REQ_W{1'b0}};
+      txq_ecc_req_laddr <= {ARD_LADDR_W{1'b0}};
+      txq_ecc_req_rt <= 1'b0;
+      txq_ecc_req_port <= {ARD_PORT_W{1'b0}};
+    end else begin
+      pick_valid_q <= pick_rd || pick_wr;
+      pick_wr_q <= pick_wr;
+      pick_idx_q <= pick_wr ? {{(REQ_W - WQ_W) {1'b0}}, wr_first} : rd_first;
+      if (pick_rd && !(|rt_cand)) begin
+        turn_wr_q <= 1'b1;
+      end else if (pick_wr) begin
+        turn_wr_q <= 1'b0;
+      end
+      txq_ecc_req_valid <= pick_valid_q;
+      txq_ecc_req_wr <= pick_wr_q;
+      txq_ecc_req_idx <= pick_idx_q;
+      if (pick_wr_q) begin
+        txq_ecc_req_laddr <= wq_laddr[pick_idx_q[WQ_W-1:0]*ARD_LADDR_W+:ARD_LADDR_W];
+        txq_ecc_req_rt <= 1'b0;
+        txq_ecc_req_port <= {ARD_PORT_W{1'b0}};
+      end else begin
+        txq_ecc_req_laddr <= rq_laddr[pick_idx_q[RQ_W-1:0]*ARD_LADDR_W+:ARD_LADDR_W];
+        txq_ecc_req_rt <= rq_rt[pick_idx_q[RQ_W-1:0]];
+        txq_ecc_req_port <= rq_port_q[pick_idx_q[RQ_W-1:0]];
+      end
+    end
+  end
+
+endmodule
