@@ -57,11 +57,9 @@ module ard_ecc_log (
       log_ue       <= 1'b0;
       log_port     <= 3'd0;
       log_src      <= 2'd0;
-    end else if (log_rearm) begin
-      log_valid    <= 1'b0;
-      log_overflow <= 1'b0;
     end else if (err_any) begin
-      if (!log_valid) begin
+      // A rearm in the same cycle makes room for this error
+      if (!log_valid || log_rearm) begin
         log_valid    <= 1'b1;
         log_overflow <= err_second;
         log_addr     <= {dp_err_beat_addr, err_pick_word};
@@ -72,6 +70,9 @@ module ard_ecc_log (
       end else begin
         log_overflow <= 1'b1;
       end
+    end else if (log_rearm) begin
+      log_valid    <= 1'b0;
+      log_overflow <= 1'b0;
     end
   end
 

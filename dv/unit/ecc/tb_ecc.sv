@@ -259,7 +259,7 @@ module tb_ecc;
       if (dp_err_valid[k]) begin
         if (dp_err_ue[k]) m_ue_ev = 1;
         else m_ce_ev = 1;
-        if (!log_rearm) begin
+        begin
           if (!m_valid) begin
             m_valid = 1;
             m_addr = {dp_err_beat_addr, k[0]};
