@@ -1,5 +1,5 @@
 +incdir+../../../rtl/include
 -F ../../../rtl/ecc/files.f
 ../../../rtl/ecc/ard_ecc_log.v
-../../../rtl/ecc/ard_ecc_scrub.v
+../../sva/ard_ecc_scrub_sva.sv
 tb_ecc.sv

@@ -335,9 +335,13 @@ module tb_ecc;
 
     // Counters hold at the maximum
     $display("tb_ecc: counter saturation");
+    // Preset the counters near the top, with the step check of the bound checker paused
+    $assertoff(0, u_log.u_log_sva);
     @(negedge clk);
     u_log.log_ce_count = 32'hFFFF_FFFD;
     u_log.log_ue_count = 32'hFFFF_FFFE;
+    repeat (2) @(negedge clk);
+    $asserton(0, u_log.u_log_sva);
     m_ce = 32'hFFFF_FFFD;
     m_ue_n = 32'hFFFF_FFFE;
     for (int i = 0; i < 4; i++) begin
