@@ -272,7 +272,7 @@ module ard_ecc_cache (
   wire fill_last;
   wire fill_any_err;
   wire wb_rd_last;
-  wire [LBITS-1:0] rdi_line_chk;
+  wire [LBITS+ARD_ECC_CHK_W-1:0] rdi_line_chk;
   reg [LINE_W-1:0] fill_pick;
   reg fill_pick_any;
   reg [WB_W-1:0] wb_pick;
@@ -804,10 +804,11 @@ module ard_ecc_cache (
     end
   end
 
-  assign rdi_line_chk = line_chk_q[rq_line_q[bnk_col_issue_idx]];
+  // Pad the line so the selection never runs past its end
+  assign rdi_line_chk = {{ARD_ECC_CHK_W{1'b0}}, line_chk_q[rq_line_q[bnk_col_issue_idx]]};
 
   always @(posedge clk) begin
-    chk_push_data <= rdi_line_chk[{rq_ofs_q[bnk_col_issue_idx], 3'b000}+:ARD_ECC_CHK_W];
+    chk_push_data <= rdi_line_chk[{1'b0, rq_ofs_q[bnk_col_issue_idx], 3'b000}+:ARD_ECC_CHK_W];
     chk_push_laddr <= rq_laddr_q[bnk_col_issue_idx];
     chk_push_port <= rq_port_q[bnk_col_issue_idx];
   end
