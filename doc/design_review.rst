@@ -24,14 +24,14 @@ First review
        waits for the write under RAW, and the write waits for the fill. Every partial write deadlocks.
      - High
      - An RMW fill is ordered as if inserted just before its parent, so its search skips the parent.
-     - Message model of ``make model``. No simulation case yet, because read-modify-write is not built.
+     - ``top_ecc_partial_read_wait``, message model of ``make model``
    * - 2
      - Valid and dirty bits per 8-byte group of check bytes. A word write to an uncached ECC line marks seven
        stale check bytes valid, and a later read of another word decodes with them.
      - High
      - Valid and dirty bits per check byte, that is per 64-bit data word. Fills and write-backs merge under
        them.
-     - No case yet: the ECC cache is not built.
+     - ``top_ecc_word_valid``, ``unit_ecc_cache``
    * - 3
      - A merge copy is not locked. An entry is picked before the merged bytes land, so the WR sends stale
        bytes after the merging write got its B. A forward reads a line that a covering write frees in the
@@ -60,7 +60,7 @@ First review
      - High
      - An evicted line stays resident and hittable until its write-back's WR has issued. Inheritance follows
        ECC-wait and fill dependencies.
-     - No case yet: the ECC cache is not built.
+     - ``top_ecc_evict_rt``
    * - 7
      - An access accepted in the first cycle after reset is split under the reset-default configuration, then
        software sets the real map, and the access goes to the wrong place.
@@ -74,7 +74,7 @@ First review
      - Medium
      - Write entries carry a poison bit per word. Forwarded poisoned words return SLVERR, and the data path
        writes a poisoned check byte.
-     - No case yet: read-modify-write is not built.
+     - ``top_ecc_poison_forward``
    * - 9
      - With a PHY delay window of several cycles and reads four cycles apart, one dropped burst shifts every
        later burst onto the wrong tag with OKAY.
@@ -94,7 +94,7 @@ First review
      - High
      - Four lines are pinnable only by real-time reads, writes pin only from their pick, and one read entry,
        one write entry and one buffer line are kept for a real-time read's fills and write-backs.
-     - No case yet: the ECC cache is not built.
+     - ``top_ecc_rt_reserve``, ``unit_ecc_cache`` (reserve pressure)
    * - 12
      - In 16-bank and BG organizations, per-bank refresh rotating over 16 single banks at REFIPB refreshes
        each bank only every second REFI.
@@ -112,13 +112,13 @@ First review
      - Medium
      - Writes pin only from their pick. The utilization targets are stated with ECC off, and the ECC-on rerun
        reports its figures.
-     - No case yet: the ECC cache is not built.
+     - ``top_ecc_util_rand`` and ``top_ecc_util_seq`` (figures reported)
    * - 15
      - A read's RD issues, then a write to the same line updates the cached check bytes before the read's data
        returns, and the read decodes with the wrong check bytes.
      - High
      - A read's check bytes are taken at RD issue and travel with its tag.
-     - No case yet: the ECC cache is not built.
+     - ``top_ecc_rd_then_wr``, ``unit_ecc_cache`` (check bytes taken at RD issue)
 
 Second review
 -------------
@@ -146,14 +146,14 @@ Second review
      - High
      - One read entry, one write entry and one write-buffer line are kept for ECC fills and write-backs of
        any class, besides the real-time reserve. RMW and scrub accesses cannot use them.
-     - No case yet: the ECC cache is not built. The rule is in the specification.
+     - ``top_ecc_write_sat``. The rule is in the specification.
    * - 18
      - A write hits an ECC line while the line's write-back waits. The write stores a new check byte, then the
        older write-back issues with the old byte and frees the line, so the DRAM keeps the old check byte.
      - High
      - The write-back clears the dirty bits when it copies the bytes. When its WR issues, the line is freed
        only if it is unpinned and no byte became dirty again.
-     - No case yet: the ECC cache is not built. The rule is in the specification and the message model.
+     - ``top_ecc_writeback_redirty``, ``unit_ecc_cache``, message model of ``make model``
    * - 19
      - Two due real-time reads to different rows of one bank each forbid the other's ACT, so both wait
        forever and every WR stops.

@@ -174,6 +174,15 @@ requested, on a wrong RRESP, BRESP or RLAST, on per-ID order, and on a transacti
 at the end. The device model fails on every violation of the timing rules of the specification, on a command
 while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh interval out of its bounds.
 
+With ECC on, the device model reads a never-written unit as zero, whose check bytes are zero, unless a test
+says otherwise, and the reference model then requires never-written bytes to read as zero. Tests place bit
+errors in stored data words and stored check bytes through the address map, and the reference model expects
+SLVERR on every beat that carries a word with an uncorrectable or poisoned error. By default the reference
+model follows this release, in which a sub-word write poisons the words that it covers in part, so such a
+word may read back with SLVERR, or with OKAY and its last written bytes. The cases run with ``+ecc_rmw``
+(``top_ecc_partial_read_wait``, ``top_ecc_reserve_rmw``, ``top_ecc_poison_forward``) expect
+read-modify-write instead: correct data with OKAY, and poison only where the fill was uncorrectable.
+
 .. list-table:: Top-level tests
    :header-rows: 1
    :widths: 22 78
@@ -215,6 +224,42 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
    * - ``top_freq_switch``
      - Random traffic while the controller switches to set 1, set 2 and back to set 0. A known issue until
        the frequency switch is built
+   * - ``top_ecc_smoke``, ``top_ecc_err_resp``
+     - ``top_smoke`` and ``top_err_resp`` with ECC on, the data limit at the start of the ECC region
+   * - ``top_ecc_rand``, ``top_ecc_write_sat``
+     - ECC on: the random traffic of ``top_rand_all`` on all eight ports, and full-line writes from all eight
+       ports without pause, read back. ECC-region reads and writes must reach the device
+   * - ``top_ecc_partial_read_wait``
+     - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
+       while reads of the line wait, each line within 8,000 cycles (design review row 1)
+   * - ``top_ecc_sbe_data``, ``top_ecc_sbe_check``, ``top_ecc_sbe_data_bl16``
+     - A single-bit error placed in a stored data word or in its stored check byte is corrected, returned
+       with OKAY, counted once per read, and ERR_ADDR, ERR_INFO (syndrome, type, source, port, overflow),
+       INT_STATUS and irq show it. The third case uses BL16 and the continuous map
+   * - ``top_ecc_dbe_fill_shared``
+     - A double-bit error in one check byte of an ECC line that nine reads share through one fill: the two
+       reads of the affected word get SLVERR on its beat, the others OKAY, and the log counts two
+       uncorrectable errors
+   * - ``top_ecc_dbe_poison``, ``top_ecc_poison_forward``
+     - A double-bit data error read with SLVERR, then a sub-word write of the word, reads of it (forwarded
+       from the queue in the second case, design review row 8) and from the device after eviction get
+       SLVERR, and a full-word write clears it
+   * - ``top_ecc_evict_write``, ``top_ecc_writeback_redirty``
+     - Writes to ECC lines while they are evicted, and the ``ecc_writeback_redirty`` counterexample: every
+       stored check byte must match its stored data after a flush
+   * - ``top_ecc_reserve_rmw``
+     - The ``ecc_reserve_rmw`` counterexample: two byte writes to one line with its ECC line uncached
+   * - ``top_ecc_word_valid``, ``top_ecc_evict_rt``, ``top_ecc_rt_reserve``, ``top_ecc_rd_then_wr``
+     - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line then reads of other words,
+       eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time read of a line whose dirty ECC line is being evicted; 200
+       real-time reads while seven ports saturate; reads with same-line writes right behind them, at each
+       timing set
+   * - ``top_ecc_scrub``, ``top_ecc_init``
+     - The scrubber corrects a single-bit error in a line no port reads, leaves a double-bit error stored and
+       logs both; init mode makes every line of its range read as zero without errors
+   * - ``top_ecc_lat_idle``, ``top_ecc_util_seq``, ``top_ecc_util_rand``
+     - The three target measurements with ECC on. Their figures are reported and not held to the ECC-off
+       targets (design review row 14)
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -240,9 +285,20 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
    * - ``unit_ref``, ``unit_seq``, ``unit_phy``
      - Refresh credits, postponement, pull-in and rotation; initialization and quiesce; slot packing, read
        alignment and PHY faults
-   * - ``unit_dp``, ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
-     - Write fetch timing and read routing; every single-bit and a sweep of double-bit errors and poison;
-       every register; the C header against the register map
+   * - ``unit_dp``
+     - Write fetch timing with ECC off and on: every write source, word-whole masks, check bytes and poison
+       against a reference encoder, cancelled scrub write-backs; read decode against injected single-bit,
+       double-bit and poison errors, SLVERR per beat, log events, fill and scrub routing, the RMW merge
+       under the inverted mask with random write-port stalls
+   * - ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
+     - Every single-bit and a sweep of double-bit errors and poison; the error log and its counters against
+       a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
+       the ECC registers and interrupts; the C header against the register map
+   * - ``unit_ecc_cache``
+     - ard_ecc against an independent model of the ECC cache: hits, misses, victim order, per-byte valid and
+       dirty bits, fills that write only invalid bytes, pins, the real-time reserve, write-backs that clear
+       dirty bits at the copy, re-dirtied lines kept at the write-back's WR, flush, fills with errors,
+       random traffic, and every written check byte in the DRAM copy after a flush, with BL32 and BL16
    * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
      - The RAM wrapper's behavioral and tiled versions, and the synchronizers
 

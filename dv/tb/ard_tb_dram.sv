@@ -707,6 +707,9 @@ module ard_tb_dram (
         for (int i = 0; i < 16; i++)
         if (!phy_wr_mask[i]) unit[wr_exp_beat[now]*128+i*8+:8] = phy_wr_data[i*8+:8];
         store[k] = unit;
+        if (verbose)
+          $display("DRAM cycle %0d: write beat to unit 0x%0h half %0d mask 0x%04h data 0x%032h", now, k,
+                   wr_exp_beat[now], phy_wr_mask, phy_wr_data);
       end
       wr_exp_key.delete(now);
       wr_exp_beat.delete(now);

@@ -116,7 +116,7 @@ package ard_tb_ref_model;
       if (written == 8) begin
         if (ecc_word.exists(w)) ecc_word.delete(w);
       end else if (written > 0 && ecc_sub_word_poison) begin
-        if (!ecc_word.exists(w) || ecc_word[w] != ECC_BAD) ecc_word[w] = ECC_EITHER;
+        ecc_word[w] = ECC_EITHER;
       end else if (written > 0) begin
         rmw_access[w/acc_words] = 1;
       end

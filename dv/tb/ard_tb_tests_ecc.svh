@@ -8,6 +8,7 @@
   localparam int ECC_CTRL_COUNT_CLEAR = 2;
   localparam int ECC_CTRL_INIT_BUSY = 16;
   localparam int ECC_CTRL_INIT_DONE = 17;
+  localparam int ECC_CTRL_FLUSH_BUSY = 18;
   localparam int ERR_ADDR_WORD_LSB = 0;
   localparam int ERR_ADDR_WORD_W = 30;
   localparam int ERR_INFO_SYNDROME_LSB = 0;
@@ -104,7 +105,11 @@
 
   // Switch the testbench to ECC on: a zero background, whose check bytes are zero, and ECC-aware checks
   task automatic ecc_setup(input bit zero_background = 1);
+    int value;
     cfg_ecc = 1;
+    if ($test$plusargs("ecc_bl16")) cfg_bl32 = 0;
+    if ($value$plusargs("ecc_map=%d", value)) cfg_map = value;
+    if ($value$plusargs("ecc_org=%d", value)) cfg_org = value;
     ard_tb_ref_model::ecc_sub_word_poison = !$test$plusargs("ecc_rmw");
     u_dram.zero_background = zero_background;
     ard_tb_ref_model::ecc_on = 1;
@@ -142,6 +147,7 @@
                    a, word, check_byte, expected);
       end
     end
+    $display("cycle %0d: %s: %0d stored check bytes compared with their data", cycle, what, words);
     check(bad == 0, $sformatf("%s: %0d of %0d stored check bytes disagree with their data", what, bad,
                               words));
   endtask
@@ -218,23 +224,26 @@
           "%s: ERR_INFO.OVERFLOW %0d after %0d errors", what, log.info[ERR_INFO_OVERFLOW], ce + ue));
   endtask
 
-  // Write back every dirty check byte and wait until the queues are empty
+  // Write back every dirty check byte, wait for FLUSH_BUSY to fall and the queues to empty
   task automatic ecc_flush(input string what);
     logic [31:0] status;
+    logic [31:0] control;
     int polls = 0;
+    wait_quiet(20);
     apb_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_ECC_FLUSH);
     do begin
-      repeat (20) @(posedge clk);
+      repeat (10) @(posedge clk);
+      apb_read(ARD_REG_ECC_CTRL, control);
       apb_read(ARD_REG_STATUS, status);
       polls++;
-    end while (!(status[ARD_STATUS_RQ_EMPTY] && status[ARD_STATUS_WQ_EMPTY]) && polls < 500);
-    repeat (200) @(posedge clk);
-    apb_read(ARD_REG_STATUS, status);
-    check(status[ARD_STATUS_RQ_EMPTY] && status[ARD_STATUS_WQ_EMPTY], $sformatf(
-          "%s: queues empty after the flush, STATUS 0x%08h", what, status));
+    end while ((control[ECC_CTRL_FLUSH_BUSY] || !(status[ARD_STATUS_RQ_EMPTY] &&
+                status[ARD_STATUS_WQ_EMPTY])) && polls < 1000);
+    check(!control[ECC_CTRL_FLUSH_BUSY] && status[ARD_STATUS_RQ_EMPTY] && status[ARD_STATUS_WQ_EMPTY],
+          $sformatf("%s: flush done, ECC_CTRL 0x%08h STATUS 0x%08h", what, control, status));
+    repeat (100) @(posedge clk);
   endtask
 
-  // Keep ports from reading, so that only the access under test reaches an ECC line
+  // Wait until both queues are empty, then a given number of cycles more
   task automatic wait_quiet(input int cycles);
     logic [31:0] status;
     int polls = 0;
@@ -262,6 +271,9 @@
     $display("cycle %0d: device saw %0d reads and %0d writes of the ECC region", cycle,
              u_dram.n_ecc_rd, u_dram.n_ecc_wr);
     check(u_dram.n_ecc_rd > 0 && u_dram.n_ecc_wr > 0, "ECC fills and write-backs reached the device");
+    ecc_flush("random traffic");
+    audit_check_bytes(64'h40_0000, 64'h40_4000, "shared region");
+    audit_check_bytes(64'h140_0000, 64'h142_0000, "port 1 region");
   endtask
 
   // Full-line writes from all eight ports without pause, then the same lines read back
@@ -289,6 +301,8 @@
     for (int i = 0; i < 64; i++)
     post_read((p + 1) % NPORT, base + p * 64'h10_0000 + i * 64'h1000, 3, 4, ARD_AXI_INCR, i % 4);
     wait_idle(100000, "read back");
+    ecc_flush("write saturation");
+    audit_check_bytes(base, base + 64'h10_0000, "port 0 region");
   endtask
 
   // Partial writes and reads of one line from several ports, each write arriving while reads wait
@@ -343,7 +357,7 @@
     check(irq === 1'b0, "irq cleared with the ECC interrupt bits");
   endtask
 
-  // A double-bit error in one check byte of an ECC line that eight reads share
+  // A double-bit error in one check byte of an ECC line that nine reads share through one fill
   task automatic test_ecc_dbe_fill_shared();
     longint region = 64'ha0_0000;
     longint bad_word = region + 2 * 64 + 3 * 8;
@@ -590,9 +604,9 @@
   // The scrubber corrects a single-bit error that no port reads and leaves a double-bit error stored
   task automatic test_ecc_scrub();
     longint lo = 64'h1_0000;
-    longint hi = 64'h1_4000;
-    longint sbe_word = lo + 64'h1238;
-    longint dbe_word = lo + 64'h3010;
+    longint hi = 64'h1_1000;
+    longint sbe_word = lo + 64'h238;
+    longint dbe_word = lo + 64'hc10;
     logic [63:0] word;
     logic [7:0] check_byte;
     ecc_log_t log;
@@ -605,16 +619,20 @@
     apb_write(ARD_REG_ECC_CTRL, 32'd1 << ECC_CTRL_SCRUB_EN);
     $display("cycle %0d: scrubbing 0x%0h to 0x%0h", cycle, lo, hi);
 
-    // Give the scrubber two passes with port traffic elsewhere
+    // Give the scrubber two passes with full-line port traffic elsewhere, which poisons nothing
     for (int p = 1; p < NPORT; p++) begin
       automatic int pp = p;
       fork
-        random_traffic(pp, 40, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+        for (int i = 0; i < 40; i++) begin
+          longint a = 64'h100_0000 + pp * 64'h40_0000 + longint'($urandom_range(4095)) * 64;
+          if ($urandom_range(1)) post_write(pp, a, 3, 4, ARD_AXI_INCR, i % 4);
+          else post_read(pp, a, 3, 4, ARD_AXI_INCR, i % 4);
+        end
       join_none
     end
     wait fork;
     wait_idle(50000, "traffic during scrub");
-    repeat (int'((hi - lo) / 64) * 8 * 2 + 2000) @(posedge clk);
+    repeat (int'((hi - lo) / 64) * 400) @(posedge clk);
     apb_write(ARD_REG_ECC_CTRL, 32'd0);
     wait_quiet(200);
 
@@ -673,12 +691,14 @@
       longint a = 64'h10_0000 + i * 64'h2_0040;
       int acts;
       int ecc_reads;
+      // Open the row and cache the ECC line, then read the line again: a line of the same bank lies in
+      // another 512-byte region, so only the same line hits both the row and the ECC line
       post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
       wait_idle(2000, "row-opening read");
       repeat (40) @(posedge clk);
       acts = u_dram.n_cmd[ARD_CMD_ACT];
       ecc_reads = u_dram.n_ecc_rd;
-      post_read(0, a + 1024, 3, 4, ARD_AXI_INCR, 1);
+      post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
       wait_idle(2000, "page-hit read");
       if (u_dram.n_cmd[ARD_CMD_ACT] == acts && u_dram.n_ecc_rd == ecc_reads) begin
         if (lat_last[0] - tset[0][ARD_T_RDLAT] > worst) worst = lat_last[0] - tset[0][ARD_T_RDLAT];

@@ -169,7 +169,7 @@ module tb_ecc_cache;
   // ECC line address, in 32-byte units, of a data line
   function automatic longint ecc_line_of(input longint laddr);
     longint line = (ECC_BASE >> 5) + (laddr >> 3);
-    return line & ~longint'(1);
+    return bl32 ? line & ~longint'(1) : line;
   endfunction
 
   //------------------------------------------------------------------
@@ -252,21 +252,32 @@ module tb_ecc_cache;
   int n_rd;
   int n_wr;
 
+  // Access geometry: BL32 lines of 64 check bytes with 8 per access, BL16 lines of 32 with 4
+  bit bl32 = 1;
+  int line_bytes = 64;
+  int acc_words = 8;
+  int beats = 4;
+
   function automatic longint tag_of(input longint laddr);
-    return (laddr >> 3) & ~longint'(1);
+    return bl32 ? (laddr >> 3) & ~longint'(1) : laddr >> 3;
   endfunction
 
   function automatic int ofs_of(input longint laddr);
-    return int'(((laddr >> 1) & 7) << 3);
+    return bl32 ? int'(((laddr >> 1) & 7) << 3) : int'((laddr & 7) << 2);
+  endfunction
+
+  // Data line address of access sub (0 to 7) of ECC line t
+  function automatic longint line_laddr(input int t, input int sub);
+    return bl32 ? 28'h10_0000 + t * 16 + sub * 2 : 28'h10_0000 + t * 8 + sub;
   endfunction
 
   function automatic bit line_full(input int i);
-    for (int b = 0; b < LINE_BYTES; b++) if (!m_bval[i][b]) return 0;
+    for (int b = 0; b < line_bytes; b++) if (!m_bval[i][b]) return 0;
     return 1;
   endfunction
 
   function automatic bit line_dirty(input int i);
-    for (int b = 0; b < LINE_BYTES; b++) if (m_dirty[i][b]) return 1;
+    for (int b = 0; b < line_bytes; b++) if (m_dirty[i][b]) return 1;
     return 0;
   endfunction
 
@@ -375,7 +386,7 @@ module tb_ecc_cache;
       if (late.wbp[hit]) n_wb_hit++;
       if (!r.wr) begin
         rsp.ready = 1;
-        for (int w = 0; w < 8; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
+        for (int w = 0; w < acc_words; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
       end
       return rsp;
     end
@@ -522,7 +533,8 @@ module tb_ecc_cache;
 
   function automatic logic [63:0] pack_bytes(input byte unsigned bytes[8]);
     logic [63:0] v;
-    for (int w = 0; w < 8; w++) v[w*8+:8] = bytes[w];
+    v = '0;
+    for (int w = 0; w < acc_words; w++) v[w*8+:8] = bytes[w];
     return v;
   endfunction
 
@@ -540,8 +552,7 @@ module tb_ecc_cache;
   endfunction
 
   function automatic longint pick_laddr();
-    longint tag = $urandom_range(n_tags - 1);
-    return 28'h10_0000 + tag * 16 + $urandom_range(7) * 2;
+    return line_laddr($urandom_range(n_tags - 1), $urandom_range(7));
   endfunction
 
   // Issue pipeline state between T and T+1
@@ -595,7 +606,7 @@ module tb_ecc_cache;
   // A write-back that the flush started: find its line by ECC address and copy it as the model would
   function automatic void adopt_flush_wb(input logic [27:0] laddr, input int b);
     int line = -1;
-    for (int i = 0; i < LINES; i++) if (m_valid[i] && (m_tag[i] >> 1) == longint'(laddr >> 4)) line = i;
+    for (int i = 0; i < LINES; i++) if (m_valid[i] && m_tag[i] == tag_of(laddr)) line = i;
     check(line >= 0 && m_pin[line] == 0 && !m_wbp[line] && !m_fill[line] && line_dirty(line), $sformatf(
           "flush write-back of ECC line 0x%0h: model line %0d is no dirty idle line", laddr, line));
     if (line >= 0) start_wb(line, b);
@@ -766,9 +777,9 @@ module tb_ecc_cache;
         rec.fill = 0;
         rec.laddr = rq_laddr[idx];
         rec.port = rq_port[idx];
-        for (int w = 0; w < 8; w++) rec.chk_old[w] = m_chk[line][ofs_of(rec.laddr)+w];
-        for (int w = 0; w < 8; w++) rec.chk_new[w] = rec.chk_old[w];
-        for (int w = 0; w < 8; w++)
+        for (int w = 0; w < acc_words; w++) rec.chk_old[w] = m_chk[line][ofs_of(rec.laddr)+w];
+        for (int w = 0; w < acc_words; w++) rec.chk_new[w] = rec.chk_old[w];
+        for (int w = 0; w < acc_words; w++)
         check(m_bval[line][ofs_of(rec.laddr)+w], $sformatf(
               "read idx %0d issued with check byte %0d of line %0d invalid in the model", idx, w, line));
         rq_state[idx] = E_FREE;
@@ -811,7 +822,7 @@ module tb_ecc_cache;
       dp_fill_data[k*8+:8] = dram_byte(fill_now.ecc_line * 32 + fill_beat_no * 16 + k);
       fill_beat = 1;
       fill_data_beat++;
-      if (fill_data_beat == 4) begin
+      if (fill_data_beat == beats) begin
         fill_data_beat = 0;
         void'(fill_data.pop_front());
       end
@@ -827,7 +838,7 @@ module tb_ecc_cache;
       wchk_bytes = 16'($urandom);
       dp_wchk_valid = 1;
       dp_wchk_beat = 2'(wchk_beat_no);
-      dp_wchk_last = wchk_beat_no == 3;
+      dp_wchk_last = wchk_beat_no == beats - 1;
       dp_wchk_en = wchk_en;
       dp_wchk_data = wchk_bytes;
       wchk_beat++;
@@ -840,7 +851,7 @@ module tb_ecc_cache;
       dp_chk_pop = 1;
       if (!rec.fill) begin
         bit ok = 1;
-        for (int w = 0; w < 8; w++) begin
+        for (int w = 0; w < acc_words; w++) begin
           byte unsigned seen = ecc_chk_data[w*8+:8];
           if (seen != rec.chk_old[w] && seen != rec.chk_new[w]) ok = 0;
         end
@@ -875,7 +886,7 @@ module tb_ecc_cache;
       wb_read_expect_buf = wb_read[0].buf_index;
       wb_read_expect_beat = wb_read_beat;
       wb_read_beat++;
-      if (wb_read_beat == 4) begin
+      if (wb_read_beat == beats) begin
         wb_read_beat = 0;
         buf_free_next = wb_read[0].buf_index;
         void'(wb_read.pop_front());
@@ -894,9 +905,9 @@ module tb_ecc_cache;
         fill_rec_t f;
         fill_expect.delete(pos);
         check(ecc_ird_tag == {ARD_TAG_ECCFILL, 7'(i)} && ecc_ird_eline && ecc_ird_rsv &&
-              longint'(ecc_ird_laddr >> 4) == (m_tag[i] >> 1), $sformatf(
-              "fill request tag 0x%0h laddr 0x%0h eline %0d rsv %0d, model line %0d of region 0x%0h",
-              ecc_ird_tag, ecc_ird_laddr, ecc_ird_eline, ecc_ird_rsv, i, m_tag[i] >> 1));
+              tag_of(ecc_ird_laddr) == m_tag[i], $sformatf(
+              "fill request tag 0x%0h laddr 0x%0h eline %0d rsv %0d, model line %0d of ECC tag 0x%0h",
+              ecc_ird_tag, ecc_ird_laddr, ecc_ird_eline, ecc_ird_rsv, i, m_tag[i]));
         if (m_fill_class_rt[i]) check(ecc_ird_class == ARD_CLASS_RT, "fill of a real-time read has class RT");
         f.line = i;
         f.ecc_line = m_tag_ecc(i);
@@ -917,10 +928,10 @@ module tb_ecc_cache;
         wb_expect.delete(pos);
         for (int k = 0; k < LINE_BYTES; k++) if (ecc_iwr_mask[k] != m_buf_mask[b][k]) mask_ok = 0;
         check(ecc_iwr_src == ARD_WSRC_ECCWB && ecc_iwr_buf == 7'(b) && mask_ok && ecc_iwr_eline &&
-              ecc_iwr_rsv && longint'(ecc_iwr_laddr >> 4) == (m_buf_ecc_line[b] >> 1), $sformatf(
-              "write-back src %0d buf %0d mask 0x%016h laddr 0x%0h eline %0d rsv %0d, model buf %0d region 0x%0h",
+              ecc_iwr_rsv && tag_of(ecc_iwr_laddr) == m_buf_ecc_line[b], $sformatf(
+              "write-back src %0d buf %0d mask 0x%016h laddr 0x%0h eline %0d rsv %0d, model buf %0d ECC tag 0x%0h",
               ecc_iwr_src, ecc_iwr_buf, ecc_iwr_mask, ecc_iwr_laddr, ecc_iwr_eline, ecc_iwr_rsv, b,
-              m_buf_ecc_line[b] >> 1));
+              m_buf_ecc_line[b]));
         w.buf_index = b;
         w.start = cycle + $urandom_range(2, wb_delay_max);
         wb_wait.push_back(w);
@@ -985,12 +996,12 @@ module tb_ecc_cache;
         if (!m_bval[fill_now.line][b]) m_chk[fill_now.line][b] = dp_fill_data[k*8+:8];
       end
     end
-    if (fill_beat && fill_beat_no == 3) begin
+    if (fill_beat && fill_beat_no == beats - 1) begin
       if (fill_now.err) begin
         fill_expect.push_back(fill_now.line);
         n_fill_err++;
       end else begin
-        for (int b = 0; b < LINE_BYTES; b++) m_bval[fill_now.line][b] = 1;
+        for (int b = 0; b < line_bytes; b++) m_bval[fill_now.line][b] = 1;
         m_fill[fill_now.line] = 0;
       end
     end
@@ -1007,7 +1018,7 @@ module tb_ecc_cache;
         m_dirty[line][b] = 1;
         golden[word_index(w.laddr, wchk_beat_no * 2 + k)] = wchk_bytes[k*8+:8];
       end
-      if (wchk_beat_no == 3) begin
+      if (wchk_beat_no == beats - 1) begin
         m_pin[line]--;
         m_gpin[line]--;
         wq_state[idx] = E_FREE;
@@ -1021,7 +1032,7 @@ module tb_ecc_cache;
     // Snapshot after the check-byte beats, for a read whose T+1 is this cycle
     if (bnk_col_issue_valid && !bnk_col_issue_wr && !rd_fifo[$].fill) begin
       int line = rq_line[bnk_col_issue_idx];
-      for (int w = 0; w < 8; w++) begin
+      for (int w = 0; w < acc_words; w++) begin
         rd_fifo[$].chk_new[w] = m_chk[line][ofs_of(rd_fifo[$].laddr)+w];
         check(rd_fifo[$].chk_new[w] == golden_of(word_index(rd_fifo[$].laddr, w)), $sformatf(
               "model line %0d byte %0d disagrees with the last written check byte", line, w));
@@ -1150,6 +1161,44 @@ module tb_ecc_cache;
     for (int i = 0; i < LINES; i++) check(!line_dirty(i), $sformatf("%s: line %0d clean after the flush", name, i));
   endtask
 
+  // Reset the unit and the model, and select the burst length
+  task automatic restart(input bit use_bl32);
+    @(negedge clk);
+    rst_n = 0;
+    bl32 = use_bl32;
+    csr_bl32 = use_bl32;
+    line_bytes = use_bl32 ? 64 : 32;
+    acc_words = use_bl32 ? 8 : 4;
+    beats = use_bl32 ? 4 : 2;
+    for (int i = 0; i < LINES; i++) begin
+      m_valid[i] = 0;
+      m_pin[i] = 0;
+      m_gpin[i] = 0;
+      m_fill[i] = 0;
+      m_wbp[i] = 0;
+      for (int k = 0; k < LINE_BYTES; k++) begin
+        m_bval[i][k]  = 0;
+        m_dirty[i][k] = 0;
+      end
+    end
+    for (int b = 0; b < WB_BUFS; b++) m_buf_busy[b] = 0;
+    m_vptr = 0;
+    col_issue_wb = -1;
+    col_next_valid = 0;
+    last_col = -10;
+    prev_op_line = -1;
+    buf_free_next = -1;
+    wchk_beat = 0;
+    fill_data_beat = 0;
+    wb_read_beat = 0;
+    view_last = take_view();
+    view_stale = view_last;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    repeat (3) @(negedge clk);
+    $display("cycle %0d: restarted with %s", cycle, use_bl32 ? "BL32" : "BL16");
+  endtask
+
   // Directed: write-back copy clears dirty bits; a write during the write-back keeps the line
   task automatic directed_redirty();
     $display("cycle %0d: directed ecc_writeback_redirty", cycle);
@@ -1161,14 +1210,14 @@ module tb_ecc_cache;
     for (int round = 0; round < 4; round++) begin
       for (int k = 0; k < 17; k++) begin
         wq_state[k] = E_WANT;
-        wq_laddr[k] = 28'h10_0000 + k * 16 + round * 2;
+        wq_laddr[k] = line_laddr(k, round);
       end
       for (int c = 0; c < 400; c++) begin
         @(negedge clk);
         if (c == 60 + round * 7)
           for (int k = 17; k < 20; k++) begin
             wq_state[k] = E_WANT;
-            wq_laddr[k] = 28'h10_0000 + (k - 17) * 16 + 8;
+            wq_laddr[k] = line_laddr(k - 17, round + 4);
           end
         tick();
       end
@@ -1273,6 +1322,16 @@ module tb_ecc_cache;
     rt_pct = 10;
     run_phase("pins held long, reserve pressure", 5000, 20, 10);
     flush_and_audit("reserve pressure");
+
+    // The same with 32-byte accesses
+    restart(0);
+    directed_redirty();
+    n_tags = 40;
+    issue_pct = 70;
+    rt_pct = 30;
+    fill_err_pct = 5;
+    run_phase("BL16 misses and evictions", 5000, 8, 6);
+    flush_and_audit("BL16 traffic");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ecc_cache failed");
