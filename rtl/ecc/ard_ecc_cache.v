@@ -274,6 +274,8 @@ module ard_ecc_cache (
   wire wb_rd_last;
   wire [LBITS+ARD_ECC_CHK_W-1:0] rdi_line_chk;
   reg [LINE_W-1:0] fill_pick;
+  reg [LINES-1:0] fill_cand;
+  reg [LINES-1:0] fill_cand_rt;
   reg fill_pick_any;
   reg [WB_W-1:0] wb_pick;
   reg wb_pick_any;
@@ -321,6 +323,14 @@ module ard_ecc_cache (
     end
   endfunction
 
+  // Isolate the lowest set bit
+  function automatic [LINES-1:0] lowest;
+    input [LINES-1:0] cand;
+    begin
+      lowest = cand & (~cand + 1'b1);
+    end
+  endfunction
+
   // Rotate the candidates so the search starts at the victim pointer
   function automatic [LINE_W:0] first_from;
     input [LINES-1:0] cand;
@@ -333,12 +343,7 @@ module ard_ecc_cache (
         from = n[LINE_W-1:0] + start;
         rot[n] = cand[from];
       end
-      first_from = {(LINE_W + 1) {1'b0}};
-      for (n = LINES - 1; n >= 0; n = n - 1) begin
-        if (rot[n]) begin
-          first_from = {1'b1, n[LINE_W-1:0] + start};
-        end
-      end
+      first_from = {|rot, encode(lowest(rot)) + start};
     end
   endfunction
 
@@ -567,16 +572,12 @@ module ard_ecc_cache (
     end
   end
 
-  // Pick the internal requests to offer
+  // Pick the internal requests to offer, fills of real-time reads first
   always @(*) begin
-    fill_pick_any = 1'b0;
-    fill_pick = {LINE_W{1'b0}};
-    for (i = LINES - 1; i >= 0; i = i - 1) begin
-      if (fill_pend_q[i] && !fill_sent_q[i] && (fill_rt_q[i] || !fill_pick_any || !fill_rt_q[fill_pick])) begin
-        fill_pick_any = 1'b1;
-        fill_pick = i[LINE_W-1:0];
-      end
-    end
+    fill_cand = fill_pend_q & ~fill_sent_q;
+    fill_cand_rt = fill_cand & fill_rt_q;
+    fill_pick_any = |fill_cand;
+    fill_pick = encode(lowest((|fill_cand_rt) ? fill_cand_rt : fill_cand));
     wb_pick_any = |wbb_req_q;
     wb_pick = wbb_req_q[0] ? 1'b0 : 1'b1;
   end
