@@ -130,6 +130,174 @@ module ard_axi_sva (
 
 endmodule
 
+// Write buffer port checker
+module ard_axi_wbuf_sva (
+    input       clk,
+    input       rst_n,
+    input       csr_bl32,
+    input       dp_wb_wr_valid,
+    input [1:0] dp_wb_wr_beat,
+    input [3:0] wb_want,
+    input [3:0] wb_found,
+    input [3:0] wb_taken,
+    input       rm_valid_q,
+    input [1:0] rm_beat_q,
+    input       mg_wr_valid_q,
+    input [1:0] mg_wr_beat_q
+);
+
+  // Read-modify-write beats come from a burst, so one slice is never offered twice in a row
+  a_rmw_beat_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dp_wb_wr_valid && $past(dp_wb_wr_valid) |-> dp_wb_wr_beat != $past(dp_wb_wr_beat));
+
+  a_rmw_beat_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wb_wr_valid && !csr_bl32 |-> !dp_wb_wr_beat[1]);
+
+  // A read-modify-write beat and a merge write never meet on one slice
+  a_rmw_merge_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rm_valid_q && mg_wr_valid_q && (rm_beat_q == mg_wr_beat_q)));
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < 4; slice = slice + 1) begin : g_slice
+      // A slice that some W beat wants is given to the W stream within three cycles
+      a_w_not_starved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wb_want[slice] && wb_taken[slice] ##1 wb_want[slice] && wb_taken[slice] ##1
+          wb_want[slice] && wb_taken[slice] |=> !wb_want[slice] || wb_found[slice]);
+
+      a_w_grant_free :
+      assert property (@(posedge clk) disable iff (!rst_n) wb_found[slice] |-> !wb_taken[slice]);
+    end
+  endgenerate
+
+endmodule
+
+bind ard_axi_wbuf ard_axi_wbuf_sva u_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_bl32      (csr_bl32),
+    .dp_wb_wr_valid(dp_wb_wr_valid),
+    .dp_wb_wr_beat (dp_wb_wr_beat),
+    .wb_want       (wb_want),
+    .wb_found      (wb_found),
+    .wb_taken      (wb_taken),
+    .rm_valid_q    (rm_valid_q),
+    .rm_beat_q     (rm_beat_q),
+    .mg_wr_valid_q (mg_wr_valid_q),
+    .mg_wr_beat_q  (mg_wr_beat_q)
+);
+
+// Read port checker
+module ard_axi_rport_sva (
+    input         clk,
+    input         rst_n,
+    input         rs_info_push,
+    input         rs_info_full,
+    input         rs_line_push,
+    input         rs_line_full,
+    input  [ 5:0] rg_fill,
+    input         ld,
+    input  [ 1:0] ld_slot,
+    input         re_active_q,
+    input         re_started_q,
+    input         re_end,
+    input  [ 1:0] re_slot_q,
+    input  [ 1:0] sl_head_q,
+    input  [ 2:0] sl_count_q,
+    input  [ 3:0] sl_split_q,
+    input  [ 3:0] sl_done_q,
+    input  [183:0] sl_info_q,
+    input         s_rvalid,
+    input         s_rready,
+    input  [ 7:0] s_rid,
+    input         s_rlast
+);
+
+  a_slot_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !rs_info_full);
+
+  a_ring_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rs_line_full);
+
+  a_ring_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fill <= 6'd32);
+
+  // A burst that has sent a beat is finished before another one starts
+  a_no_switch_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ld && re_active_q && re_started_q |-> re_end);
+
+  // The slot started is live and unfinished, no older live slot of its ID is unfinished, and every
+  // older slot is fully split unless it is the oldest unfinished one. A burst ending this cycle counts
+  // as finished.
+  function automatic logic start_ok(input logic [1:0] slot, input logic [1:0] head,
+                                    input logic [2:0] count, input logic [3:0] split,
+                                    input logic [3:0] done, input logic [183:0] info,
+                                    input logic ending, input logic [1:0] ending_slot);
+    logic [1:0] rel = slot - head;
+    logic ok = (rel < count[1:0] || count == 3'd4) && !done[slot];
+    logic older_open = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] idx = head + 2'(k);
+      if (k < rel && !done[idx] && !(ending && idx == ending_slot)) begin
+        if (info[idx*46+38+:8] == info[slot*46+38+:8]) ok = 1'b0;
+        older_open = 1'b1;
+      end
+    end
+    if (older_open && !split[slot]) ok = 1'b0;
+    return ok;
+  endfunction
+
+  a_start_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ld |-> start_ok(
+      ld_slot, sl_head_q, sl_count_q, sl_split_q, sl_done_q, sl_info_q, re_end, re_slot_q
+  ));
+
+  // R bursts never interleave
+  logic       r_open_q;
+  logic [7:0] r_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= 1'b0;
+    end else if (s_rvalid && s_rready) begin
+      r_open_q <= !s_rlast;
+      r_id_q   <= s_rid;
+    end
+  end
+
+  a_r_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && r_open_q |-> s_rid == r_id_q);
+
+endmodule
+
+bind ard_axi_rport ard_axi_rport_sva u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rs_info_push(rs_info_push),
+    .rs_info_full(rs_info_full),
+    .rs_line_push(rs_line_push),
+    .rs_line_full(rs_line_full),
+    .rg_fill     (rg_fill),
+    .ld          (ld),
+    .ld_slot     (ld_slot),
+    .re_active_q (re_active_q),
+    .re_started_q(re_started_q),
+    .re_end      (re_end),
+    .re_slot_q   (re_slot_q),
+    .sl_head_q   (sl_head_q),
+    .sl_count_q  (sl_count_q),
+    .sl_split_q  (sl_split_q),
+    .sl_done_q   (sl_done_q),
+    .sl_info_q   (sl_info_q),
+    .s_rvalid    (s_rvalid),
+    .s_rready    (s_rready),
+    .s_rid       (s_rid),
+    .s_rlast     (s_rlast)
+);
+
 // Port FIFO checker
 module ard_axi_fifo_sva (
     input clk,

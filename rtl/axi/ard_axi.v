@@ -66,6 +66,11 @@ module ard_axi (
     input  [      1:0] dp_rb_wr_beat,
     input  [    127:0] dp_rb_wr_data,
     input              dp_rb_wr_err,
+    input              dp_wb_wr_valid,
+    input  [      6:0] dp_wb_wr_line,
+    input  [      1:0] dp_wb_wr_beat,
+    input  [    127:0] dp_wb_wr_data,
+    input  [     15:0] dp_wb_wr_strb,
     output             axi_merge_done,
     output             axi_fwd_done
 );
@@ -95,6 +100,7 @@ module ard_axi (
   wire [      7:0] rs_info_full;
   wire [      7:0] rs_line_push;
   wire [  8*7-1:0] rs_line_data;
+  wire [      7:0] rs_line_last;
   wire [      7:0] rs_line_full;
   wire [  8*7-1:0] rp_lk_line;
   wire [  8*2-1:0] rp_lk_beat;
@@ -182,6 +188,7 @@ module ard_axi (
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
+          .rs_line_last  (rs_line_last[port]),
           .rs_line_full  (rs_line_full[port])
       );
 
@@ -194,6 +201,7 @@ module ard_axi (
           .rs_info_full  (rs_info_full[port]),
           .rs_line_push  (rs_line_push[port]),
           .rs_line_data  (rs_line_data[port*7+:7]),
+          .rs_line_last  (rs_line_last[port]),
           .rs_line_full  (rs_line_full[port]),
           .rp_lk_line    (rp_lk_line[port*7+:7]),
           .rp_lk_beat    (rp_lk_beat[port*2+:2]),
@@ -258,6 +266,11 @@ module ard_axi (
       .axi_fwd_done     (axi_fwd_done),
       .dp_rb_wr_valid   (dp_rb_wr_valid),
       .dp_rb_wr_beat    (dp_rb_wr_beat),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .fwd_wr_valid     (fwd_wr_valid),
       .fwd_wr_line      (fwd_wr_line),
       .fwd_wr_beat      (fwd_wr_beat),

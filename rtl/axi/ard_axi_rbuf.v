@@ -46,7 +46,6 @@ module ard_axi_rbuf (
   wire    [  6:0] al_line;
   integer         port;
   integer         slice;
-  integer         step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,14 +66,19 @@ module ard_axi_rbuf (
     end
   end
 
-  // Look up the beat each port needs next
+  // Look up the beat each port needs next. The line is read first and the beat last, because
+  // the beat index arrives late through the burst-length setting.
   reg [7:0] rb_ready;
   reg [7:0] rb_err;
+  reg [3:0] lk_valid;
+  reg [3:0] lk_err;
 
   always @(*) begin
     for (port = 0; port < 8; port = port + 1) begin
-      rb_ready[port] = rb_valid_q[{rp_lk_line[port*7+:7], rp_lk_beat[port*2+:2]}];
-      rb_err[port]   = rb_err_q[{rp_lk_line[port*7+:7], rp_lk_beat[port*2+:2]}];
+      lk_valid = rb_valid_q[rp_lk_line[port*7+:7]*4+:4];
+      lk_err = rb_err_q[rp_lk_line[port*7+:7]*4+:4];
+      rb_ready[port] = lk_valid[rp_lk_beat[port*2+:2]];
+      rb_err[port] = lk_err[rp_lk_beat[port*2+:2]];
     end
   end
 
@@ -92,25 +96,31 @@ module ard_axi_rbuf (
 
   assign rp_free_ready = rb_complete;
 
-  // Per-slice read arbiters
+  // Per-slice read arbiters. Each slice takes the first requesting port after its last grant,
+  // found as the lowest request above that port, else the lowest request.
   reg [ 7:0] rd_gnt;
   reg [ 3:0] rd_found;
   reg [11:0] rd_rr_q;
   reg [11:0] rd_pick;
-  reg [ 2:0] rd_idx;
+  reg [ 7:0] rd_req;
+  reg [ 7:0] rd_above;
+  reg [ 7:0] rd_first;
 
   always @(*) begin
     rd_gnt   = 8'd0;
     rd_found = 4'd0;
     rd_pick  = 12'd0;
     for (slice = 0; slice < 4; slice = slice + 1) begin
-      for (step = 1; step <= 8; step = step + 1) begin
-        rd_idx = rd_rr_q[slice*3+:3] + step[2:0];
-        if (!rd_found[slice] && rp_rb_valid[rd_idx] && (rp_rb_beat[rd_idx*2+:2] == slice[1:0])) begin
-          rd_found[slice]     = 1'b1;
-          rd_pick[slice*3+:3] = rd_idx;
-          rd_gnt[rd_idx]      = 1'b1;
-        end
+      for (port = 0; port < 8; port = port + 1) begin
+        rd_req[port] = rp_rb_valid[port] && (rp_rb_beat[port*2+:2] == slice[1:0]);
+        rd_above[port] = rd_req[port] && (port[2:0] > rd_rr_q[slice*3+:3]);
+      end
+      rd_first = (|rd_above) ? rd_above : rd_req;
+      rd_first = rd_first & ~(rd_first - 8'd1);
+      rd_found[slice] = |rd_req;
+      rd_gnt = rd_gnt | rd_first;
+      for (port = 0; port < 8; port = port + 1) begin
+        rd_pick[slice*3+:3] = rd_pick[slice*3+:3] | ({3{rd_first[port]}} & port[2:0]);
       end
     end
   end

@@ -25,6 +25,7 @@ module ard_axi_rsplit (
     input         rs_info_full,
     output        rs_line_push,
     output [ 6:0] rs_line_data,
+    output        rs_line_last,
     input         rs_line_full
 );
 
@@ -163,6 +164,7 @@ module ard_axi_rsplit (
   assign spare_pop    = sp_emit;
   assign rs_line_push = sp_emit;
   assign rs_line_data = spare_line;
+  assign rs_line_last = sp_done;
 
   // Take the next burst, also in the cycle the previous split ends
   assign ar_pop       = ar_valid && seq_running && !rs_info_full && (!sp_active_q || sp_done);

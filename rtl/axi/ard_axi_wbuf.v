@@ -32,6 +32,11 @@ module ard_axi_wbuf (
     output             axi_fwd_done,
     input              dp_rb_wr_valid,
     input  [      1:0] dp_rb_wr_beat,
+    input              dp_wb_wr_valid,
+    input  [      6:0] dp_wb_wr_line,
+    input  [      1:0] dp_wb_wr_beat,
+    input  [    127:0] dp_wb_wr_data,
+    input  [     15:0] dp_wb_wr_strb,
     output             fwd_wr_valid,
     output [      6:0] fwd_wr_line,
     output [      1:0] fwd_wr_beat,
@@ -73,8 +78,37 @@ module ard_axi_wbuf (
   reg [127:0] fw_hold_data_q;
   reg fw_done_q;
 
-  // The DRAM write stream owns its slice read port
-  wire mg_rd = mg_active_q && !mg_rd_all_q && !(dp_wb_rd_en && (dp_wb_rd_beat == mg_rd_beat_q));
+  // Register the read-modify-write beat, written the next cycle
+  reg         rm_valid_q;
+  reg [  6:0] rm_line_q;
+  reg [  1:0] rm_beat_q;
+  reg [127:0] rm_data_q;
+  reg [ 15:0] rm_strb_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rm_valid_q <= 1'b0;
+    end else begin
+      rm_valid_q <= dp_wb_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dp_wb_wr_valid) begin
+      rm_line_q <= dp_wb_wr_line;
+      rm_beat_q <= dp_wb_wr_beat;
+      rm_data_q <= dp_wb_wr_data;
+      rm_strb_q <= dp_wb_wr_strb;
+    end
+  end
+
+  // Slices whose W beat was refused last cycle
+  reg [3:0] wb_owed_q;
+
+  // The DRAM write stream owns its slice read port. A merge read steps aside for a read-modify-write
+  // beat bound for the same slice next cycle, and for a slice whose W beat was just refused.
+  wire mg_rd = mg_active_q && !mg_rd_all_q && !(dp_wb_rd_en && (dp_wb_rd_beat == mg_rd_beat_q)) &&
+      !(dp_wb_wr_valid && (dp_wb_wr_beat == mg_rd_beat_q)) && !wb_owed_q[mg_rd_beat_q];
   wire fw_wr = fw_hold_valid_q && !(dp_rb_wr_valid && (dp_rb_wr_beat == fw_hold_beat_q));
   wire fw_rd = fw_active_q && !fw_rd_all_q && !fw_s1_valid_q && (!fw_hold_valid_q || fw_wr) &&
       !(dp_wb_rd_en && (dp_wb_rd_beat == fw_rd_beat_q)) && !(mg_rd && (mg_rd_beat_q == fw_rd_beat_q));
@@ -186,28 +220,43 @@ module ard_axi_wbuf (
 
   assign axi_wb_rd_data = wb_rd_data[{dp_beat_q, 7'd0}+:128];
 
-  // Per-slice W beat arbiters, merge writes first
+  // Per-slice W beat arbiters, after read-modify-write and merge writes. Each slice takes the first
+  // requesting port after its last grant, found as the lowest request above that port, else the
+  // lowest request, and steers its RAM write by the one-hot grant.
+  wire    [ 3:0] wb_taken;
+  reg     [ 3:0] wb_want;
   reg     [ 7:0] wb_gnt;
   reg     [ 3:0] wb_found;
   reg     [11:0] wb_rr_q;
   reg     [11:0] wb_pick;
-  reg     [ 2:0] wb_idx;
+  reg     [31:0] wb_hot;
+  reg     [ 7:0] wb_req;
+  reg     [ 7:0] wb_above;
+  reg     [ 7:0] wb_first;
   integer        slice;
-  integer        step;
+  integer        req_port;
 
   always @(*) begin
     wb_gnt   = 8'd0;
     wb_found = 4'd0;
+    wb_want  = 4'd0;
     wb_pick  = 12'd0;
+    wb_hot   = 32'd0;
     for (slice = 0; slice < 4; slice = slice + 1) begin
-      for (step = 1; step <= 8; step = step + 1) begin
-        wb_idx = wb_rr_q[slice*3+:3] + step[2:0];
-        if (!wb_found[slice] && wp_wb_valid[wb_idx] && (wp_wb_beat[wb_idx*2+:2] == slice[1:0]) &&
-            !(mg_wr_valid_q && (mg_wr_beat_q == slice[1:0]))) begin
-          wb_found[slice]     = 1'b1;
-          wb_pick[slice*3+:3] = wb_idx;
-          wb_gnt[wb_idx]      = 1'b1;
-        end
+      for (req_port = 0; req_port < 8; req_port = req_port + 1) begin
+        wb_want[slice] = wb_want[slice] ||
+            (wp_wb_valid[req_port] && (wp_wb_beat[req_port*2+:2] == slice[1:0]));
+        wb_req[req_port] = wp_wb_valid[req_port] && (wp_wb_beat[req_port*2+:2] == slice[1:0]) &&
+            !wb_taken[slice];
+        wb_above[req_port] = wb_req[req_port] && (req_port[2:0] > wb_rr_q[slice*3+:3]);
+      end
+      wb_first = (|wb_above) ? wb_above : wb_req;
+      wb_first = wb_first & ~(wb_first - 8'd1);
+      wb_found[slice] = |wb_req;
+      wb_hot[slice*8+:8] = wb_first;
+      wb_gnt = wb_gnt | wb_first;
+      for (req_port = 0; req_port < 8; req_port = req_port + 1) begin
+        wb_pick[slice*3+:3] = wb_pick[slice*3+:3] | ({3{wb_first[req_port]}} & req_port[2:0]);
       end
     end
   end
@@ -216,8 +265,10 @@ module ard_axi_wbuf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_rr_q <= 12'd0;
+      wb_rr_q   <= 12'd0;
+      wb_owed_q <= 4'd0;
     end else begin
+      wb_owed_q <= wb_want & wb_taken;
       for (slice = 0; slice < 4; slice = slice + 1) begin
         if (wb_found[slice]) begin
           wb_rr_q[slice*3+:3] <= wb_pick[slice*3+:3];
@@ -230,13 +281,34 @@ module ard_axi_wbuf (
   genvar beat;
   generate
     for (beat = 0; beat < 4; beat = beat + 1) begin : g_slice
+      wire slice_rm_wr = rm_valid_q && (rm_beat_q == beat);
       wire slice_mg_wr = mg_wr_valid_q && (mg_wr_beat_q == beat);
-      wire [2:0] slice_port = wb_pick[beat*3+:3];
-      wire slice_wr_en = slice_mg_wr || wb_found[beat];
-      wire [6:0] slice_wr_addr = slice_mg_wr ? mg_dst_q : wp_wb_line[{3'd0, slice_port}*6'd7+:7];
-      wire [  15:0] slice_wr_be = slice_mg_wr ? mg_mask_q[beat*16+:16] : wp_wb_strb[{slice_port, 4'd0}+:16];
-      wire [ 127:0] slice_wr_data = slice_mg_wr ? wb_rd_data[beat*128+:128] :
-          wp_wb_data[{slice_port, 7'd0}+:128];
+      wire [7:0] slice_hot = wb_hot[beat*8+:8];
+      reg [6:0] slice_port_line;
+      reg [15:0] slice_port_strb;
+      reg [127:0] slice_port_data;
+      integer src;
+
+      // Steer the granted port's beat
+      always @(*) begin
+        slice_port_line = 7'd0;
+        slice_port_strb = 16'd0;
+        slice_port_data = 128'd0;
+        for (src = 0; src < 8; src = src + 1) begin
+          slice_port_line = slice_port_line | ({7{slice_hot[src]}} & wp_wb_line[src*7+:7]);
+          slice_port_strb = slice_port_strb | ({16{slice_hot[src]}} & wp_wb_strb[src*16+:16]);
+          slice_port_data = slice_port_data | ({128{slice_hot[src]}} & wp_wb_data[src*128+:128]);
+        end
+      end
+
+      wire slice_wr_en = slice_rm_wr || slice_mg_wr || wb_found[beat];
+      wire [6:0] slice_wr_addr = slice_rm_wr ? rm_line_q : (slice_mg_wr ? mg_dst_q : slice_port_line);
+      wire [15:0] slice_wr_be = slice_rm_wr ? rm_strb_q :
+          (slice_mg_wr ? mg_mask_q[beat*16+:16] : slice_port_strb);
+      wire [127:0] slice_wr_data = slice_rm_wr ? rm_data_q :
+          (slice_mg_wr ? wb_rd_data[beat*128+:128] : slice_port_data);
+
+      assign wb_taken[beat] = slice_rm_wr || slice_mg_wr;
       wire slice_dp_rd = dp_wb_rd_en && (dp_wb_rd_beat == beat);
       wire slice_mg_rd = mg_rd && (mg_rd_beat_q == beat);
       wire slice_fw_rd = fw_rd && (fw_rd_beat_q == beat);

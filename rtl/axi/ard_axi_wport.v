@@ -315,23 +315,32 @@ module ard_axi_wport (
       .full      (bq_full)
   );
 
-  // Send B once every access of the burst is visible
+  // Send B once every access of the burst is visible. The count takes off the accesses of a
+  // popped burst a cycle late, because the pop follows BREADY from the port, so the check
+  // subtracts the pending pop itself.
   reg  [9:0] vis_count_q;
+  reg        vis_pop_q;
+  reg  [7:0] vis_pop_nacc_q;
   reg        b_valid_q;
   reg  [7:0] b_id_q;
   reg  [1:0] b_resp_q;
   wire [7:0] bq_nacc = bq_head[7:0];
+  wire [9:0] vis_avail = vis_count_q - (vis_pop_q ? {2'd0, vis_pop_nacc_q} : 10'd0);
 
-  assign bq_pop = bq_valid && ({2'd0, bq_nacc} <= vis_count_q) && (!b_valid_q || s_bready);
+  assign bq_pop = bq_valid && ({2'd0, bq_nacc} <= vis_avail) && (!b_valid_q || s_bready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vis_count_q <= 10'd0;
-      b_valid_q   <= 1'b0;
-      b_id_q      <= 8'd0;
-      b_resp_q    <= 2'd0;
+      vis_count_q    <= 10'd0;
+      vis_pop_q      <= 1'b0;
+      vis_pop_nacc_q <= 8'd0;
+      b_valid_q      <= 1'b0;
+      b_id_q         <= 8'd0;
+      b_resp_q       <= 2'd0;
     end else begin
-      vis_count_q <= vis_count_q + {9'd0, txq_wr_vis} - (bq_pop ? {2'd0, bq_nacc} : 10'd0);
+      vis_count_q    <= vis_avail + {9'd0, txq_wr_vis};
+      vis_pop_q      <= bq_pop;
+      vis_pop_nacc_q <= bq_nacc;
       if (bq_pop) begin
         b_valid_q <= 1'b1;
         b_id_q    <= bq_head[17:10];

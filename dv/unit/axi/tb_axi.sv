@@ -113,6 +113,11 @@ module tb_axi;
   logic [1:0] dp_rb_wr_beat = 2'd0;
   logic [127:0] dp_rb_wr_data = 128'd0;
   logic dp_rb_wr_err = 1'b0;
+  logic dp_wb_wr_valid = 1'b0;
+  logic [6:0] dp_wb_wr_line = 7'd0;
+  logic [1:0] dp_wb_wr_beat = 2'd0;
+  logic [127:0] dp_wb_wr_data = 128'd0;
+  logic [15:0] dp_wb_wr_strb = 16'd0;
 
   ard_axi dut (
       .clk              (clk),
@@ -180,6 +185,11 @@ module tb_axi;
       .dp_rb_wr_beat    (dp_rb_wr_beat),
       .dp_rb_wr_data    (dp_rb_wr_data),
       .dp_rb_wr_err     (dp_rb_wr_err),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .axi_merge_done   (axi_merge_done),
       .axi_fwd_done     (axi_fwd_done)
   );
@@ -584,6 +594,8 @@ module tb_axi;
   int w_last_cyc[NP];
   int checks_b = 0;
   int checks_r = 0;
+  int n_r_passed = 0;
+  logic [7:0] r_done_ids[NP][$];
 
   always @(negedge clk) begin
     if (rst_n && seq_running) begin
@@ -630,6 +642,7 @@ module tb_axi;
             if (found < 0 && rexp[p][i].id == s_rid[p*8+:8]) found = i;
             if (found < 0) fail($sformatf("port %0d unexpected R id %0h", p, s_rid[p*8+:8]));
             else begin
+              if (found > 0) n_r_passed++;
               rcur[p] = rexp[p][found];
               rexp[p].delete(found);
               r_beat[p] = 0;
@@ -672,6 +685,7 @@ module tb_axi;
             end
             r_beat[p]++;
             if (s_rlast[p] || r_beat[p] == r.nbeats) begin
+              r_done_ids[p].push_back(r.id);
               r.op.done = 1;
               rcur[p]   = null;
               checks_r++;
@@ -693,6 +707,8 @@ module tb_axi;
     bit merging;
     bit streaming;
     bit fwd_src;
+    bit rmw;
+    int hold_cyc;
   } wr_ent_t;
 
   typedef struct {
@@ -718,6 +734,14 @@ module tb_axi;
   wr_ent_t st_ent;
   int st_beat;
   bit cap_valid = 0;
+  bit rmw_mode = 0;
+  bit hold_on = 0;
+  int unsigned hold_lo = 0, hold_hi = 0;
+  bit rm_active = 0;
+  logic [6:0] rm_line;
+  int rm_beat;
+  int rm_prev_beat = -1;
+  int n_rmw = 0, n_rmw_beats = 0, n_w_refused = 0, n_mg_stepped = 0;
   int cap_beat;
   bit cap_last;
   bit rt_active = 0;
@@ -742,6 +766,11 @@ module tb_axi;
     return (acc_bytes == 64) ? 64'hffff_ffff_ffff_ffff : 64'h0000_0000_ffff_ffff;
   endfunction
 
+  // An entry filling by read-modify-write, or whose last fill beat is not yet readable
+  function automatic bit locked(input wr_ent_t e);
+    return e.rmw || cyc < e.hold_cyc;
+  endfunction
+
   always @(negedge clk) begin
     int nbeat;
     nbeat = acc_bytes / 16;
@@ -753,6 +782,7 @@ module tb_axi;
     dp_wbl_free_valid = 1'b0;
     dp_rb_wr_valid = 1'b0;
     dp_rb_wr_err = 1'b0;
+    dp_wb_wr_valid = 1'b0;
     rd_take = 8'd0;
     wr_take = 8'd0;
     if (rst_n && !abort) begin
@@ -827,6 +857,8 @@ module tb_axi;
             n.merging = 0;
             n.streaming = 0;
             n.fwd_src = 0;
+            n.rmw = 0;
+            n.hold_cyc = 0;
             if (wbl_live[n.line]) fail($sformatf("write line %0d handed out twice", n.line));
             if (wacc_exp[p].size() == 0) fail($sformatf("port %0d unexpected write access", p));
             else begin
@@ -847,7 +879,8 @@ module tb_axi;
             wbl_live[n.line] = 1;
             vis_owed[p]++;
             y = find_line_youngest(n.addr);
-            if (y >= 0 && !wents[y].merging && !wents[y].streaming && !wents[y].fwd_src && !mg_busy &&
+            if (y >= 0 && !wents[y].merging && !wents[y].streaming && !wents[y].fwd_src &&
+                !locked(wents[y]) && !mg_busy &&
                 rnd(
                     0, 1
                 )) begin
@@ -899,6 +932,55 @@ module tb_axi;
         end
       end
 
+      // Start a read-modify-write fill of the oldest partial entry of a line
+      if (rmw_mode && !rm_active && rnd(0, 3) == 0) begin
+        for (int i = 0; i < wents.size() && !rm_active; i++) begin
+          automatic bit older = 0;
+          for (int j = 0; j < i; j++) if (wents[j].addr == wents[i].addr) older = 1;
+          if (!older && !wents[i].merging && !wents[i].fwd_src && !locked(wents[i]) &&
+              (wents[i].mask & full_mask()) != full_mask() &&
+              !(st_active && st_ent.addr == wents[i].addr)) begin
+            wents[i].rmw = 1;
+            rm_active = 1;
+            rm_line = wents[i].line;
+            rm_beat = 0;
+          end
+        end
+      end
+
+      // Send fill beats in ascending order, with gaps, the DRAM bytes under the inverted mask
+      if (rm_active && (fast || rnd(0, 3) != 0)) begin
+        automatic int e = find_wbl(rm_line);
+        if (e < 0) begin
+          fail($sformatf("read-modify-write entry of line %0d lost", rm_line));
+          rm_active = 0;
+        end else begin
+          automatic logic [127:0] d;
+          automatic logic [15:0] st;
+          for (int b = 0; b < 16; b++) begin
+            st[b] = !wents[e].mask[rm_beat*16+b];
+            d[b*8+:8] = st[b] ? dram[wents[e].addr+rm_beat*16+b] : 8'($urandom);
+          end
+          if (rm_prev_beat == rm_beat) fail("fill beat repeated in consecutive cycles");
+          dp_wb_wr_valid = 1'b1;
+          dp_wb_wr_line = rm_line;
+          dp_wb_wr_beat = 2'(rm_beat);
+          dp_wb_wr_data = d;
+          dp_wb_wr_strb = st;
+          n_rmw_beats++;
+          rm_beat++;
+          if (rm_beat == nbeat) begin
+            // The last beat is readable two cycles on
+            wents[e].rmw = 0;
+            wents[e].hold_cyc = cyc + 2;
+            wents[e].mask = full_mask();
+            rm_active = 0;
+            n_rmw++;
+          end
+        end
+      end
+      rm_prev_beat = dp_wb_wr_valid ? int'(dp_wb_wr_beat) : -1;
+
       // DRAM write stream, oldest ready entry of its line first
       if (st_active) begin
         dp_wb_rd_en = 1'b1;
@@ -913,7 +995,8 @@ module tb_axi;
         for (int i = 0; i < wents.size(); i++) begin
           automatic bit older = 0;
           for (int j = 0; j < i; j++) if (wents[j].addr == wents[i].addr) older = 1;
-          if (!older && !wents[i].merging && !wents[i].fwd_src && wents[i].ready_cyc <= cyc) begin
+          if (!older && !wents[i].merging && !wents[i].fwd_src && !locked(wents[i]) &&
+              wents[i].ready_cyc <= cyc) begin
             st_ent = wents[i];
             wents.delete(i);
             st_active = 1;
@@ -942,9 +1025,11 @@ module tb_axi;
           automatic int i = (pick + s) % rents.size();
           automatic int y = find_line_youngest(rents[i].addr);
           automatic bit stream_hit = (st_active || cap_valid) && st_ent.addr == rents[i].addr;
-          if (rents[i].ready_cyc <= cyc && !stream_hit) begin
+          automatic bit held = hold_on && rents[i].addr >= hold_lo && rents[i].addr < hold_hi;
+          if (rents[i].ready_cyc <= cyc && !stream_hit && !held) begin
             if (y < 0) chosen = i;
-            else if (!fw_busy && !wents[y].merging && (wents[y].mask & full_mask()) == full_mask() &&
+            else if (!fw_busy && !wents[y].merging && !locked(wents[y]) &&
+                     (wents[y].mask & full_mask()) == full_mask() &&
                      !(rents[i].addr >= BAD_LO && rents[i].addr < BAD_HI)) begin
               chosen = i;
               do_fwd = 1;
@@ -990,6 +1075,16 @@ module tb_axi;
     end
   end
 
+  // Slots refused to W beats, and merge reads that stepped aside for a fill beat
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((dut.u_wbuf.wb_want & dut.u_wbuf.wb_taken) != 4'd0) n_w_refused++;
+      if (dut.u_wbuf.mg_active_q && !dut.u_wbuf.mg_rd_all_q && dp_wb_wr_valid &&
+          dp_wb_wr_beat == dut.u_wbuf.mg_rd_beat_q)
+        n_mg_stepped++;
+    end
+  end
+
   // Per-port workers
   task automatic run_ports(input int nops);
     for (int p = 0; p < NP; p++) begin
@@ -1009,7 +1104,7 @@ module tb_axi;
     end
     for (int p = 0; p < NP; p++) if (wacc_exp[p].size() || racc_exp[p].size()) return 0;
     return wents.size() == 0 && rents.size() == 0 && !st_active && !rt_active && !mg_busy &&
-        !fw_busy && !cap_valid;
+        !fw_busy && !cap_valid && !rm_active;
   endfunction
 
   task automatic drain(input string name, input int limit);
@@ -1088,6 +1183,7 @@ module tb_axi;
     st_active = 0;
     rt_active = 0;
     cap_valid = 0;
+    rm_active = 0;
   endtask
 
   // Toggle the running state now and then
@@ -1382,6 +1478,73 @@ module tb_axi;
     fast = 0;
   endtask
 
+  // Compare a port's completed R bursts with the expected ID order
+  task automatic check_done_ids(input string name, input int p, input logic [7:0] exp[$]);
+    string got = "", want = "";
+    foreach (r_done_ids[p][i]) got = {got, $sformatf(" %0h", r_done_ids[p][i])};
+    foreach (exp[i]) want = {want, $sformatf(" %0h", exp[i])};
+    if (got != want) fail($sformatf("%s: R bursts completed with IDs%s, expected%s", name, got, want));
+    else begin
+      n_pass++;
+      $display("[%0d] %s: R bursts completed with IDs%s", cyc, name, got);
+    end
+  endtask
+
+  // A later read with another ID overtakes a read whose data is late, and same-ID order is kept
+  task automatic directed_per_id();
+    logic [7:0] exp[$];
+    fast = 1;
+    $display("[%0d] directed: per-ID read return", cyc);
+    r_done_ids[0].delete();
+    hold_lo = 32'h800;
+    hold_hi = 32'h800 + acc_bytes;
+    hold_on = 1;
+    queue_read(0, 8'h01, 32'h800, 3);
+    queue_read(0, 8'h02, 32'h900, 7);
+    queue_read(0, 8'h01, 32'ha00, 3);
+    queue_read(0, 8'h03, 32'hb10, 2);
+    repeat (300) @(negedge clk);
+    exp = '{8'h02, 8'h03};
+    check_done_ids("held ID 1", 0, exp);
+    hold_on = 0;
+    drain("per-ID return", 3000);
+    exp = '{8'h02, 8'h03, 8'h01, 8'h01};
+    check_done_ids("released ID 1", 0, exp);
+
+    // An error burst is never held behind a read of another ID
+    r_done_ids[7].delete();
+    hold_lo = 7 * REGION;
+    hold_hi = 7 * REGION + acc_bytes;
+    hold_on = 1;
+    queue_read(7, 8'h05, 7 * REGION, 3);
+    begin
+      ax_t b;
+      rd_c r = new;
+      r.id = 8'h06;
+      r.nbeats = 2;
+      r.op = new;
+      for (int i = 0; i < 2; i++) begin
+        r.data.push_back(128'd0);
+        r.lanes.push_back(16'hffff);
+        r.resp.push_back(2'd3);
+        r.chk.push_back(1'b1);
+      end
+      rexp[7].push_back(r);
+      b.id = 8'h06;
+      b.addr = 33'hF900;
+      b.len = 8'd1;
+      b.size = 3'd4;
+      b.burst = 2'd1;
+      arq[7].push_back(b);
+    end
+    repeat (200) @(negedge clk);
+    exp = '{8'h06};
+    check_done_ids("error burst past a held read", 7, exp);
+    hold_on = 0;
+    drain("per-ID return, error burst", 3000);
+    fast = 0;
+  endtask
+
   initial begin
     automatic int seed = 1;
     automatic int nops = 120;
@@ -1407,6 +1570,7 @@ module tb_axi;
     reset_and_start(1'b1);
     random_phase("phase 1", nops, 3);
     directed_perf();
+    directed_per_id();
     check_lines("phase 1");
 
     $display("[%0d] phase 2: 32 B accesses", cyc);
@@ -1428,12 +1592,30 @@ module tb_axi;
     check_lines("phase 4");
     $display("[%0d] shared pool closed: write %0d cycles, read %0d cycles", cyc, pool_closed_w,
              pool_closed_r);
+    $display("[%0d] R bursts that passed an older burst of another ID: %0d", cyc, n_r_passed);
+    if (n_r_passed == 0) fail("no R burst passed an older one of another ID");
+    else n_pass++;
     if (pool_closed_w == 0 || pool_closed_r == 0) fail("shared pools never ran out");
     else n_pass++;
 
     slow = 0;
     directed_quota();
     check_lines("return quota");
+
+    $display("[%0d] phase 5: read-modify-write fills into the write buffer", cyc);
+    rmw_mode = 1;
+    reset_and_start(1'b1);
+    random_phase("phase 5", nops / 2, 1);
+    check_lines("phase 5");
+    reset_and_start(1'b0);
+    random_phase("phase 5, 32 B", nops / 3, 0);
+    check_lines("phase 5, 32 B");
+    rmw_mode = 0;
+    $display("[%0d] phase 5: %0d fills, %0d fill beats, %0d W slots refused, %0d merge reads stepped aside",
+             cyc, n_rmw, n_rmw_beats, n_w_refused, n_mg_stepped);
+    if (n_rmw == 0 || n_w_refused == 0 || n_mg_stepped == 0)
+      fail("fills never met the W stream or a merge copy");
+    else n_pass++;
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_axi failed");
