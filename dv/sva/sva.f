@@ -11,4 +11,5 @@ ard_sch_sva.sv
 ard_seq_sva.sv
 ard_txq_sva.sv
 ard_ecc_sva.sv
+ard_ecc_scrub_sva.sv
 ard_ddrc_cover.sv
