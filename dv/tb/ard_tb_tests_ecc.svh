@@ -152,6 +152,14 @@
                               words));
   endtask
 
+  // With read-modify-write and no injected error, nothing may be logged
+  task automatic expect_no_errors(input string what);
+    if (!ard_tb_ref_model::ecc_sub_word_poison) begin
+      wait_quiet(20);
+      ecc_log_expect(what, 0, 0, 0, 0, 0, 0, 0);
+    end
+  endtask
+
   // Report a figure without holding it to a target
   function automatic void report_figure(input string name, input real value, input string unit);
     $display("FIGURE %s %s %0.1f %s reported", test_name, name, value, unit);
@@ -320,6 +328,7 @@
       post_read(5, a + 16, 0, 4, ARD_AXI_INCR, 3);
       wait_idle(8000, "partial writes with waiting reads");
     end
+    expect_no_errors("partial writes with waiting reads");
   endtask
 
   //------------------------------------------------------------------
@@ -487,6 +496,7 @@
       post_read((i + 3) % NPORT, line, 3, 4, ARD_AXI_INCR, 1);
       wait_idle(5000, "read back");
     end
+    expect_no_errors("byte writes with uncached ECC lines");
   endtask
 
   // A word write to an uncached ECC line, a read of another word of the data line, eviction, re-read
@@ -677,7 +687,8 @@
     wait_idle(20000, "reads of initialized lines");
     wait_quiet(20);
     ecc_log_expect("reads after init", 0, 0, 0, 0, 0, 0, 0);
-    audit_check_bytes(lo, lo + 64'h1000, "initialized range");
+    ecc_flush("initialized range");
+    audit_check_bytes(lo, hi, "initialized range");
   endtask
 
   //------------------------------------------------------------------
