@@ -244,6 +244,7 @@ module tb_ecc_cache;
   int n_refused;
   int n_dirty_victim;
   int n_reserve_refusal;
+  int n_rt_reserve_use;
   int n_wb;
   int n_wb_hit;
   int n_redirty;
@@ -374,6 +375,7 @@ module tb_ecc_cache;
     rsp.wb_line = -1;
     for (int b = 0; b < WB_BUFS; b++) if (!late.buf_busy[b]) free_wb = 1;
     for (int i = 0; i < LINES; i++) if (late.valid[i] && late.tag[i] == tag) hit = i;
+    if (!general && general_pinned(late) >= LINES - RT_LINES) n_rt_reserve_use++;
     if (hit >= 0) begin
       if (general && late.gpin[hit] == 0 && general_pinned(late) >= LINES - RT_LINES) begin
         n_reserve_refusal++;
@@ -1332,6 +1334,13 @@ module tb_ecc_cache;
     fill_err_pct = 5;
     run_phase("BL16 misses and evictions", 5000, 8, 6);
     flush_and_audit("BL16 traffic");
+
+    // Check that the run reached every case it is meant to cover
+    check(n_wb_hit > 0 && n_redirty > 0, "hits and writes during write-backs covered");
+    check(n_reserve_refusal > 0 && n_rt_reserve_use > 0, $sformatf(
+          "reserve refusals (%0d) and real-time pins beyond twelve general lines (%0d) covered",
+          n_reserve_refusal, n_rt_reserve_use));
+    check(n_fill_err > 0 && n_dirty_victim > 0 && n_refused > 0, "fill errors, dirty victims and refusals covered");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ecc_cache failed");
