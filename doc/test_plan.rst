@@ -156,7 +156,7 @@ Targets
      - ``make test`` case ``top_util_rand``
    * - Real-time 64 B read with seven ports saturating, ECC off and on
      - the bound in the design document
-     - not yet in the regression
+     - ``make test`` case ``top_ecc_rt_reserve`` with ECC on; ECC off not yet in the regression
 
 Tests
 -----
@@ -250,10 +250,11 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
    * - ``top_ecc_reserve_rmw``
      - The ``ecc_reserve_rmw`` counterexample: two byte writes to one line with its ECC line uncached
    * - ``top_ecc_word_valid``, ``top_ecc_evict_rt``, ``top_ecc_rt_reserve``, ``top_ecc_rd_then_wr``
-     - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line then reads of other words,
-       eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time read of a line whose dirty ECC line is being evicted; 200
-       real-time reads while seven ports saturate; reads with same-line writes right behind them, at each
-       timing set
+     - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line, then reads of other words,
+       eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time
+       read of a line whose dirty ECC line is being evicted; 200 real-time reads while seven ports saturate,
+       each within the design document's bound with one ECC fill and one write-back added (two outstanding,
+       deadline 400); reads with same-line writes right behind them, at each timing set
    * - ``top_ecc_scrub``, ``top_ecc_init``
      - The scrubber corrects a single-bit error in a line no port reads, leaves a double-bit error stored and
        logs both; init mode makes every line of its range read as zero without errors
