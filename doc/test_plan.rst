@@ -226,9 +226,11 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
        the frequency switch is built
    * - ``top_ecc_smoke``, ``top_ecc_err_resp``
      - ``top_smoke`` and ``top_err_resp`` with ECC on, the data limit at the start of the ECC region
-   * - ``top_ecc_rand``, ``top_ecc_write_sat``
-     - ECC on: the random traffic of ``top_rand_all`` on all eight ports, and full-line writes from all eight
-       ports without pause, read back. ECC-region reads and writes must reach the device
+   * - ``top_ecc_rand``, ``top_ecc_rand_words``, ``top_ecc_write_sat``
+     - ECC on: the random traffic of ``top_rand_all`` on all eight ports, the same with every write covering
+       whole 64-bit words, and full-line writes from all eight ports without pause, read back. ECC-region
+       reads and writes must reach the device, and after a flush every stored check byte of the checked
+       regions must match its data
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)

@@ -284,6 +284,33 @@
     audit_check_bytes(64'h140_0000, 64'h142_0000, "port 1 region");
   endtask
 
+  // Random traffic whose writes cover whole 64-bit words, so that no write needs read-modify-write
+  task automatic test_ecc_rand_words(input int per_port);
+    ecc_bring_up();
+    random_knobs();
+    $display("cycle %0d: %0d random whole-word transactions per port", cycle, per_port);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        for (int i = 0; i < per_port; i++) begin
+          bit in_shared = ($urandom_range(3) == 0);
+          cmd_t c = rand_cmd($urandom_range(1), in_shared ? 64'h40_0000 : 64'h100_0000 + pp * 64'h40_0000,
+                             in_shared ? 64'h4000 : 64'h2_0000, 4);
+          c.size = 3 + $urandom_range(1);
+          c.strb_pct = 100;
+          c.addr = c.addr & ~longint'((1 << c.size) - 1);
+          if (c.burst == ARD_AXI_INCR && ((c.addr + (longint'(c.len + 1) << c.size) - 1) >> 12) != (c.addr >> 12))
+            c.addr = ((c.addr >> 12) << 12) + 4096 - (longint'(c.len + 1) << c.size);
+          post(pp, c);
+        end
+      join_none
+    end
+    wait fork;
+    wait_idle(200000, "random whole-word traffic");
+    ecc_flush("random whole-word traffic");
+    audit_check_bytes(64'h40_0000, 64'h40_4000, "shared region");
+  endtask
+
   // Full-line writes from all eight ports without pause, then the same lines read back
   task automatic test_ecc_write_sat();
     longint base = 64'h200_0000;
@@ -802,6 +829,7 @@
         test_err_resp();
       end
       "ecc_rand": test_ecc_rand();
+      "ecc_rand_words": test_ecc_rand_words(300);
       "ecc_write_sat": test_ecc_write_sat();
       "ecc_partial_read_wait": test_ecc_partial_read_wait();
       "ecc_sbe_data": test_ecc_sbe(0);
