@@ -27,7 +27,7 @@ module ard_qos_sva (
     input [ 67:0] rd_ins_data,
     input         qos_wr_ins_valid,
     input [  2:0] qos_wr_ins_port,
-    input [131:0] wr_ins_data,
+    input [132:0] wr_ins_data,
     input [  6:0] rq_free_q,
     input [  5:0] wq_free_q
 );

@@ -38,6 +38,11 @@ module ard_txq_sva (
     input [31:0] txq_wq_lock,
     input        txq_rd_dep_wr,
     input [31:0] txq_wq_blocks_rd,
+    input [ 1:0] qos_rd_ins_kind,
+    input [ 1:0] qos_wr_ins_src,
+    input        qos_wr_ins_rmw,
+    input [31:0] wq_rmw_q,
+    input [255:0] txq_wq_poison,
     input [63:0] rq_dep_valid_q,
     input [31:0] wq_young_q,
     input [31:0] wq_pred_valid_q,
@@ -53,6 +58,9 @@ module ard_txq_sva (
 
   reg fwd_open_q;
   reg mrg_open_q;
+  logic [31:0] wq_poison_any;
+
+  always_comb for (int w = 0; w < 32; w++) wq_poison_any[w] = |txq_wq_poison[w*8+:8];
 
   // Count copies in flight from the outside view
   always @(posedge clk or negedge rst_n) begin
@@ -125,7 +133,27 @@ module ard_txq_sva (
   // Locks only while a copy slot holds the entry
   a_lock_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(txq_wq_lock) <= (32'(fwd_active_q) + 32'(mrg_active_q)));
+    $countones(txq_wq_lock & ~wq_rmw_q) <= (32'(fwd_active_q) + 32'(mrg_active_q)));
+  a_rmw_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (wq_rmw_q & ~txq_wq_lock) == 32'd0);
+
+  // RMW fills and poison
+  a_rmw_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && qos_wr_ins_rmw |-> !txq_rd_ins_ready);
+  a_rmw_fill_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |=>
+      txq_rd_alloc_valid && txq_wr_alloc_valid && !txq_mrg_valid && !txq_free_valid);
+  a_poison_after_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wq_poison_any & txq_wq_valid & wq_rmw_q) == 32'd0);
+  a_vis_port_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && txq_wr_ins_ready && qos_wr_ins_src != 2'd0 |=> txq_wr_vis == 8'd0);
+  a_fill_no_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && txq_rd_ins_ready && qos_rd_ins_kind != 2'd0 |=> !txq_fwd_valid);
   a_fwd_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
     fwd_active_q && txq_wq_valid[fwd_idx_q] |-> txq_wq_lock[fwd_idx_q]);
@@ -192,6 +220,11 @@ bind ard_txq ard_txq_sva u_sva (
     .txq_wq_lock        (txq_wq_lock),
     .txq_rd_dep_wr      (txq_rd_dep_wr),
     .txq_wq_blocks_rd   (txq_wq_blocks_rd),
+    .qos_rd_ins_kind    (qos_rd_ins_kind),
+    .qos_wr_ins_src     (qos_wr_ins_src),
+    .qos_wr_ins_rmw     (qos_wr_ins_rmw),
+    .wq_rmw_q           (wq_rmw_q),
+    .txq_wq_poison      (txq_wq_poison),
     .rq_dep_valid_q     (rq_dep_valid_q),
     .wq_young_q         (wq_young_q),
     .wq_pred_valid_q    (wq_pred_valid_q),
@@ -225,6 +258,9 @@ module ard_txq_ecc_sva (
     input [63:0] rq_busy_q,
     input [31:0] wq_ok_q,
     input [31:0] wq_busy_q,
+    input [31:0] wq_pin_q,
+    input [ 5:0] wr_pin_cnt_q,
+    input [ 5:0] wr_req_cnt_q,
     input        pick_valid_q,
     input        pick_wr_q,
     input [ 5:0] pick_idx_q,
@@ -268,6 +304,15 @@ module ard_txq_ecc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_alloc |=> !wq_busy_q[$past(wr_alloc_idx)]);
 
+  // Granted writes and write requests in flight stay within the cap
+  a_write_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_pin_cnt_q + wr_req_cnt_q <= 6'd8);
+  a_write_pin_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_pin_cnt_q) == $countones(wq_pin_q));
+  a_write_req_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(wr_req_cnt_q) == $countones(wq_busy_q));
+
   // Only eligible writes ask for a grant
   a_write_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -293,6 +338,9 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .rq_busy_q        (rq_busy_q),
     .wq_ok_q          (wq_ok_q),
     .wq_busy_q        (wq_busy_q),
+    .wq_pin_q         (wq_pin_q),
+    .wr_pin_cnt_q     (wr_pin_cnt_q),
+    .wr_req_cnt_q     (wr_req_cnt_q),
     .pick_valid_q     (pick_valid_q),
     .pick_wr_q        (pick_wr_q),
     .pick_idx_q       (pick_idx_q),

@@ -5,6 +5,7 @@ module ard_qos (
     input             rst_n,
     input             seq_running,
     input             csr_ecc_en,
+    input             dp_rmw_en,
     input  [     7:0] axi_rd_valid,
     // Bits below 32 B are not part of a line address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -56,6 +57,8 @@ module ard_qos (
     input  [     5:0] txq_rd_alloc_idx,
     input  [     2:0] txq_rd_alloc_port,
     input             txq_rd_alloc_int,
+    input             txq_rd_alloc_fill,
+    input  [    63:0] txq_rq_ecc_wait,
     input             txq_wr_alloc_valid,
     input  [     4:0] txq_wr_alloc_idx,
     // Write entries have no deadline, so their owner is not kept
@@ -81,6 +84,7 @@ module ard_qos (
     output            qos_wr_ins_valid,
     output [     2:0] qos_wr_ins_port,
     output [     1:0] qos_wr_ins_src,
+    output            qos_wr_ins_rmw,
     output [     1:0] qos_wr_ins_class,
     output [    27:0] qos_wr_ins_laddr,
     output            qos_wr_ins_rank,
@@ -102,16 +106,18 @@ module ard_qos (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RD_DATA_W = ARD_TAG_KIND_W + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
-  localparam WR_DATA_W = ARD_WSRC_W + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
+  localparam WR_DATA_W = ARD_WSRC_W + 1 + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
   localparam RQ_FREE_W = ARD_RQ_W + 1;
   localparam WQ_FREE_W = ARD_WQ_W + 1;
   localparam OUT_W = 8;
+  localparam WORDS = ARD_MASK_W / 8;
 
   reg     [          RQ_FREE_W-1:0] rq_free_q;
   reg     [          WQ_FREE_W-1:0] wq_free_q;
   wire                              rq_free_any;
   wire                              rq_free_int;
   wire                              rq_free_rt;
+  wire                              rq_free_rmw;
   wire                              rq_free_shared;
   wire                              wq_free_any;
   wire                              wq_free_int;
@@ -120,7 +126,11 @@ module ard_qos (
   wire                              int_wr_grant;
   wire    [          ARD_NPORT-1:0] ins_rd_grant;
   wire    [          ARD_NPORT-1:0] ins_wr_grant;
+  reg     [          ARD_NPORT-1:0] wr_rmw;
+  wire                              rmw_grant;
   reg     [           ARD_RQ_N-1:0] rq_int_q;
+  reg     [           ARD_RQ_N-1:0] rq_fill_q;
+  reg                               due_wait_q;
   wire    [           ARD_RQ_N-1:0] rq_due_port;
   wire                              rd_load;
   wire                              wr_load;
@@ -141,6 +151,7 @@ module ard_qos (
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer                           port;
+  integer                           word;
   genvar gport;
 
   // Count free queue entries
@@ -151,15 +162,19 @@ module ard_qos (
       rq_free_q <= ARD_RQ_N[RQ_FREE_W-1:0];
       wq_free_q <= ARD_WQ_N[WQ_FREE_W-1:0];
     end else begin
-      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
+      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} - {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} +
+                   {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
       wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |ins_wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
     end
   end
 
   // Keep entries back for internal and real-time traffic
-  // With ECC on the last read and write entry serve only ECC fills and write-backs.
+  // With ECC on the last read and write entry serve only ECC fills and write-backs. A sub-word
+  // write takes a read entry for its fill and leaves one more, because a read may take one in the
+  // same cycle.
   assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
   assign rq_free_int    = (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign rq_free_rmw    = (rq_free_q > {{(RQ_FREE_W - 2) {1'b0}}, 2'd2});
   assign rq_free_rt     = csr_ecc_en ? (rq_free_q > ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) : rq_free_any;
   assign rq_free_shared = csr_ecc_en ? (rq_free_q > (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0])) :
                                        (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
@@ -221,13 +236,27 @@ module ard_qos (
   assign int_rd_grant = ecc_ird_valid && rd_load && (ecc_ird_rsv ? rq_free_any : rq_free_int);
   assign int_wr_grant = ecc_iwr_valid && wr_load && (ecc_iwr_rsv ? wq_free_any : wq_free_int);
 
+  // Flag port writes that cover part of a 64-bit word
+  // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
+  // data path poisons the words they cover in part.
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      wr_rmw[port] = 1'b0;
+      for (word = 0; word < WORDS; word = word + 1) begin
+        if (|axi_wr_mask[port*ARD_MASK_W+word*8+:8] && !(&axi_wr_mask[port*ARD_MASK_W+word*8+:8])) begin
+          wr_rmw[port] = csr_ecc_en && dp_rmw_en;
+        end
+      end
+    end
+  end
+
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       rd_offer[port] = seq_running && rd_load && !ecc_ird_valid && axi_rd_valid[port] && bucket_ok[port] &&
                        rd_limit_ok[port] &&
                        ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_rt : rq_free_shared);
       wr_offer[port] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&
-                       wq_free_port;
+                       wq_free_port && (!wr_rmw[port] || rq_free_rmw);
     end
   end
 
@@ -251,6 +280,7 @@ module ard_qos (
   assign qos_wr_ready = wr_grant;
   assign qos_ird_ready = int_rd_grant;
   assign qos_iwr_ready = int_wr_grant;
+  assign rmw_grant = |(wr_grant & wr_rmw);
 
   // Load an internal request through the port 0 slot of the insert register
   assign ins_rd_grant = int_rd_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : rd_grant;
@@ -271,6 +301,7 @@ module ard_qos (
       };
       wr_data_in[port*WR_DATA_W+:WR_DATA_W] = {
         ARD_WSRC_PORT,
+        wr_rmw[port],
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
         axi_wr_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
         map_wr_rank[port],
@@ -296,6 +327,7 @@ module ard_qos (
     if (int_wr_grant) begin
       wr_data_in[0+:WR_DATA_W] = {
         ecc_iwr_src,
+        1'b0,
         ecc_iwr_class,
         map_iwr_laddr,
         map_iwr_rank,
@@ -337,7 +369,7 @@ module ard_qos (
 
   assign {qos_rd_ins_kind, qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
           qos_rd_ins_col, qos_rd_ins_rbl} = rd_ins_data;
-  assign {qos_wr_ins_src, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
+  assign {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
           qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} = wr_ins_data;
 
   // Age the queue entries
@@ -371,15 +403,24 @@ module ard_qos (
   );
 
   // Keep deadlines off internal entries, which ride the port 0 slot
+  // A port read that waits for its check bytes is not due yet, so it cannot hold its bank against the
+  // fill it needs. Every ECC fill inherits the deadline while such a read is past it, and passes it on
+  // to a write-back it waits for, which the picker treats as a due read's blocker.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_int_q <= {ARD_RQ_N{1'b0}};
-    end else if (txq_rd_alloc_valid) begin
-      rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
+      rq_fill_q <= {ARD_RQ_N{1'b0}};
+      due_wait_q <= 1'b0;
+    end else begin
+      if (txq_rd_alloc_valid) begin
+        rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
+        rq_fill_q[txq_rd_alloc_idx] <= txq_rd_alloc_fill;
+      end
+      due_wait_q <= |(rq_due_port & ~rq_int_q & txq_rq_ecc_wait);
     end
   end
 
-  assign qos_rq_due = rq_due_port & ~rq_int_q;
+  assign qos_rq_due = (rq_due_port & ~rq_int_q & ~txq_rq_ecc_wait) | (rq_fill_q & {ARD_RQ_N{due_wait_q}});
 
   ard_qos_age #(
       .ENTRIES(ARD_WQ_N),

@@ -280,6 +280,7 @@ module ard_ddrc (
   wire [ARD_PORT_W-1:0] qos_rd_ins_port;
   wire [ARD_TAG_KIND_W-1:0] qos_rd_ins_kind;
   wire [ARD_WSRC_W-1:0] qos_wr_ins_src;
+  wire qos_wr_ins_rmw;
   wire [ARD_CLASS_W-1:0] qos_rd_ins_class;
   wire [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   wire [ARD_RANK_W-1:0] qos_rd_ins_rank;
@@ -310,6 +311,8 @@ module ard_ddrc (
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
   wire txq_rd_alloc_int;
+  wire txq_rd_alloc_fill;
+  wire [ARD_RQ_N-1:0] txq_rq_ecc_wait;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -626,6 +629,11 @@ module ard_ddrc (
       .dp_rb_wr_beat    (dp_rb_wr_beat),
       .dp_rb_wr_data    (dp_rb_wr_data),
       .dp_rb_wr_err     (dp_rb_wr_err),
+      .dp_wb_wr_valid   (dp_wb_wr_valid),
+      .dp_wb_wr_line    (dp_wb_wr_line),
+      .dp_wb_wr_beat    (dp_wb_wr_beat),
+      .dp_wb_wr_data    (dp_wb_wr_data),
+      .dp_wb_wr_strb    (dp_wb_wr_strb),
       .axi_rd_valid     (axi_rd_valid),
       .axi_rd_addr      (axi_rd_addr),
       .axi_rd_rbl       (axi_rd_rbl),
@@ -682,6 +690,8 @@ module ard_ddrc (
       .rst_n             (rst_core_n),
       .seq_running       (seq_running),
       .csr_ecc_en        (csr_ecc_en),
+      // The write-buffer merge port of ard_axi is not in this worktree, so RMW stays off
+      .dp_rmw_en         (1'b0),
       .ecc_ird_valid     (ecc_ird_valid),
       .ecc_ird_tag       (ecc_ird_tag),
       .ecc_ird_class     (ecc_ird_class),
@@ -703,10 +713,13 @@ module ard_ddrc (
       .map_iwr_row       (map_iwr_row),
       .map_iwr_col       (map_iwr_col),
       .txq_rd_alloc_int  (txq_rd_alloc_int),
+      .txq_rd_alloc_fill (txq_rd_alloc_fill),
+      .txq_rq_ecc_wait   (txq_rq_ecc_wait),
       .qos_ird_ready     (qos_ird_ready),
       .qos_iwr_ready     (qos_iwr_ready),
       .qos_rd_ins_kind   (qos_rd_ins_kind),
       .qos_wr_ins_src    (qos_wr_ins_src),
+      .qos_wr_ins_rmw    (qos_wr_ins_rmw),
       .axi_rd_valid      (axi_rd_valid),
       .axi_rd_addr       (axi_rd_addr),
       .axi_rd_rbl        (axi_rd_rbl),
@@ -774,6 +787,7 @@ module ard_ddrc (
       .csr_ecc_en         (csr_ecc_en),
       .qos_rd_ins_kind    (qos_rd_ins_kind),
       .qos_wr_ins_src     (qos_wr_ins_src),
+      .qos_wr_ins_rmw     (qos_wr_ins_rmw),
       .ecc_rsp_valid      (ecc_rsp_valid),
       .ecc_rsp_wr         (ecc_rsp_wr),
       .ecc_rsp_idx        (ecc_rsp_idx),
@@ -781,7 +795,15 @@ module ard_ddrc (
       .ecc_rsp_ready      (ecc_rsp_ready),
       .ecc_rsp_line       (ecc_rsp_line),
       .ecc_line_full      (ecc_line_full),
+      .dp_rmw_idx         (dp_rmw_idx),
+      .dp_rmw_done_valid  (dp_rmw_done_valid),
+      .dp_rmw_done_idx    (dp_rmw_done_idx),
+      .dp_rmw_done_poison (dp_rmw_done_poison),
+      .txq_rmw_wbl        (txq_rmw_wbl),
+      .txq_rmw_mask       (txq_rmw_mask),
       .txq_rd_alloc_int   (txq_rd_alloc_int),
+      .txq_rd_alloc_fill  (txq_rd_alloc_fill),
+      .txq_rq_ecc_wait    (txq_rq_ecc_wait),
       .txq_ecc_req_valid  (txq_ecc_req_valid),
       .txq_ecc_req_wr     (txq_ecc_req_wr),
       .txq_ecc_req_idx    (txq_ecc_req_idx),
@@ -1185,9 +1207,8 @@ module ard_ddrc (
 
   // Hold the RMW ports idle until the queues and the write buffer take them
   assign txq_scrub_wb_drop = 1'b0;
-  assign txq_rmw_wbl = {ARD_WBL_W{1'b0}};
-  assign txq_rmw_mask = {ARD_MASK_W{1'b0}};
-  assign axi_wb_wr_ready = 1'b0;
+  // The write buffer takes every read-modify-write beat in its cycle
+  assign axi_wb_wr_ready = 1'b1;
 
   // Write data fetch and read data routing
   ard_dp u_dp (

@@ -18,6 +18,7 @@ module ard_txq (
     qos_wr_ins_valid,
     qos_wr_ins_port,
     qos_wr_ins_src,
+    qos_wr_ins_rmw,
     qos_wr_ins_class,
     qos_wr_ins_laddr,
     qos_wr_ins_rank,
@@ -51,12 +52,17 @@ module ard_txq (
     ecc_rsp_ready,
     ecc_rsp_line,
     ecc_line_full,
+    dp_rmw_idx,
+    dp_rmw_done_valid,
+    dp_rmw_done_idx,
+    dp_rmw_done_poison,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
     txq_rd_alloc_int,
+    txq_rd_alloc_fill,
     txq_wr_alloc_valid,
     txq_wr_alloc_idx,
     txq_wr_alloc_port,
@@ -75,6 +81,8 @@ module ard_txq (
     txq_rq_empty,
     txq_wq_empty,
     txq_rank_pending,
+    txq_rmw_wbl,
+    txq_rmw_mask,
     txq_ecc_req_valid,
     txq_ecc_req_wr,
     txq_ecc_req_idx,
@@ -91,6 +99,7 @@ module ard_txq (
     txq_rq_class,
     txq_rq_rbl,
     txq_rq_kind,
+    txq_rq_ecc_wait,
     txq_wq_valid,
     txq_wq_ready,
     txq_wq_hit,
@@ -142,6 +151,7 @@ module ard_txq (
   input qos_wr_ins_valid;
   input [ARD_PORT_W-1:0] qos_wr_ins_port;
   input [ARD_WSRC_W-1:0] qos_wr_ins_src;
+  input qos_wr_ins_rmw;
   input [ARD_CLASS_W-1:0] qos_wr_ins_class;
   input [ARD_LADDR_W-1:0] qos_wr_ins_laddr;
   input [ARD_RANK_W-1:0] qos_wr_ins_rank;
@@ -180,6 +190,10 @@ module ard_txq (
   input ecc_rsp_ready;
   input [ARD_ECC_LINE_W-1:0] ecc_rsp_line;
   input [ARD_ECC_LINES-1:0] ecc_line_full;
+  input [WQ_W-1:0] dp_rmw_idx;
+  input dp_rmw_done_valid;
+  input [WQ_W-1:0] dp_rmw_done_idx;
+  input [WORDS-1:0] dp_rmw_done_poison;
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
@@ -187,6 +201,7 @@ module ard_txq (
   output reg [RQ_W-1:0] txq_rd_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_rd_alloc_port;
   output reg txq_rd_alloc_int;
+  output reg txq_rd_alloc_fill;
   output reg txq_wr_alloc_valid;
   output reg [WQ_W-1:0] txq_wr_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -205,6 +220,8 @@ module ard_txq (
   output reg txq_rq_empty;
   output reg txq_wq_empty;
   output reg [ARD_NRANK-1:0] txq_rank_pending;
+  output [ARD_WBL_W-1:0] txq_rmw_wbl;
+  output [ARD_MASK_W-1:0] txq_rmw_mask;
   output txq_ecc_req_valid;
   output txq_ecc_req_wr;
   output [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
@@ -222,6 +239,7 @@ module ard_txq (
   output reg [RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
   output reg [RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
   output reg [RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
+  output [RQ_N-1:0] txq_rq_ecc_wait;
 
   output [WQ_N-1:0] txq_wq_valid;
   output [WQ_N-1:0] txq_wq_ready;
@@ -234,7 +252,7 @@ module ard_txq (
   output reg [WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   output reg [WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
   output reg [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
-  output [WQ_N*WORDS-1:0] txq_wq_poison;
+  output reg [WQ_N*WORDS-1:0] txq_wq_poison;
   output [WQ_N-1:0] txq_wq_lock;
   output reg txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
@@ -277,6 +295,15 @@ module ard_txq (
   reg [WQ_N-1:0] wq_eline_q;
   reg [WQ_N-1:0] wq_port_q;
   reg [WQ_N-1:0] wq_elig_q;
+  reg [WQ_N-1:0] wq_rmw_q;
+  reg [WORDS-1:0] wq_poison_q[0:WQ_N-1];
+
+  // Read-modify-write
+  wire rmw_block;
+  wire rmw_take;
+  wire rq_alloc;
+  reg [WQ_N-1:0] wq_rmw_d;
+  reg [WQ_N-1:0] rmw_done_hot;
 
   // ECC line state
   wire rd_ins_eline;
@@ -285,10 +312,6 @@ module ard_txq (
   wire wr_ins_port;
   wire [RQ_N-1:0] rq_ecc_ok_d;
   wire [WQ_N-1:0] wq_ecc_ok_d;
-  // Only the wait flags of live entries are read, by the checkers
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RQ_N-1:0] rq_ecc_wait;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [RQ_N-1:0] rq_rt;
   reg [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
   reg [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
@@ -365,6 +388,17 @@ module ard_txq (
   integer r;
   integer w;
 
+  // Flag the words that a byte mask covers in full
+  function automatic [WORDS-1:0] full_words;
+    input [ARD_MASK_W-1:0] mask;
+    integer word;
+    begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        full_words[word] = &mask[word*8+:8];
+      end
+    end
+  endfunction
+
   // Track this cycle's bank events on one entry's hit flag
   function automatic hit_next;
     input hit_now;
@@ -409,7 +443,7 @@ module ard_txq (
       .clk         (clk),
       .rst_n       (rst_n),
       .free_map    (~rq_valid_q),
-      .take        (rd_do_entry),
+      .take        (rd_do_entry || rmw_block),
       .next_idx_q  (rq_next_idx_q),
       .next_valid_q(rq_next_valid_q)
   );
@@ -430,13 +464,14 @@ module ard_txq (
   ard_txq_ecc u_ecc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rd_alloc         (rd_do_entry),
+      .rd_alloc         (rq_alloc),
       .rd_alloc_idx     (rq_next_idx_q),
-      .rd_alloc_needs   (csr_ecc_en && !rd_ins_eline),
-      .rd_alloc_port    (rd_ins_port ? qos_rd_ins_port : {ARD_PORT_W{1'b0}}),
+      .rd_alloc_needs   (csr_ecc_en && (rmw_take || !rd_ins_eline)),
+      .rd_alloc_port    ((rd_ins_port && !rmw_take) ? qos_rd_ins_port : {ARD_PORT_W{1'b0}}),
       .wr_alloc         (wr_do_entry),
       .wr_alloc_idx     (wq_next_idx_q),
       .wr_alloc_needs   (csr_ecc_en && !wr_ins_eline),
+      .wr_issue         (wr_issue_hot),
       .rq_valid         (rq_valid_q),
       .rq_dep_valid     (rq_dep_valid_q),
       .rq_rt            (rq_rt),
@@ -451,7 +486,7 @@ module ard_txq (
       .ecc_rsp_line     (ecc_rsp_line),
       .ecc_line_full    (ecc_line_full),
       .rq_ecc_ok_d      (rq_ecc_ok_d),
-      .rq_ecc_wait      (rq_ecc_wait),
+      .rq_ecc_wait      (txq_rq_ecc_wait),
       .wq_ecc_ok_d      (wq_ecc_ok_d),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr   (txq_ecc_req_wr),
@@ -461,8 +496,9 @@ module ard_txq (
       .txq_ecc_req_port (txq_ecc_req_port)
   );
 
-  // Poison per word arrives with read-modify-write
-  assign txq_wq_poison = {WQ_N * WORDS{1'b0}};
+  // Look up the parent line of a returning RMW fill
+  assign txq_rmw_wbl  = wq_wbl_q[dp_rmw_idx];
+  assign txq_rmw_mask = wq_mask_q[dp_rmw_idx];
 
   // Decode column issues
   always @* begin
@@ -532,7 +568,7 @@ module ard_txq (
     for (w = 0; w < WQ_N; w = w + 1) begin
       rd_young_hot[w] = wq_valid_q[w] && wq_young_q[w] && !wr_issue_hot[w] &&
           wq_laddr_q[w] == qos_rd_ins_laddr && wq_eline_q[w] == rd_ins_eline;
-      wq_covers_read[w] = wq_port_q[w] && (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
+      wq_covers_read[w] = wq_port_q[w] && !(|wq_poison_q[w]) && (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
           (!csr_bl32 || (&wq_mask_q[w][ARD_MASK_W-1:HALF_MASK_W]));
       wr_line_hot[w] = wq_valid_q[w] && wq_laddr_q[w] == qos_wr_ins_laddr &&
           wq_eline_q[w] == wr_ins_eline;
@@ -556,16 +592,22 @@ module ard_txq (
   // Decide forward, merge and hold
   always @* begin
     rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
-    wr_merge_ok = wr_ins_port && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
+    wr_merge_ok = wr_ins_port && !qos_wr_ins_rmw && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
     wr_adopt = |(wr_young_hot & wr_covers_old);
     wr_line_waits = |(wr_line_hot & wq_blocks_q);
-    wr_same_read = qos_rd_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr && rd_ins_eline == wr_ins_eline;
+    wr_same_read = qos_rd_ins_valid && !rmw_block && qos_rd_ins_laddr == qos_wr_ins_laddr && rd_ins_eline == wr_ins_eline;
   end
 
+  // A sub-word write takes the read free pointer for its fill, so it holds the read insert for a
+  // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
+  // write's insert decision off those paths. A pointer moved for a write that was held only skips a
+  // free entry.
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw;
+
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
-  assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q);
+  assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q);
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || rq_next_valid_q);
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
@@ -573,6 +615,8 @@ module ard_txq (
   assign rd_do_entry = rd_take && !rd_fwd_ok;
   assign wr_do_merge = wr_take && wr_merge_ok;
   assign wr_do_entry = wr_take && !wr_merge_ok;
+  assign rmw_take = wr_do_entry && qos_wr_ins_rmw;
+  assign rq_alloc = rd_do_entry || rmw_take;
 
   // Keep a slot's lock for at least two cycles, even for an adopting merge without a copy. A pick
   // that sampled the entry in the decision cycle reaches the bank unit's lock check two cycles later.
@@ -586,15 +630,15 @@ module ard_txq (
     rank_pending_d = {ARD_NRANK{1'b0}};
     for (r = 0; r < RQ_N; r = r + 1) begin
       rq_valid_d[r] = (rq_valid_q[r] && !rd_issue_hot[r]) ||
-          (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]);
-      if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
-        rq_dep_valid_d[r] = rd_young_any;
+          (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]);
+      if (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) begin
+        rq_dep_valid_d[r] = rmw_take ? wr_young_any : rd_young_any;
       end else begin
         rq_dep_valid_d[r] = rq_dep_valid_q[r] && !wr_issue_hot[rq_dep_idx_q[r]];
       end
       if (rq_valid_d[r]) begin
-        rank_pending_d[(rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) ?
-                       qos_rd_ins_rank : rq_rank_q[r]] = 1'b1;
+        rank_pending_d[(rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) ?
+                       (rmw_take ? qos_wr_ins_rank : qos_rd_ins_rank) : rq_rank_q[r]] = 1'b1;
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
@@ -608,7 +652,14 @@ module ard_txq (
         rdmask_next = wq_rdmask_q[w] & ~rd_issue_hot;
       end
       wq_rdmask_any_d[w] = |rdmask_next;
-      wq_lock_d[w] = (fwd_active_d && (rd_do_fwd ? rd_young_idx : fwd_idx_q) == w[WQ_W-1:0]) ||
+      rmw_done_hot[w] = dp_rmw_done_valid && dp_rmw_done_idx == w[WQ_W-1:0];
+      if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
+        wq_rmw_d[w] = qos_wr_ins_rmw;
+      end else begin
+        wq_rmw_d[w] = wq_rmw_q[w] && !rmw_done_hot[w];
+      end
+      wq_lock_d[w] = wq_rmw_d[w] ||
+          (fwd_active_d && (rd_do_fwd ? rd_young_idx : fwd_idx_q) == w[WQ_W-1:0]) ||
           (mrg_active_d && (wr_do_merge ? wr_young_idx : mrg_idx_q) == w[WQ_W-1:0]);
       if (wq_valid_d[w]) begin
         rank_pending_d[(wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) ?
@@ -641,7 +692,19 @@ module ard_txq (
       rq_dep_valid_q <= rq_dep_valid_d;
       rq_ready_q <= rq_valid_d & ~rq_dep_valid_d & rq_ecc_ok_d;
       for (r = 0; r < RQ_N; r = r + 1) begin
-        if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
+        if (rmw_block && rq_next_idx_q == r[RQ_W-1:0]) begin
+          rq_rank_q[r] <= qos_wr_ins_rank;
+          rq_bank_q[r] <= qos_wr_ins_bank;
+          rq_row_q[r] <= qos_wr_ins_row;
+          rq_col_q[r] <= qos_wr_ins_col;
+          rq_class_q[r] <= qos_wr_ins_class;
+          rq_rbl_q[r] <= {{(ARD_RBL_W - WQ_W) {1'b0}}, wq_next_idx_q};
+          rq_laddr_q[r] <= qos_wr_ins_laddr;
+          rq_dep_idx_q[r] <= wr_young_idx;
+          rq_hit_q[r] <= wr_ins_hit;
+          rq_kind_q[r] <= ARD_TAG_INTERNAL;
+          rq_eline_q[r] <= 1'b0;
+        end else if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
           rq_rank_q[r] <= qos_rd_ins_rank;
           rq_bank_q[r] <= qos_rd_ins_bank;
           rq_row_q[r] <= qos_rd_ins_row;
@@ -685,7 +748,9 @@ module ard_txq (
       wq_elig_q <= {WQ_N{1'b0}};
       wq_eline_q <= {WQ_N{1'b0}};
       wq_port_q <= {WQ_N{1'b0}};
+      wq_rmw_q <= {WQ_N{1'b0}};
       for (w = 0; w < WQ_N; w = w + 1) begin
+        wq_poison_q[w] <= {WORDS{1'b0}};
         wq_bank_q[w] <= {ARD_BANK_W{1'b0}};
         wq_row_q[w] <= {ARD_ROW_W{1'b0}};
         wq_col_q[w] <= {ARD_COL_W{1'b0}};
@@ -701,6 +766,7 @@ module ard_txq (
       wq_valid_q <= wq_valid_d;
       wq_pred_valid_q <= wq_pred_valid_d;
       wq_lock_q <= wq_lock_d;
+      wq_rmw_q <= wq_rmw_d;
       wq_elig_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d;
       wq_ready_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d & wq_ecc_ok_d;
       for (w = 0; w < WQ_N; w = w + 1) begin
@@ -721,6 +787,7 @@ module ard_txq (
           wq_src_q[w] <= qos_wr_ins_src;
           wq_eline_q[w] <= wr_ins_eline;
           wq_port_q[w] <= wr_ins_port;
+          wq_poison_q[w] <= {WORDS{1'b0}};
         end else begin
           wq_rdmask_q[w] <= wq_rdmask_q[w] & ~rd_issue_hot;
           wq_hit_q[w] <= hit_next(
@@ -741,10 +808,10 @@ module ard_txq (
             wq_young_q[w] <= 1'b0;
           end
 
-          // Mark a write that a new read waits for
+          // Mark a write that a new read or RMW fill waits for
           if (wr_issue_hot[w]) begin
             wq_blocks_q[w] <= 1'b0;
-          end else if (rd_do_entry && rd_young_hot[w]) begin
+          end else if ((rd_do_entry && rd_young_hot[w]) || (rmw_take && wr_young_hot[w])) begin
             wq_blocks_q[w] <= 1'b1;
           end
 
@@ -756,6 +823,13 @@ module ard_txq (
             end else begin
               wq_mask_q[w] <= wq_mask_q[w] | qos_wr_ins_mask;
             end
+            wq_poison_q[w] <= wq_poison_q[w] & ~full_words(qos_wr_ins_mask);
+          end
+
+          // Complete the line after its RMW merge, poisoning words whose fill failed
+          if (rmw_done_hot[w]) begin
+            wq_mask_q[w] <= csr_bl32 ? {ARD_MASK_W{1'b1}} : {{HALF_MASK_W{1'b0}}, {HALF_MASK_W{1'b1}}};
+            wq_poison_q[w] <= dp_rmw_done_poison & ~full_words(wq_mask_q[w]);
           end
         end
       end
@@ -804,6 +878,7 @@ module ard_txq (
       txq_rd_alloc_idx <= {RQ_W{1'b0}};
       txq_rd_alloc_port <= {ARD_PORT_W{1'b0}};
       txq_rd_alloc_int <= 1'b0;
+      txq_rd_alloc_fill <= 1'b0;
       txq_wr_alloc_valid <= 1'b0;
       txq_wr_alloc_idx <= {WQ_W{1'b0}};
       txq_wr_alloc_port <= {ARD_PORT_W{1'b0}};
@@ -824,10 +899,11 @@ module ard_txq (
       txq_rank_pending <= {ARD_NRANK{1'b0}};
       txq_rd_dep_wr <= 1'b0;
     end else begin
-      txq_rd_alloc_valid <= rd_do_entry;
+      txq_rd_alloc_valid <= rq_alloc;
       txq_rd_alloc_idx <= rq_next_idx_q;
-      txq_rd_alloc_port <= qos_rd_ins_port;
-      txq_rd_alloc_int <= !rd_ins_port;
+      txq_rd_alloc_port <= rmw_take ? {ARD_PORT_W{1'b0}} : qos_rd_ins_port;
+      txq_rd_alloc_int <= rmw_take || !rd_ins_port;
+      txq_rd_alloc_fill <= !rmw_take && rd_ins_eline;
       txq_wr_alloc_valid <= wr_do_entry;
       txq_wr_alloc_idx <= wq_next_idx_q;
       txq_wr_alloc_port <= qos_wr_ins_port;
@@ -884,6 +960,7 @@ module ard_txq (
       txq_wq_wbl[w*ARD_WBL_W+:ARD_WBL_W] = wq_wbl_q[w];
       txq_wq_mask[w*ARD_MASK_W+:ARD_MASK_W] = wq_mask_q[w];
       txq_wq_src[w*ARD_WSRC_W+:ARD_WSRC_W] = wq_src_q[w];
+      txq_wq_poison[w*WORDS+:WORDS] = wq_poison_q[w];
       wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] = wq_laddr_q[w];
     end
   end

@@ -10,6 +10,7 @@ module ard_txq_ecc (
     wr_alloc,
     wr_alloc_idx,
     wr_alloc_needs,
+    wr_issue,
     rq_valid,
     rq_dep_valid,
     rq_rt,
@@ -44,6 +45,10 @@ module ard_txq_ecc (
   localparam WQ_N = ARD_WQ_N;
   localparam WQ_W = ARD_WQ_W;
   localparam REQ_W = ARD_ECC_REQ_IDX_W;
+  localparam CNT_W = WQ_W + 1;
+
+  // Cap on lines held by writes that wait for their WR, so reads keep lines under write load
+  localparam WR_PIN_MAX = 8;
 
   input clk;
   input rst_n;
@@ -55,6 +60,7 @@ module ard_txq_ecc (
   input wr_alloc;
   input [WQ_W-1:0] wr_alloc_idx;
   input wr_alloc_needs;
+  input [WQ_N-1:0] wr_issue;
 
   input [RQ_N-1:0] rq_valid;
   input [RQ_N-1:0] rq_dep_valid;
@@ -92,6 +98,12 @@ module ard_txq_ecc (
   // Write entry state
   reg [WQ_N-1:0] wq_ok_q;
   reg [WQ_N-1:0] wq_busy_q;
+  reg [WQ_N-1:0] wq_pin_q;
+  reg [CNT_W-1:0] wr_pin_cnt_q;
+  reg [CNT_W-1:0] wr_req_cnt_q;
+  wire wr_room;
+  wire wr_rsp_ok;
+  wire wr_unpin;
 
   // Pick stage
   reg pick_valid_q;
@@ -145,8 +157,8 @@ module ard_txq_ecc (
         wr_first = w[WQ_W-1:0];
       end
     end
-    pick_rd = (|rt_cand) || ((|rd_cand) && (!turn_wr_q || !(|wr_cand)));
-    pick_wr = !pick_rd && (|wr_cand);
+    pick_rd = (|rt_cand) || ((|rd_cand) && (!turn_wr_q || !(|wr_cand) || !wr_room));
+    pick_wr = !pick_rd && (|wr_cand) && wr_room;
   end
 
   // Compute the next ECC state of every entry
@@ -174,6 +186,24 @@ module ard_txq_ecc (
   end
 
   assign rq_ecc_wait = rq_valid & ~rq_ok_q;
+
+  // Count granted writes and write requests in flight
+  assign wr_room   = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
+  assign wr_rsp_ok = ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_ok;
+  assign wr_unpin  = |(wr_issue & wq_pin_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_pin_q <= {WQ_N{1'b0}};
+      wr_pin_cnt_q <= {CNT_W{1'b0}};
+      wr_req_cnt_q <= {CNT_W{1'b0}};
+    end else begin
+      wq_pin_q <= (wq_pin_q & ~wr_issue) | (wr_rsp_ok ? wr_rsp_hot : {WQ_N{1'b0}});
+      wr_pin_cnt_q <= wr_pin_cnt_q + {{(CNT_W - 1) {1'b0}}, wr_rsp_ok} - {{(CNT_W - 1) {1'b0}}, wr_unpin};
+      wr_req_cnt_q <= wr_req_cnt_q + {{(CNT_W - 1) {1'b0}}, pick_wr} -
+                      {{(CNT_W - 1) {1'b0}}, ecc_rsp_valid && ecc_rsp_wr};
+    end
+  end
 
   // Update entry state
   always @(posedge clk or negedge rst_n) begin

@@ -67,6 +67,8 @@ module fv_txq (
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
   wire txq_rd_alloc_int;
+  wire txq_rd_alloc_fill;
+  wire [ARD_RQ_N-1:0] txq_rq_ecc_wait;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -85,6 +87,8 @@ module fv_txq (
   wire txq_rq_empty;
   wire txq_wq_empty;
   wire [ARD_NRANK-1:0] txq_rank_pending;
+  wire [ARD_WBL_W-1:0] txq_rmw_wbl;
+  wire [ARD_MASK_W-1:0] txq_rmw_mask;
   wire txq_ecc_req_valid;
   wire txq_ecc_req_wr;
   wire [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
@@ -135,6 +139,7 @@ module fv_txq (
       .qos_wr_ins_valid(fv_wr_valid),
       .qos_wr_ins_port({ARD_PORT_W{1'b0}}),
       .qos_wr_ins_src(ARD_WSRC_PORT),
+      .qos_wr_ins_rmw(1'b0),
       .qos_wr_ins_class({ARD_CLASS_W{1'b0}}),
       .qos_wr_ins_laddr(wr_laddr),
       .qos_wr_ins_rank(1'b0),
@@ -168,12 +173,17 @@ module fv_txq (
       .ecc_rsp_ready(1'b0),
       .ecc_rsp_line({ARD_ECC_LINE_W{1'b0}}),
       .ecc_line_full({ARD_ECC_LINES{1'b0}}),
+      .dp_rmw_idx({ARD_WQ_W{1'b0}}),
+      .dp_rmw_done_valid(1'b0),
+      .dp_rmw_done_idx({ARD_WQ_W{1'b0}}),
+      .dp_rmw_done_poison(8'd0),
       .txq_rd_ins_ready(txq_rd_ins_ready),
       .txq_wr_ins_ready(txq_wr_ins_ready),
       .txq_rd_alloc_valid(txq_rd_alloc_valid),
       .txq_rd_alloc_idx(txq_rd_alloc_idx),
       .txq_rd_alloc_port(txq_rd_alloc_port),
       .txq_rd_alloc_int(txq_rd_alloc_int),
+      .txq_rd_alloc_fill(txq_rd_alloc_fill),
       .txq_wr_alloc_valid(txq_wr_alloc_valid),
       .txq_wr_alloc_idx(txq_wr_alloc_idx),
       .txq_wr_alloc_port(txq_wr_alloc_port),
@@ -192,6 +202,8 @@ module fv_txq (
       .txq_rq_empty(txq_rq_empty),
       .txq_wq_empty(txq_wq_empty),
       .txq_rank_pending(txq_rank_pending),
+      .txq_rmw_wbl(txq_rmw_wbl),
+      .txq_rmw_mask(txq_rmw_mask),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr(txq_ecc_req_wr),
       .txq_ecc_req_idx(txq_ecc_req_idx),
@@ -208,6 +220,7 @@ module fv_txq (
       .txq_rq_class(txq_rq_class),
       .txq_rq_rbl(txq_rq_rbl),
       .txq_rq_kind(txq_rq_kind),
+      .txq_rq_ecc_wait(txq_rq_ecc_wait),
       .txq_wq_valid(txq_wq_valid),
       .txq_wq_ready(txq_wq_ready),
       .txq_wq_hit(txq_wq_hit),

@@ -100,6 +100,10 @@ module tb_qos;
   logic                qos_iwr_ready;
   logic [         1:0] qos_rd_ins_kind;
   logic [         1:0] qos_wr_ins_src;
+  logic                qos_wr_ins_rmw;
+  logic                dp_rmw_en;
+  logic                txq_rd_alloc_fill;
+  logic [        63:0] txq_rq_ecc_wait;
 
   ard_qos dut (.*);
 
@@ -132,9 +136,16 @@ module tb_qos;
   bit m_rd_ins_valid;
   bit m_wr_ins_valid;
   logic [67:0] m_rd_ins;
-  logic [131:0] m_wr_ins;
+  logic [132:0] m_wr_ins;
+  int rmw_grants = 0;
   bit m_rq_int[RQ_N];
+  bit m_rq_fill[RQ_N];
+  bit m_port_due[RQ_N];
+  bit m_due_wait;
+  int inherit_cycles = 0;
+  int wait_pct = 0;
   bit exp_ird_grant;
+  bit exp_rmw;
   bit exp_iwr_grant;
   int int_pct = 0;
   int ird_grants = 0;
@@ -172,6 +183,18 @@ module tb_qos;
     c = int'(csr_qos_class[p*2+:2]);
     if (c == CLASS_RT || c == CLASS_LL) return c;
     return CLASS_BE;
+  endfunction
+
+  // A port write covering part of a 64-bit word needs read-modify-write with ECC on
+  function automatic bit wr_rmw(input int p);
+    wr_rmw = 1'b0;
+    if (csr_ecc_en && dp_rmw_en) begin
+      for (int k = 0; k < 8; k++) begin
+        logic [7:0] b;
+        b = axi_wr_mask[p*64+k*8+:8];
+        if (b != 8'h00 && b != 8'hff) wr_rmw = 1'b1;
+      end
+    end
   endfunction
 
   function automatic int rate_of(input int p);
@@ -221,10 +244,11 @@ module tb_qos;
       rd_offer[p] = seq_running && rd_load && !ecc_ird_valid && axi_rd_valid[p] && token_ok(p) &&
           m_lim_ok[p] && credit;
       wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
-          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0);
+          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) && (!wr_rmw(p) || m_rq_free > 2);
     end
     exp_rd_grant = pick(rd_offer, m_rd_ptr);
     exp_wr_grant = pick(wr_offer, m_wr_ptr);
+    exp_rmw = exp_wr_grant >= 0 && wr_rmw(exp_wr_grant);
   endtask
 
   task automatic model_commit();
@@ -285,6 +309,7 @@ module tb_qos;
       m_wr_ins_port = p;
       m_wr_ins = {
         2'd0,
+        wr_rmw(p),
         csr_qos_class[p*2+:2],
         axi_wr_addr[p*33+5+:28],
         map_wr_rank[p],
@@ -299,6 +324,7 @@ module tb_qos;
       m_wr_ins_port = 0;
       m_wr_ins = {
         ecc_iwr_src,
+        1'b0,
         ecc_iwr_class,
         map_iwr_laddr,
         map_iwr_rank,
@@ -312,20 +338,32 @@ module tb_qos;
       m_wr_ins_valid = 0;
     end
     // Credits
-    m_rq_free = m_rq_free - ((exp_rd_grant >= 0 || exp_ird_grant) ? 1 : 0) + int'(txq_rd_rel_cnt);
+    m_rq_free = m_rq_free - ((exp_rd_grant >= 0 || exp_ird_grant) ? 1 : 0) - (exp_rmw ? 1 : 0) +
+        int'(txq_rd_rel_cnt);
+    if (exp_rmw) rmw_grants++;
     m_wq_free = m_wq_free - ((exp_wr_grant >= 0 || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
+    // Inheritance: a due port read waiting for check bytes lends its deadline to every ECC fill
+    begin
+      bit any;
+      any = 1'b0;
+      for (int e = 0; e < RQ_N; e++) if (m_port_due[e] && !m_rq_int[e] && txq_rq_ecc_wait[e]) any = 1'b1;
+      m_due_wait = any;
+      if (any) inherit_cycles++;
+    end
     // Entry ages
     for (int e = 0; e < RQ_N; e++) begin
       if (txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) begin
         m_rq_age[e]  = 0;
         m_rq_port[e] = int'(txq_rd_alloc_port);
         m_rq_int[e]  = txq_rd_alloc_int;
+        m_rq_fill[e] = txq_rd_alloc_fill;
       end else if (m_rq_age[e] < AGE_MAX) begin
         m_rq_age[e]++;
       end
       m_rq_aged[e] = m_rq_age[e] >= int'(csr_age_limit);
-      m_rq_due[e] = !m_rq_int[e] && port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
+      m_port_due[e] = port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
           == CLASS_RT && m_rq_age[e] >= int'(csr_qos_deadline[m_rq_port[e]*12+:12]);
+      m_rq_due[e] = (m_port_due[e] && !m_rq_int[e] && !txq_rq_ecc_wait[e]) || (m_rq_fill[e] && m_due_wait);
     end
     for (int e = 0; e < WQ_N; e++) begin
       if (txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e) m_wq_age[e] = 0;
@@ -356,7 +394,7 @@ module tb_qos;
     check(qos_wr_ins_valid == m_wr_ins_valid, "write insert valid");
     if (m_wr_ins_valid) begin
       check(
-          int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_src, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
+          int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
             qos_wr_ins_bank, qos_wr_ins_row, qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} == m_wr_ins,
           "write insert fields");
     end
@@ -467,7 +505,7 @@ module tb_qos;
   task automatic env_update(input logic [NPORT-1:0] rd_taken, input logic [NPORT-1:0] wr_taken,
                             input bit rd_inserted, input int rd_port, input bit wr_inserted,
                             input int wr_port, input bit ird_taken, input bit iwr_taken,
-                            input bit rd_ins_int);
+                            input bit rd_ins_int, input bit wr_ins_rmw);
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
@@ -499,6 +537,7 @@ module tb_qos;
         txq_rd_alloc_idx   = 6'(idx);
         txq_rd_alloc_port  = 3'(rd_port);
         txq_rd_alloc_int   = rd_ins_int;
+        txq_rd_alloc_fill = rd_ins_int && $urandom_range(0, 1);
       end
     end
     txq_wr_alloc_valid = 0;
@@ -511,6 +550,12 @@ module tb_qos;
         txq_wr_alloc_valid = 1;
         txq_wr_alloc_idx   = 5'(idx);
         txq_wr_alloc_port  = 3'(wr_port);
+      end
+      // The queue takes a read entry for the write's RMW fill
+      if (wr_ins_rmw) begin
+        idx = take_free_rq();
+        check(idx >= 0, "RMW write insert with a free read entry");
+        if (idx >= 0) rq_count++;
       end
     end
     // Queue releases, up to three a cycle
@@ -527,6 +572,8 @@ module tb_qos;
     end
     rq_count -= freed;
     txq_rd_rel_cnt = 2'(freed);
+    txq_rq_ecc_wait = '0;
+    for (int e = 0; e < RQ_N; e++) txq_rq_ecc_wait[e] = rq_used[e] && ($urandom_range(0, 99) < wait_pct);
     freed = 0;
     if (!queues_hold) begin
       for (int e = 0; e < WQ_N && freed < 3; e++) begin
@@ -555,6 +602,7 @@ module tb_qos;
     bit ird_taken;
     bit iwr_taken;
     bit rd_ins_int;
+    bit wr_ins_rmw;
     for (int c = 0; c < cycles; c++) begin
       #7;
       model_eval();
@@ -566,6 +614,7 @@ module tb_qos;
       rd_port  = int'(qos_rd_ins_port);
       wr_port  = int'(qos_wr_ins_port);
       rd_ins_int = qos_rd_ins_kind != 2'd0;
+      wr_ins_rmw = wr_ins && qos_wr_ins_rmw;
       ird_taken = qos_ird_ready;
       iwr_taken = qos_iwr_ready;
       if (ird_taken) ird_grants++;
@@ -601,7 +650,7 @@ module tb_qos;
       model_commit();
       compare_ages();
       env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port, ird_taken, iwr_taken,
-                 rd_ins_int);
+                 rd_ins_int, wr_ins_rmw);
     end
   endtask
 
@@ -659,6 +708,8 @@ module tb_qos;
     txq_wr_alloc_idx = '0;
     txq_rd_alloc_port = '0;
     txq_rd_alloc_int = 1'b0;
+    txq_rd_alloc_fill = 1'b0;
+    txq_rq_ecc_wait = '0;
     ecc_ird_valid = 1'b0;
     ecc_iwr_valid = 1'b0;
     new_ird();
@@ -687,6 +738,8 @@ module tb_qos;
       m_rq_due[e]  = 0;
       m_rq_aged[e] = 0;
       m_rq_int[e]  = 0;
+      m_rq_fill[e] = 0;
+      m_port_due[e] = 0;
       rq_used[e]   = 0;
     end
     for (int e = 0; e < WQ_N; e++) begin
@@ -980,13 +1033,19 @@ module tb_qos;
     csr_ecc_en = 1'b1;
     for (int r = 0; r < rounds; r++) begin
       int_pct = $urandom_range(5, 80);
+      wait_pct = $urandom_range(0, 60);
+      dp_rmw_en = r[0];
       phase_random(1);
     end
+    dp_rmw_en = 1'b0;
     int_pct = 0;
+    wait_pct = 0;
     drain();
     csr_ecc_en = 1'b0;
-    $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted", ird_grants,
-             iwr_grants);
+    $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted, %0d RMW writes",
+             ird_grants, iwr_grants, rmw_grants);
+    check(rmw_grants > 20, "RMW writes granted");
+    check(inherit_cycles > 50, $sformatf("deadline inheritance exercised in %0d cycles", inherit_cycles));
   endtask
 
   task automatic phase_deadline();
@@ -1059,6 +1118,7 @@ module tb_qos;
     csr_qos_depth = {NPORT{8'd1}};
     csr_age_limit = 12'd256;
     csr_ecc_en = 1'b0;
+    dp_rmw_en = 1'b0;
     axi_rd_addr = '0;
     axi_rd_rbl = '0;
     axi_wr_addr = '0;

@@ -26,6 +26,15 @@ module tb_txq;
   reg ecc_rsp_ready;
   reg [3:0] ecc_rsp_line;
   reg [15:0] ecc_line_full;
+  reg qos_wr_ins_rmw;
+  reg [4:0] dp_rmw_idx;
+  reg dp_rmw_done_valid;
+  reg [4:0] dp_rmw_done_idx;
+  reg [7:0] dp_rmw_done_poison;
+  wire txq_rd_alloc_fill;
+  wire [63:0] txq_rq_ecc_wait;
+  wire [6:0] txq_rmw_wbl;
+  wire [63:0] txq_rmw_mask;
   reg qos_rd_ins_valid;
   reg [2:0] qos_rd_ins_port;
   reg [1:0] qos_rd_ins_class;
@@ -128,6 +137,15 @@ module tb_txq;
       .csr_ecc_en         (csr_ecc_en),
       .qos_rd_ins_kind    (qos_rd_ins_kind),
       .qos_wr_ins_src     (qos_wr_ins_src),
+      .qos_wr_ins_rmw     (qos_wr_ins_rmw),
+      .dp_rmw_idx         (dp_rmw_idx),
+      .dp_rmw_done_valid  (dp_rmw_done_valid),
+      .dp_rmw_done_idx    (dp_rmw_done_idx),
+      .dp_rmw_done_poison (dp_rmw_done_poison),
+      .txq_rd_alloc_fill(txq_rd_alloc_fill),
+      .txq_rq_ecc_wait    (txq_rq_ecc_wait),
+      .txq_rmw_wbl        (txq_rmw_wbl),
+      .txq_rmw_mask       (txq_rmw_mask),
       .ecc_rsp_valid      (ecc_rsp_valid),
       .ecc_rsp_wr         (ecc_rsp_wr),
       .ecc_rsp_idx        (ecc_rsp_idx),
@@ -393,6 +411,8 @@ module tb_txq;
   bit m_rd_busy[RQ_N];
   bit m_granted[WQ_N];
   bit m_wr_busy[WQ_N];
+  bit m_wpin[WQ_N];
+  int max_wpin = 0;
   int rsp_due_q[$];
   bit rsp_wr_q[$];
   int rsp_idx_q[$];
@@ -402,6 +422,34 @@ module tb_txq;
   int ecc_rt_first = 0;
   int last_ecc_req_cycle = -10;
   bit last_ecc_req_wr;
+
+  // RMW model
+  bit rmw_mode = 1'b0;
+  bit wr_pend_rmw;
+  int wr_pend_class;
+  bit acc_wr_rmw;
+  int acc_wr_class;
+  int acc_wr_prior[64];
+  int rq_mline[RQ_N];
+  int rq_fill_parent[RQ_N];
+  bit wq_rmw_pend[WQ_N];
+  bit [7:0] wq_poison_of[WQ_N];
+  int wq_prior[WQ_N][64];
+  int rmw_parent_q[$];
+  int rmw_due_q[$];
+  int rmw_snap[WQ_N][64];
+  int rmw_look = -1;
+  int rmw_count = 0;
+  int poison_count = 0;
+
+  function automatic bit [7:0] words_full(input bit [63:0] m);
+    for (int k = 0; k < 8; k++) words_full[k] = &m[k*8+:8];
+  endfunction
+
+  function automatic bit part_word(input bit [63:0] m);
+    part_word = 1'b0;
+    for (int k = 0; k < 8; k++) if (|m[k*8+:8] && !(&m[k*8+:8])) part_word = 1'b1;
+  endfunction
 
   // Traffic mix
   int p_rd = 40;
@@ -527,12 +575,16 @@ module tb_txq;
     qos_wr_ins_col = 6'(line);
     qos_wr_ins_wbl = 7'(b);
     qos_wr_ins_mask = mask;
+    wr_pend_class = qos_wr_ins_class;
+    wr_pend_rmw = rmw_mode && csr_ecc_en && wr_pend_src == SRC_PORT && part_word(mask);
+    qos_wr_ins_rmw = wr_pend_rmw;
+
   endtask
 
   // Does a read entry of this line wait, for a write or for its check bytes
   function automatic bit line_read_waits(input int line);
     for (int r = 0; r < rq_n; r++) begin
-      if (txq_rq_valid[r] && !txq_rq_ready[r] && rq_known[r] && rd_line[rq_rbl_of[r]] == line)
+      if (txq_rq_valid[r] && !txq_rq_ready[r] && rq_known[r] && rq_mline[r] == line)
         return 1'b1;
     end
     return 1'b0;
@@ -541,7 +593,7 @@ module tb_txq;
   // Does a read entry of this line wait for a write that has not issued
   function automatic bit line_read_waits_write(input int line);
     for (int r = 0; r < rq_n; r++) begin
-      if (rq_known[r] && rd_line[rq_rbl_of[r]] == line && rq_dep_serial[r] >= 0 &&
+      if (rq_known[r] && rq_mline[r] == line && rq_dep_serial[r] >= 0 &&
           live_serial.exists(rq_dep_serial[r]))
         return 1'b1;
     end
@@ -594,7 +646,31 @@ module tb_txq;
 
     // Read insert outcome
     hits = int'(txq_rd_alloc_valid) + int'(txq_fwd_valid);
-    check(hits == int'(acc_rd), $sformatf("read insert outcome count %0d", hits));
+    check(hits == int'(acc_rd) + int'(acc_wr && acc_wr_rmw),
+          $sformatf("read insert outcome count %0d", hits));
+    check(!(acc_rd && acc_wr && acc_wr_rmw), "read inserted beside a sub-word write");
+    if (acc_wr && acc_wr_rmw && txq_rd_alloc_valid) begin
+      int idx;
+      idx = txq_rd_alloc_idx;
+      check(!rq_known[idx], $sformatf("RMW fill entry %0d allocated twice", idx));
+      check(txq_wr_alloc_valid && txq_rd_alloc_int && !txq_rd_alloc_fill && txq_rq_kind[idx*2+:2] == 2'd3 &&
+            txq_rq_rbl[idx*7+:7] == {2'b00, txq_wr_alloc_idx} &&
+            txq_rq_row[idx*18+:18] == line_row(acc_wr_line) && txq_rq_rank[idx] == line_rank(acc_wr_line),
+            "RMW fill entry fields");
+      rq_known[idx] = 1'b1;
+      rq_rbl_of[idx] = txq_wr_alloc_idx;
+      rq_kind_of[idx] = KIND_INT;
+      rq_rt_of[idx] = acc_wr_class == 2;
+      rq_port_of[idx] = 0;
+      rq_mline[idx] = acc_wr_line;
+      rq_fill_parent[idx] = txq_wr_alloc_idx;
+      rq_dep_serial[idx] = -1;
+      if (line_writes[acc_wr_line].size() > 0)
+        rq_dep_serial[idx] = wq_serial_of[line_writes[acc_wr_line][$]];
+      m_pinned[idx] = 1'b0;
+      m_rd_ok[idx] = !csr_ecc_en;
+      m_rd_busy[idx] = 1'b0;
+    end
     if (acc_rd && txq_rd_alloc_valid) begin
       int idx;
       idx = txq_rd_alloc_idx;
@@ -602,6 +678,8 @@ module tb_txq;
       rq_known[idx] = 1'b1;
       rq_rbl_of[idx] = acc_rd_rbl;
       rq_kind_of[idx] = acc_rd_kind;
+      rq_mline[idx] = acc_rd_line;
+      rq_fill_parent[idx] = -1;
       rq_rt_of[idx] = acc_rd_class == 2;
       rq_port_of[idx] = acc_rd_port;
       rq_dep_serial[idx] = -1;
@@ -612,6 +690,7 @@ module tb_txq;
       m_rd_busy[idx] = 1'b0;
       check(txq_rd_alloc_int == (acc_rd_kind != KIND_PORT) && txq_rq_kind[idx*2+:2] == 2'(acc_rd_kind),
             "read entry kind");
+      check(txq_rd_alloc_fill == (acc_rd_kind == KIND_FILL), "ECC fill flag");
       last_rd_alloc_idx = idx;
       last_rd_fwd = 1'b0;
       check(txq_rd_alloc_port == 3'(acc_rd_port) && txq_rq_rbl[idx*7+:7] == 7'(acc_rd_rbl) &&
@@ -632,6 +711,8 @@ module tb_txq;
         check(csr_bl32 ? (&wq_mask_of[youngest]) : (&wq_mask_of[youngest][31:0]),
               "forward from a write that does not cover the read");
         check(wq_src_of[youngest] == SRC_PORT, "forward from an internal write");
+        check(wq_poison_of[youngest] == 8'h0 && !wq_rmw_pend[youngest],
+              "forward from a poisoned write or one waiting for its RMW fill");
       end
       fwd_busy = 1'b1;
       fwd_timer = copy_delay_fixed > 0 ? copy_delay_fixed : 1 + rnd(copy_delay_max);
@@ -657,6 +738,9 @@ module tb_txq;
       wq_serial_of[idx] = write_serial;
       live_serial[write_serial] = 1'b1;
       m_granted[idx] = !csr_ecc_en || acc_wr_src == SRC_ECCWB;
+      wq_rmw_pend[idx] = acc_wr_rmw;
+      wq_poison_of[idx] = 8'h0;
+      for (int i = 0; i < nbyte; i++) wq_prior[idx][i] = acc_wr_prior[i];
       m_wr_busy[idx] = 1'b0;
       check(txq_wq_src[idx*2+:2] == 2'(acc_wr_src), "write entry source");
       wq_line_of[idx] = acc_wr_line;
@@ -677,6 +761,8 @@ module tb_txq;
       check(youngest >= 0, "merge into a line without a queued write");
       check(acc_wr_src == SRC_PORT && (youngest < 0 || wq_src_of[youngest] == SRC_PORT),
             "merge of or into an internal write");
+      check(!acc_wr_rmw, "sub-word write merged with ECC on");
+      if (youngest >= 0) wq_poison_of[youngest] &= ~words_full(acc_wr_mask);
       if (youngest >= 0) begin
         if (txq_mrg_valid) begin
           check(!mrg_busy, "second merge copy while one is in flight");
@@ -715,6 +801,58 @@ module tb_txq;
     check(rd_credit <= RQ_N && wr_credit <= WQ_N, "credit count above queue size");
   endtask
 
+  // Data path stand-in for RMW: merge the fill under the inverted mask, then report it
+  task automatic step_rmw();
+    dp_rmw_done_valid = 1'b0;
+    dp_rmw_done_idx = 5'd0;
+    dp_rmw_done_poison = 8'h0;
+
+    // Check the parent lookup and the poison of every write entry
+    if (rmw_look >= 0 && wq_known[rmw_look]) begin
+      check(txq_rmw_wbl == 7'(wq_wbl_of[rmw_look]) && txq_rmw_mask == wq_mask_of[rmw_look],
+            "RMW parent lookup");
+    end
+    for (int w = 0; w < wq_n; w++) begin
+      if (wq_known[w]) begin
+        check(txq_wq_poison[w*8+:8] == wq_poison_of[w], $sformatf("poison of write entry %0d", w));
+        check(txq_wq_mask[w*64+:64] == wq_mask_of[w], $sformatf("mask of write entry %0d", w));
+      end
+    end
+    rmw_look = -1;
+    if (rmw_parent_q.size() > 0) begin
+      rmw_look = rmw_parent_q[rnd(rmw_parent_q.size())];
+      dp_rmw_idx = 5'(rmw_look);
+    end
+
+    // Finish the oldest merge when due
+    if (rmw_due_q.size() > 0 && rmw_due_q[0] <= cycle) begin
+      int parent;
+      int b;
+      bit [63:0] full;
+      bit [7:0] bad;
+      void'(rmw_due_q.pop_front());
+      parent = rmw_parent_q.pop_front();
+      b = wq_wbl_of[parent];
+      full = csr_bl32 ? {64{1'b1}} : {32'h0, 32'hffff_ffff};
+      for (int i = 0; i < nbyte; i++) begin
+        if (full[i] && !wq_mask_of[parent][i]) begin
+          wbuf[b][i] = rmw_snap[parent][i];
+          wq_expect[parent][i] = rmw_snap[parent][i];
+        end
+      end
+      bad = (rnd(4) == 0) ? 8'(rnd(256)) : 8'h0;
+      if (!csr_bl32) bad[7:4] = 4'h0;
+      dp_rmw_done_valid = 1'b1;
+      dp_rmw_done_idx = 5'(parent);
+      dp_rmw_done_poison = bad;
+      wq_poison_of[parent] = bad & ~words_full(wq_mask_of[parent]);
+      if (wq_poison_of[parent] != 8'h0) poison_count++;
+      wq_mask_of[parent] = full;
+      wq_rmw_pend[parent] = 1'b0;
+      rmw_count++;
+    end
+  endtask
+
   // ECC cache stand-in: check each line request, answer it two cycles later
   task automatic step_ecc();
     ecc_rsp_valid = 1'b0;
@@ -747,7 +885,7 @@ module tb_txq;
       end else begin
         int line;
         check(rq_known[idx], $sformatf("ECC request for free read entry %0d", idx));
-        line = rd_line[rq_rbl_of[idx]];
+        line = rq_mline[idx];
         check(rq_kind_of[idx] != KIND_FILL, "ECC request for an ECC fill");
         check(!m_pinned[idx] && !m_rd_busy[idx], $sformatf("second ECC request for read entry %0d", idx));
         check(rq_dep_serial[idx] < 0 || !live_serial.exists(rq_dep_serial[idx]),
@@ -781,7 +919,10 @@ module tb_txq;
       if (ecc_rsp_ok) ecc_ok_count++;
       if (wr) begin
         m_wr_busy[idx] = 1'b0;
-        if (ecc_rsp_ok) m_granted[idx] = 1'b1;
+        if (ecc_rsp_ok) begin
+          m_granted[idx] = 1'b1;
+          m_wpin[idx] = 1'b1;
+        end
       end else begin
         m_rd_busy[idx] = 1'b0;
         if (ecc_rsp_ok) begin
@@ -798,8 +939,20 @@ module tb_txq;
       if (rq_known[r] && m_pinned[r] && ecc_line_full[m_line[r]]) m_rd_ok[r] = 1'b1;
     end
 
+    // Writes hold at most eight lines while they wait for their WR
+    begin
+      int pins;
+      pins = 0;
+      for (int w = 0; w < wq_n; w++) if (m_wpin[w]) pins++;
+      check(pins <= 8, $sformatf("%0d lines held by waiting writes", pins));
+      if (pins > max_wpin) max_wpin = pins;
+    end
+
     // An entry is ready only once its ECC line allows it
+    check((txq_rq_ecc_wait & ~txq_rq_valid) == 64'h0, "ECC wait flag on a free read entry");
     for (int r = 0; r < rq_n; r++) begin
+      if (rq_known[r] && !txq_rq_ecc_wait[r])
+        check(m_rd_ok[r], $sformatf("read entry %0d does not wait for its check bytes", r));
       if (txq_rq_ready[r] && rq_known[r])
         check(m_rd_ok[r], $sformatf("read entry %0d ready before its check bytes are valid", r));
     end
@@ -940,12 +1093,30 @@ module tb_txq;
           wbl_used[p2_buf] = 1'b0;
           retire_write(p2_idx);
           check(m_granted[p2_idx], $sformatf("write entry %0d issued without its ECC line", p2_idx));
+          check(!wq_rmw_pend[p2_idx], $sformatf("write entry %0d issued before its RMW merge", p2_idx));
+          m_wpin[p2_idx] = 1'b0;
           live_serial.delete(wq_serial_of[p2_idx]);
           wq_known[p2_idx] = 1'b0;
           wr_issue_count++;
         end else begin
           check(rq_known[p2_idx] && rq_rbl_of[p2_idx] == p2_buf, "read issue bookkeeping");
-          check_read(p2_buf, 0, rd_line[p2_buf]);
+          if (rq_fill_parent[p2_idx] >= 0) begin
+            int parent;
+            int bad;
+            parent = rq_fill_parent[p2_idx];
+            bad = -1;
+            for (int i = 0; i < access_bytes(); i++)
+              if (!wq_mask_of[parent][i] && dram[rq_mline[p2_idx]][i] != wq_prior[parent][i] && bad < 0)
+                bad = i;
+            check(bad < 0, $sformatf("RMW fill of write entry %0d reads byte %0d as version %0d, expected %0d",
+                                     parent, bad, (bad < 0) ? 0 : dram[rq_mline[p2_idx]][bad],
+                                     (bad < 0) ? 0 : wq_prior[parent][bad]));
+            for (int i = 0; i < nbyte; i++) rmw_snap[parent][i] = dram[rq_mline[p2_idx]][i];
+            rmw_parent_q.push_back(parent);
+            rmw_due_q.push_back(cycle + 2 + rnd(6));
+          end else begin
+            check_read(p2_buf, 0, rd_line[p2_buf]);
+          end
           check(m_rd_ok[p2_idx], $sformatf("read entry %0d issued before its check bytes", p2_idx));
           rq_known[p2_idx] = 1'b0;
           rd_issue_cycle = cycle;
@@ -1127,7 +1298,10 @@ module tb_txq;
         if (script_wr_q.size() > 0 && wr_credit > 0)
           make_write(script_wr_q.pop_front(), script_wr_mask_q.pop_front());
       end else if (rnd(100) < p_wr && wr_credit > 0 && find_free(1'b1) >= 0) begin
-        make_write(rnd(rand_lines), pick_mask());
+        bit [63:0] m;
+        m = pick_mask();
+        if (rmw_mode && part_word(m) && rd_credit <= 2) m = csr_bl32 ? {64{1'b1}} : {32'h0, 32'hffff_ffff};
+        make_write(rnd(rand_lines), m);
       end
     end
   endtask
@@ -1137,20 +1311,23 @@ module tb_txq;
     bit same_line;
     acc_rd = 1'b0;
     acc_wr = 1'b0;
+    acc_wr_rmw = 1'b0;
     same_line = qos_rd_ins_valid && qos_wr_ins_valid && rd_pend_line == wr_pend_line;
 
     // Hold causes
     if (qos_rd_ins_valid && !txq_rd_ins_ready) begin
       hold_rd_count++;
-      check(fwd_busy || fwd_recent > 0 || txq_fwd_valid, "read insert held without a forward");
+      check(fwd_busy || fwd_recent > 0 || txq_fwd_valid || (qos_wr_ins_valid && qos_wr_ins_rmw),
+            "read insert held without a forward or a sub-word write");
     end
     if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
       hold_wr_count++;
-      check(same_line || line_read_waits(wr_pend_line) || mrg_busy || mrg_recent > 0,
+      check(same_line || line_read_waits(wr_pend_line) || mrg_busy || mrg_recent > 0 ||
+                (wr_pend_rmw && $countones(txq_rq_valid) >= RQ_N - 1),
             "write insert held without cause");
     end
     if (qos_wr_ins_valid && txq_wr_ins_ready) begin
-      check(!same_line && !line_read_waits_write(wr_pend_line),
+      check((!same_line || wr_pend_rmw) && !line_read_waits_write(wr_pend_line),
             "write accepted while a read of its line waits");
     end
 
@@ -1176,7 +1353,12 @@ module tb_txq;
       acc_wr_port = qos_wr_ins_port;
       acc_wr_src = wr_pend_src;
       acc_wr_mask = wr_pend_mask;
-      for (int i = 0; i < nbyte; i++) if (wr_pend_mask[i]) ref_mem[wr_pend_line][i] = version_of(wr_pend_wbl, i);
+      acc_wr_rmw = wr_pend_rmw;
+      acc_wr_class = wr_pend_class;
+      for (int i = 0; i < nbyte; i++) acc_wr_prior[i] = ref_mem[wr_pend_line][i];
+      if (wr_pend_rmw) rd_credit--;
+      for (int i = 0; i < nbyte; i++)
+        if (wr_pend_mask[i]) ref_mem[wr_pend_line][i] = version_of(wr_pend_wbl, i);
       wr_pend = 1'b0;
       wr_credit--;
       wr_ins_count++;
@@ -1197,6 +1379,7 @@ module tb_txq;
     cycle++;
     step_copies();
     step_reports();
+    step_rmw();
     step_ecc();
     step_hit_check();
     drive_open();
@@ -1577,6 +1760,31 @@ module tb_txq;
     drain("forward hold");
   endtask
 
+  // Directed, ECC on: writes stop asking for lines at the cap, reads keep asking
+  task automatic directed_write_cap();
+    int pins;
+    int rd_pinned;
+    $display("[%0d] directed: ECC on, lines held by waiting writes", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    for (int i = 0; i < 12; i++) begin
+      script_wr_q.push_back(32 + i);
+      script_wr_mask_q.push_back(csr_bl32 ? {64{1'b1}} : {32'h0, 32'hffff_ffff});
+    end
+    for (int i = 0; i < 4; i++) script_rd_q.push_back(48 + i);
+    run_cycles(80);
+    pins = 0;
+    rd_pinned = 0;
+    for (int w = 0; w < wq_n; w++) if (m_wpin[w]) pins++;
+    for (int r = 0; r < rq_n; r++) if (rq_known[r] && m_pinned[r]) rd_pinned++;
+    check(pins == 8, $sformatf("write line cap: %0d lines granted to 12 waiting writes", pins));
+    check(rd_pinned == 4, $sformatf("reads keep getting lines at the write cap: %0d of 4", rd_pinned));
+    if (pins > max_wpin) max_wpin = pins;
+    p_rsp_ok = 75;
+    drain("write line cap");
+  endtask
+
   // Random traffic phase
   task automatic random_phase(input string name, input int cycles, input int lines);
     script_mode = 1'b0;
@@ -1616,6 +1824,11 @@ module tb_txq;
     ecc_rsp_ready = 1'b0;
     ecc_rsp_line = 4'd0;
     ecc_line_full = 16'd0;
+    qos_wr_ins_rmw = 1'b0;
+    dp_rmw_idx = 5'd0;
+    dp_rmw_done_valid = 1'b0;
+    dp_rmw_done_idx = 5'd0;
+    dp_rmw_done_poison = 8'd0;
     qos_rd_ins_valid = 1'b0;
     qos_rd_ins_port = 3'h0;
     qos_rd_ins_class = 2'h0;
@@ -1688,15 +1901,24 @@ module tb_txq;
     random_phase("random BL16", 8000, RAND_LINES);
     csr_bl32 = 1'b1;
     csr_ecc_en = 1'b1;
+    directed_write_cap();
     random_phase("random BL32 ECC on", 8000, RAND_LINES);
     ecc_mix = 1'b1;
     random_phase("random BL32 ECC on, internal traffic", 12000, RAND_LINES);
     csr_bl32 = 1'b0;
     random_phase("random BL16 ECC on, internal traffic", 8000, RAND_LINES);
+    rmw_mode = 1'b1;
+    random_phase("random BL16 ECC on, RMW", 8000, RAND_LINES);
+    csr_bl32 = 1'b1;
+    random_phase("random BL32 ECC on, RMW", 12000, RAND_LINES);
+    rmw_mode = 1'b0;
     ecc_mix = 1'b0;
     csr_ecc_en = 1'b0;
-    $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d", cycle, ecc_req_count,
-             ecc_ok_count, ecc_rt_first);
+    $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d; RMW merges %0d (%0d poisoned)",
+             cycle, ecc_req_count, ecc_ok_count, ecc_rt_first, rmw_count, poison_count);
+    check(rmw_count > 100 && poison_count > 10, "RMW merges exercised");
+    $display("[%0d] at most %0d lines held by waiting writes", cycle, max_wpin);
+    check(max_wpin == 8, "write line cap reached");
     check(ecc_req_count > 1000 && ecc_ok_count > 500, "ECC line requests exercised");
     check(vis_count == port_wr_ins_count, "one visibility pulse per port write");
     check(rd_done_count == rd_ins_count, "every read answered once");
@@ -1708,7 +1930,7 @@ module tb_txq;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
-  int unsigned wd_limit = 160000;
+  int unsigned wd_limit = 220000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_txq: cycle watchdog at %0d cycles", wd_limit);
   end
