@@ -165,6 +165,7 @@ module ard_ecc_cache (
   reg [LINES-1:0] wb_pend_q;
   reg [LINE_W-1:0] vptr_q;
   reg flush_q;
+  reg flush_turn_q;
 
   // Write-back buffers
   reg [WB_N-1:0] wbb_busy_q;
@@ -384,7 +385,7 @@ module ard_ecc_cache (
       s1_fl_line <= {LINE_W{1'b0}};
     end else begin
       s1_valid <= csr_ecc_en && txq_ecc_req_valid;
-      s1_flush <= csr_ecc_en && !txq_ecc_req_valid && flush_q;
+      s1_flush <= csr_ecc_en && flush_q && (!txq_ecc_req_valid || flush_turn_q);
       s1_wr <= txq_ecc_req_wr;
       s1_idx <= txq_ecc_req_idx;
       s1_laddr <= txq_ecc_req_laddr;
@@ -447,7 +448,7 @@ module ard_ecc_cache (
     op_line = s2_hit_line;
     rsp_ok = 1'b0;
     rsp_ready = 1'b0;
-    if (s1_valid) begin
+    if (s1_valid && !s1_flush) begin
       if (s2_hit) begin
         if (s2_allowed) begin
           op_pin = 1'b1;
@@ -477,7 +478,7 @@ module ard_ecc_cache (
   end
 
   // A write-back always copies the stage-one victim or flush line, known a cycle early
-  assign wb_line = s1_valid ? s1_vic : s1_fl_line;
+  assign wb_line = (s1_valid && !s1_flush) ? s1_vic : s1_fl_line;
 
   // Decode issue and data-path events
   assign rdi_valid = csr_ecc_en && bnk_col_issue_valid && !bnk_col_issue_wr;
@@ -859,11 +860,14 @@ module ard_ecc_cache (
   end
 
   // Flush every idle line
+  // A flush takes every other lookup slot while requests keep coming, and refuses their lookups
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
+      flush_turn_q <= 1'b0;
       ecc_flush_busy <= 1'b0;
     end else begin
+      flush_turn_q <= flush_q && !flush_turn_q;
       if (csr_ecc_flush && csr_ecc_en) begin
         flush_q <= 1'b1;
       end else if (!(|(line_valid_q & line_dirty_any)) && !(|wb_pend_q) &&
