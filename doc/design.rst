@@ -85,8 +85,9 @@ Units
      - Slot registers toward the PHY, the write-data register, the read tag FIFO and read alignment.
      - Read tag FIFO
    * - ard_dp
-     - Write-data fetch from the write buffer, masks, the ECC codec, and read routing to the return buffer.
-     - Write fetch schedule
+     - Write-data fetch from the write buffer or an internal source, masks and check bytes, read decode and
+       routing to the return buffer, the ECC cache, the scrubber or the RMW merge.
+     - Write fetch schedule, scrub line buffer, merge FIFO
    * - ard_seq
      - Initialization from the mode-register table, and quiesce.
      - State only
@@ -160,6 +161,155 @@ from read data at the PHY boundary to RVALID, against the target of 12 cycles be
    * - +3 to +5
      - Return-buffer write with a bypass to the R register, RVALID
      - ard_axi
+
+ECC cache
+---------
+
+``ard_ecc`` holds the 16-line check-byte cache (``ard_ecc_cache``), the check-byte FIFO of the read path
+(``ard_ecc_chkq``), the scrubber and the arbiter of its internal requests. Check bytes, their valid and
+dirty bits, tags and pin counts are kept in flops, because every port of the cache (fill beats, write
+check bytes, the RD capture and the write-back copy) touches a different part of a line in the same cycle.
+
+A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag
+with all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean
+line, else an idle dirty line, each searched from a pointer that moves past every victim taken. Stage two
+corrects the hit for the line allocated in the previous cycle, checks that the victim is still idle,
+applies the real-time reserve (a count of lines with non-real-time pins, at most 12), and updates the line.
+The answer is registered, so it reaches ``ard_txq`` two cycles after the request. A refused request keeps
+no state and is simply asked again. A read is not asked for while it waits for an older write, and a write
+only once it is otherwise eligible, so no pinned line ever waits for an unpinned entry.
+
+.. list-table:: Cache events
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Effect
+   * - Read hit
+     - Pin. Ready if its check bytes are valid, else one fill is requested for the line.
+   * - Read or write miss, idle invalid or clean victim
+     - Allocate (all valid and dirty bits cleared), pin. A read requests the fill.
+   * - Miss, only a dirty victim
+     - Copy the line and its dirty bits into a free write-back buffer, clear the dirty bits, queue the
+       masked write. The request is refused and asked again.
+   * - RD issue (``bnk_col_issue``)
+     - Read the access's 8 check bytes into the check-byte FIFO, unpin.
+   * - Write data encoded (``dp_wchk``)
+     - Store the check bytes of the written words, valid and dirty. The last beat unpins.
+   * - Fill beat (``dp_fill``)
+     - Store the bytes still invalid. After the last beat every byte is valid, or, if a beat came with a
+       PHY fault, the fill is requested again.
+   * - Write-back WR issue
+     - Free the line if it is unpinned and clean after this cycle's updates.
+   * - Flush (CTRL.ECC_FLUSH)
+     - One line per lookup slot: start the write-back of a dirty idle line or drop a clean idle one. The
+       flush uses every free slot and, while requests keep coming, every other slot, whose request is
+       refused.
+
+A read's RD issues at least WDLAT + B + WTR cycles after the WR of any older write to its words, and the
+write's check bytes reach the cache within WDLAT + B cycles of that WR, so the capture at RD issue always sees
+them. The bound checker confirms it on every RD.
+
+The check-byte FIFO has the depth of the PHY's read tag FIFO (32). An entry can be read three cycles after the RD
+leaves ``ard_bnk``, which is no later than the first beat that ``ard_phy`` can deliver even when it flushes
+its tags after a fault. ``ard_dp`` pops it with beat 0 of every burst. With ECC off nothing is pushed or requested, the cache is held empty, and the read and
+write paths keep their ECC-off timing, so the idle latency stays at 12 cycles.
+
+ECC in the data path
+--------------------
+
+With ECC off ``ard_dp`` forces every write to the port source and leaves every ECC output idle, so its
+write and read timing is the same as without the codec.
+
+On the write side each issued WR carries its data source and per-word poison into the fetch schedule. The
+beat is read from the write buffer, the ECC write-back buffer in ``ard_ecc`` or the scrub line buffer, all
+with one cycle of latency, or taken as zero for an init write. In the same cycle as the mask, the encoder
+forms the two check bytes of the beat and they leave on ``dp_wchk`` beside the data beat. Except for ECC
+write-backs, which are raw bytes, a word with any byte written is written whole. Its uncovered bytes are
+sent as zero, and a word that was only partly covered or is marked poisoned gets its check byte XORed with
+the poison pattern. A scrub write-back that starts its fetch while ``scrub_wb_stale`` is set goes out with
+every byte masked.
+
+On the read side the check bytes are taken from the head of the check-byte FIFO with beat 0 of each burst
+and held for the later beats. Both words of a beat are decoded in the existing decode stage (+2 in the
+return path above), so ECC on adds no cycle to the return path. The decoder is an XOR tree over each word,
+a syndrome compare and a bit flip, which fits the stage with room to spare. ``make synth`` has not timed
+it yet. Port beats go to the
+return buffer with SLVERR where a word is uncorrectable, fill beats go undecoded to ``ard_ecc``, scrub beats
+fill the scrub line buffer and report their corrected and uncorrectable words at the last beat, and RMW
+fill beats enter an 8-beat merge FIFO that writes the parent's buffer line under its inverted mask. Every
+corrected or uncorrectable word of a port, scrub or RMW read is sent to the error log one cycle later.
+The merge FIFO holds two bursts, so the write buffer's merge port must not hold it off for longer than
+that. The bound checker fails on an overflow.
+
+Queues with ECC on
+------------------
+
+Internal requests from ``ard_ecc`` pass the internal decode port of ``ard_map``, which turns a data line into
+the ECC access that holds its check bytes (7/8 of the capacity plus A/8, aligned to one access) when the
+request asks for it, and decodes the result like a port address. ``ard_qos`` grants an internal request
+ahead of every port and loads it through the port 0 slot of its insert register. The entry is marked
+internal there, so it never becomes due on port 0's deadline.
+
+With ECC on, ``ard_qos`` counts the reserves below. The counts are free entries as the arbiter sees them.
+
+.. list-table:: Queue reserves with ECC on
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Requester
+     - Read entries left
+     - Write entries left
+   * - ECC fill or write-back
+     - 0
+     - 0
+   * - Scrub read, scrub or init write
+     - 1
+     - 1
+   * - Sub-word port write (its RMW fill)
+     - 2
+     - 2
+   * - Real-time port read
+     - 4
+     -
+   * - Other port reads, port writes
+     - 8
+     - 2
+
+Every read entry carries its tag kind and every write entry its data source. ECC-line entries (ECC fills
+and write-backs) share bits 32:5 with data lines, so the kind takes part in the line compare. Only port
+reads forward, only port writes merge or serve as forward sources, and only port writes pulse the
+visibility output that lets ``ard_axi`` send B.
+
+``ard_txq_ecc`` asks ``ard_ecc`` for the line of one entry per cycle. A pick stage chooses, from
+registered state, reads and writes in turn (real-time reads first among the reads, so a refused real-time
+read that retries cannot starve the writes), and a second stage sends the entry's line address, so
+nothing is added to the insert path. A read is asked for once it has no RAW
+dependency, a write once it is otherwise eligible. The answer arrives two cycles later. A read becomes
+ready when the answer says its check bytes are valid or, later, when ``ecc_line_full`` rises for its
+pinned line. A write becomes ready when its line is granted. A refused request is asked again.
+Because a write pins its line only from its grant, and is asked for only once nothing but the grant
+holds it, lines are not tied up by queued traffic that cannot move. At most eight writes hold a grant or
+have a request in flight at once, so reads still find lines while the write queue is full.
+
+A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
+are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
+into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
+parent's youngest older write as its dependency, which orders it as if it had been inserted just before
+the parent. The read insert is held for that cycle, because the fill uses the read free pointer. The
+parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which makes its mask full and
+sets the poison bits of words whose fill was uncorrectable and which the parent did not write whole. A
+later merge that covers a word clears its poison. An entry with a poisoned word is never a forward
+source, so a read of it waits for the WR and gets SLVERR from the DRAM copy. Until the write buffer has
+its merge port, ``dp_rmw_en`` is held low at the top, no write is flagged, and ``ard_dp`` applies the
+sub-word rule of this release.
+
+A port read that waits for its check bytes is not due, so it cannot hold its bank against the fill it
+needs. ``ard_qos`` reports such reads as late (``qos_rq_late``), and the queue makes the ECC fill of the
+line that a late read is pinned to due, two cycles later. The write-back that a due fill waits on is a due
+read's blocker like any RAW-blocking write (design review rows 5 and 6). Only that line's fill inherits,
+so two due fills of different rows cannot close each other's row. Scrub write-backs are never merge targets or forward sources. A stale one is masked by
+``ard_dp``, so the queue treats it like any other internal write.
 
 Real-time read bound
 --------------------
@@ -262,15 +412,21 @@ Further terms are added for the cases below.
      - 13
      - 10
    * - ECC on: one ECC fill
-     - precharge-activate + RDLAT + B + 2
-     - 88
-     - 66
-     - 42
+     - 12 + 4 + precharge-activate + RDLAT + B
+     - 102
+     - 80
+     - 56
    * - ECC on: a write-back that the fill waits on
      - precharge-activate + WDLAT + B + WTRL
      - 82
      - 60
      - 37
+
+The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
+the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
+write, the full flag and the ready flag of the read) and the 4 cycles of the fill's own pick and slot.
+Four lines are kept for real-time reads, so a real-time read always finds a line that is idle or whose
+write-back is already queued. It therefore waits for at most one write-back, which inherits its priority.
 
 A new write to a line is held at insert while a read of that line waits for a write. A same-line
 dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term
@@ -282,6 +438,7 @@ known issues in the README.
 Open points of the microarchitecture
 ------------------------------------
 
-The ECC cache, read-modify-write, the scrubber, the error log, the frequency switch, power-down and
-self-refresh, and the idle-cause counters are specified in the architecture but are not yet built. The
-README's known-issues list names each.
+Read-modify-write is built in ``ard_txq`` and ``ard_dp`` but stays off until the write buffer has its merge
+port, so sub-word writes with ECC on follow the rule of this release. The frequency switch, power-down and
+self-refresh, and the idle-cause counters are specified in the architecture but are not yet built.
+``make synth`` has not timed the ECC units yet. The README's known-issues list names each open point.

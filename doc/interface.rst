@@ -373,8 +373,45 @@ ECC region
 With ECC enabled the top eighth of the capacity holds the check bytes.
 The region starts at ``ECC_BASE`` = 7/8 of the capacity, taken from the configuration rather than from a register.
 The check byte of the 64-bit word at data address ``A`` is at ``ECC_BASE + A/8``, so the 64 B ECC line at ``ECC_BASE/64 + A/512`` covers 512 bytes of data.
+With 32 B bursts the ECC access is 32 B at ``ECC_BASE/32 + A/256`` and covers 256 bytes of data.
 Because data addresses stay below ``ECC_BASE``, ``A/8`` stays below 1/8 of the capacity and the sum is formed without a carry.
 ECC line addresses go through the same map as data.
+
+ECC cache
+~~~~~~~~~
+
+Check bytes are cached in 16 lines. A line is one access of the ECC region: 64 B with BL32, covering
+512 B of data, or 32 B with BL16, covering 256 B. A data access uses 8 (BL32) or 4 (BL16) consecutive check
+bytes of one line, starting at byte ``8 x A[8:6]`` (BL32) or ``4 x A[7:5]`` (BL16) of the line, where ``A``
+is the access address. Check byte ``w`` of an access belongs to the 64-bit word at ``A + 8w``.
+
+Every check byte has a valid and a dirty bit. You will see the cache at the DRAM as follows.
+
+* A read with ECC on needs its check bytes valid before its RD is issued. If they are not, one fill is
+  issued for the line: a read of the whole ECC access, which writes only the check bytes still invalid.
+  Reads that share a line share its fill.
+* A write with ECC on needs no fill. The check bytes of the words that it writes are computed when its
+  data is sent and become valid and dirty. Words that it does not touch keep their state.
+* A read takes its check bytes from the cache when its RD issues, so a later write to the same words
+  cannot change the bytes that decode it.
+* When a line must be reused and is dirty, it is written back with one masked write of the ECC access
+  that carries exactly its dirty check bytes. The dirty bits are cleared when the bytes are copied. The
+  line stays in the cache, and is hit, until that write is issued. It is then freed only if no queued
+  access uses it and no check byte has become dirty again. Otherwise it stays cached.
+* A line in use by a queued access (pinned) is never reused. A read pins its line from its insert, or from
+  when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
+  can be picked, until its check bytes are written. At most 12 lines are pinned by best-effort and
+  low-latency reads and by writes together, so four lines always remain for real-time reads.
+* Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
+  pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
+  still cached is pinned. Quiesce the controller first if you need the cache empty.
+* While CFG.ECC_EN is 0 the cache is empty. Flush it before you clear ECC_EN, or the dirty check bytes are
+  lost.
+
+Accesses to one ECC line follow the same-address rules of the queues. A fill is never answered from a
+queued write-back, and it waits for the write-back's WR. ECC fills and write-backs use one read entry and
+one write entry that no other traffic may take. Their data never passes through the write buffer: a
+write-back is sent from one of two write-back buffers in ``ard_ecc``.
 
 Bit tables
 ~~~~~~~~~~
@@ -502,6 +539,91 @@ not depend on it. Writes of one port complete (B) in AW
 order. The order between reads and writes of one port is free, as AXI allows. A write is visible to every
 later read from any port once its B response has been sent.
 
+ECC errors
+~~~~~~~~~~
+
+With ECC on, every 64-bit word read from the DRAM is checked against its check byte before it goes
+anywhere. The check bytes of a read are taken from the ECC cache when its RD issues. A single-bit error,
+in the data or in the check byte, is corrected. A word with any other nonzero syndrome is uncorrectable.
+Port reads, RMW fills and scrub reads are decoded. ECC fills (reads of the ECC region) are not, so an
+error in a check byte shows up in the data words that it covers.
+
+.. list-table:: ECC error outcomes
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Case
+     - Response
+     - What happens
+   * - Single-bit error in a word of a port read
+     - OKAY
+     - Corrected data is returned. The error is logged and ERR_CE_COUNT counts it. The DRAM copy is
+       left as it is until the scrubber or a write replaces it.
+   * - Uncorrectable word in a port read (double-bit error or poisoned word)
+     - SLVERR on each R beat that carries the word
+     - The word is returned as read. The other beats of the burst are OKAY. The error is logged and
+       ERR_UE_COUNT counts it. It is never written back.
+   * - Bad check byte in the ECC cache (for example a double-bit error in the check byte in the DRAM
+       before its fill)
+     - SLVERR on the beats of every read whose word uses that check byte
+     - Reads of other words of the same ECC line are OKAY. Each read counts once per word.
+   * - Read forwarded from a queued write whose word is poisoned
+     - SLVERR on the beats that carry the word
+     - The word is not logged, because no decode takes place.
+   * - Write that covers part of a 64-bit word
+     - OKAY on B
+     - See below.
+   * - Port access to the ECC region
+     - DECERR, as for any address beyond the data limit
+     - The access never reaches the queues.
+
+A write whose strobes cover only part of a 64-bit word needs the other bytes of the word to form its check
+byte. With read-modify-write, the write entry is locked, an internal read of its line (the RMW fill) is
+decoded, and the bytes that the write does not cover are merged into its buffer line before the write is
+issued. The B response of the write is sent when it is inserted, as for every write, so it is OKAY even when
+the fill turns out to be uncorrectable. Each word of such a fill that the write does not cover completely
+is then written with its computed check byte XORed with 0xFF (the poison pattern). Its syndrome is 0xFF,
+which is uncorrectable, so every later read of the word returns SLVERR until a write that covers the whole
+word replaces it. The fill's error is logged with source RMW.
+
+In this release read-modify-write is not enabled. A sub-word write with ECC on is issued as it is, and
+every word that it covers only in part is written whole, with zero in the bytes that the write does not
+cover and the poison pattern in its check byte. The old contents of those bytes are therefore lost, and
+every later read of the word returns SLVERR (with the zeros and the written bytes as data) until a
+full-word write replaces it. Nothing is corrupted silently. Its B is OKAY. Words that the write covers
+completely, and words that it does not touch, are not affected.
+
+Poison is the same pattern as a double-bit error whose syndrome happens to be 0xFF, so the error log cannot
+tell them apart. A single-bit error in a poisoned word is taken as uncorrectable as well.
+
+Error log
+~~~~~~~~~
+
+The log keeps the first error seen after ERR_INFO.VALID was last cleared: the word address (ERR_ADDR), the
+syndrome, the type, the source and the port. Any later error sets ERR_INFO.OVERFLOW and leaves the logged
+one in place. When both words of one beat fail in the same cycle, the lower word is logged and OVERFLOW is
+set. ERR_CE_COUNT and ERR_UE_COUNT count every failing word, whether or not the log takes it, and each one
+sets INT_STATUS.ECC_CE or ECC_UE. Beats that arrive with a PHY fault are not logged or counted.
+
+Scrubber and memory initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrubber walks the accesses from SCRUB_START to SCRUB_END (64 B each with BL32, 32 B with BL16) and
+wraps back to the start. It starts from SCRUB_START each time SCRUB_EN goes from 0 to 1. It keeps one scrub
+read in flight, as best-effort traffic, and starts the next one no sooner than SCRUB_RATE cycles after the
+last. If the read has corrected words, those words (and no uncorrectable ones) are written back with a
+masked write. When every word of the access was corrected, the last word is left to the next pass, so the
+write-back is always a masked write. If any write to the line is inserted after the scrub read and before
+the write-back's data is sent, the write-back writes nothing (it is dropped at its insert or goes out with
+every byte masked), because the newer write carries newer data and its own check bytes. Uncorrectable
+words are logged and left as they are.
+Nothing is issued while STATUS.RUNNING is 0.
+
+ECC_CTRL.INIT_START writes zero data to every access of the same range, and its check bytes (zero) through
+the ECC cache, so that a read of a line that was never written gets no error. Run it once after
+initialization, with ECC on, before the first port access. INIT_BUSY stays 1 until the last write is queued,
+and no port access is admitted in that time.
+
 Same-address outcomes
 ---------------------
 
@@ -510,13 +632,13 @@ The request queues (``ard_txq``) keep the accesses to one line in insert order. 
 Rules
 ~~~~~
 
-#. A read never passes an older write to its line. If the youngest older write is unissued, unlocked and covers every byte that the read returns, the read is answered from that write's buffer line, with SLVERR on poisoned words. Otherwise the read waits until that write's WR has issued.
+#. A read never passes an older write to its line. If the youngest older write is a port write, unissued, unlocked, has no poisoned word and covers every byte that the read returns, a port read is answered from that write's buffer line. Otherwise the read waits until that write's WR has issued. A read of a poisoned word therefore always reads the DRAM copy, which carries the poison check byte, and gets SLVERR on that beat.
 #. A write is not issued while an older read of its line is still to issue.
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
 #. A new write is held at insert while any read of its line waits for a write. This bounds the chain of writes ahead of a real-time read. The models find no ordering fault without it.
-#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. A merge that leaves a word partly written turns the target into an RMW entry, with its fill placed just before it.
-#. One read entry, one write entry and one write-buffer line serve only ECC fills and write-backs. RMW fills and scrub reads use the other internal entries.
+#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
+#. One read entry and one write entry serve only ECC fills and write-backs. RMW fills and scrub reads and writes use the other internal entries. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. With ECC on, a real-time port read is admitted only while more than 4 read entries are free, any other port read while more than 8 are free, a port write while more than 2 write entries are free, and a sub-word port write also needs more than 2 free read entries for its fill.
 
 With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.
 
@@ -726,11 +848,46 @@ Register map
      - 0x00000000
      - RW
      - Entry i (0 to 31) of the mode-register table, fields below
-   * - 0x500 to 0x51C
-     - ECC_CTRL, SCRUB_START, SCRUB_END, SCRUB_RATE, ERR_ADDR, ERR_INFO, ERR_CE_COUNT, ERR_UE_COUNT
+   * - 0x500
+     - ECC_CTRL
      - 0x00000000
-     - Z
-     - ECC, scrub and error log, not implemented in this release
+     - mixed
+     - Scrubber, memory initialization and counter control, fields below
+   * - 0x504
+     - SCRUB_START
+     - 0x00000000
+     - RW
+     - Bits 26:0 hold the first line (byte address bits 32:6) that the scrubber and initialization cover
+   * - 0x508
+     - SCRUB_END
+     - 0x00000000
+     - RW
+     - Bits 26:0 hold the line after the last one covered. 0 means the data limit.
+   * - 0x50C
+     - SCRUB_RATE
+     - 0x00001000
+     - RW
+     - Bits 23:0 give the cycles from one scrub read to the next
+   * - 0x510
+     - ERR_ADDR
+     - 0x00000000
+     - RO
+     - Bits 29:0 hold bits 32:3 of the byte address of the logged 64-bit word
+   * - 0x514
+     - ERR_INFO
+     - 0x00000000
+     - mixed
+     - Logged error, fields below
+   * - 0x518
+     - ERR_CE_COUNT
+     - 0x00000000
+     - RO
+     - Corrected words, saturating at 0xFFFFFFFF
+   * - 0x51C
+     - ERR_UE_COUNT
+     - 0x00000000
+     - RO
+     - Uncorrectable and poisoned words, saturating at 0xFFFFFFFF
    * - 0x600
      - CNT_CTRL
      - 0x00000000
@@ -803,8 +960,9 @@ Fields
    * - CTRL
      - 8
      - ECC_FLUSH
-     - Z
-     - ECC cache flush, not implemented in this release
+     - W1P
+     - Writes every dirty line of the ECC cache back and invalidates the clean idle lines.
+       ECC_CTRL.FLUSH_BUSY shows its progress.
    * - STATUS
      - 0
      - RUNNING
@@ -933,8 +1091,8 @@ Fields
    * - INT_STATUS, INT_ENABLE
      - 1, 2
      - ECC_CE, ECC_UE
-     - Z
-     - Corrected and uncorrectable ECC errors, not implemented in this release
+     - W1C, RW
+     - Set by every corrected (ECC_CE) or uncorrectable (ECC_UE) word, whether or not the log takes it
    * - INT_STATUS, INT_ENABLE
      - 3
      - INIT_DONE
@@ -1000,6 +1158,66 @@ Fields
      - WAIT
      - RW
      - Cycles to wait after the entry
+   * - ECC_CTRL
+     - 0
+     - SCRUB_EN
+     - RW
+     - While 1 and ECC is on, the scrubber reads one line of the range every SCRUB_RATE cycles
+   * - ECC_CTRL
+     - 1
+     - INIT_START
+     - W1P
+     - Starts memory initialization of the range (ignored with ECC off, which then only sets INIT_DONE)
+   * - ECC_CTRL
+     - 2
+     - CNT_CLEAR
+     - W1P
+     - Clears ERR_CE_COUNT and ERR_UE_COUNT
+   * - ECC_CTRL
+     - 16
+     - INIT_BUSY
+     - RO
+     - Memory initialization is in progress
+   * - ECC_CTRL
+     - 17
+     - INIT_DONE
+     - RO
+     - The last initialization has finished, cleared by INIT_START
+   * - ECC_CTRL
+     - 18
+     - FLUSH_BUSY
+     - RO
+     - An ECC cache flush is in progress
+   * - ERR_INFO
+     - 7:0
+     - SYNDROME
+     - RO
+     - Syndrome of the logged word (0xFF for a poisoned word)
+   * - ERR_INFO
+     - 8
+     - UE
+     - RO
+     - 1 uncorrectable or poisoned, 0 corrected
+   * - ERR_INFO
+     - 13:12
+     - SOURCE
+     - RO
+     - 0 port read, 1 RMW fill, 2 scrub read
+   * - ERR_INFO
+     - 18:16
+     - PORT
+     - RO
+     - Port of a port read, 0 for internal reads
+   * - ERR_INFO
+     - 30
+     - OVERFLOW
+     - RO
+     - Another error arrived while VALID was 1
+   * - ERR_INFO
+     - 31
+     - VALID
+     - W1C
+     - The log holds an error. Writing 1 clears VALID and OVERFLOW so that the next error is logged.
    * - CNT_CTRL
      - 0
      - CLEAR
