@@ -416,7 +416,8 @@ module ard_tb_axi_master #(
           int ecc_resp;
           automatic longint ecc_a = beat_addr(c.addr, c.size, c.len, c.burst, n);
           beat_lanes(c.addr, c.size, c.len, c.burst, n, ecc_lo, ecc_hi);
-          ecc_resp = ard_tb_ref_model::ecc_beat_resp(ecc_a - (ecc_a % 16), ecc_lo, ecc_hi);
+          ecc_resp = ard_tb_ref_model::ecc_beat_resp(slot_handle[s], ecc_a - (ecc_a % 16), ecc_lo,
+                                                     ecc_hi);
           if (ecc_resp == ard_tb_ref_model::RESP_EITHER)
             resp_ok = (r_resp_seen == 2'd0) || (r_resp_seen == 2'd2);
           else if (ecc_resp == 2) resp_ok = (r_resp_seen == 2'd2);

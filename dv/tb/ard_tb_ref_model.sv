@@ -34,6 +34,13 @@ package ard_tb_ref_model;
   longint ecc_access_bytes = 64;
   int ecc_word[longint];
 
+  // ECC word states that each open read saw at its AR handshake, keyed by read and word offset
+  int r_ecc[longint];
+
+  function automatic longint ecc_key(input int h, input longint a);
+    return (longint'(h) << 24) + (a - r_lo[h]) + 64;
+  endfunction
+
   function automatic longint key(input int h, input longint lo, input longint a);
     return (longint'(h) << 16) | (a - lo);
   endfunction
@@ -49,6 +56,7 @@ package ard_tb_ref_model;
     r_lo.delete();
     r_ar_t.delete();
     r_snap.delete();
+    r_ecc.delete();
     ecc_word.delete();
   endfunction
 
@@ -141,11 +149,17 @@ package ard_tb_ref_model;
 
   // Expected RRESP of one beat: SLVERR when a word in its lanes is uncorrectable, either response when
   // such a word only shares the 16-byte beat, OKAY otherwise
-  function automatic int ecc_beat_resp(input longint base, input int lo_lane, input int hi_lane);
+  function automatic int ecc_beat_resp(input int h, input longint base, input int lo_lane,
+                                       input int hi_lane);
     int resp = 0;
     if (!ecc_on) return 0;
     for (int half = 0; half < 2; half++) begin
       int state = ecc_get(base + half * 8);
+      longint k = ecc_key(h, base + half * 8);
+      int state_ar = r_ecc.exists(k) ? r_ecc[k] : ECC_CLEAN;
+
+      // A write between the AR handshake and now may or may not be seen by the read
+      if (state_ar != state) state = ECC_EITHER;
       bit in_lanes = (hi_lane >= half * 8) && (lo_lane <= half * 8 + 7);
       if (state == ECC_BAD && in_lanes) return 2;
       if (state == ECC_BAD || state == ECC_EITHER) resp = RESP_EITHER;
@@ -195,10 +209,12 @@ package ard_tb_ref_model;
   // With absent_zero set, a never-written byte must read as zero
   bit absent_zero;
 
+
   function automatic void rd_snap(input int h, input longint a);
     bit [255:0] zero_only = 256'd1;
     if (mem.exists(a)) r_snap[key(h, r_lo[h], a)] = mem[a];
     else if (absent_zero) r_snap[key(h, r_lo[h], a)] = zero_only;
+    if (ecc_on && ecc_word.exists(a >> 3)) r_ecc[ecc_key(h, a&~longint'(7))] = ecc_word[a>>3];
   endfunction
 
   // Check the bytes of one R beat on lanes lo_lane..hi_lane at byte address base; t is the beat's cycle
@@ -245,6 +261,8 @@ package ard_tb_ref_model;
       longint k = key(h, r_lo[h], a);
       if (r_snap.exists(k)) r_snap.delete(k);
     end
+    for (longint a = (lo & ~longint'(15)) - 16; a <= hi + 16; a += 8)
+    if (r_ecc.exists(ecc_key(h, a))) r_ecc.delete(ecc_key(h, a));
     r_lo.delete(h);
     r_ar_t.delete(h);
   endfunction
