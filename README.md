@@ -88,13 +88,17 @@ test plan's timing set at 575 MHz and ECC off.
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% (as printed, one decimal) | `top_util_seq` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.2% (67.1% in Verilator) | `top_util_rand` |
 | Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
+| Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.6% | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 39.4% (39.8% in Verilator) | `top_ecc_util_rand` |
+| Real-time 64 B read to its last beat, seven ports saturating, ECC on (deadline 400, two outstanding) | 910 cycles, the ECC-on bound in `doc/design.rst` | 502 cycles (520 in Verilator) | `top_ecc_rt_reserve` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
-| `top_ecc_rand`, `top_ecc_util_rand`, `top_ecc_scrub` and `top_ecc_reserve_rmw` fail | With ECC on, random traffic stops when rows of the ECC region are opened and closed without a column command, the scrubber's write-back masks every byte, and byte writes to a line whose ECC line is not cached are written poisoned. Each is listed with its reason in `dv/tests/cases/known_issues.txt` |
+| `top_ecc_rand` (seed 1), `top_ecc_rand_words` and `top_ecc_reserve_rmw` fail | With ECC on, random traffic stops after about 500 reads and 550 writes with no further command, and byte writes to a line whose ECC line is not cached are written poisoned. Each is listed with its reason in `dv/tests/cases/known_issues.txt` |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
