@@ -57,8 +57,8 @@ module ard_qos (
     input  [     5:0] txq_rd_alloc_idx,
     input  [     2:0] txq_rd_alloc_port,
     input             txq_rd_alloc_int,
-    input             txq_rd_alloc_fill,
     input  [    63:0] txq_rq_ecc_wait,
+    input  [    63:0] txq_rq_fill_due,
     input             txq_wr_alloc_valid,
     input  [     4:0] txq_wr_alloc_idx,
     // Write entries have no deadline, so their owner is not kept
@@ -95,6 +95,7 @@ module ard_qos (
     output [    63:0] qos_wr_ins_mask,
     output [64*8-1:0] qos_rq_age,
     output [    63:0] qos_rq_due,
+    output [    63:0] qos_rq_late,
     output [    63:0] qos_rq_aged,
     output [32*8-1:0] qos_wq_age,
     output [    31:0] qos_wq_aged
@@ -129,8 +130,6 @@ module ard_qos (
   reg     [          ARD_NPORT-1:0] wr_rmw;
   wire                              rmw_grant;
   reg     [           ARD_RQ_N-1:0] rq_int_q;
-  reg     [           ARD_RQ_N-1:0] rq_fill_q;
-  reg                               due_wait_q;
   wire    [           ARD_RQ_N-1:0] rq_due_port;
   wire                              rd_load;
   wire                              wr_load;
@@ -403,24 +402,19 @@ module ard_qos (
   );
 
   // Keep deadlines off internal entries, which ride the port 0 slot
-  // A port read that waits for its check bytes is not due yet, so it cannot hold its bank against the
-  // fill it needs. Every ECC fill inherits the deadline while such a read is past it, and passes it on
-  // to a write-back it waits for, which the picker treats as a due read's blocker.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_int_q <= {ARD_RQ_N{1'b0}};
-      rq_fill_q <= {ARD_RQ_N{1'b0}};
-      due_wait_q <= 1'b0;
-    end else begin
-      if (txq_rd_alloc_valid) begin
-        rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
-        rq_fill_q[txq_rd_alloc_idx] <= txq_rd_alloc_fill;
-      end
-      due_wait_q <= |(rq_due_port & ~rq_int_q & txq_rq_ecc_wait);
+    end else if (txq_rd_alloc_valid) begin
+      rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
     end
   end
 
-  assign qos_rq_due = (rq_due_port & ~rq_int_q & ~txq_rq_ecc_wait) | (rq_fill_q & {ARD_RQ_N{due_wait_q}});
+  // A port read that waits for its check bytes is not due yet, so it cannot hold its bank against the
+  // fill it needs. The queue makes the fill of its line due instead, and the write-back that fill waits
+  // on then counts as a due read's blocker.
+  assign qos_rq_late = rq_due_port & ~rq_int_q;
+  assign qos_rq_due  = (qos_rq_late & ~txq_rq_ecc_wait) | txq_rq_fill_due;
 
   ard_qos_age #(
       .ENTRIES(ARD_WQ_N),

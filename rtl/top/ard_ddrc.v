@@ -311,8 +311,9 @@ module ard_ddrc (
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
   wire txq_rd_alloc_int;
-  wire txq_rd_alloc_fill;
   wire [ARD_RQ_N-1:0] txq_rq_ecc_wait;
+  wire [ARD_RQ_N-1:0] txq_rq_fill_due;
+  wire [ARD_RQ_N-1:0] qos_rq_late;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -713,8 +714,9 @@ module ard_ddrc (
       .map_iwr_row       (map_iwr_row),
       .map_iwr_col       (map_iwr_col),
       .txq_rd_alloc_int  (txq_rd_alloc_int),
-      .txq_rd_alloc_fill (txq_rd_alloc_fill),
       .txq_rq_ecc_wait   (txq_rq_ecc_wait),
+      .txq_rq_fill_due   (txq_rq_fill_due),
+      .qos_rq_late       (qos_rq_late),
       .qos_ird_ready     (qos_ird_ready),
       .qos_iwr_ready     (qos_iwr_ready),
       .qos_rd_ins_kind   (qos_rd_ins_kind),
@@ -802,8 +804,9 @@ module ard_ddrc (
       .txq_rmw_wbl        (txq_rmw_wbl),
       .txq_rmw_mask       (txq_rmw_mask),
       .txq_rd_alloc_int   (txq_rd_alloc_int),
-      .txq_rd_alloc_fill  (txq_rd_alloc_fill),
       .txq_rq_ecc_wait    (txq_rq_ecc_wait),
+      .txq_rq_fill_due    (txq_rq_fill_due),
+      .qos_rq_late        (qos_rq_late),
       .txq_ecc_req_valid  (txq_ecc_req_valid),
       .txq_ecc_req_wr     (txq_ecc_req_wr),
       .txq_ecc_req_idx    (txq_ecc_req_idx),

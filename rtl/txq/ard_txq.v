@@ -56,13 +56,13 @@ module ard_txq (
     dp_rmw_done_valid,
     dp_rmw_done_idx,
     dp_rmw_done_poison,
+    qos_rq_late,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
     txq_rd_alloc_int,
-    txq_rd_alloc_fill,
     txq_wr_alloc_valid,
     txq_wr_alloc_idx,
     txq_wr_alloc_port,
@@ -100,6 +100,7 @@ module ard_txq (
     txq_rq_rbl,
     txq_rq_kind,
     txq_rq_ecc_wait,
+    txq_rq_fill_due,
     txq_wq_valid,
     txq_wq_ready,
     txq_wq_hit,
@@ -194,6 +195,7 @@ module ard_txq (
   input dp_rmw_done_valid;
   input [WQ_W-1:0] dp_rmw_done_idx;
   input [WORDS-1:0] dp_rmw_done_poison;
+  input [RQ_N-1:0] qos_rq_late;
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
@@ -201,7 +203,6 @@ module ard_txq (
   output reg [RQ_W-1:0] txq_rd_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_rd_alloc_port;
   output reg txq_rd_alloc_int;
-  output reg txq_rd_alloc_fill;
   output reg txq_wr_alloc_valid;
   output reg [WQ_W-1:0] txq_wr_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -240,6 +241,7 @@ module ard_txq (
   output reg [RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
   output reg [RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
   output [RQ_N-1:0] txq_rq_ecc_wait;
+  output [RQ_N-1:0] txq_rq_fill_due;
 
   output [WQ_N-1:0] txq_wq_valid;
   output [WQ_N-1:0] txq_wq_ready;
@@ -314,6 +316,7 @@ module ard_txq (
   wire [WQ_N-1:0] wq_ecc_ok_d;
   reg [RQ_N-1:0] rq_rt;
   reg [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
+  reg [RQ_N*ARD_ECC_LINE_W-1:0] rq_fill_line;
   reg [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
 
   // Copy slots
@@ -476,6 +479,9 @@ module ard_txq (
       .rq_dep_valid     (rq_dep_valid_q),
       .rq_rt            (rq_rt),
       .rq_laddr         (rq_laddr_flat),
+      .rq_late          (qos_rq_late),
+      .rq_fill          (rq_eline_q),
+      .rq_fill_line     (rq_fill_line),
       .wq_elig          (wq_elig_q),
       .wq_laddr         (wq_laddr_flat),
       .ecc_rsp_valid    (ecc_rsp_valid),
@@ -487,6 +493,7 @@ module ard_txq (
       .ecc_line_full    (ecc_line_full),
       .rq_ecc_ok_d      (rq_ecc_ok_d),
       .rq_ecc_wait      (txq_rq_ecc_wait),
+      .rq_fill_due      (txq_rq_fill_due),
       .wq_ecc_ok_d      (wq_ecc_ok_d),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr   (txq_ecc_req_wr),
@@ -878,7 +885,6 @@ module ard_txq (
       txq_rd_alloc_idx <= {RQ_W{1'b0}};
       txq_rd_alloc_port <= {ARD_PORT_W{1'b0}};
       txq_rd_alloc_int <= 1'b0;
-      txq_rd_alloc_fill <= 1'b0;
       txq_wr_alloc_valid <= 1'b0;
       txq_wr_alloc_idx <= {WQ_W{1'b0}};
       txq_wr_alloc_port <= {ARD_PORT_W{1'b0}};
@@ -903,7 +909,6 @@ module ard_txq (
       txq_rd_alloc_idx <= rq_next_idx_q;
       txq_rd_alloc_port <= rmw_take ? {ARD_PORT_W{1'b0}} : qos_rd_ins_port;
       txq_rd_alloc_int <= rmw_take || !rd_ins_port;
-      txq_rd_alloc_fill <= !rmw_take && rd_ins_eline;
       txq_wr_alloc_valid <= wr_do_entry;
       txq_wr_alloc_idx <= wq_next_idx_q;
       txq_wr_alloc_port <= qos_wr_ins_port;
@@ -951,6 +956,7 @@ module ard_txq (
       txq_rq_kind[r*ARD_TAG_KIND_W+:ARD_TAG_KIND_W] = rq_kind_q[r];
       rq_rt[r] = rq_class_q[r] == ARD_CLASS_RT;
       rq_laddr_flat[r*ARD_LADDR_W+:ARD_LADDR_W] = rq_laddr_q[r];
+      rq_fill_line[r*ARD_ECC_LINE_W+:ARD_ECC_LINE_W] = rq_rbl_q[r][ARD_ECC_LINE_W-1:0];
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
       txq_wq_bank[w*ARD_BANK_W+:ARD_BANK_W] = wq_bank_q[w];

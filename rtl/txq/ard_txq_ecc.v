@@ -15,6 +15,9 @@ module ard_txq_ecc (
     rq_dep_valid,
     rq_rt,
     rq_laddr,
+    rq_late,
+    rq_fill,
+    rq_fill_line,
     wq_elig,
     wq_laddr,
     ecc_rsp_valid,
@@ -26,6 +29,7 @@ module ard_txq_ecc (
     ecc_line_full,
     rq_ecc_ok_d,
     rq_ecc_wait,
+    rq_fill_due,
     wq_ecc_ok_d,
     txq_ecc_req_valid,
     txq_ecc_req_wr,
@@ -66,6 +70,9 @@ module ard_txq_ecc (
   input [RQ_N-1:0] rq_dep_valid;
   input [RQ_N-1:0] rq_rt;
   input [RQ_N*ARD_LADDR_W-1:0] rq_laddr;
+  input [RQ_N-1:0] rq_late;
+  input [RQ_N-1:0] rq_fill;
+  input [RQ_N*ARD_ECC_LINE_W-1:0] rq_fill_line;
   input [WQ_N-1:0] wq_elig;
   input [WQ_N*ARD_LADDR_W-1:0] wq_laddr;
 
@@ -79,6 +86,7 @@ module ard_txq_ecc (
 
   output reg [RQ_N-1:0] rq_ecc_ok_d;
   output [RQ_N-1:0] rq_ecc_wait;
+  output [RQ_N-1:0] rq_fill_due;
   output reg [WQ_N-1:0] wq_ecc_ok_d;
 
   output reg txq_ecc_req_valid;
@@ -124,8 +132,14 @@ module ard_txq_ecc (
   reg [RQ_N-1:0] rd_rsp_hot;
   reg [WQ_N-1:0] wr_rsp_hot;
 
+  // Lines that a read past its deadline is pinned to and waits on
+  reg [ARD_ECC_LINES-1:0] line_late;
+  reg [ARD_ECC_LINES-1:0] line_late_q;
+  reg [RQ_N-1:0] fill_due_q;
+
   integer r;
   integer w;
+  integer l;
 
   // Decode responses
   always @* begin
@@ -139,7 +153,8 @@ module ard_txq_ecc (
     end
   end
 
-  // Pick one entry per cycle, real-time reads first, then reads and writes in turn
+  // Pick one entry per cycle, reads and writes in turn, real-time reads first among reads
+  // Writes keep every other slot even while refused real-time reads retry, so they cannot starve.
   always @* begin
     rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q;
     rt_cand = rd_cand & rq_rt;
@@ -157,7 +172,7 @@ module ard_txq_ecc (
         wr_first = w[WQ_W-1:0];
       end
     end
-    pick_rd = (|rt_cand) || ((|rd_cand) && (!turn_wr_q || !(|wr_cand) || !wr_room));
+    pick_rd = (|rd_cand) && (!turn_wr_q || !(|wr_cand) || !wr_room);
     pick_wr = !pick_rd && (|wr_cand) && wr_room;
   end
 
@@ -186,6 +201,35 @@ module ard_txq_ecc (
   end
 
   assign rq_ecc_wait = rq_valid & ~rq_ok_q;
+
+  // Pass a late read's deadline to the fill of its own line only
+  // The registered flag is masked with the live entry, so it never outlasts the fill by a cycle.
+  assign rq_fill_due = fill_due_q & rq_valid & rq_fill;
+
+  always @* begin
+    for (l = 0; l < ARD_ECC_LINES; l = l + 1) begin
+      line_late[l] = 1'b0;
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        if (rq_late[r] && rq_valid[r] && rq_pinned_q[r] && !rq_ok_q[r] &&
+            rq_line_q[r] == l[ARD_ECC_LINE_W-1:0]) begin
+          line_late[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_late_q <= {ARD_ECC_LINES{1'b0}};
+      fill_due_q <= {RQ_N{1'b0}};
+    end else begin
+      line_late_q <= line_late;
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        fill_due_q[r] <= rq_valid[r] && rq_fill[r] &&
+            line_late_q[rq_fill_line[r*ARD_ECC_LINE_W+:ARD_ECC_LINE_W]];
+      end
+    end
+  end
 
   // Count granted writes and write requests in flight
   assign wr_room   = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
@@ -251,7 +295,7 @@ module ard_txq_ecc (
       pick_valid_q <= pick_rd || pick_wr;
       pick_wr_q <= pick_wr;
       pick_idx_q <= pick_wr ? {{(REQ_W - WQ_W) {1'b0}}, wr_first} : rd_first;
-      if (pick_rd && !(|rt_cand)) begin
+      if (pick_rd) begin
         turn_wr_q <= 1'b1;
       end else if (pick_wr) begin
         turn_wr_q <= 1'b0;

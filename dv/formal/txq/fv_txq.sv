@@ -67,8 +67,8 @@ module fv_txq (
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
   wire txq_rd_alloc_int;
-  wire txq_rd_alloc_fill;
   wire [ARD_RQ_N-1:0] txq_rq_ecc_wait;
+  wire [ARD_RQ_N-1:0] txq_rq_fill_due;
   wire txq_wr_alloc_valid;
   wire [ARD_WQ_W-1:0] txq_wr_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -177,13 +177,13 @@ module fv_txq (
       .dp_rmw_done_valid(1'b0),
       .dp_rmw_done_idx({ARD_WQ_W{1'b0}}),
       .dp_rmw_done_poison(8'd0),
+      .qos_rq_late({ARD_RQ_N{1'b0}}),
       .txq_rd_ins_ready(txq_rd_ins_ready),
       .txq_wr_ins_ready(txq_wr_ins_ready),
       .txq_rd_alloc_valid(txq_rd_alloc_valid),
       .txq_rd_alloc_idx(txq_rd_alloc_idx),
       .txq_rd_alloc_port(txq_rd_alloc_port),
       .txq_rd_alloc_int(txq_rd_alloc_int),
-      .txq_rd_alloc_fill(txq_rd_alloc_fill),
       .txq_wr_alloc_valid(txq_wr_alloc_valid),
       .txq_wr_alloc_idx(txq_wr_alloc_idx),
       .txq_wr_alloc_port(txq_wr_alloc_port),
@@ -221,6 +221,7 @@ module fv_txq (
       .txq_rq_rbl(txq_rq_rbl),
       .txq_rq_kind(txq_rq_kind),
       .txq_rq_ecc_wait(txq_rq_ecc_wait),
+      .txq_rq_fill_due(txq_rq_fill_due),
       .txq_wq_valid(txq_wq_valid),
       .txq_wq_ready(txq_wq_ready),
       .txq_wq_hit(txq_wq_hit),

@@ -102,7 +102,8 @@ module tb_qos;
   logic [         1:0] qos_wr_ins_src;
   logic                qos_wr_ins_rmw;
   logic                dp_rmw_en;
-  logic                txq_rd_alloc_fill;
+  logic [        63:0] txq_rq_fill_due;
+  logic [        63:0] qos_rq_late;
   logic [        63:0] txq_rq_ecc_wait;
 
   ard_qos dut (.*);
@@ -139,9 +140,7 @@ module tb_qos;
   logic [132:0] m_wr_ins;
   int rmw_grants = 0;
   bit m_rq_int[RQ_N];
-  bit m_rq_fill[RQ_N];
   bit m_port_due[RQ_N];
-  bit m_due_wait;
   int inherit_cycles = 0;
   int wait_pct = 0;
   bit exp_ird_grant;
@@ -342,28 +341,21 @@ module tb_qos;
         int'(txq_rd_rel_cnt);
     if (exp_rmw) rmw_grants++;
     m_wq_free = m_wq_free - ((exp_wr_grant >= 0 || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
-    // Inheritance: a due port read waiting for check bytes lends its deadline to every ECC fill
-    begin
-      bit any;
-      any = 1'b0;
-      for (int e = 0; e < RQ_N; e++) if (m_port_due[e] && !m_rq_int[e] && txq_rq_ecc_wait[e]) any = 1'b1;
-      m_due_wait = any;
-      if (any) inherit_cycles++;
-    end
     // Entry ages
     for (int e = 0; e < RQ_N; e++) begin
       if (txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) begin
         m_rq_age[e]  = 0;
         m_rq_port[e] = int'(txq_rd_alloc_port);
         m_rq_int[e]  = txq_rd_alloc_int;
-        m_rq_fill[e] = txq_rd_alloc_fill;
       end else if (m_rq_age[e] < AGE_MAX) begin
         m_rq_age[e]++;
       end
       m_rq_aged[e] = m_rq_age[e] >= int'(csr_age_limit);
       m_port_due[e] = port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
           == CLASS_RT && m_rq_age[e] >= int'(csr_qos_deadline[m_rq_port[e]*12+:12]);
-      m_rq_due[e] = (m_port_due[e] && !m_rq_int[e] && !txq_rq_ecc_wait[e]) || (m_rq_fill[e] && m_due_wait);
+      // A read waiting for check bytes is late but not due, and the queue names fills that inherit
+      m_rq_due[e] = (m_port_due[e] && !m_rq_int[e] && !txq_rq_ecc_wait[e]) || txq_rq_fill_due[e];
+      if (m_port_due[e] && !m_rq_int[e] && txq_rq_ecc_wait[e]) inherit_cycles++;
     end
     for (int e = 0; e < WQ_N; e++) begin
       if (txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e) m_wq_age[e] = 0;
@@ -406,7 +398,8 @@ module tb_qos;
     for (int e = 0; e < RQ_N; e++) begin
       int view;
       view = (m_rq_age[e] > 255) ? 255 : m_rq_age[e];
-      if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != m_rq_aged[e] || qos_rq_due[e] != m_rq_due[e]) begin
+      if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != m_rq_aged[e] || qos_rq_due[e] != m_rq_due[e] ||
+          qos_rq_late[e] != (m_port_due[e] && !m_rq_int[e])) begin
         ok = 0;
         if (n_fail < 5)
           $display(
@@ -537,7 +530,6 @@ module tb_qos;
         txq_rd_alloc_idx   = 6'(idx);
         txq_rd_alloc_port  = 3'(rd_port);
         txq_rd_alloc_int   = rd_ins_int;
-        txq_rd_alloc_fill = rd_ins_int && $urandom_range(0, 1);
       end
     end
     txq_wr_alloc_valid = 0;
@@ -573,7 +565,11 @@ module tb_qos;
     rq_count -= freed;
     txq_rd_rel_cnt = 2'(freed);
     txq_rq_ecc_wait = '0;
-    for (int e = 0; e < RQ_N; e++) txq_rq_ecc_wait[e] = rq_used[e] && ($urandom_range(0, 99) < wait_pct);
+    txq_rq_fill_due = '0;
+    for (int e = 0; e < RQ_N; e++) begin
+      txq_rq_ecc_wait[e] = rq_used[e] && ($urandom_range(0, 99) < wait_pct);
+      txq_rq_fill_due[e] = rq_used[e] && ($urandom_range(0, 99) < wait_pct / 4);
+    end
     freed = 0;
     if (!queues_hold) begin
       for (int e = 0; e < WQ_N && freed < 3; e++) begin
@@ -708,7 +704,7 @@ module tb_qos;
     txq_wr_alloc_idx = '0;
     txq_rd_alloc_port = '0;
     txq_rd_alloc_int = 1'b0;
-    txq_rd_alloc_fill = 1'b0;
+    txq_rq_fill_due = '0;
     txq_rq_ecc_wait = '0;
     ecc_ird_valid = 1'b0;
     ecc_iwr_valid = 1'b0;
@@ -738,7 +734,6 @@ module tb_qos;
       m_rq_due[e]  = 0;
       m_rq_aged[e] = 0;
       m_rq_int[e]  = 0;
-      m_rq_fill[e] = 0;
       m_port_due[e] = 0;
       rq_used[e]   = 0;
     end
@@ -1045,7 +1040,8 @@ module tb_qos;
     $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted, %0d RMW writes",
              ird_grants, iwr_grants, rmw_grants);
     check(rmw_grants > 20, "RMW writes granted");
-    check(inherit_cycles > 50, $sformatf("deadline inheritance exercised in %0d cycles", inherit_cycles));
+    check(inherit_cycles > 50, $sformatf("late reads waiting for check bytes seen in %0d entry cycles",
+                                         inherit_cycles));
   endtask
 
   task automatic phase_deadline();

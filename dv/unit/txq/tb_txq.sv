@@ -31,7 +31,8 @@ module tb_txq;
   reg dp_rmw_done_valid;
   reg [4:0] dp_rmw_done_idx;
   reg [7:0] dp_rmw_done_poison;
-  wire txq_rd_alloc_fill;
+  wire [63:0] txq_rq_fill_due;
+  reg [63:0] qos_rq_late;
   wire [63:0] txq_rq_ecc_wait;
   wire [6:0] txq_rmw_wbl;
   wire [63:0] txq_rmw_mask;
@@ -142,7 +143,8 @@ module tb_txq;
       .dp_rmw_done_valid  (dp_rmw_done_valid),
       .dp_rmw_done_idx    (dp_rmw_done_idx),
       .dp_rmw_done_poison (dp_rmw_done_poison),
-      .txq_rd_alloc_fill(txq_rd_alloc_fill),
+      .txq_rq_fill_due    (txq_rq_fill_due),
+      .qos_rq_late        (qos_rq_late),
       .txq_rq_ecc_wait    (txq_rq_ecc_wait),
       .txq_rmw_wbl        (txq_rmw_wbl),
       .txq_rmw_mask       (txq_rmw_mask),
@@ -413,6 +415,14 @@ module tb_txq;
   bit m_wr_busy[WQ_N];
   bit m_wpin[WQ_N];
   int max_wpin = 0;
+  bit inherit_mode = 1'b0;
+  bit force_rsp_ready = 1'b0;
+  bit refuse_reads = 1'b0;
+  bit force_rsp_ready_val;
+  int force_rd_kind = -1;
+  int force_rd_class = -1;
+  int force_rd_payload;
+  int fill_due_seen = 0;
   int rsp_due_q[$];
   bit rsp_wr_q[$];
   int rsp_idx_q[$];
@@ -521,6 +531,15 @@ module tb_txq;
   task automatic make_read(input int line);
     int b;
     b = find_free(1'b0);
+    // A forced ECC fill names its cache line in the low payload bits
+    if (force_rd_kind == KIND_FILL) begin
+      for (int k = 0; k < 8; k++) begin
+        if (!rbl_used[force_rd_payload+16*k]) begin
+          b = force_rd_payload + 16 * k;
+          break;
+        end
+      end
+    end
     rbl_used[b] = 1'b1;
     rd_pend = 1'b1;
     rd_pend_kind = KIND_PORT;
@@ -530,9 +549,11 @@ module tb_txq;
       if (k < 15) rd_pend_kind = KIND_FILL;
       else if (k < 30) rd_pend_kind = KIND_INT;
     end
+    if (force_rd_kind >= 0) rd_pend_kind = force_rd_kind;
     rd_pend_line = (rd_pend_kind == KIND_FILL) ? ELINE_BASE + line : line;
     rd_pend_rbl = b;
     rd_pend_class = rnd(3);
+    if (force_rd_class >= 0) rd_pend_class = force_rd_class;
     qos_rd_ins_valid = 1'b1;
     qos_rd_ins_kind = 2'(rd_pend_kind);
     qos_rd_ins_port = (rd_pend_kind == KIND_PORT) ? 3'(rnd(8)) : 3'd0;
@@ -653,7 +674,7 @@ module tb_txq;
       int idx;
       idx = txq_rd_alloc_idx;
       check(!rq_known[idx], $sformatf("RMW fill entry %0d allocated twice", idx));
-      check(txq_wr_alloc_valid && txq_rd_alloc_int && !txq_rd_alloc_fill && txq_rq_kind[idx*2+:2] == 2'd3 &&
+      check(txq_wr_alloc_valid && txq_rd_alloc_int && txq_rq_kind[idx*2+:2] == 2'd3 &&
             txq_rq_rbl[idx*7+:7] == {2'b00, txq_wr_alloc_idx} &&
             txq_rq_row[idx*18+:18] == line_row(acc_wr_line) && txq_rq_rank[idx] == line_rank(acc_wr_line),
             "RMW fill entry fields");
@@ -690,7 +711,6 @@ module tb_txq;
       m_rd_busy[idx] = 1'b0;
       check(txq_rd_alloc_int == (acc_rd_kind != KIND_PORT) && txq_rq_kind[idx*2+:2] == 2'(acc_rd_kind),
             "read entry kind");
-      check(txq_rd_alloc_fill == (acc_rd_kind == KIND_FILL), "ECC fill flag");
       last_rd_alloc_idx = idx;
       last_rd_fwd = 1'b0;
       check(txq_rd_alloc_port == 3'(acc_rd_port) && txq_rq_rbl[idx*7+:7] == 7'(acc_rd_rbl) &&
@@ -868,9 +888,6 @@ module tb_txq;
       idx = txq_ecc_req_idx;
       ecc_req_count++;
       check(csr_ecc_en, "ECC line request with ECC off");
-      check(last_ecc_req_cycle != cycle - 1 || last_ecc_req_wr != txq_ecc_req_wr ||
-                txq_ecc_req_wr || !txq_ecc_req_rt || rq_rt_of[idx],
-            "ECC request order");
       if (txq_ecc_req_wr) begin
         int line;
         check(idx < WQ_N && wq_known[idx], $sformatf("ECC request for free write entry %0d", idx));
@@ -913,8 +930,8 @@ module tb_txq;
       ecc_rsp_valid = 1'b1;
       ecc_rsp_wr = wr;
       ecc_rsp_idx = 6'(idx);
-      ecc_rsp_ok = rnd(100) < p_rsp_ok;
-      ecc_rsp_ready = rnd(2) == 0;
+      ecc_rsp_ok = rnd(100) < p_rsp_ok && !(refuse_reads && !wr);
+      ecc_rsp_ready = force_rsp_ready ? force_rsp_ready_val : (rnd(2) == 0);
       ecc_rsp_line = 4'(rnd(16));
       if (ecc_rsp_ok) ecc_ok_count++;
       if (wr) begin
@@ -934,7 +951,7 @@ module tb_txq;
     end
 
     // Fill lines now and then, and drop them on reallocation
-    if (csr_ecc_en && rnd(6) == 0) ecc_line_full[rnd(16)] ^= 1'b1;
+    if (csr_ecc_en && !force_rsp_ready && rnd(6) == 0) ecc_line_full[rnd(16)] ^= 1'b1;
     for (int r = 0; r < rq_n; r++) begin
       if (rq_known[r] && m_pinned[r] && ecc_line_full[m_line[r]]) m_rd_ok[r] = 1'b1;
     end
@@ -947,6 +964,15 @@ module tb_txq;
       check(pins <= 8, $sformatf("%0d lines held by waiting writes", pins));
       if (pins > max_wpin) max_wpin = pins;
     end
+
+    // Only ECC fills inherit a deadline
+    for (int r = 0; r < rq_n; r++) begin
+      if (txq_rq_fill_due[r]) begin
+        check(rq_known[r] && rq_kind_of[r] == KIND_FILL, $sformatf("read entry %0d due but not an ECC fill", r));
+        fill_due_seen++;
+      end
+    end
+    if (inherit_mode && rnd(50) == 0) qos_rq_late = {32'(rnd(32'hffff_ffff)), 32'(rnd(32'hffff_ffff))};
 
     // An entry is ready only once its ECC line allows it
     check((txq_rq_ecc_wait & ~txq_rq_valid) == 64'h0, "ECC wait flag on a free read entry");
@@ -1760,6 +1786,75 @@ module tb_txq;
     drain("forward hold");
   endtask
 
+  // Directed, ECC on: real-time reads refused on every try do not starve the writes' requests
+  task automatic directed_rt_retry();
+    int granted;
+    $display("[%0d] directed: ECC on, refused real-time reads beside waiting writes", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    refuse_reads = 1'b1;
+    force_rd_class = 2;
+    for (int i = 0; i < 6; i++) script_rd_q.push_back(56 + i);
+    for (int i = 0; i < 6; i++) begin
+      script_wr_q.push_back(50 + i);
+      script_wr_mask_q.push_back(csr_bl32 ? {64{1'b1}} : {32'h0, 32'hffff_ffff});
+    end
+    run_cycles(60);
+    granted = 0;
+    for (int w = 0; w < wq_n; w++) if (wq_known[w] && m_wpin[w]) granted++;
+    check(granted == 6, $sformatf("writes granted beside retrying real-time reads: %0d of 6", granted));
+    refuse_reads = 1'b0;
+    force_rd_class = -1;
+    p_rsp_ok = 75;
+    drain("real-time retry");
+  endtask
+
+  // Directed, ECC on: a late read passes its deadline to the fill of its own line only
+  task automatic directed_fill_due();
+    int rd;
+    int fill_own;
+    int fill_other;
+    int own_line;
+    $display("[%0d] directed: ECC on, deadline passed to the fill of the read's line", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    ecc_line_full = 16'h0;
+    force_rsp_ready = 1'b1;
+    force_rsp_ready_val = 1'b0;
+    wait_accept_rd(40);
+    rd = last_rd_alloc_idx;
+    run_cycles(8);
+    check(m_pinned[rd] && !m_rd_ok[rd], "directed fill: read pinned and waiting");
+    own_line = m_line[rd];
+    ecc_mix = 1'b1;
+    force_rd_kind = KIND_FILL;
+    force_rd_payload = own_line;
+    wait_accept_rd(41);
+    fill_own = last_rd_alloc_idx;
+    force_rd_payload = (own_line + 1) % 16;
+    wait_accept_rd(42);
+    fill_other = last_rd_alloc_idx;
+    force_rd_kind = -1;
+    ecc_mix = 1'b0;
+    qos_rq_late[rd] = 1'b1;
+    run_cycles(4);
+    check(txq_rq_fill_due[fill_own] && !txq_rq_fill_due[fill_other] && !txq_rq_fill_due[rd],
+          "fill of the late read's line due, the other fill not");
+    qos_rq_late[rd] = 1'b0;
+    run_cycles(4);
+    check(!txq_rq_fill_due[fill_own], "fill no longer due once the read is not late");
+    qos_rq_late[rd] = 1'b1;
+    ecc_line_full[own_line] = 1'b1;
+    run_cycles(4);
+    check(!txq_rq_fill_due[fill_own], "fill no longer due once the read has its check bytes");
+    qos_rq_late = 64'h0;
+    force_rsp_ready = 1'b0;
+    p_rsp_ok = 75;
+    drain("fill deadline");
+  endtask
+
   // Directed, ECC on: writes stop asking for lines at the cap, reads keep asking
   task automatic directed_write_cap();
     int pins;
@@ -1824,6 +1919,7 @@ module tb_txq;
     ecc_rsp_ready = 1'b0;
     ecc_rsp_line = 4'd0;
     ecc_line_full = 16'd0;
+    qos_rq_late = 64'h0;
     qos_wr_ins_rmw = 1'b0;
     dp_rmw_idx = 5'd0;
     dp_rmw_done_valid = 1'b0;
@@ -1902,8 +1998,11 @@ module tb_txq;
     csr_bl32 = 1'b1;
     csr_ecc_en = 1'b1;
     directed_write_cap();
+    directed_fill_due();
+    directed_rt_retry();
     random_phase("random BL32 ECC on", 8000, RAND_LINES);
     ecc_mix = 1'b1;
+    inherit_mode = 1'b1;
     random_phase("random BL32 ECC on, internal traffic", 12000, RAND_LINES);
     csr_bl32 = 1'b0;
     random_phase("random BL16 ECC on, internal traffic", 8000, RAND_LINES);
@@ -1912,6 +2011,8 @@ module tb_txq;
     csr_bl32 = 1'b1;
     random_phase("random BL32 ECC on, RMW", 12000, RAND_LINES);
     rmw_mode = 1'b0;
+    inherit_mode = 1'b0;
+    qos_rq_late = 64'h0;
     ecc_mix = 1'b0;
     csr_ecc_en = 1'b0;
     $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d; RMW merges %0d (%0d poisoned)",
@@ -1919,6 +2020,7 @@ module tb_txq;
     check(rmw_count > 100 && poison_count > 10, "RMW merges exercised");
     $display("[%0d] at most %0d lines held by waiting writes", cycle, max_wpin);
     check(max_wpin == 8, "write line cap reached");
+    check(fill_due_seen > 0, "fills inherited a deadline");
     check(ecc_req_count > 1000 && ecc_ok_count > 500, "ECC line requests exercised");
     check(vis_count == port_wr_ins_count, "one visibility pulse per port write");
     check(rd_done_count == rd_ins_count, "every read answered once");
