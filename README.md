@@ -98,7 +98,7 @@ test plan's timing set at 575 MHz and ECC off.
 | Item | Reason |
 |---|---|
 | `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
-| `top_ecc_rand` (seed 1), `top_ecc_rand_words` and `top_ecc_reserve_rmw` fail | With ECC on, random traffic stops after about 500 reads and 550 writes with no further command, and byte writes to a line whose ECC line is not cached are written poisoned. Each is listed with its reason in `dv/tests/cases/known_issues.txt` |
+| `top_ecc_rand`, `top_ecc_rand_words`, `top_ecc_evict_write` and `top_ecc_reserve_rmw` fail | With ECC on, random traffic and writes to more ECC lines than the cache holds stop with reads unanswered, and byte writes to a line whose ECC line is not cached are written poisoned. Each is listed with its reason in `dv/tests/cases/known_issues.txt` |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
