@@ -89,9 +89,9 @@ test plan's timing set at 575 MHz and ECC off.
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.2% (67.1% in Verilator) | `top_util_rand` |
 | Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.6% | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 39.4% (39.8% in Verilator) | `top_ecc_util_rand` |
-| Real-time 64 B read to its last beat, seven ports saturating, ECC on (deadline 400, two outstanding) | 910 cycles, the ECC-on bound in `doc/design.rst` | 502 cycles (520 in Verilator) | `top_ecc_rt_reserve` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 43.3% | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 41.9% | `top_ecc_util_rand` |
+| Real-time 64 B read to its last beat, seven ports saturating, ECC on (deadline 400, two outstanding) | 910 cycles, the ECC-on bound in `doc/design.rst` | 537 cycles | `top_ecc_rt_reserve` |
 
 ## Known issues
 
