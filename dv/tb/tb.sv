@@ -932,6 +932,7 @@ module tb;
   `include "ard_tb_tests_qos.svh"
   `include "ard_tb_tests_modes.svh"
   `include "ard_tb_tests_pwr.svh"
+  `include "ard_tb_tests_ecc.svh"
 
   // Select and run the test
   initial begin
@@ -993,7 +994,11 @@ module tb;
         cfg_page = ARD_PAGE_OPEN;
         test_util(0);
       end
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_ecc_test(test_name, known);
+        if (!known) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     repeat (100) @(posedge clk);
     finish_test();

@@ -4,6 +4,8 @@ module ard_qos (
     input             clk,
     input             rst_n,
     input             seq_running,
+    input             csr_ecc_en,
+    input             dp_rmw_en,
     input  [     7:0] axi_rd_valid,
     // Bits below 32 B are not part of a line address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -29,11 +31,34 @@ module ard_qos (
     input  [8*16-1:0] csr_qos_rate,
     input  [ 8*8-1:0] csr_qos_depth,
     input  [    11:0] csr_age_limit,
+    input             ecc_ird_valid,
+    input  [     8:0] ecc_ird_tag,
+    input  [     1:0] ecc_ird_class,
+    input             ecc_ird_rsv,
+    input  [    27:0] map_ird_laddr,
+    input             map_ird_rank,
+    input  [     3:0] map_ird_bank,
+    input  [    17:0] map_ird_row,
+    input  [     5:0] map_ird_col,
+    input             ecc_iwr_valid,
+    input  [     1:0] ecc_iwr_src,
+    input  [     6:0] ecc_iwr_buf,
+    input  [    63:0] ecc_iwr_mask,
+    input  [     1:0] ecc_iwr_class,
+    input             ecc_iwr_rsv,
+    input  [    27:0] map_iwr_laddr,
+    input             map_iwr_rank,
+    input  [     3:0] map_iwr_bank,
+    input  [    17:0] map_iwr_row,
+    input  [     5:0] map_iwr_col,
     input             txq_rd_ins_ready,
     input             txq_wr_ins_ready,
     input             txq_rd_alloc_valid,
     input  [     5:0] txq_rd_alloc_idx,
     input  [     2:0] txq_rd_alloc_port,
+    input             txq_rd_alloc_int,
+    input  [    63:0] txq_rq_ecc_wait,
+    input  [    63:0] txq_rq_fill_due,
     input             txq_wr_alloc_valid,
     input  [     4:0] txq_wr_alloc_idx,
     // Write entries have no deadline, so their owner is not kept
@@ -44,8 +69,11 @@ module ard_qos (
     input  [     1:0] txq_wr_rel_cnt,
     output [     7:0] qos_rd_ready,
     output [     7:0] qos_wr_ready,
+    output            qos_ird_ready,
+    output            qos_iwr_ready,
     output            qos_rd_ins_valid,
     output [     2:0] qos_rd_ins_port,
+    output [     1:0] qos_rd_ins_kind,
     output [     1:0] qos_rd_ins_class,
     output [    27:0] qos_rd_ins_laddr,
     output            qos_rd_ins_rank,
@@ -55,6 +83,8 @@ module ard_qos (
     output [     6:0] qos_rd_ins_rbl,
     output            qos_wr_ins_valid,
     output [     2:0] qos_wr_ins_port,
+    output [     1:0] qos_wr_ins_src,
+    output            qos_wr_ins_rmw,
     output [     1:0] qos_wr_ins_class,
     output [    27:0] qos_wr_ins_laddr,
     output            qos_wr_ins_rank,
@@ -65,6 +95,7 @@ module ard_qos (
     output [    63:0] qos_wr_ins_mask,
     output [64*8-1:0] qos_rq_age,
     output [    63:0] qos_rq_due,
+    output [    63:0] qos_rq_late,
     output [    63:0] qos_rq_aged,
     output [32*8-1:0] qos_wq_age,
     output [    31:0] qos_wq_aged
@@ -75,17 +106,31 @@ module ard_qos (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam RD_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
-  localparam WR_DATA_W = ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
+  localparam RD_DATA_W = ARD_TAG_KIND_W + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_RBL_W;
+  localparam WR_DATA_W = ARD_WSRC_W + 1 + ARD_CLASS_W + ARD_LADDR_W + ARD_RANK_W + ARD_BANK_W + ARD_ROW_W + ARD_COL_W + ARD_WBL_W + ARD_MASK_W;
   localparam RQ_FREE_W = ARD_RQ_W + 1;
   localparam WQ_FREE_W = ARD_WQ_W + 1;
   localparam OUT_W = 8;
+  localparam WORDS = ARD_MASK_W / 8;
 
   reg     [          RQ_FREE_W-1:0] rq_free_q;
   reg     [          WQ_FREE_W-1:0] wq_free_q;
   wire                              rq_free_any;
+  wire                              rq_free_int;
+  wire                              rq_free_rt;
+  wire                              rq_free_rmw;
   wire                              rq_free_shared;
   wire                              wq_free_any;
+  wire                              wq_free_int;
+  wire                              wq_free_port;
+  wire                              int_rd_grant;
+  wire                              int_wr_grant;
+  wire    [          ARD_NPORT-1:0] ins_rd_grant;
+  wire    [          ARD_NPORT-1:0] ins_wr_grant;
+  reg     [          ARD_NPORT-1:0] wr_rmw;
+  wire                              rmw_grant;
+  reg     [           ARD_RQ_N-1:0] rq_int_q;
+  wire    [           ARD_RQ_N-1:0] rq_due_port;
   wire                              rd_load;
   wire                              wr_load;
   wire    [          ARD_NPORT-1:0] bucket_ok;
@@ -105,6 +150,7 @@ module ard_qos (
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer                           port;
+  integer                           word;
   genvar gport;
 
   // Count free queue entries
@@ -115,14 +161,25 @@ module ard_qos (
       rq_free_q <= ARD_RQ_N[RQ_FREE_W-1:0];
       wq_free_q <= ARD_WQ_N[WQ_FREE_W-1:0];
     end else begin
-      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |rd_grant} + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
-      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
+      rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} - {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} +
+                   {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
+      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |ins_wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
     end
   end
 
+  // Keep entries back for internal and real-time traffic
+  // With ECC on the last read and write entry serve only ECC fills and write-backs. A sub-word
+  // write takes a read entry for its fill and leaves one more, because a read may take one in the
+  // same cycle.
   assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
-  assign rq_free_shared = (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
+  assign rq_free_int    = (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign rq_free_rmw    = (rq_free_q > {{(RQ_FREE_W - 2) {1'b0}}, 2'd2});
+  assign rq_free_rt     = csr_ecc_en ? (rq_free_q > ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) : rq_free_any;
+  assign rq_free_shared = csr_ecc_en ? (rq_free_q > (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0])) :
+                                       (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
   assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
+  assign wq_free_int    = (wq_free_q > {{(WQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign wq_free_port   = csr_ecc_en ? (wq_free_q > ARD_WQ_INT_RSV[WQ_FREE_W-1:0]) : wq_free_any;
 
   // Count outstanding reads per port
   // The limit check is registered for both grant outcomes to keep the
@@ -174,11 +231,31 @@ module ard_qos (
   assign rd_load = !qos_rd_ins_valid || txq_rd_ins_ready;
   assign wr_load = !qos_wr_ins_valid || txq_wr_ins_ready;
 
+  // Grant internal requests ahead of every port
+  assign int_rd_grant = ecc_ird_valid && rd_load && (ecc_ird_rsv ? rq_free_any : rq_free_int);
+  assign int_wr_grant = ecc_iwr_valid && wr_load && (ecc_iwr_rsv ? wq_free_any : wq_free_int);
+
+  // Flag port writes that cover part of a 64-bit word
+  // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
+  // data path poisons the words they cover in part.
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      rd_offer[port] = seq_running && axi_rd_valid[port] && bucket_ok[port] && rd_limit_ok[port] &&
-                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_any : rq_free_shared);
-      wr_offer[port] = seq_running && axi_wr_valid[port] && bucket_ok[port] && wq_free_any;
+      wr_rmw[port] = 1'b0;
+      for (word = 0; word < WORDS; word = word + 1) begin
+        if (|axi_wr_mask[port*ARD_MASK_W+word*8+:8] && !(&axi_wr_mask[port*ARD_MASK_W+word*8+:8])) begin
+          wr_rmw[port] = csr_ecc_en && dp_rmw_en;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      rd_offer[port] = seq_running && !ecc_ird_valid && axi_rd_valid[port] && bucket_ok[port] &&
+                       rd_limit_ok[port] &&
+                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_rt : rq_free_shared);
+      wr_offer[port] = seq_running && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&
+                       wq_free_port && (!wr_rmw[port] || rq_free_rmw);
     end
   end
 
@@ -202,11 +279,19 @@ module ard_qos (
 
   assign qos_rd_ready = rd_grant;
   assign qos_wr_ready = wr_grant;
+  assign qos_ird_ready = int_rd_grant;
+  assign qos_iwr_ready = int_wr_grant;
+  assign rmw_grant = |(wr_grant & wr_rmw);
+
+  // Load an internal request through the port 0 slot of the insert register
+  assign ins_rd_grant = int_rd_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : rd_grant;
+  assign ins_wr_grant = int_wr_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : wr_grant;
 
   // Gather each port's request fields
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       rd_data_in[port*RD_DATA_W+:RD_DATA_W] = {
+        ARD_TAG_PORT,
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
         axi_rd_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
         map_rd_rank[port],
@@ -216,6 +301,8 @@ module ard_qos (
         axi_rd_rbl[port*ARD_RBL_W+:ARD_RBL_W]
       };
       wr_data_in[port*WR_DATA_W+:WR_DATA_W] = {
+        ARD_WSRC_PORT,
+        wr_rmw[port],
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
         axi_wr_addr[port*ARD_ADDR_W+ARD_LADDR_LSB+:ARD_LADDR_W],
         map_wr_rank[port],
@@ -226,6 +313,32 @@ module ard_qos (
         axi_wr_mask[port*ARD_MASK_W+:ARD_MASK_W]
       };
     end
+    if (int_rd_grant) begin
+      rd_data_in[0+:RD_DATA_W] = {
+        ecc_ird_tag[ARD_TAG_W-1-:ARD_TAG_KIND_W],
+        ecc_ird_class,
+        map_ird_laddr,
+        map_ird_rank,
+        map_ird_bank,
+        map_ird_row,
+        map_ird_col,
+        ecc_ird_tag[ARD_RBL_W-1:0]
+      };
+    end
+    if (int_wr_grant) begin
+      wr_data_in[0+:WR_DATA_W] = {
+        ecc_iwr_src,
+        1'b0,
+        ecc_iwr_class,
+        map_iwr_laddr,
+        map_iwr_rank,
+        map_iwr_bank,
+        map_iwr_row,
+        map_iwr_col,
+        ecc_iwr_buf,
+        ecc_iwr_mask
+      };
+    end
   end
 
   // Register the winners
@@ -234,7 +347,7 @@ module ard_qos (
   ) u_rd_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (rd_grant),
+      .ins_grant  (ins_rd_grant),
       .ins_data_in(rd_data_in),
       .ins_ready  (txq_rd_ins_ready),
       .ins_valid  (qos_rd_ins_valid),
@@ -247,7 +360,7 @@ module ard_qos (
   ) u_wr_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (wr_grant),
+      .ins_grant  (ins_wr_grant),
       .ins_data_in(wr_data_in),
       .ins_ready  (txq_wr_ins_ready),
       .ins_valid  (qos_wr_ins_valid),
@@ -255,9 +368,9 @@ module ard_qos (
       .ins_data   (wr_ins_data)
   );
 
-  assign {qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
+  assign {qos_rd_ins_kind, qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,
           qos_rd_ins_col, qos_rd_ins_rbl} = rd_ins_data;
-  assign {qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
+  assign {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
           qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} = wr_ins_data;
 
   // Age the queue entries
@@ -287,8 +400,23 @@ module ard_qos (
       .age_next        (rq_age_next),
       .csr_qos_class   (csr_qos_class),
       .csr_qos_deadline(csr_qos_deadline),
-      .age_due         (qos_rq_due)
+      .age_due         (rq_due_port)
   );
+
+  // Keep deadlines off internal entries, which ride the port 0 slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_int_q <= {ARD_RQ_N{1'b0}};
+    end else if (txq_rd_alloc_valid) begin
+      rq_int_q[txq_rd_alloc_idx] <= txq_rd_alloc_int;
+    end
+  end
+
+  // A port read that waits for its check bytes is not due yet, so it cannot hold its bank against the
+  // fill it needs. The queue makes the fill of its line due instead, and the write-back that fill waits
+  // on then counts as a due read's blocker.
+  assign qos_rq_late = rq_due_port & ~rq_int_q;
+  assign qos_rq_due  = (qos_rq_late & ~txq_rq_ecc_wait) | txq_rq_fill_due;
 
   ard_qos_age #(
       .ENTRIES(ARD_WQ_N),

@@ -4,8 +4,10 @@ module ard_txq (
     clk,
     rst_n,
     csr_bl32,
+    csr_ecc_en,
     qos_rd_ins_valid,
     qos_rd_ins_port,
+    qos_rd_ins_kind,
     qos_rd_ins_class,
     qos_rd_ins_laddr,
     qos_rd_ins_rank,
@@ -15,6 +17,8 @@ module ard_txq (
     qos_rd_ins_rbl,
     qos_wr_ins_valid,
     qos_wr_ins_port,
+    qos_wr_ins_src,
+    qos_wr_ins_rmw,
     qos_wr_ins_class,
     qos_wr_ins_laddr,
     qos_wr_ins_rank,
@@ -41,11 +45,24 @@ module ard_txq (
     sch_wq_busy,
     axi_merge_done,
     axi_fwd_done,
+    ecc_rsp_valid,
+    ecc_rsp_wr,
+    ecc_rsp_idx,
+    ecc_rsp_ok,
+    ecc_rsp_ready,
+    ecc_rsp_line,
+    ecc_line_full,
+    dp_rmw_idx,
+    dp_rmw_done_valid,
+    dp_rmw_done_idx,
+    dp_rmw_done_poison,
+    qos_rq_late,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
+    txq_rd_alloc_int,
     txq_wr_alloc_valid,
     txq_wr_alloc_idx,
     txq_wr_alloc_port,
@@ -64,6 +81,14 @@ module ard_txq (
     txq_rq_empty,
     txq_wq_empty,
     txq_rank_pending,
+    txq_rmw_wbl,
+    txq_rmw_mask,
+    txq_ecc_req_valid,
+    txq_ecc_req_wr,
+    txq_ecc_req_idx,
+    txq_ecc_req_laddr,
+    txq_ecc_req_rt,
+    txq_ecc_req_port,
     txq_rq_valid,
     txq_rq_ready,
     txq_rq_hit,
@@ -73,6 +98,9 @@ module ard_txq (
     txq_rq_col,
     txq_rq_class,
     txq_rq_rbl,
+    txq_rq_kind,
+    txq_rq_ecc_wait,
+    txq_rq_fill_due,
     txq_wq_valid,
     txq_wq_ready,
     txq_wq_hit,
@@ -83,6 +111,8 @@ module ard_txq (
     txq_wq_class,
     txq_wq_wbl,
     txq_wq_mask,
+    txq_wq_src,
+    txq_wq_poison,
     txq_wq_lock,
     txq_rd_dep_wr,
     txq_wq_blocks_rd,
@@ -105,13 +135,16 @@ module ard_txq (
   localparam SLOT_W = ARD_RANK_W + ARD_BANK_W;
   localparam HALF_MASK_W = ARD_MASK_W / 2;
   localparam REL_W = 2;
+  localparam WORDS = ARD_MASK_W / 8;
 
   input clk;
   input rst_n;
   input csr_bl32;
+  input csr_ecc_en;
 
   input qos_rd_ins_valid;
   input [ARD_PORT_W-1:0] qos_rd_ins_port;
+  input [ARD_TAG_KIND_W-1:0] qos_rd_ins_kind;
   input [ARD_CLASS_W-1:0] qos_rd_ins_class;
   input [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   input [ARD_RANK_W-1:0] qos_rd_ins_rank;
@@ -122,6 +155,8 @@ module ard_txq (
 
   input qos_wr_ins_valid;
   input [ARD_PORT_W-1:0] qos_wr_ins_port;
+  input [ARD_WSRC_W-1:0] qos_wr_ins_src;
+  input qos_wr_ins_rmw;
   input [ARD_CLASS_W-1:0] qos_wr_ins_class;
   input [ARD_LADDR_W-1:0] qos_wr_ins_laddr;
   input [ARD_RANK_W-1:0] qos_wr_ins_rank;
@@ -153,12 +188,25 @@ module ard_txq (
   input [WQ_N-1:0] sch_wq_busy;
   input axi_merge_done;
   input axi_fwd_done;
+  input ecc_rsp_valid;
+  input ecc_rsp_wr;
+  input [ARD_ECC_REQ_IDX_W-1:0] ecc_rsp_idx;
+  input ecc_rsp_ok;
+  input ecc_rsp_ready;
+  input [ARD_ECC_LINE_W-1:0] ecc_rsp_line;
+  input [ARD_ECC_LINES-1:0] ecc_line_full;
+  input [WQ_W-1:0] dp_rmw_idx;
+  input dp_rmw_done_valid;
+  input [WQ_W-1:0] dp_rmw_done_idx;
+  input [WORDS-1:0] dp_rmw_done_poison;
+  input [RQ_N-1:0] qos_rq_late;
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
   output reg txq_rd_alloc_valid;
   output reg [RQ_W-1:0] txq_rd_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_rd_alloc_port;
+  output reg txq_rd_alloc_int;
   output reg txq_wr_alloc_valid;
   output reg [WQ_W-1:0] txq_wr_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_wr_alloc_port;
@@ -177,6 +225,14 @@ module ard_txq (
   output reg txq_rq_empty;
   output reg txq_wq_empty;
   output reg [ARD_NRANK-1:0] txq_rank_pending;
+  output [ARD_WBL_W-1:0] txq_rmw_wbl;
+  output [ARD_MASK_W-1:0] txq_rmw_mask;
+  output txq_ecc_req_valid;
+  output txq_ecc_req_wr;
+  output [ARD_ECC_REQ_IDX_W-1:0] txq_ecc_req_idx;
+  output [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
+  output txq_ecc_req_rt;
+  output [ARD_PORT_W-1:0] txq_ecc_req_port;
 
   output [RQ_N-1:0] txq_rq_valid;
   output [RQ_N-1:0] txq_rq_ready;
@@ -187,6 +243,9 @@ module ard_txq (
   output reg [RQ_N*ARD_COL_W-1:0] txq_rq_col;
   output reg [RQ_N*ARD_CLASS_W-1:0] txq_rq_class;
   output reg [RQ_N*ARD_RBL_W-1:0] txq_rq_rbl;
+  output reg [RQ_N*ARD_TAG_KIND_W-1:0] txq_rq_kind;
+  output [RQ_N-1:0] txq_rq_ecc_wait;
+  output [RQ_N-1:0] txq_rq_fill_due;
 
   output [WQ_N-1:0] txq_wq_valid;
   output [WQ_N-1:0] txq_wq_ready;
@@ -198,6 +257,8 @@ module ard_txq (
   output reg [WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   output reg [WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   output reg [WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  output reg [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
+  output reg [WQ_N*WORDS-1:0] txq_wq_poison;
   output [WQ_N-1:0] txq_wq_lock;
   output reg txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
@@ -219,6 +280,8 @@ module ard_txq (
   reg [ARD_RBL_W-1:0] rq_rbl_q[0:RQ_N-1];
   reg [ARD_LADDR_W-1:0] rq_laddr_q[0:RQ_N-1];
   reg [WQ_W-1:0] rq_dep_idx_q[0:RQ_N-1];
+  reg [ARD_TAG_KIND_W-1:0] rq_kind_q[0:RQ_N-1];
+  reg [RQ_N-1:0] rq_eline_q;
 
   // Write entries
   reg [WQ_N-1:0] wq_valid_q;
@@ -238,6 +301,31 @@ module ard_txq (
   reg [ARD_LADDR_W-1:0] wq_laddr_q[0:WQ_N-1];
   reg [WQ_W-1:0] wq_pred_idx_q[0:WQ_N-1];
   reg [RQ_N-1:0] wq_rdmask_q[0:WQ_N-1];
+  reg [ARD_WSRC_W-1:0] wq_src_q[0:WQ_N-1];
+  reg [WQ_N-1:0] wq_eline_q;
+  reg [WQ_N-1:0] wq_port_q;
+  reg [WQ_N-1:0] wq_elig_q;
+  reg [WQ_N-1:0] wq_rmw_q;
+  reg [WORDS-1:0] wq_poison_q[0:WQ_N-1];
+
+  // Read-modify-write
+  wire rmw_block;
+  wire rmw_take;
+  wire rq_alloc;
+  reg [WQ_N-1:0] wq_rmw_d;
+  reg [WQ_N-1:0] rmw_done_hot;
+
+  // ECC line state
+  wire rd_ins_eline;
+  wire wr_ins_eline;
+  wire rd_ins_port;
+  wire wr_ins_port;
+  wire [RQ_N-1:0] rq_ecc_ok_d;
+  wire [WQ_N-1:0] wq_ecc_ok_d;
+  reg [RQ_N-1:0] rq_rt;
+  reg [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
+  reg [RQ_N*ARD_ECC_LINE_W-1:0] rq_fill_line;
+  reg [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
 
   // Copy slots
   reg fwd_active_q;
@@ -311,6 +399,17 @@ module ard_txq (
   integer r;
   integer w;
 
+  // Flag the words that a byte mask covers in full
+  function automatic [WORDS-1:0] full_words;
+    input [ARD_MASK_W-1:0] mask;
+    integer word;
+    begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        full_words[word] = &mask[word*8+:8];
+      end
+    end
+  endfunction
+
   // Track this cycle's bank events on one entry's hit flag
   function automatic hit_next;
     input hit_now;
@@ -355,7 +454,7 @@ module ard_txq (
       .clk         (clk),
       .rst_n       (rst_n),
       .free_map    (~rq_valid_q),
-      .take        (rd_do_entry),
+      .take        (rd_do_entry || rmw_block),
       .next_idx_q  (rq_next_idx_q),
       .next_valid_q(rq_next_valid_q)
   );
@@ -371,6 +470,50 @@ module ard_txq (
       .next_idx_q  (wq_next_idx_q),
       .next_valid_q(wq_next_valid_q)
   );
+
+  // Request ECC lines for entries
+  ard_txq_ecc u_ecc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_alloc         (rq_alloc),
+      .rd_alloc_idx     (rq_next_idx_q),
+      .rd_alloc_needs   (csr_ecc_en && (rmw_take || !rd_ins_eline)),
+      .rd_alloc_port    ((rd_ins_port && !rmw_take) ? qos_rd_ins_port : {ARD_PORT_W{1'b0}}),
+      .wr_alloc         (wr_do_entry),
+      .wr_alloc_idx     (wq_next_idx_q),
+      .wr_alloc_needs   (csr_ecc_en && !wr_ins_eline),
+      .wr_issue         (wr_issue_hot),
+      .rq_valid         (rq_valid_q),
+      .rq_dep_valid     (rq_dep_valid_q),
+      .rq_rt            (rq_rt),
+      .rq_laddr         (rq_laddr_flat),
+      .rq_late          (qos_rq_late),
+      .rq_fill          (rq_eline_q),
+      .rq_fill_line     (rq_fill_line),
+      .wq_elig          (wq_elig_q),
+      .wq_laddr         (wq_laddr_flat),
+      .ecc_rsp_valid    (ecc_rsp_valid),
+      .ecc_rsp_wr       (ecc_rsp_wr),
+      .ecc_rsp_idx      (ecc_rsp_idx),
+      .ecc_rsp_ok       (ecc_rsp_ok),
+      .ecc_rsp_ready    (ecc_rsp_ready),
+      .ecc_rsp_line     (ecc_rsp_line),
+      .ecc_line_full    (ecc_line_full),
+      .rq_ecc_ok_d      (rq_ecc_ok_d),
+      .rq_ecc_wait      (txq_rq_ecc_wait),
+      .rq_fill_due      (txq_rq_fill_due),
+      .wq_ecc_ok_d      (wq_ecc_ok_d),
+      .txq_ecc_req_valid(txq_ecc_req_valid),
+      .txq_ecc_req_wr   (txq_ecc_req_wr),
+      .txq_ecc_req_idx  (txq_ecc_req_idx),
+      .txq_ecc_req_laddr(txq_ecc_req_laddr),
+      .txq_ecc_req_rt   (txq_ecc_req_rt),
+      .txq_ecc_req_port (txq_ecc_req_port)
+  );
+
+  // Look up the parent line of a returning RMW fill
+  assign txq_rmw_wbl  = wq_wbl_q[dp_rmw_idx];
+  assign txq_rmw_mask = wq_mask_q[dp_rmw_idx];
 
   // Decode column issues
   always @* begin
@@ -428,15 +571,22 @@ module ard_txq (
 
   // Compare insert lines with every entry. A write issuing this cycle is skipped, because it is no
   // longer a hazard and a pointer to it would dangle once its entry is reused.
+  // ECC lines share bits 32:5 with data lines, so their kind is part of the compare.
+  assign rd_ins_eline = qos_rd_ins_kind == ARD_TAG_ECCFILL;
+  assign wr_ins_eline = qos_wr_ins_src == ARD_WSRC_ECCWB;
+  assign rd_ins_port = qos_rd_ins_kind == ARD_TAG_PORT;
+  assign wr_ins_port = qos_wr_ins_src == ARD_WSRC_PORT;
+
   always @* begin
     rd_young_idx = {WQ_W{1'b0}};
     wr_young_idx = {WQ_W{1'b0}};
     for (w = 0; w < WQ_N; w = w + 1) begin
       rd_young_hot[w] = wq_valid_q[w] && wq_young_q[w] && !wr_issue_hot[w] &&
-          wq_laddr_q[w] == qos_rd_ins_laddr;
-      wq_covers_read[w] = (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
+          wq_laddr_q[w] == qos_rd_ins_laddr && wq_eline_q[w] == rd_ins_eline;
+      wq_covers_read[w] = wq_port_q[w] && !(|wq_poison_q[w]) && (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
           (!csr_bl32 || (&wq_mask_q[w][ARD_MASK_W-1:HALF_MASK_W]));
-      wr_line_hot[w] = wq_valid_q[w] && wq_laddr_q[w] == qos_wr_ins_laddr;
+      wr_line_hot[w] = wq_valid_q[w] && wq_laddr_q[w] == qos_wr_ins_laddr &&
+          wq_eline_q[w] == wr_ins_eline;
       wr_young_hot[w] = wr_line_hot[w] && wq_young_q[w] && !wr_issue_hot[w];
       wr_covers_old[w] = ~|(wq_mask_q[w] & ~qos_wr_ins_mask);
       if (rd_young_hot[w]) begin
@@ -447,7 +597,8 @@ module ard_txq (
       end
     end
     for (r = 0; r < RQ_N; r = r + 1) begin
-      wr_older_reads[r] = rq_valid_q[r] && !rd_issue_hot[r] && rq_laddr_q[r] == qos_wr_ins_laddr;
+      wr_older_reads[r] = rq_valid_q[r] && !rd_issue_hot[r] && rq_laddr_q[r] == qos_wr_ins_laddr &&
+          rq_eline_q[r] == wr_ins_eline;
     end
     rd_young_any = |rd_young_hot;
     wr_young_any = |wr_young_hot;
@@ -455,17 +606,23 @@ module ard_txq (
 
   // Decide forward, merge and hold
   always @* begin
-    rd_fwd_ok = |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
-    wr_merge_ok = |(wr_young_hot & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
+    rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
+    wr_merge_ok = wr_ins_port && !qos_wr_ins_rmw && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
     wr_adopt = |(wr_young_hot & wr_covers_old);
     wr_line_waits = |(wr_line_hot & wq_blocks_q);
-    wr_same_read = qos_rd_ins_valid && qos_rd_ins_laddr == qos_wr_ins_laddr;
+    wr_same_read = qos_rd_ins_valid && !rmw_block && qos_rd_ins_laddr == qos_wr_ins_laddr && rd_ins_eline == wr_ins_eline;
   end
 
+  // A sub-word write takes the read free pointer for its fill, so it holds the read insert for a
+  // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
+  // write's insert decision off those paths. A pointer moved for a write that was held only skips a
+  // free entry.
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw;
+
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
-  assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q);
+  assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q);
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || rq_next_valid_q);
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
@@ -473,6 +630,8 @@ module ard_txq (
   assign rd_do_entry = rd_take && !rd_fwd_ok;
   assign wr_do_merge = wr_take && wr_merge_ok;
   assign wr_do_entry = wr_take && !wr_merge_ok;
+  assign rmw_take = wr_do_entry && qos_wr_ins_rmw;
+  assign rq_alloc = rd_do_entry || rmw_take;
 
   // Keep a slot's lock for at least two cycles, even for an adopting merge without a copy. A pick
   // that sampled the entry in the decision cycle reaches the bank unit's lock check two cycles later.
@@ -486,15 +645,15 @@ module ard_txq (
     rank_pending_d = {ARD_NRANK{1'b0}};
     for (r = 0; r < RQ_N; r = r + 1) begin
       rq_valid_d[r] = (rq_valid_q[r] && !rd_issue_hot[r]) ||
-          (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]);
-      if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
-        rq_dep_valid_d[r] = rd_young_any;
+          (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]);
+      if (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) begin
+        rq_dep_valid_d[r] = rmw_take ? wr_young_any : rd_young_any;
       end else begin
         rq_dep_valid_d[r] = rq_dep_valid_q[r] && !wr_issue_hot[rq_dep_idx_q[r]];
       end
       if (rq_valid_d[r]) begin
-        rank_pending_d[(rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) ?
-                       qos_rd_ins_rank : rq_rank_q[r]] = 1'b1;
+        rank_pending_d[(rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) ?
+                       (rmw_take ? qos_wr_ins_rank : qos_rd_ins_rank) : rq_rank_q[r]] = 1'b1;
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
@@ -508,7 +667,14 @@ module ard_txq (
         rdmask_next = wq_rdmask_q[w] & ~rd_issue_hot;
       end
       wq_rdmask_any_d[w] = |rdmask_next;
-      wq_lock_d[w] = (fwd_active_d && (rd_do_fwd ? rd_young_idx : fwd_idx_q) == w[WQ_W-1:0]) ||
+      rmw_done_hot[w] = dp_rmw_done_valid && dp_rmw_done_idx == w[WQ_W-1:0];
+      if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
+        wq_rmw_d[w] = qos_wr_ins_rmw;
+      end else begin
+        wq_rmw_d[w] = wq_rmw_q[w] && !rmw_done_hot[w];
+      end
+      wq_lock_d[w] = wq_rmw_d[w] ||
+          (fwd_active_d && (rd_do_fwd ? rd_young_idx : fwd_idx_q) == w[WQ_W-1:0]) ||
           (mrg_active_d && (wr_do_merge ? wr_young_idx : mrg_idx_q) == w[WQ_W-1:0]);
       if (wq_valid_d[w]) begin
         rank_pending_d[(wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) ?
@@ -533,13 +699,27 @@ module ard_txq (
         rq_rbl_q[r] <= {ARD_RBL_W{1'b0}};
         rq_laddr_q[r] <= {ARD_LADDR_W{1'b0}};
         rq_dep_idx_q[r] <= {WQ_W{1'b0}};
+        rq_kind_q[r] <= ARD_TAG_PORT;
       end
+      rq_eline_q <= {RQ_N{1'b0}};
     end else begin
       rq_valid_q <= rq_valid_d;
       rq_dep_valid_q <= rq_dep_valid_d;
-      rq_ready_q <= rq_valid_d & ~rq_dep_valid_d;
+      rq_ready_q <= rq_valid_d & ~rq_dep_valid_d & rq_ecc_ok_d;
       for (r = 0; r < RQ_N; r = r + 1) begin
-        if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
+        if (rmw_block && rq_next_idx_q == r[RQ_W-1:0]) begin
+          rq_rank_q[r] <= qos_wr_ins_rank;
+          rq_bank_q[r] <= qos_wr_ins_bank;
+          rq_row_q[r] <= qos_wr_ins_row;
+          rq_col_q[r] <= qos_wr_ins_col;
+          rq_class_q[r] <= qos_wr_ins_class;
+          rq_rbl_q[r] <= {{(ARD_RBL_W - WQ_W) {1'b0}}, wq_next_idx_q};
+          rq_laddr_q[r] <= qos_wr_ins_laddr;
+          rq_dep_idx_q[r] <= wr_young_idx;
+          rq_hit_q[r] <= wr_ins_hit;
+          rq_kind_q[r] <= ARD_TAG_INTERNAL;
+          rq_eline_q[r] <= 1'b0;
+        end else if (rd_do_entry && rq_next_idx_q == r[RQ_W-1:0]) begin
           rq_rank_q[r] <= qos_rd_ins_rank;
           rq_bank_q[r] <= qos_rd_ins_bank;
           rq_row_q[r] <= qos_rd_ins_row;
@@ -549,6 +729,8 @@ module ard_txq (
           rq_laddr_q[r] <= qos_rd_ins_laddr;
           rq_dep_idx_q[r] <= rd_young_idx;
           rq_hit_q[r] <= rd_ins_hit;
+          rq_kind_q[r] <= qos_rd_ins_kind;
+          rq_eline_q[r] <= rd_ins_eline;
         end else begin
           rq_hit_q[r] <= hit_next(
               rq_hit_q[r],
@@ -578,7 +760,12 @@ module ard_txq (
       wq_pred_valid_q <= {WQ_N{1'b0}};
       wq_blocks_q <= {WQ_N{1'b0}};
       wq_lock_q <= {WQ_N{1'b0}};
+      wq_elig_q <= {WQ_N{1'b0}};
+      wq_eline_q <= {WQ_N{1'b0}};
+      wq_port_q <= {WQ_N{1'b0}};
+      wq_rmw_q <= {WQ_N{1'b0}};
       for (w = 0; w < WQ_N; w = w + 1) begin
+        wq_poison_q[w] <= {WORDS{1'b0}};
         wq_bank_q[w] <= {ARD_BANK_W{1'b0}};
         wq_row_q[w] <= {ARD_ROW_W{1'b0}};
         wq_col_q[w] <= {ARD_COL_W{1'b0}};
@@ -588,12 +775,15 @@ module ard_txq (
         wq_laddr_q[w] <= {ARD_LADDR_W{1'b0}};
         wq_pred_idx_q[w] <= {WQ_W{1'b0}};
         wq_rdmask_q[w] <= {RQ_N{1'b0}};
+        wq_src_q[w] <= ARD_WSRC_PORT;
       end
     end else begin
       wq_valid_q <= wq_valid_d;
       wq_pred_valid_q <= wq_pred_valid_d;
       wq_lock_q <= wq_lock_d;
-      wq_ready_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d;
+      wq_rmw_q <= wq_rmw_d;
+      wq_elig_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d;
+      wq_ready_q <= wq_valid_d & ~wq_pred_valid_d & ~wq_rdmask_any_d & ~wq_lock_d & wq_ecc_ok_d;
       for (w = 0; w < WQ_N; w = w + 1) begin
         if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
           wq_rank_q[w] <= qos_wr_ins_rank;
@@ -609,6 +799,10 @@ module ard_txq (
           wq_young_q[w] <= 1'b1;
           wq_blocks_q[w] <= 1'b0;
           wq_hit_q[w] <= wr_ins_hit;
+          wq_src_q[w] <= qos_wr_ins_src;
+          wq_eline_q[w] <= wr_ins_eline;
+          wq_port_q[w] <= wr_ins_port;
+          wq_poison_q[w] <= {WORDS{1'b0}};
         end else begin
           wq_rdmask_q[w] <= wq_rdmask_q[w] & ~rd_issue_hot;
           wq_hit_q[w] <= hit_next(
@@ -629,10 +823,10 @@ module ard_txq (
             wq_young_q[w] <= 1'b0;
           end
 
-          // Mark a write that a new read waits for
+          // Mark a write that a new read or RMW fill waits for
           if (wr_issue_hot[w]) begin
             wq_blocks_q[w] <= 1'b0;
-          end else if (rd_do_entry && rd_young_hot[w]) begin
+          end else if ((rd_do_entry && rd_young_hot[w]) || (rmw_take && wr_young_hot[w])) begin
             wq_blocks_q[w] <= 1'b1;
           end
 
@@ -644,6 +838,13 @@ module ard_txq (
             end else begin
               wq_mask_q[w] <= wq_mask_q[w] | qos_wr_ins_mask;
             end
+            wq_poison_q[w] <= wq_poison_q[w] & ~full_words(qos_wr_ins_mask);
+          end
+
+          // Complete the line after its RMW merge, poisoning words whose fill failed
+          if (rmw_done_hot[w]) begin
+            wq_mask_q[w] <= csr_bl32 ? {ARD_MASK_W{1'b1}} : {{HALF_MASK_W{1'b0}}, {HALF_MASK_W{1'b1}}};
+            wq_poison_q[w] <= dp_rmw_done_poison & ~full_words(wq_mask_q[w]);
           end
         end
       end
@@ -691,6 +892,7 @@ module ard_txq (
       txq_rd_alloc_valid <= 1'b0;
       txq_rd_alloc_idx <= {RQ_W{1'b0}};
       txq_rd_alloc_port <= {ARD_PORT_W{1'b0}};
+      txq_rd_alloc_int <= 1'b0;
       txq_wr_alloc_valid <= 1'b0;
       txq_wr_alloc_idx <= {WQ_W{1'b0}};
       txq_wr_alloc_port <= {ARD_PORT_W{1'b0}};
@@ -711,16 +913,17 @@ module ard_txq (
       txq_rank_pending <= {ARD_NRANK{1'b0}};
       txq_rd_dep_wr <= 1'b0;
     end else begin
-      txq_rd_alloc_valid <= rd_do_entry;
+      txq_rd_alloc_valid <= rq_alloc;
       txq_rd_alloc_idx <= rq_next_idx_q;
-      txq_rd_alloc_port <= qos_rd_ins_port;
+      txq_rd_alloc_port <= rmw_take ? {ARD_PORT_W{1'b0}} : qos_rd_ins_port;
+      txq_rd_alloc_int <= rmw_take || !rd_ins_port;
       txq_wr_alloc_valid <= wr_do_entry;
       txq_wr_alloc_idx <= wq_next_idx_q;
       txq_wr_alloc_port <= qos_wr_ins_port;
       txq_rd_rel_cnt <= {1'b0, |rd_issue_hot} + {1'b0, fwd_release};
       txq_wr_rel_cnt <= {1'b0, |wr_issue_hot} + {1'b0, wr_do_merge};
       txq_wr_vis <= {ARD_NPORT{1'b0}};
-      if (wr_take) begin
+      if (wr_take && wr_ins_port) begin
         txq_wr_vis[qos_wr_ins_port] <= 1'b1;
       end
       txq_fwd_valid <= rd_do_fwd;
@@ -775,6 +978,10 @@ module ard_txq (
       txq_rq_col[r*ARD_COL_W+:ARD_COL_W] = rq_col_q[r];
       txq_rq_class[r*ARD_CLASS_W+:ARD_CLASS_W] = rq_class_q[r];
       txq_rq_rbl[r*ARD_RBL_W+:ARD_RBL_W] = rq_rbl_q[r];
+      txq_rq_kind[r*ARD_TAG_KIND_W+:ARD_TAG_KIND_W] = rq_kind_q[r];
+      rq_rt[r] = rq_class_q[r] == ARD_CLASS_RT;
+      rq_laddr_flat[r*ARD_LADDR_W+:ARD_LADDR_W] = rq_laddr_q[r];
+      rq_fill_line[r*ARD_ECC_LINE_W+:ARD_ECC_LINE_W] = rq_rbl_q[r][ARD_ECC_LINE_W-1:0];
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
       txq_wq_bank[w*ARD_BANK_W+:ARD_BANK_W] = wq_bank_q[w];
@@ -783,6 +990,9 @@ module ard_txq (
       txq_wq_class[w*ARD_CLASS_W+:ARD_CLASS_W] = wq_class_q[w];
       txq_wq_wbl[w*ARD_WBL_W+:ARD_WBL_W] = wq_wbl_q[w];
       txq_wq_mask[w*ARD_MASK_W+:ARD_MASK_W] = wq_mask_q[w];
+      txq_wq_src[w*ARD_WSRC_W+:ARD_WSRC_W] = wq_src_q[w];
+      txq_wq_poison[w*WORDS+:WORDS] = wq_poison_q[w];
+      wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] = wq_laddr_q[w];
     end
   end
 

@@ -112,11 +112,18 @@ describes the reports.
 | Cell area, macros included | 46,490 um2 |
 | Register-file macros | 16 (4,403 um2) |
 | Run time | 6.3 minutes on two threads |
+| Real-time 64 B read with seven ports saturating | the bound in `doc/design.rst` | not measured | none yet |
+| Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 43.3% | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 41.9% | `top_ecc_util_rand` |
+| Real-time 64 B read to its last beat, seven ports saturating, ECC on (deadline 400, two outstanding) | 910 cycles, the ECC-on bound in `doc/design.rst` | 537 cycles | `top_ecc_rt_reserve` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| `top_freq_switch` fails | The frequency switch sequence is not built, so `phy_freq_req` stays low and the timing set never changes |
+| `top_ecc_rand`, `top_ecc_rand_words`, `top_ecc_evict_write` and `top_ecc_reserve_rmw` fail | With ECC on, random traffic and writes to more ECC lines than the cache holds stop with reads unanswered, and byte writes to a line whose ECC line is not cached are written poisoned. Each is listed with its reason in `dv/tests/cases/known_issues.txt` |
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
 | Real-time read bound | With deadline 0 and seven saturating ports the scheduler stops issuing column commands while ACT and PRE alternate, and a due real-time read never gets its row (`top_rt_d0_ab_575`, `top_rt_d0_4rd_pb_575`, `top_rt_d0_2rd_2r_ab_400`). The runs at deadline 128 meet the bound. The formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
