@@ -34,7 +34,7 @@ SYN_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 SYN_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 SYN_MACRO := fakeregfile_128x64
 SYN_SDC := syn/ard_ddrc.sdc syn/ard_ddrc_unplaced.sdc
-SYN_UNITS := u_rst_sync u_csr u_seq u_axi u_map u_qos u_txq u_sch u_bnk u_ref u_phy u_dp
+SYN_UNITS := u_rst_sync u_csr u_seq u_axi u_map u_qos u_txq u_sch u_bnk u_ref u_phy u_dp u_ecc
 SYN_THREADS ?= 4
 
 .PHONY: all lint lint-verilator lint-slang test elab synth mutants clean help
