@@ -264,6 +264,29 @@ From the acknowledge on, it checks every rule with the new set.
    * - ``top_pwr_latency``
      - Idle page-hit read latency with power-down off (at most 12 cycles beyond RDLAT) and on (at most
        12 cycles plus the wake-up cost)
+   * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``
+     - Random traffic on all eight ports, one rank and two ranks with per-bank refresh. The counters are
+       cleared under FREEZE, run over two windows that open and close in mid-traffic and are read frozen.
+       CNT_TOTAL must equal the window cycles given by the CNT_CTRL access phases, the seven categories must
+       sum to it, CNT_RD_DATA and CNT_WR_DATA must equal the busy cycles of the RD and WR or MWR commands
+       seen at the PHY in the window and the data beats RDLAT or WDLAT later, and the event counters must
+       equal the commands seen. A frozen set must read the same 200 cycles later, CNT_TOTAL_LO must grow by
+       the cycles between two running reads, and CLEAR must zero every counter but keep CNT_RT_BOUND
+   * - ``top_cnt_idle_*``
+     - One directed pattern per idle cause on the continuous map, each checked as above and printed, and
+       the cause must be the largest of the five: reads of one open row with REFI at 400 cycles (refresh),
+       reads held across a quiesce (refresh while not running), reads of one row and single writes to the
+       same row with SCHED.WR_HI at 1 (turnaround), reads that each open another row of one bank (bank
+       conflict), 32 B reads of one open row paced by CCDL (command bus) and no traffic (no request)
+   * - ``top_cnt_waste_64``, ``top_cnt_waste_32``
+     - Narrow, unaligned, wrapping and masked random traffic at 64 B and 32 B bursts. The masked write bytes
+       must equal the mask bits of the write beats seen at the PHY, and the read bytes that reach no port
+       must equal the testbench's count from the AR of each burst, and the other size's counters stay zero.
+       The count takes the first beat of an unaligned burst from its start address, as AXI does
+   * - ``top_cnt_rt``
+     - Ports 0, 3 and 6 are real-time with bounds of 60, 240 and 420 cycles and read 64 B lines under random
+       traffic on the other ports. CNT_RT_LAT and CNT_RT_LATE of every port must equal the testbench's worst
+       AR-to-RLAST latency and its count of bursts past the bound, and read zero on the other ports
 
 .. list-table:: Unit tests
    :header-rows: 1

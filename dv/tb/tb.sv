@@ -932,6 +932,7 @@ module tb;
   `include "ard_tb_tests_qos.svh"
   `include "ard_tb_tests_modes.svh"
   `include "ard_tb_tests_pwr.svh"
+  `include "ard_tb_tests_cnt.svh"
 
   // Select and run the test
   initial begin
@@ -978,6 +979,13 @@ module tb;
         cfg_page = ARD_PAGE_OPEN;
         test_pwr_latency();
       end
+      "cnt_rand": begin
+        cfg_page = ARD_PAGE_OPEN;
+        test_cnt_rand();
+      end
+      "cnt_idle": test_cnt_idle();
+      "cnt_waste": test_cnt_waste();
+      "cnt_rt": test_cnt_rt();
       "partial_then_read": test_partial_then_read();
       "phy_drop": test_phy_fault(1);
       "phy_stray": test_phy_fault(0);
