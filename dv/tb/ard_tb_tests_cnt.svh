@@ -30,20 +30,27 @@
 
   string cnt_idle_name[5] = '{"refresh", "turnaround", "bank conflict", "command bus", "no request"};
 
-  // Command and data monitor of the PHY interface
+  // Command and data monitor of the PHY interface, on only in these tests
+  bit cnt_mon_on;
   int cnt_rd_busy[longint];
   int cnt_wr_busy[longint];
   int cnt_ev_reads[longint];
   int cnt_ev_writes[longint];
   int cnt_ev_acts[longint];
   int cnt_ev_refs[longint];
+  int cnt_ref_busy[longint];
+  int cnt_turn_open[longint];
+  longint cnt_last_col_t = -1000;
+  int cnt_last_col_span;
+  longint cnt_quiesced_cycles;
+  bit cnt_quiesce_seen;
   int cnt_rd_beats[longint];
   int cnt_wr_beats[longint];
   longint cnt_mask_bytes;
   longint cnt_busy_overlaps;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && cnt_mon_on) begin
       for (int s = 0; s < 2; s++) begin
         if (phy_cmd_valid[s]) begin
           automatic logic [3:0] code = phy_cmd_code[s*4+:4];
@@ -63,9 +70,31 @@
             end
           end
           if (code == ARD_CMD_ACT) cnt_ev_acts[cycle]++;
-          if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) cnt_ev_refs[cycle]++;
+          if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) begin
+            automatic int span = tset[0][code == ARD_CMD_REFAB ? ARD_T_RFCAB : ARD_T_RFCPB];
+            cnt_ev_refs[cycle]++;
+            for (int k = 0; k < span; k++) cnt_ref_busy[cycle+k] = 1;
+          end
         end
       end
+
+      // Mark the cycles that may count as turnaround, one cycle past each window to allow either start
+      for (int s = 0; s < 2; s++) begin
+        if (phy_cmd_valid[s]) begin
+          automatic logic [3:0] code = phy_cmd_code[s*4+:4];
+          automatic int beats = phy_cmd_bl32[s] ? 4 : 2;
+          if (code == ARD_CMD_RD) begin
+            cnt_last_col_t = cycle;
+            cnt_last_col_span = tset[0][ARD_T_RTW];
+          end
+          if (code == ARD_CMD_WR || code == ARD_CMD_MWR) begin
+            cnt_last_col_t = cycle;
+            cnt_last_col_span = tset[0][ARD_T_WDLAT] + beats + tset[0][ARD_T_WTRL];
+          end
+        end
+      end
+      if (cycle - cnt_last_col_t <= cnt_last_col_span) cnt_turn_open[cycle] = 1;
+
       if (phy_rd_valid) cnt_rd_beats[cycle] = 1;
       if (phy_wr_valid) begin
         cnt_wr_beats[cycle] = 1;
@@ -117,7 +146,7 @@
   int cnt_bound[NPORT];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && cnt_mon_on) begin
       for (int p = 0; p < NPORT; p++) begin
         if (s_arvalid[p] && s_arready[p]) begin
           automatic longint w;
@@ -264,12 +293,15 @@
     longint writes = cnt_sum_in(cnt_ev_writes, 0);
     longint acts = cnt_sum_in(cnt_ev_acts, 0);
     longint refs = cnt_sum_in(cnt_ev_refs, 0);
+    longint turn_open = cnt_sum_in(cnt_turn_open, 0);
+    longint ref_open = cnt_sum_in(cnt_ref_busy, 0);
     foreach (cnt_win_lo[w]) cycles += cnt_win_hi[w] - cnt_win_lo[w] + 1;
     sum = v.rd_data + v.wr_data;
     for (int k = 0; k < 5; k++) sum += v.idle[k];
     cnt_print(v);
     $display("monitor: %0d windows, %0d cycles, %0d RD, %0d WR, %0d ACT, %0d REF, busy rd %0d wr %0d, beats rd %0d wr %0d",
              cnt_win_lo.size(), cycles, reads, writes, acts, refs, rd_busy, wr_busy, rd_beats, wr_beats);
+    $display("monitor: %0d cycles inside turnaround windows, %0d inside refresh windows", turn_open, ref_open);
     check(v.total == cycles, $sformatf("CNT_TOTAL %0d, window cycles %0d", v.total, cycles));
     check(sum == v.total, $sformatf("seven categories sum to %0d, CNT_TOTAL %0d", sum, v.total));
     check(cnt_busy_overlaps == 0, $sformatf("%0d data-bus cycles claimed by two commands", cnt_busy_overlaps));
@@ -283,6 +315,11 @@
     check(v.writes == writes, $sformatf("CNT_WRITES %0d, monitor %0d", v.writes, writes));
     check(v.acts == acts, $sformatf("CNT_ACTS %0d, monitor %0d", v.acts, acts));
     check(v.refs == refs, $sformatf("CNT_REFS %0d, monitor %0d", v.refs, refs));
+    check(v.idle[1] <= turn_open, $sformatf("idle turnaround %0d, only %0d cycles inside turnaround windows",
+                                            v.idle[1], turn_open));
+    if (!cnt_quiesce_seen)
+      check(v.idle[0] <= ref_open, $sformatf("idle refresh %0d, only %0d cycles inside refresh windows",
+                                             v.idle[0], ref_open));
     check(v.ecc_ce == 0 && v.ecc_ue == 0, $sformatf("ECC counters %0d and %0d with ECC off", v.ecc_ce,
                                                     v.ecc_ue));
   endtask
@@ -306,6 +343,7 @@
     logic [31:0] hi;
     longint lo_at;
     logic [31:0] bound;
+    cnt_mon_on = 1;
     cfg_two_ranks = $test$plusargs("two_ranks");
     cfg_ref_pb = $test$plusargs("per_bank");
     bring_up();
@@ -372,6 +410,7 @@
 
   // Hold a quiesce in the middle of a run, with reads waiting at the ports
   task automatic cnt_quiesce(input int run);
+    longint seen_at;
     logic [31:0] status;
     int polls = 0;
     repeat (run / 4) @(posedge clk);
@@ -383,8 +422,11 @@
     check(status[ARD_STATUS_QUIESCED] && !status[ARD_STATUS_RUNNING], $sformatf(
           "STATUS 0x%08h during the quiesce", status));
     $display("cycle %0d: quiesced", cycle);
+    cnt_quiesce_seen = 1;
+    seen_at = cycle;
     repeat (run / 2) @(posedge clk);
     apb_write(ARD_REG_CTRL, 32'd0);
+    cnt_quiesced_cycles = cycle - seen_at - 2;
     repeat (run / 4) @(posedge clk);
   endtask
 
@@ -395,6 +437,7 @@
     int run = 8000;
     cnt_set_t v;
     longint row = 64'h8000;
+    cnt_mon_on = 1;
     if (!$value$plusargs("cnt_idle=%s", kind)) kind = "noreq";
     if (!$value$plusargs("cnt_cycles=%d", run)) run = 8000;
     cfg_page = ARD_PAGE_OPEN;
@@ -460,6 +503,24 @@
             cnt_idle_name[k], v.idle[k]));
     $display("FIGURE %s idle_%s_share %0.1f %% of %0d cycles", test_name, kind,
              100.0 * v.idle[target] / v.total, v.total);
+
+    // Require a real share, not only the lead over causes that stay near zero
+    check(4 * v.idle[target] >= v.total, $sformatf("idle %s is %0d of %0d cycles, below a quarter",
+                                                   cnt_idle_name[target], v.idle[target], v.total));
+    case (kind)
+      "ref": begin
+        longint windows = cnt_sum_in(cnt_ref_busy, 0);
+        $display("monitor: %0d cycles inside refresh windows", windows);
+        check(v.idle[0] + 64 >= windows, $sformatf(
+              "idle refresh %0d, %0d cycles inside refresh windows with reads queued", v.idle[0], windows));
+      end
+      "quiesce":
+      check(v.idle[0] >= cnt_quiesced_cycles, $sformatf(
+            "idle refresh %0d, %0d cycles seen quiesced", v.idle[0], cnt_quiesced_cycles));
+      "noreq": check(v.idle[4] == v.total, $sformatf("idle no request %0d of %0d cycles without traffic",
+                                                     v.idle[4], v.total));
+      default: ;
+    endcase
     wait fork;
     wait_idle(50000, "directed pattern");
   endtask
@@ -468,6 +529,7 @@
   task automatic test_cnt_waste();
     cnt_set_t v;
     int size_index;
+    cnt_mon_on = 1;
     cfg_bl32 = !$test$plusargs("bl16");
     size_index = cfg_bl32 ? 1 : 0;
     bring_up();
@@ -499,6 +561,7 @@
     bit rt[NPORT];
     int late = 0;
     int in_time = 0;
+    cnt_mon_on = 1;
     bring_up();
     for (int p = 0; p < NPORT; p++) begin
       rt[p] = (p == 0 || p == 3 || p == 6);
