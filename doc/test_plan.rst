@@ -270,11 +270,12 @@ From the acknowledge on, it checks every rule with the new set.
        CNT_TOTAL must equal the window cycles given by the CNT_CTRL access phases, the seven categories must
        sum to it, CNT_RD_DATA and CNT_WR_DATA must equal the busy cycles of the RD and WR or MWR commands
        seen at the PHY in the window and the data beats RDLAT or WDLAT later, and the event counters must
-       equal the commands seen. A frozen set must read the same 200 cycles later, CNT_TOTAL_LO must grow by
+       equal the commands seen. The refresh and turnaround causes must fit inside the refresh and turnaround
+       windows of the commands seen. A frozen set must read the same 200 cycles later, CNT_TOTAL_LO must grow by
        the cycles between two running reads, and CLEAR must zero every counter but keep CNT_RT_BOUND
    * - ``top_cnt_idle_*``
      - One directed pattern per idle cause on the continuous map, each checked as above and printed, and
-       the cause must be the largest of the five: reads of one open row with REFI at 400 cycles (refresh),
+       the cause must be the largest of the five and hold at least a quarter of the cycles: reads of one open row with REFI at 400 cycles (refresh),
        reads held across a quiesce (refresh while not running), reads of one row and single writes to the
        same row with SCHED.WR_HI at 1 (turnaround), reads that each open another row of one bank (bank
        conflict), 32 B reads of one open row paced by CCDL (command bus) and no traffic (no request)
