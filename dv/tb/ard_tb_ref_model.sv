@@ -157,10 +157,10 @@ package ard_tb_ref_model;
       int state = ecc_get(base + half * 8);
       longint k = ecc_key(h, base + half * 8);
       int state_ar = r_ecc.exists(k) ? r_ecc[k] : ECC_CLEAN;
+      bit in_lanes = (hi_lane >= half * 8) && (lo_lane <= half * 8 + 7);
 
       // A write between the AR handshake and now may or may not be seen by the read
       if (state_ar != state) state = ECC_EITHER;
-      bit in_lanes = (hi_lane >= half * 8) && (lo_lane <= half * 8 + 7);
       if (state == ECC_BAD && in_lanes) return 2;
       if (state == ECC_BAD || state == ECC_EITHER) resp = RESP_EITHER;
     end
