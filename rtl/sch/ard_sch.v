@@ -206,6 +206,35 @@ module ard_sch (
   // Split the rank and bank of every entry into bit planes
   wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
+  // Hold column commands to the banks of a refresh at its postponement limit. Each column command
+  // restarts the bank's precharge timers, so a stream of row hits would otherwise keep the refresh
+  // waiting past the next interval.
+  reg [NRB-1:0] ref_hold;
+  reg [NRB-1:0] ref_hold_q;
+  reg [ARD_BANK_W-1:0] ref_hold_bank;
+  integer hr;
+  integer hb;
+  always @* begin
+    ref_hold = {NRB{1'b0}};
+    for (hr = 0; hr < ARD_NRANK; hr = hr + 1) begin
+      ref_hold_bank = ref_bank[hr*ARD_BANK_W+:ARD_BANK_W];
+      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
+        if (ref_req[hr] && ref_urgent[hr] && (!ref_pb || (hb[ARD_BANK_W-1:0] == ref_hold_bank) ||
+            ((csr_bank_org != ARD_ORG_8B) && (hb[ARD_BANK_W-1:0] == (ref_hold_bank ^ 4'd8))))) begin
+          ref_hold[hr*ARD_NBANK+hb] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_hold_q <= {NRB{1'b0}};
+    end else begin
+      ref_hold_q <= ref_hold;
+    end
+  end
+
   // Find the writes that a due read waits for, and the older same-line writes that those wait
   // for, one step of the chain per cycle. Only these inherit its priority, because a write that
   // blocks some other read would otherwise hold the due read's bank open, and a blocker that
@@ -436,8 +465,8 @@ module ard_sch (
       .qos_rq_aged(qos_rq_aged),
       .qos_wq_age(qos_wq_age),
       .qos_wq_aged(qos_wq_aged),
-      .bnk_rd_soon(bnk_rd_soon),
-      .bnk_wr_soon(bnk_wr_soon),
+      .bnk_rd_soon(bnk_rd_soon & ~ref_hold_q),
+      .bnk_wr_soon(bnk_wr_soon & ~ref_hold_q),
       .bnk_col_issue_valid(bnk_col_issue_valid),
       .bnk_col_issue_wr(bnk_col_issue_wr),
       .bnk_col_issue_idx(bnk_col_issue_idx),
