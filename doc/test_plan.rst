@@ -327,8 +327,73 @@ checker next to it, which the unit testbench also runs.
        read due at a time
      - 2 read and 2 write entries, no refresh
      - bounded, depth 28
+   * - ard_sch with ard_bnk, real-time bound
+     - Every due real-time read issues its RD within the bound below; no refresh that is not urgent is
+       chosen while a read in a bank it covers has been due for 3 cycles
+     - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time,
+       all-bank or per-bank refresh within a postponement limit of 0 to 2
+     - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule (job ``rt_ref``) fails, see the
+       README's known issues
 
-The timer proof uses one fixed timing set, because the proof with symbolic timing values did not finish.
+The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
+proof with symbolic timing values did not finish.
+
+The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
+read becomes due to the cycle its RD issues, with the terms that fall in that span. With the harness's set
+(RCD 2, RPPB 2, RAS 4, FAW 9, CCDL 4, WTRL 3, WR 3, RFCAB 8, RFCPB 5, WDLAT 2) and B = 4 for BL32:
+
+.. list-table:: Bound in the harness (cycles)
+   :header-rows: 1
+
+   * - Term
+     - Formula
+     - BL32
+     - BL16
+   * - Pick pipeline and slot
+     - 4
+     - 4
+     - 4
+   * - Column commands in the pipeline
+     - 2 x max(B, CCDL)
+     - 8
+     - 8
+   * - One refresh
+     - RFCAB (RFCPB per bank)
+     - 8 (5)
+     - 8 (5)
+   * - One precharge-activate
+     - (WDLAT + B + WR) + RPPB + FAW + RCD
+     - 22
+     - 20
+   * - One write-to-read turnaround
+     - WDLAT + B + WTRL
+     - 9
+     - 7
+   * - **Total, one due read**
+     -
+     - **51 (48)**
+     - **47 (44)**
+   * - Each other read that is due before it issues
+     - RAS + RPPB
+     - 6
+     - 6
+
+Every other read that is already due, or falls due during the wait, adds its term, whichever its bank,
+because the harness does not tell older from younger due reads. The harness has no rank switch and no
+blocking write, so those terms are zero. Refresh credits come from a free tick at least 64 cycles apart,
+longer than any bound checked, in the way that a real refresh interval is far longer than the bound, and the
+credit starts anywhere within the limit. A read can first be due in step 4, so a trace can break the bound
+no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, BL32). The depth that
+finishes in about 12 minutes on a loaded machine is shorter than that, so ``rt_bmc`` checks the harness and
+the refresh credit model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
+due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
+16 cycles was still undecided at step 20 after 9 minutes.
+
+The same two properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
+and the ``unit_schbnk`` testbench. There the bound is computed from the programmed timing set, adds the
+rank-switch term with two ranks and the blocking-write term when a write that blocks a read is queued during
+the wait, and stops counting while the read waits for a write that the queue does not yet offer (its data
+has not arrived or the queue locks it).
 
 Mutants
 -------

@@ -2,7 +2,8 @@
 # Formal proof runner
 #
 # Usage: run_formal.sh BUILD_DIR PARALLEL JOB...
-# Each JOB is unit/file.sby:task. Every job must end in PASS.
+# Each JOB is unit/file.sby:task. Every job must end in PASS, except that a job named in
+# FORMAL_KNOWN (space-separated) may end in FAIL, which is reported as a known failure.
 
 set -u
 
@@ -35,8 +36,20 @@ printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_one "$@"' _ {} "$bui
   tee "$build/summary.txt"
 end=$(date +%s)
 
+# Excuse a listed job only when its proof ran and failed; an error or time-out still counts
+known=0
+for job in ${FORMAL_KNOWN:-}; do
+  name=$(basename "${job%%:*}" .sby)_${job##*:}
+  if awk -v n="$name" '$1 == n && $2 == "FAIL"' "$build/summary.txt" | grep -q .; then
+    echo "formal: $name FAIL, listed as a known issue"
+    known=$((known + 1))
+  elif awk -v n="$name" '$1 == n && $2 == "PASS"' "$build/summary.txt" | grep -q .; then
+    echo "formal: $name is listed as a known issue but now passes"
+  fi
+done
+
 total=$(wc -l <"$build/summary.txt")
 passed=$(awk '$2 == "PASS"' "$build/summary.txt" | wc -l)
 echo "formal: wall time $((end - start))s"
-echo "$passed passed, $((total - passed)) failed"
-[ "$total" -eq "$#" ] && [ "$passed" -eq "$total" ]
+echo "$passed passed, $((total - passed - known)) failed, $known known failures"
+[ "$total" -eq "$#" ] && [ "$((passed + known))" -eq "$total" ]

@@ -11,3 +11,5 @@ ard_sch_sva.sv
 ard_seq_sva.sv
 ard_txq_sva.sv
 ard_ddrc_cover.sv
+ard_sch_due_sva.sv
+ard_sch_due_bind.sv

@@ -17,6 +17,7 @@ prep -top fv_bnk
 
 [files]
 ../../../rtl/include/ard_defs.vh
+../fv_timing.vh
 ../../../rtl/bnk/ard_bnk_cnt.v
 ../../../rtl/bnk/ard_bnk.v
 ard_bnk_fv_sva.sv

@@ -62,39 +62,8 @@ module fv_bnk (
   always @(*) assume (fv_org_q != 2'd3);
 
   // One small timing set in which every rule can bind
-  localparam [30*ARD_TIM_W-1:0] FIXED_SET = {
-    16'd2,
-    16'd5,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd4,
-    16'd9,
-    16'd4,
-    16'd5,
-    16'd8,
-    16'd2,
-    16'd2,
-    16'd6,
-    16'd2,
-    16'd3,
-    16'd5,
-    16'd2,
-    16'd3,
-    16'd2,
-    16'd4,
-    16'd9,
-    16'd1,
-    16'd2,
-    16'd7,
-    16'd4,
-    16'd3,
-    16'd2,
-    16'd2
-  };
-  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FIXED_SET};
+  `include "fv_timing.vh"
+  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FV_TIMING_SET};
 
   // Candidates only for rank 0, banks 0 to 3, and none before the timer loads settle
   wire sch_col_valid = fv_col_valid && fv_live;

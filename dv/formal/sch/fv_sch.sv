@@ -1,7 +1,12 @@
 // Deadline progress proof harness: scheduler and bank unit, one rank, four banks
 
 module fv_sch #(
-    parameter int LIMIT = 16
+    parameter int LIMIT = 16,
+    parameter int QN = 2,
+    parameter int DUE_N = 1,
+    parameter int REF_ON = 0,
+    parameter int TICK_MIN = 64,
+    parameter int REF_RULE = 1
 ) (
     clk,
     fv_policy,
@@ -19,12 +24,19 @@ module fv_sch #(
     fv_wr_ins_bank,
     fv_wr_ins_row,
     fv_wr_ins_full,
-    fv_due_set
+    fv_rd_ins_class,
+    fv_wr_ins_ll,
+    fv_rd_aged_set,
+    fv_wr_aged_set,
+    fv_due_set,
+    fv_ref_pb,
+    fv_ref_limit,
+    fv_ref_credit,
+    fv_ref_tick,
+    fv_ref_early
 );
 
   `include "ard_defs.vh"
-
-  localparam QN = 2;
 
   input clk;
   input [1:0] fv_policy;
@@ -42,7 +54,16 @@ module fv_sch #(
   input [1:0] fv_wr_ins_bank;
   input fv_wr_ins_row;
   input fv_wr_ins_full;
+  input [1:0] fv_rd_ins_class;
+  input fv_wr_ins_ll;
+  input [QN-1:0] fv_rd_aged_set;
+  input [QN-1:0] fv_wr_aged_set;
   input [QN-1:0] fv_due_set;
+  input fv_ref_pb;
+  input [1:0] fv_ref_limit;
+  input [3:0] fv_ref_credit;
+  input fv_ref_tick;
+  input fv_ref_early;
 
   // Hold reset for the first cycle only
   reg fv_init_q = 1'b1;
@@ -61,7 +82,11 @@ module fv_sch #(
   reg [2:0] wr_lo_q;
   reg [1:0] org_q;
   reg bl32_q;
+  reg ref_pb_q;
+  reg [1:0] ref_limit_q;
   always @(posedge clk) begin
+    ref_pb_q <= ref_pb_q;
+    ref_limit_q <= ref_limit_q;
     policy_q <= policy_q;
     timer_q <= timer_q;
     wr_hi_q <= wr_hi_q;
@@ -71,45 +96,14 @@ module fv_sch #(
   end
   always @(*) begin
     assume (policy_q != 2'd3);
-    assume ((fv_due_set & (fv_due_set - 1'b1)) == {QN{1'b0}});
+    assume (ref_limit_q <= 2'd2);
     assume (org_q != 2'd3);
     assume (wr_lo_q < wr_hi_q);
   end
 
   // One small timing set in which every rule can bind
-  localparam [30*ARD_TIM_W-1:0] FIXED_SET = {
-    16'd2,
-    16'd5,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd2,
-    16'd4,
-    16'd9,
-    16'd4,
-    16'd5,
-    16'd8,
-    16'd2,
-    16'd2,
-    16'd6,
-    16'd2,
-    16'd3,
-    16'd5,
-    16'd2,
-    16'd3,
-    16'd2,
-    16'd4,
-    16'd9,
-    16'd1,
-    16'd2,
-    16'd7,
-    16'd4,
-    16'd3,
-    16'd2,
-    16'd2
-  };
-  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FIXED_SET};
+  `include "fv_timing.vh"
+  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FV_TIMING_SET};
 
   // Bank and scheduler outputs
   wire [1:0] bnk_slot_valid;
@@ -168,6 +162,8 @@ module fv_sch #(
   // Queue model: four reads and four writes, each ready, with hit flags kept from bank events
   reg [QN-1:0] rq_valid_q;
   reg [QN-1:0] rq_due_q;
+  reg [QN-1:0] rq_aged_q;
+  reg [1:0] rq_class_q[0:QN-1];
   reg [QN-1:0] rq_hit_q;
   reg [1:0] rq_bank_q[0:QN-1];
   reg [QN-1:0] rq_row_q;
@@ -177,6 +173,8 @@ module fv_sch #(
   reg [1:0] wq_bank_q[0:QN-1];
   reg [QN-1:0] wq_row_q;
   reg [QN-1:0] wq_full_q;
+  reg [QN-1:0] wq_ll_q;
+  reg [QN-1:0] wq_aged_q;
   reg [7:0] wq_age_q[0:QN-1];
 
   function hit_next;
@@ -214,13 +212,28 @@ module fv_sch #(
   wire rd_ins_ok = fv_live && fv_rd_ins && fv_rd_ins_idx < QN && !rq_valid_q[fv_rd_ins_idx];
   wire wr_ins_ok = fv_live && fv_wr_ins && fv_wr_ins_idx < QN && !wq_valid_q[fv_wr_ins_idx];
   integer e;
+
+  // Let only real-time reads fall due, at most DUE_N at a time
+  reg [QN-1:0] rq_rt;
+  reg [3:0] due_cnt;
+  always @(*) begin
+    due_cnt = 4'd0;
+    for (e = 0; e < QN; e = e + 1) begin
+      rq_rt[e] = rq_class_q[e] == ARD_CLASS_RT;
+      due_cnt = due_cnt + {3'd0, rq_due_q[e] || (fv_due_set[e] && rq_valid_q[e] && rq_rt[e])};
+    end
+    assume (due_cnt <= DUE_N);
+    assume (fv_rd_ins_class != 2'd3);
+  end
   always @(posedge clk) begin
     if (!rst_n) begin
       rq_valid_q <= {QN{1'b0}};
       rq_due_q   <= {QN{1'b0}};
       rq_hit_q   <= {QN{1'b0}};
+      rq_aged_q  <= {QN{1'b0}};
       wq_valid_q <= {QN{1'b0}};
       wq_hit_q   <= {QN{1'b0}};
+      wq_aged_q  <= {QN{1'b0}};
       for (e = 0; e < QN; e = e + 1) begin
         rq_age_q[e] <= 8'd0;
         wq_age_q[e] <= 8'd0;
@@ -231,8 +244,9 @@ module fv_sch #(
         wq_hit_q[e] <= hit_next(wq_hit_q[e], wq_bank_q[e], wq_row_q[e]);
         if (rq_age_q[e] != 8'hff) rq_age_q[e] <= rq_age_q[e] + 8'd1;
         if (wq_age_q[e] != 8'hff) wq_age_q[e] <= wq_age_q[e] + 8'd1;
-        // The bound is proved for one outstanding real-time read, so at most one read is due at a time
-        if (rq_valid_q[e] && fv_due_set[e] && (rq_due_q == {QN{1'b0}})) rq_due_q[e] <= 1'b1;
+        if (rq_valid_q[e] && fv_due_set[e] && rq_rt[e]) rq_due_q[e] <= 1'b1;
+        if (rq_valid_q[e] && fv_rd_aged_set[e]) rq_aged_q[e] <= 1'b1;
+        if (wq_valid_q[e] && fv_wr_aged_set[e]) wq_aged_q[e] <= 1'b1;
         if (bnk_col_issue_valid && !bnk_col_issue_wr && bnk_col_issue_idx == e) begin
           rq_valid_q[e] <= 1'b0;
           rq_due_q[e]   <= 1'b0;
@@ -243,6 +257,8 @@ module fv_sch #(
       if (rd_ins_ok) begin
         rq_valid_q[fv_rd_ins_idx] <= 1'b1;
         rq_due_q[fv_rd_ins_idx]   <= 1'b0;
+        rq_aged_q[fv_rd_ins_idx]  <= 1'b0;
+        rq_class_q[fv_rd_ins_idx] <= fv_rd_ins_class;
         rq_bank_q[fv_rd_ins_idx]  <= fv_rd_ins_bank;
         rq_row_q[fv_rd_ins_idx]   <= fv_rd_ins_row;
         rq_age_q[fv_rd_ins_idx]   <= 8'd0;
@@ -253,6 +269,8 @@ module fv_sch #(
         wq_bank_q[fv_wr_ins_idx]  <= fv_wr_ins_bank;
         wq_row_q[fv_wr_ins_idx]   <= fv_wr_ins_row;
         wq_full_q[fv_wr_ins_idx]  <= fv_wr_ins_full;
+        wq_ll_q[fv_wr_ins_idx]    <= fv_wr_ins_ll;
+        wq_aged_q[fv_wr_ins_idx]  <= 1'b0;
         wq_age_q[fv_wr_ins_idx]   <= 8'd0;
         wq_hit_q[fv_wr_ins_idx]   <= hit_at_insert(fv_wr_ins_bank, fv_wr_ins_row);
       end
@@ -268,6 +286,7 @@ module fv_sch #(
   reg [  ARD_WQ_N*ARD_ROW_W-1:0] txq_wq_row;
   reg [ ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
   reg [  ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
+  reg [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   always @(*) begin
     txq_rq_bank  = {ARD_RQ_N * ARD_BANK_W{1'b0}};
     txq_rq_row   = {ARD_RQ_N * ARD_ROW_W{1'b0}};
@@ -277,10 +296,12 @@ module fv_sch #(
     txq_wq_row   = {ARD_WQ_N * ARD_ROW_W{1'b0}};
     txq_wq_mask  = {ARD_WQ_N * ARD_MASK_W{1'b0}};
     qos_wq_age   = {ARD_WQ_N * ARD_AGE_W{1'b0}};
+    txq_wq_class = {ARD_WQ_N * ARD_CLASS_W{1'b0}};
     for (e = 0; e < QN; e = e + 1) begin
       txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, rq_bank_q[e]};
       txq_rq_row[e*ARD_ROW_W] = rq_row_q[e];
-      txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = rq_due_q[e] ? ARD_CLASS_RT : ARD_CLASS_BE;
+      txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = rq_class_q[e];
+      txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = wq_ll_q[e] ? ARD_CLASS_LL : ARD_CLASS_BE;
       qos_rq_age[e*ARD_AGE_W+:ARD_AGE_W] = rq_age_q[e];
       txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, wq_bank_q[e]};
       txq_wq_row[e*ARD_ROW_W] = wq_row_q[e];
@@ -293,6 +314,65 @@ module fv_sch #(
   wire [ARD_RQ_N-1:0] qos_rq_due = {{(ARD_RQ_N - QN) {1'b0}}, rq_due_q};
   wire [ARD_WQ_N-1:0] txq_wq_valid = {{(ARD_WQ_N - QN) {1'b0}}, wq_valid_q};
   wire [ARD_WQ_N-1:0] txq_wq_hit = {{(ARD_WQ_N - QN) {1'b0}}, wq_hit_q};
+  wire [ARD_RQ_N-1:0] qos_rq_aged = {{(ARD_RQ_N - QN) {1'b0}}, rq_aged_q};
+  wire [ARD_WQ_N-1:0] qos_wq_aged = {{(ARD_WQ_N - QN) {1'b0}}, wq_aged_q};
+
+  // Refresh source: one credit per tick, urgent at the postponement limit, early requests free.
+  // Ticks are kept TICK_MIN cycles apart, longer than any bound checked here, because a real
+  // refresh interval is far longer than the bound. The credit starts anywhere within the limits.
+  reg ref_req_q;
+  reg ref_urgent_q;
+  reg [2:0] ref_rot_q;
+  reg signed [3:0] ref_credit_q;
+  reg [7:0] ref_gap_q;
+  reg [1:0] ref_done;
+  reg ref_pb_done;
+  reg [2:0] ref_pb_next;
+  integer slot;
+  always @(*) begin
+    ref_done = 2'd0;
+    ref_pb_done = 1'b0;
+    ref_pb_next = ref_rot_q;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (bnk_ev_valid[slot] && (bnk_ev_code[slot*4+:4] == ARD_CMD_REFAB ||
+                                 bnk_ev_code[slot*4+:4] == ARD_CMD_REFPB)) begin
+        ref_done = ref_done + 2'd1;
+        if (bnk_ev_code[slot*4+:4] == ARD_CMD_REFPB) begin
+          ref_pb_done = 1'b1;
+          ref_pb_next = bnk_ev_bank[slot*4+:3] + 3'd1;
+        end
+      end
+    end
+  end
+
+  wire ref_tick = REF_ON != 0 && fv_live && fv_ref_tick && ref_gap_q >= TICK_MIN;
+  wire signed [3:0] ref_limit = $signed({2'b00, ref_limit_q});
+  wire signed [3:0] ref_credit_nx = ref_credit_q - $signed({2'b00, ref_done}) +
+      $signed({3'b000, ref_tick});
+  always @(*) begin
+    if (!rst_n) begin
+      assume ($signed(fv_ref_credit) <= ref_limit && $signed(fv_ref_credit) >= -ref_limit);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_req_q <= 1'b0;
+      ref_urgent_q <= 1'b0;
+      ref_rot_q <= 3'd0;
+      ref_credit_q <= $signed(fv_ref_credit);
+      ref_gap_q <= 8'hff;
+    end else begin
+      ref_credit_q <= ref_credit_nx;
+      if (ref_tick) ref_gap_q <= 8'd0;
+      else if (ref_gap_q != 8'hff) ref_gap_q <= ref_gap_q + 8'd1;
+      if (ref_pb_done) ref_rot_q <= ref_pb_next;
+      ref_req_q <= REF_ON != 0 && fv_live &&
+          (ref_credit_nx > 4'sd0 || (fv_ref_early && ref_credit_nx > -ref_limit));
+      ref_urgent_q <= REF_ON != 0 && fv_live && ref_credit_nx > 4'sd0 &&
+          ref_credit_nx >= ref_limit;
+    end
+  end
 
   ard_sch u_sch (
       .clk(clk),
@@ -322,20 +402,20 @@ module fv_sch #(
       .txq_wq_bank(txq_wq_bank),
       .txq_wq_row(txq_wq_row),
       .txq_wq_col({ARD_WQ_N * ARD_COL_W{1'b0}}),
-      .txq_wq_class({ARD_WQ_N * ARD_CLASS_W{1'b0}}),
+      .txq_wq_class(txq_wq_class),
       .txq_wq_wbl({ARD_WQ_N * ARD_WBL_W{1'b0}}),
       .txq_wq_mask(txq_wq_mask),
       .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
       .txq_rd_dep_wr(1'b0),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
-      .qos_rq_aged({ARD_RQ_N{1'b0}}),
+      .qos_rq_aged(qos_rq_aged),
       .qos_wq_age(qos_wq_age),
-      .qos_wq_aged({ARD_WQ_N{1'b0}}),
-      .ref_req(2'b00),
-      .ref_urgent(2'b00),
-      .ref_pb(1'b0),
-      .ref_bank(8'd0),
+      .qos_wq_aged(qos_wq_aged),
+      .ref_req({1'b0, ref_req_q}),
+      .ref_urgent({1'b0, ref_urgent_q}),
+      .ref_pb(ref_pb_q),
+      .ref_bank({4'd0, 1'b0, ref_rot_q}),
       .bnk_open(bnk_open),
       .bnk_open_row(bnk_open_row),
       .bnk_col_issue_valid(bnk_col_issue_valid),
@@ -382,7 +462,7 @@ module fv_sch #(
       .csr_tim_act(fv_tim),
       .csr_bank_org(org_q),
       .csr_bl32(bl32_q),
-      .csr_ref_per_bank(1'b0),
+      .csr_ref_per_bank(ref_pb_q),
       .seq_own(1'b0),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(sch_col_wr),
@@ -437,31 +517,79 @@ module fv_sch #(
       .bnk_pbr_soon(bnk_pbr_soon)
   );
 
-  // Deadline progress on the watched read
-  ard_sch_fv_sva #(
-      .RQ_N (ARD_RQ_N),
-      .CHK  (QN),
-      .LIMIT(LIMIT)
-  ) u_fv_sva (
-      .clk(clk),
-      .rst_n(rst_n),
-      .txq_rq_valid(txq_rq_valid),
-      .txq_rq_ready(txq_rq_valid),
-      .txq_rq_hit(txq_rq_hit),
-      .qos_rq_due(qos_rq_due),
-      .bnk_col_issue_valid(bnk_col_issue_valid),
-      .bnk_col_issue_wr(bnk_col_issue_wr),
-      .bnk_col_issue_idx(bnk_col_issue_idx)
-  );
+  generate
+    if (REF_ON == 0) begin : g_hit
+      // Deadline progress of a due read on an open row
+      ard_sch_fv_sva #(
+          .RQ_N (ARD_RQ_N),
+          .CHK  (QN),
+          .LIMIT(LIMIT)
+      ) u_fv_sva (
+          .clk(clk),
+          .rst_n(rst_n),
+          .txq_rq_valid(txq_rq_valid),
+          .txq_rq_ready(txq_rq_valid),
+          .txq_rq_hit(txq_rq_hit),
+          .qos_rq_due(qos_rq_due),
+          .bnk_col_issue_valid(bnk_col_issue_valid),
+          .bnk_col_issue_wr(bnk_col_issue_wr),
+          .bnk_col_issue_idx(bnk_col_issue_idx)
+      );
 
-  // Reach a long wait and an issue after one
-  always @(*) begin
-    if (rst_n) begin
-      c_wait_ten : cover (u_fv_sva.wait_cnt[0] == 10'd10);
-      c_wait_issue :
-      cover (u_fv_sva.started_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
-                            bnk_col_issue_idx == 6'd1 && u_fv_sva.wait_cnt[1] >= 10'd6);
+      // Reach a long wait and an issue after one
+      always @(*) begin
+        if (rst_n) begin
+          c_wait_ten : cover (u_fv_sva.wait_cnt[0] == 10'd10);
+          c_wait_issue :
+          cover (u_fv_sva.started_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+                 bnk_col_issue_idx == 6'd1 && u_fv_sva.wait_cnt[1] >= 10'd6);
+        end
+      end
+    end else begin : g_bound
+      // Real-time read bound and the refresh rule, the checker the simulator also runs
+      ard_sch_due_sva #(
+          .RQ_N(ARD_RQ_N),
+          .WQ_N(ARD_WQ_N),
+          .CHK(QN),
+          .REF_RULE(REF_RULE)
+      ) u_due (
+          .clk(clk),
+          .rst_n(rst_n),
+          .csr_tim_act(fv_tim),
+          .csr_bl32(bl32_q),
+          .csr_ref_per_bank(ref_pb_q),
+          .csr_two_ranks(1'b0),
+          .csr_bank_org(org_q),
+          .txq_rq_valid(txq_rq_valid),
+          .txq_rq_ready(txq_rq_valid),
+          .txq_rq_rank({ARD_RQ_N{1'b0}}),
+          .txq_rq_bank(txq_rq_bank),
+          .qos_rq_due(qos_rq_due),
+          .txq_wq_valid(txq_wq_valid),
+          .txq_wq_ready(txq_wq_valid),
+          .txq_wq_lock({ARD_WQ_N{1'b0}}),
+          .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
+          .bnk_col_issue_valid(bnk_col_issue_valid),
+          .bnk_col_issue_wr(bnk_col_issue_wr),
+          .bnk_col_issue_idx(bnk_col_issue_idx),
+          .sch_row_valid(sch_row_valid),
+          .sch_row_code(sch_row_code),
+          .sch_row_bank(sch_row_bank),
+          .sch_row_urgent(sch_row_urgent)
+      );
+
+      // Reach two due reads, an urgent refresh during a wait, and a long wait
+      always @(*) begin
+        if (rst_n) begin
+          c_two_due : cover (u_due.wait_q[0] && u_due.wait_q[1]);
+          c_urgent_ref :
+          cover (u_due.wait_q[0] && bnk_ev_valid[0] && bnk_ev_code[3:0] == ARD_CMD_REFAB);
+          c_long_wait :
+          cover (u_due.wait_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+                 bnk_col_issue_idx == 6'd1 && u_due.age_q[1] >= 12'd16);
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule

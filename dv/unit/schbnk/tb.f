@@ -3,5 +3,7 @@
 -F ../../../rtl/bnk/files.f
 ../../sva/ard_sch_sva.sv
 ../../sva/ard_bnk_sva.sv
+../../sva/ard_sch_due_sva.sv
+schbnk_due_bind.sv
 schbnk_timing_chk.sv
 tb_schbnk.sv

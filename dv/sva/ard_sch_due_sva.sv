@@ -1,0 +1,229 @@
+// Real-time read bound checker
+
+module ard_sch_due_sva #(
+    parameter int RQ_N  = 64,
+    parameter int WQ_N  = 32,
+    parameter int CHK   = RQ_N,
+    parameter int SEEN  = 3,
+    parameter int CNT_W = 12,
+    parameter int REF_RULE = 1
+) (
+    clk,
+    rst_n,
+    csr_tim_act,
+    csr_bl32,
+    csr_ref_per_bank,
+    csr_two_ranks,
+    csr_bank_org,
+    txq_rq_valid,
+    txq_rq_ready,
+    txq_rq_rank,
+    txq_rq_bank,
+    qos_rq_due,
+    txq_wq_valid,
+    txq_wq_ready,
+    txq_wq_lock,
+    txq_wq_blocks_rd,
+    bnk_col_issue_valid,
+    bnk_col_issue_wr,
+    bnk_col_issue_idx,
+    sch_row_valid,
+    sch_row_code,
+    sch_row_bank,
+    sch_row_urgent
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ard_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input [ARD_TIM_BUS_W-1:0] csr_tim_act;
+  input csr_bl32;
+  input csr_ref_per_bank;
+  input csr_two_ranks;
+  input [1:0] csr_bank_org;
+  input [RQ_N-1:0] txq_rq_valid;
+  input [RQ_N-1:0] txq_rq_ready;
+  input [RQ_N-1:0] txq_rq_rank;
+  input [RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
+  input [RQ_N-1:0] qos_rq_due;
+  input [WQ_N-1:0] txq_wq_valid;
+  input [WQ_N-1:0] txq_wq_ready;
+  input [WQ_N-1:0] txq_wq_lock;
+  input [WQ_N-1:0] txq_wq_blocks_rd;
+  input bnk_col_issue_valid;
+  input bnk_col_issue_wr;
+  input [ARD_RQ_W-1:0] bnk_col_issue_idx;
+  input [ARD_NRANK-1:0] sch_row_valid;
+  input [ARD_NRANK*ARD_CMD_W-1:0] sch_row_code;
+  input [ARD_NRANK*ARD_BANK_W-1:0] sch_row_bank;
+  input [ARD_NRANK-1:0] sch_row_urgent;
+
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [CNT_W-1:0] EXTRA_MAX = {1'b0, {(CNT_W - 1) {1'b1}}};
+
+  // Take the fields of the bound from the programmed set
+  wire [CNT_W-1:0] t_rcd = csr_tim_act[ARD_T_RCD*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rppb = csr_tim_act[ARD_T_RPPB*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_ras = csr_tim_act[ARD_T_RAS*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_faw = csr_tim_act[ARD_T_FAW*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_ccdl = csr_tim_act[ARD_T_CCDL*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_wtrl = csr_tim_act[ARD_T_WTRL*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_wr = csr_tim_act[ARD_T_WR*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rkrd = csr_tim_act[ARD_T_RKRD*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rfcab = csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rfcpb = csr_tim_act[ARD_T_RFCPB*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_wdlat = csr_tim_act[ARD_T_WDLAT*ARD_TIM_W+:CNT_W];
+
+  wire [CNT_W-1:0] burst = csr_bl32 ? 12'd4 : 12'd2;
+  wire [CNT_W-1:0] col_slot = (burst > t_ccdl) ? burst : t_ccdl;
+  wire [CNT_W-1:0] refresh = csr_ref_per_bank ? t_rfcpb : t_rfcab;
+  wire [CNT_W-1:0] pre_act = t_wdlat + burst + t_wr + t_rppb + t_faw + t_rcd;
+  wire [CNT_W-1:0] turn = t_wdlat + burst + t_wtrl;
+  wire [CNT_W-1:0] rank_switch = csr_two_ranks ? burst + t_rkrd : 12'd0;
+  wire [CNT_W-1:0] base = 12'd4 + col_slot + col_slot + refresh + pre_act + turn + rank_switch;
+  wire [CNT_W-1:0] per_other = t_ras + t_rppb;
+
+  // Mark the read whose RD is reported this cycle
+  reg [RQ_N-1:0] issue_rd;
+  always @(*) begin
+    issue_rd = {RQ_N{1'b0}};
+    if (bnk_col_issue_valid && !bnk_col_issue_wr) issue_rd[bnk_col_issue_idx] = 1'b1;
+  end
+
+  // Follow each due read from the cycle it becomes due to its RD, and ignore it until it leaves
+  reg [RQ_N-1:0] wait_q;
+  reg [RQ_N-1:0] done_q;
+  wire [RQ_N-1:0] start = txq_rq_valid & qos_rq_due & ~wait_q & ~done_q;
+  wire [RQ_N-1:0] waiting = wait_q | start;
+  integer j;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= {RQ_N{1'b0}};
+      done_q <= {RQ_N{1'b0}};
+    end else begin
+      for (j = 0; j < RQ_N; j = j + 1) begin
+        if (!txq_rq_valid[j]) begin
+          wait_q[j] <= 1'b0;
+          done_q[j] <= 1'b0;
+        end else if (issue_rd[j]) begin
+          wait_q[j] <= 1'b0;
+          done_q[j] <= 1'b1;
+        end else begin
+          wait_q[j] <= waiting[j];
+        end
+      end
+    end
+  end
+
+  // Count the other due reads that start before or during each wait
+  reg [CNT_W-1:0] start_cnt;
+  reg [CNT_W-1:0] wait_cnt_all;
+  always @(*) begin
+    start_cnt = {CNT_W{1'b0}};
+    wait_cnt_all = {CNT_W{1'b0}};
+    for (j = 0; j < RQ_N; j = j + 1) begin
+      start_cnt = start_cnt + {{(CNT_W - 1) {1'b0}}, start[j]};
+      wait_cnt_all = wait_cnt_all + {{(CNT_W - 1) {1'b0}}, waiting[j]};
+    end
+  end
+
+  // Stop the count while a read waits for a write that the queue holds back. The bound covers
+  // the blocking write from the cycle it can issue, not the arrival of its data.
+  wire blocker_held = !(|(txq_wq_valid & txq_wq_ready & ~txq_wq_lock & txq_wq_blocks_rd));
+
+  // Add a term per other due read and one for a blocking write
+  reg [CNT_W-1:0] age_q[0:CHK-1];
+  reg [CNT_W-1:0] extra_q[0:CHK-1];
+  reg [CHK-1:0] blocked_q;
+  reg [CNT_W-1:0] others;
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= {CHK{1'b0}};
+      for (e = 0; e < CHK; e = e + 1) begin
+        age_q[e]   <= {CNT_W{1'b0}};
+        extra_q[e] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < CHK; e = e + 1) begin
+        others = start[e] ? wait_cnt_all - 1'b1 : start_cnt;
+        if (start[e]) begin
+          age_q[e]   <= 12'd1;
+          extra_q[e] <= (others < 12'd32) ? others * per_other : EXTRA_MAX;
+          blocked_q[e] <= |txq_wq_blocks_rd;
+        end else if (wait_q[e]) begin
+          if (age_q[e] != CNT_MAX && (txq_rq_ready[e] || !blocker_held))
+            age_q[e] <= age_q[e] + 1'b1;
+          if (others < 12'd32 && extra_q[e] + others * per_other < EXTRA_MAX)
+            extra_q[e] <= extra_q[e] + others * per_other;
+          else extra_q[e] <= EXTRA_MAX;
+          if (|txq_wq_blocks_rd) blocked_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flag a read that is still waiting past its bound
+  reg late;
+  reg [ARD_RQ_W-1:0] late_idx;
+  reg [CNT_W:0] late_bound;
+  reg [CNT_W:0] bound;
+  always @(*) begin
+    late = 1'b0;
+    late_idx = {ARD_RQ_W{1'b0}};
+    late_bound = {1'b0, base};
+    for (e = CHK - 1; e >= 0; e = e - 1) begin
+      bound = {1'b0, base} + {1'b0, extra_q[e]} + {1'b0, blocked_q[e] ? turn : 12'd0};
+      if (wait_q[e] && {1'b0, age_q[e]} > bound) begin
+        late = 1'b1;
+        late_idx = e[ARD_RQ_W-1:0];
+        late_bound = bound;
+      end
+    end
+  end
+
+  a_due_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !late)
+  else
+    $error(
+        "due read %0d still waits after its bound of %0d cycles (base %0d, ready %0d, rank %0d, bank %0d)",
+        late_idx,
+        late_bound,
+        base,
+        txq_rq_ready[late_idx],
+        txq_rq_rank[late_idx],
+        txq_rq_bank[late_idx*ARD_BANK_W+:ARD_BANK_W]
+    );
+
+  // Flag a refresh that is not urgent yet goes ahead of a read due for SEEN cycles in its banks
+  reg early_ref;
+  reg [ARD_CMD_W-1:0] code;
+  reg [ARD_BANK_W-1:0] ref_bank;
+  reg [ARD_BANK_W-1:0] read_bank;
+  reg hit_bank;
+  integer s;
+  always @(*) begin
+    early_ref = 1'b0;
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      code = sch_row_code[s*ARD_CMD_W+:ARD_CMD_W];
+      ref_bank = sch_row_bank[s*ARD_BANK_W+:ARD_BANK_W];
+      for (e = 0; e < CHK; e = e + 1) begin
+        read_bank = txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W];
+        hit_bank = (code == ARD_CMD_REFAB) || (read_bank == ref_bank) ||
+            (csr_bank_org != ARD_ORG_8B && (read_bank ^ 4'd8) == ref_bank);
+        if (sch_row_valid[s] && !sch_row_urgent[s] && (code == ARD_CMD_REFAB ||
+            code == ARD_CMD_REFPB) && wait_q[e] && age_q[e] >= SEEN && txq_rq_rank[e] == s[0] &&
+            hit_bank)
+          early_ref = 1'b1;
+      end
+    end
+  end
+
+  a_refresh_urgent_only :
+  assert property (@(posedge clk) disable iff (!rst_n) REF_RULE == 0 || !early_ref)
+  else $error("refresh that is not urgent chosen ahead of a due read");
+
+endmodule

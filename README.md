@@ -98,7 +98,7 @@ test plan's timing set at 575 MHz and ECC off.
 | ECC cache, read-modify-write, scrubber, error log and poisoned writes | Not built. Only the SECDED codec exists, so ECC-on operation is not available and the ECC-on reruns of the targets were not done |
 | Power-down and self-refresh on idle | Not built; SRE, SRX, PDE and PDX are never issued |
 | Idle-cause, bytes-wasted, event and real-time latency counters | Not built; their registers read zero |
-| Real-time read bound | No test measures it yet, and the formal deadline proof is bounded (depth 28, two read and two write entries, no refresh) |
+| Real-time read bound | No top-level test measures it yet. The bound checker in `dv/sva` finds due real-time reads of port 0 that stay ready and unissued past the bound of the design document under saturating random traffic, so `top_rand_all` and `top_util_rand` fail (seed 3 of `top_rand_all`: one read still waits after 2,320 cycles, its bound with the terms for the many other reads that fall due during the wait). The formal bound proof (4 read and 4 write entries, two due reads, refresh at the postponement limit) is bounded at depth 21, short of the 50 to 57 steps that a trace needs to break the bound, so it does not yet check the bound itself |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue, and the timer proof of `ard_bnk` uses one fixed timing set |
 | Synthesis, layout and equivalence (`make synth`, `make pnr`) | Not run. Unit-level synthesis estimates met 1.739 ns for ard_qos and ard_map, and for ard_sch and ard_bnk before their last change; ard_txq (single-cycle insert with the CAM and merge decision) and ard_axi have no timing figure yet |
 | Internal decode port of ard_map | Not present; the ECC unit that would use it is not built |
@@ -107,4 +107,4 @@ test plan's timing set at 575 MHz and ECC off.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09 and M34 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes. Both are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| Formal deadline proof | It holds with one real-time read due at a time. With two due reads to different rows of one bank the younger waits for the older's precharge and activate, which the bound's term for further outstanding real-time reads covers but the proof does not |
+| Early refresh ahead of a due read | The row sub-controller lets a refresh that is not urgent go when its banks are closed and the rank winner is not in them, without looking at due reads. The formal job `fv_sch rt_ref` fails at step 8: with per-bank refresh, a limit of 2 and a credit of -1, a read to closed bank 0 falls due, its ACT candidate is dropped by the bank unit, and an early REFPB to bank 0 is chosen two cycles later and issued, where only an urgent refresh may go ahead of a due read |
