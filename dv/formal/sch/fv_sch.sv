@@ -245,8 +245,9 @@ module fv_sch #(
         if (rq_age_q[e] != 8'hff) rq_age_q[e] <= rq_age_q[e] + 8'd1;
         if (wq_age_q[e] != 8'hff) wq_age_q[e] <= wq_age_q[e] + 8'd1;
         if (rq_valid_q[e] && fv_due_set[e] && rq_rt[e]) rq_due_q[e] <= 1'b1;
-        if (rq_valid_q[e] && fv_rd_aged_set[e]) rq_aged_q[e] <= 1'b1;
-        if (wq_valid_q[e] && fv_wr_aged_set[e]) wq_aged_q[e] <= 1'b1;
+        // Keep the open-row job to its original stimulus, without aged entries
+        if (REF_ON != 0 && rq_valid_q[e] && fv_rd_aged_set[e]) rq_aged_q[e] <= 1'b1;
+        if (REF_ON != 0 && wq_valid_q[e] && fv_wr_aged_set[e]) wq_aged_q[e] <= 1'b1;
         if (bnk_col_issue_valid && !bnk_col_issue_wr && bnk_col_issue_idx == e) begin
           rq_valid_q[e] <= 1'b0;
           rq_due_q[e]   <= 1'b0;
@@ -258,7 +259,7 @@ module fv_sch #(
         rq_valid_q[fv_rd_ins_idx] <= 1'b1;
         rq_due_q[fv_rd_ins_idx]   <= 1'b0;
         rq_aged_q[fv_rd_ins_idx]  <= 1'b0;
-        rq_class_q[fv_rd_ins_idx] <= fv_rd_ins_class;
+        rq_class_q[fv_rd_ins_idx] <= (REF_ON != 0) ? fv_rd_ins_class : ARD_CLASS_RT;
         rq_bank_q[fv_rd_ins_idx]  <= fv_rd_ins_bank;
         rq_row_q[fv_rd_ins_idx]   <= fv_rd_ins_row;
         rq_age_q[fv_rd_ins_idx]   <= 8'd0;
@@ -269,7 +270,7 @@ module fv_sch #(
         wq_bank_q[fv_wr_ins_idx]  <= fv_wr_ins_bank;
         wq_row_q[fv_wr_ins_idx]   <= fv_wr_ins_row;
         wq_full_q[fv_wr_ins_idx]  <= fv_wr_ins_full;
-        wq_ll_q[fv_wr_ins_idx]    <= fv_wr_ins_ll;
+        wq_ll_q[fv_wr_ins_idx]    <= (REF_ON != 0) && fv_wr_ins_ll;
         wq_aged_q[fv_wr_ins_idx]  <= 1'b0;
         wq_age_q[fv_wr_ins_idx]   <= 8'd0;
         wq_hit_q[fv_wr_ins_idx]   <= hit_at_insert(fv_wr_ins_bank, fv_wr_ins_row);
@@ -300,7 +301,8 @@ module fv_sch #(
     for (e = 0; e < QN; e = e + 1) begin
       txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, rq_bank_q[e]};
       txq_rq_row[e*ARD_ROW_W] = rq_row_q[e];
-      txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = rq_class_q[e];
+      txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = (REF_ON != 0 || rq_due_q[e]) ? rq_class_q[e] :
+          ARD_CLASS_BE;
       txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] = wq_ll_q[e] ? ARD_CLASS_LL : ARD_CLASS_BE;
       qos_rq_age[e*ARD_AGE_W+:ARD_AGE_W] = rq_age_q[e];
       txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W] = {2'b00, wq_bank_q[e]};

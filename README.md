@@ -107,4 +107,5 @@ test plan's timing set at 575 MHz and ECC off.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09 and M34 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes. Both are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
+| Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues. With aged entries to another row of bank 0 and a real-time read hitting bank 0's open row, the read falls due at step 9, a PRE to bank 0 for an aged entry is chosen at step 10 and issued at step 11, and the read's RD follows only at step 26, 17 cycles after it fell due with its row open, where the open-row deadline property allows 16. Found by the open-row proof with aged entries and traffic classes added to its stimulus; the committed open-row job keeps its original stimulus, and the real-time bound covers the extra precharge-activate |
 | Early refresh ahead of a due read | The row sub-controller lets a refresh that is not urgent go when its banks are closed and the rank winner is not in them, without looking at due reads. The formal job `fv_sch rt_ref` fails at step 8: with per-bank refresh, a limit of 2 and a credit of -1, a read to closed bank 0 falls due, its ACT candidate is dropped by the bank unit, and an early REFPB to bank 0 is chosen two cycles later and issued, where only an urgent refresh may go ahead of a due read |
