@@ -383,9 +383,10 @@ because the harness does not tell older from younger due reads. The harness has 
 blocking write, so those terms are zero. Refresh credits come from a free tick at least 64 cycles apart,
 longer than any bound checked, in the way that a real refresh interval is far longer than the bound, and the
 credit starts anywhere within the limit. A read can first be due in step 4, so a trace can break the bound
-no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, BL32). The depth that
-finishes in about 12 minutes on a loaded machine is shorter than that, so ``rt_bmc`` checks the harness and
-the refresh credit model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
+no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, BL32). Depth 21, which
+``make formal`` ran in 391 s of wall time on a shared machine (a depth-64 run passed step 20 after about 12
+minutes under heavier load), is shorter than that, so ``rt_bmc`` checks the harness and the refresh credit
+model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
 due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
 16 cycles was still undecided at step 20 after 9 minutes.
 
