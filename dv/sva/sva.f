@@ -13,3 +13,5 @@ ard_txq_sva.sv
 ard_ecc_sva.sv
 ard_ecc_scrub_sva.sv
 ard_ddrc_cover.sv
+ard_sch_due_sva.sv
+ard_sch_due_bind.sv
