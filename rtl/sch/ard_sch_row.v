@@ -376,9 +376,11 @@ module ard_sch_row (
     end
   end
 
-  // Refresh early only where no entry waits, or when the banks are already closed
-  wire ref_allowed = ref_req && (ref_urgent || !(|(bank_pend & ref_need)) ||
-      (!ref_any_open && !(r2_valid && grp_ref_need[r2_grp])));
+  // Refresh early only where no entry waits, or when the banks are already closed, and never ahead
+  // of a due read of its banks unless the refresh is at its postponement limit
+  wire ref_due_wait = |((bank_due_hit | bank_due_miss) & ref_need);
+  wire ref_allowed = ref_req && (ref_urgent || (!ref_due_wait && (!(|(bank_pend & ref_need)) ||
+      (!ref_any_open && !(r2_valid && grp_ref_need[r2_grp])))));
 
   // Close idle banks under the timer and closed policies
   reg idle_valid;
