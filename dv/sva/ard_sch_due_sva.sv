@@ -93,7 +93,9 @@ module ard_sch_due_sva #(
     if (bnk_col_issue_valid && !bnk_col_issue_wr) issue_rd[bnk_col_issue_idx] = 1'b1;
   end
 
-  // Follow each due read from the cycle it becomes due to its RD, and ignore it until it leaves
+  // Follow each due read from the cycle it becomes due to its RD, and ignore it until it leaves. An
+  // entry that is no longer due holds another read, because a read stays due until it leaves, and a
+  // forwarded read can leave and its entry be refilled with no idle cycle between.
   reg [RQ_N-1:0] wait_q;
   reg [RQ_N-1:0] done_q;
   wire [RQ_N-1:0] start = txq_rq_valid & qos_rq_due & ~wait_q & ~done_q;
@@ -105,7 +107,7 @@ module ard_sch_due_sva #(
       done_q <= {RQ_N{1'b0}};
     end else begin
       for (j = 0; j < RQ_N; j = j + 1) begin
-        if (!txq_rq_valid[j]) begin
+        if (!txq_rq_valid[j] || !qos_rq_due[j]) begin
           wait_q[j] <= 1'b0;
           done_q[j] <= 1'b0;
         end else if (issue_rd[j]) begin
