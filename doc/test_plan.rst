@@ -417,8 +417,9 @@ regression.
    * - A request presented while the block is in reset
      - ``c_request_in_reset``
 
-SRE, SRX, PDE and PDX have no cover point yet, because power-down, self-refresh and the frequency switch
-are not built. The unit testbenches cover the finer cases, such as merge, forward and pick on one entry in
+SRE, SRX, PDE and PDX have no cover point of their own. The ``top_pwr_*`` and ``top_freq_*`` cases check
+that every rank enters and leaves each state, and the device model checks their timing. The unit
+testbenches cover the finer cases, such as merge, forward and pick on one entry in
 every cycle order (``unit_txq``) and the three reasons to enter write mode (``unit_schbnk``).
 
 Coverage
