@@ -63,6 +63,8 @@ def main():
                 logs += handle.read()
         if "time-out" in proc.stdout:
             verdict, why = "TIMEOUT", "wall-clock time-out, which is not a kill"
+        elif "cannot run" in proc.stdout:
+            verdict, why = "NORUN", "the test could not run, which is not a kill"
         elif BUILD_ERROR_RE.search(logs):
             verdict, why = "NOBUILD", "the mutant does not build"
         elif proc.returncode == KILL_EXIT:
@@ -88,7 +90,7 @@ def main():
             continue
         todo.append(row)
 
-    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0}
     known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(run_one, todo):
@@ -101,7 +103,7 @@ def main():
             print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why})", flush=True)
     killed = counts["KILLED"]
     survived = counts["SURVIVED"] + counts["TIMEOUT"]
-    errors = counts["NOBUILD"] + counts["GONE"]
+    errors = counts["NOBUILD"] + counts["GONE"] + counts["NORUN"]
     print(f"known survivors, listed in the table and not counted: {known}")
 
     print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {waived} waived")
