@@ -164,6 +164,6 @@ change to the refresh condition of the row sub-controller.
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants M09 and M34 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes. Both are listed in `dv/mutants/mutants.tsv` |
+| Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
 | File size | `ard_txq.v`, `ard_ecc_cache.v` and `ard_bnk.v` hold more than 600 lines of logic each and are not yet split |
