@@ -473,8 +473,8 @@ checker next to it, which the unit testbench also runs.
        chosen while a read in a bank it covers has been due for 3 cycles
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time,
        all-bank or per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule (job ``rt_ref``) fails, see the
-       README's known issues
+     - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule bounded at depth 16 (job
+       ``rt_ref``)
 
 The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
 proof with symbolic timing values did not finish.
@@ -529,7 +529,9 @@ no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, B
 minutes under heavier load), is shorter than that, so ``rt_bmc`` checks the harness and the refresh credit
 model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
 due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
-16 cycles was still undecided at step 20 after 9 minutes.
+16 cycles was still undecided at step 20 after 9 minutes. The ``rt_ref`` job first found a refresh that was
+not urgent chosen ahead of a read due in its bank; the rank sub-controller now holds such a refresh back,
+and the job passes at depth 16.
 
 The same two properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
 and the ``unit_schbnk`` testbench. There the bound is computed from the programmed timing set, adds the

@@ -16,8 +16,7 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:rt_cover
 
 # Known failures, each in the README's known issues
-FORMAL_KNOWN := \
-  sch/fv_sch.sby:rt_ref
+FORMAL_KNOWN :=
 
 .PHONY: formal
 
