@@ -529,7 +529,8 @@ no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, B
 minutes under heavier load), is shorter than that, so ``rt_bmc`` checks the harness and the refresh credit
 model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
 due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
-16 cycles was still undecided at step 20 after 9 minutes. The ``rt_ref`` job first found a refresh that was
+16 cycles was still undecided at step 20 after 9 minutes, and again after 10 minutes on an idle machine, so
+``make formal`` does not run ``rt_cover``. The ``rt_ref`` job first found a refresh that was
 not urgent chosen ahead of a read due in its bank; the rank sub-controller now holds such a refresh back,
 and the job passes at depth 16.
 

@@ -159,6 +159,7 @@ change to the refresh condition of the row sub-controller.
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure, equivalence proof or gate-level test exists yet |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
+| Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is bounded at depth 10 on at most four entries per queue. The timer proof of `ard_bnk` uses one fixed timing set and does not cover the PREA, SRE and SRX of a frequency switch. The refresh proof of `ard_ref` runs with both idle times at zero |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
