@@ -321,7 +321,29 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
        seen at the PHY in the window and the data beats RDLAT or WDLAT later, and the event counters must
        equal the commands seen. The refresh and turnaround causes must fit inside the refresh and turnaround
        windows of the commands seen. A frozen set must read the same 200 cycles later, CNT_TOTAL_LO must grow by
-       the cycles between two running reads, and CLEAR must zero every counter but keep CNT_RT_BOUND
+       the cycles between two running reads, and CLEAR must zero every counter but keep CNT_RT_BOUND.
+       Every counter case also checks where the idle cycles went. An idle cycle inside a frequency switch
+       counts as refresh. One inside a refresh window (REFAB or REFPB to the end of its RFC, SRE to the end of
+       XSR after its SRX) counts as refresh or no request. A cycle with every rank in power-down counts as no
+       request, except the last 12 + XP cycles before an exit, in which an access may already be queued. A
+       cycle from an ACT to the next command to its bank never counts as no request, and outside refresh
+       windows and switches it counts as turnaround, bank conflict or command bus. The monitor takes every
+       window and latency from the timing set in force, which changes in the cycle the frequency acknowledge
+       rises. A switch runs from the cycle after the access phase of its FREQ_START write to the end of XSR
+       after the last SRX, and the checks allow 4 cycles at each end
+   * - ``top_cnt_power``, ``top_cnt_power_2r``
+     - Bursts of random traffic on one to three ports, separated by idle gaps of 44 to 144 cycles and of 600
+       to 1,000 cycles with PWR.PD_IDLE at 24 and PWR.SR_IDLE at 400, on one rank and on two. The bursts run
+       at set 0, then at set 2 after a switch under traffic on all eight ports, then at set 1 after a second
+       switch under traffic. The counters are frozen and checked a few cycles after the first FREQ_START, so
+       one window ends inside the switch, and the frozen set must read the same 200 cycles later. The
+       windows must hold a PDE, PDX, SRE and SRX of every rank and a frequency acknowledge, and every
+       category must be above zero. Two windows of their own follow. In the first, a switch to set 0
+       without traffic and the idle time after it, the refresh cause must equal the switch cycles within the
+       4-cycle allowance and every other cycle must count as no request, power-down and self-refresh
+       included. In the second, one read wakes rank 0 from self-refresh, and the refresh cause must lie
+       between XSR and the cycles from its AR to the end of XSR (to its RLAST with two ranks, because the
+       other rank's self-refresh also counts)
    * - ``top_cnt_idle_*``
      - One directed pattern per idle cause on the continuous map, each checked as above and printed, and
        the cause must be the largest of the five and hold at least a quarter of the cycles: reads of one open row with REFI at 400 cycles (refresh),

@@ -49,6 +49,10 @@
   longint cnt_mask_bytes;
   longint cnt_busy_overlaps;
 
+  // Active timing set, which the power-state monitor below follows
+  int cnt_set;
+  bit cnt_freq_ack_q;
+
   always @(posedge clk) begin
     if (rst_n && cnt_mon_on) begin
       for (int s = 0; s < 2; s++) begin
@@ -71,7 +75,7 @@
           end
           if (code == ARD_CMD_ACT) cnt_ev_acts[cycle]++;
           if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) begin
-            automatic int span = tset[0][code == ARD_CMD_REFAB ? ARD_T_RFCAB : ARD_T_RFCPB];
+            automatic int span = tset[cnt_set][code == ARD_CMD_REFAB ? ARD_T_RFCAB : ARD_T_RFCPB];
             cnt_ev_refs[cycle]++;
             for (int k = 0; k < span; k++) cnt_ref_busy[cycle+k] = 1;
           end
@@ -85,19 +89,20 @@
           automatic int beats = phy_cmd_bl32[s] ? 4 : 2;
           if (code == ARD_CMD_RD) begin
             cnt_last_col_t = cycle;
-            cnt_last_col_span = tset[0][ARD_T_RTW];
+            cnt_last_col_span = tset[cnt_set][ARD_T_RTW];
           end
           if (code == ARD_CMD_WR || code == ARD_CMD_MWR) begin
             cnt_last_col_t = cycle;
-            cnt_last_col_span = tset[0][ARD_T_WDLAT] + beats + tset[0][ARD_T_WTRL];
+            cnt_last_col_span = tset[cnt_set][ARD_T_WDLAT] + beats + tset[cnt_set][ARD_T_WTRL];
           end
         end
       end
       if (cycle - cnt_last_col_t <= cnt_last_col_span) cnt_turn_open[cycle] = 1;
 
-      if (phy_rd_valid) cnt_rd_beats[cycle] = 1;
+      // Log each data beat at the cycle of its command, with the latency of the active set
+      if (phy_rd_valid) cnt_rd_beats[cycle-tset[cnt_set][ARD_T_RDLAT]] = 1;
       if (phy_wr_valid) begin
-        cnt_wr_beats[cycle] = 1;
+        cnt_wr_beats[cycle-tset[cnt_set][ARD_T_WDLAT]] = 1;
         cnt_mask_bytes += $countones(phy_wr_mask);
       end
     end
@@ -112,6 +117,141 @@
     if (rst_n && psel && !penable && !pwrite && paddr == ARD_REG_CNT_TOTAL_LO)
       cnt_lo_setup_at = cycle;
   end
+
+  // Power states and frequency switches seen at the PHY and on the APB
+  localparam int CNT_EDGE = 4;
+  localparam int CNT_WAKE = 12;
+  localparam longint CNT_OPEN_END = 64'h7fff_ffff_ffff_ffff;
+  bit cnt_in_pd[2];
+  bit cnt_in_sr[2];
+  longint cnt_sre_at[2];
+  bit cnt_down[longint];
+  longint cnt_power_at[2][4][$];
+  longint cnt_ack_at[$];
+  longint cnt_sw_lo[$];
+  longint cnt_sw_hi[$];
+  bit cnt_sw_open;
+  bit cnt_sw_acked;
+  bit cnt_sw_srx[2];
+  longint cnt_act_at[int];
+  bit cnt_wanted[longint];
+
+  function automatic int cnt_ranks();
+    return cfg_two_ranks ? 2 : 1;
+  endfunction
+
+  function automatic bit cnt_all_down();
+    bit down = 1;
+    for (int r = 0; r < cnt_ranks(); r++) down &= cnt_in_pd[r] || cnt_in_sr[r];
+    return down;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) begin
+        cnt_in_pd[r] = 0;
+        cnt_in_sr[r] = 0;
+      end
+      cnt_sw_open = 0;
+      cnt_set = 0;
+      cnt_freq_ack_q = 0;
+    end else begin
+      automatic bit was_down = cnt_all_down();
+      automatic bit ack_rise = phy_freq_req && phy_freq_ack && !cnt_freq_ack_q;
+
+      // Take the target set in the cycle the acknowledge rises
+      if (ack_rise) cnt_set = phy_freq_set;
+      cnt_freq_ack_q = phy_freq_ack;
+
+      if (cnt_mon_on) begin
+        // Open a switch window at a FREQ_START write
+        if (psel && penable && pready && pwrite && paddr == ARD_REG_CTRL && pwdata[ARD_CTRL_FREQ_START] &&
+            !cnt_sw_open) begin
+          cnt_sw_open = 1;
+          cnt_sw_acked = 0;
+          cnt_sw_srx = '{0, 0};
+          cnt_sw_lo.push_back(cycle + 1);
+        end
+        if (ack_rise) begin
+          cnt_ack_at.push_back(cycle);
+          if (cnt_sw_open) cnt_sw_acked = 1;
+        end
+
+        // Follow each rank through PDE, PDX, SRE and SRX
+        for (int s = 0; s < 2; s++) begin
+          if (phy_cmd_valid[s]) begin
+            automatic logic [3:0] code = phy_cmd_code[s*4+:4];
+            automatic int r = phy_cmd_rank[s];
+            case (code)
+              ARD_CMD_PDE: begin
+                cnt_in_pd[r] = 1;
+                cnt_power_at[r][0].push_back(cycle);
+              end
+              ARD_CMD_PDX: begin
+                cnt_in_pd[r] = 0;
+                cnt_power_at[r][1].push_back(cycle);
+              end
+              ARD_CMD_SRE: begin
+                cnt_in_sr[r] = 1;
+                cnt_sre_at[r] = cycle;
+                cnt_power_at[r][2].push_back(cycle);
+              end
+              ARD_CMD_SRX: begin
+                cnt_in_sr[r] = 0;
+                cnt_power_at[r][3].push_back(cycle);
+                for (longint c = cnt_sre_at[r]; c < cycle + tset[cnt_set][ARD_T_XSR]; c++) cnt_ref_busy[c] = 1;
+                if (cnt_sw_open && cnt_sw_acked) cnt_sw_srx[r] = 1;
+              end
+              default: ;
+            endcase
+          end
+        end
+        for (int r = 0; r < cnt_ranks(); r++) if (cnt_in_sr[r]) cnt_ref_busy[cycle] = 1;
+
+        // Mark cycles from an ACT to the next command that closes or uses its bank. An ACT is only
+        // issued for a queued access, which stays queued at least that long.
+        for (int s = 0; s < 2; s++) begin
+          if (phy_cmd_valid[s]) begin
+            automatic logic [3:0] code = phy_cmd_code[s*4+:4];
+            automatic int key = phy_cmd_rank[s] * 64 + phy_cmd_bg[s*2+:2] * 16 + phy_cmd_ba[s*4+:4];
+            automatic bit whole_rank = code == ARD_CMD_PREA || code == ARD_CMD_REFAB || code == ARD_CMD_SRE;
+            if (code == ARD_CMD_ACT) cnt_act_at[key] = cycle;
+            else if (code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR || code == ARD_CMD_PRE ||
+                     whole_rank) begin
+              automatic int closed[$];
+              foreach (cnt_act_at[k])
+              if (k == key || (whole_rank && k / 64 == phy_cmd_rank[s])) begin
+                for (longint c = cnt_act_at[k]; c < cycle; c++) cnt_wanted[c] = 1;
+                closed.push_back(k);
+              end
+              foreach (closed[i]) cnt_act_at.delete(closed[i]);
+            end
+          end
+        end
+
+        // Close the switch window XSR after the last SRX, where STATUS.RUNNING rises
+        if (cnt_sw_open && cnt_sw_srx[0] && (cnt_sw_srx[1] || !cfg_two_ranks)) begin
+          cnt_sw_hi.push_back(cycle + tset[cnt_set][ARD_T_XSR] - 1);
+          cnt_sw_open = 0;
+        end
+
+        // Mark cycles with every rank down. An access can be queued up to CNT_WAKE + XP cycles before the
+        // exit, because the idle page-hit read bound from power-down is 12 + XP cycles.
+        if (cnt_all_down()) cnt_down[cycle] = 1;
+        else if (was_down)
+          for (int k = 1; k <= CNT_WAKE + tset[cnt_set][ARD_T_XP]; k++) cnt_down.delete(cycle - k);
+      end
+    end
+  end
+
+  // Cycles inside a switch window, shrunk by a margin (or widened by a negative one)
+  function automatic bit cnt_in_switch(input longint c, input int margin);
+    foreach (cnt_sw_lo[i]) begin
+      longint hi = (i < cnt_sw_hi.size()) ? cnt_sw_hi[i] : CNT_OPEN_END;
+      if (c >= cnt_sw_lo[i] + margin && c <= hi - margin) return 1;
+    end
+    return 0;
+  endfunction
 
   // Read bytes that reach no port, from the AR handshakes of in-range bursts
   longint cnt_rd_waste;
@@ -144,6 +284,8 @@
   int cnt_lat_late[NPORT];
   int cnt_lat_bursts[NPORT];
   int cnt_bound[NPORT];
+  longint cnt_ar_last[NPORT];
+  longint cnt_rlast_last[NPORT];
 
   always @(posedge clk) begin
     if (rst_n && cnt_mon_on) begin
@@ -153,6 +295,7 @@
           automatic longint w_alt;
           automatic longint a = s_araddr[p*33+:33];
           cnt_ar_t[p][s_arid[p*8+:8]].push_back(cycle);
+          cnt_ar_last[p] = cycle;
           if (s_arburst[p*2+:2] != ARD_AXI_FIXED && a < data_limit && cnt_burst_bytes > 0) begin
             cnt_read_waste(a, s_arlen[p*8+:8], s_arsize[p*3+:3], s_arburst[p*2+:2], w, w_alt);
             cnt_rd_waste += w;
@@ -162,6 +305,7 @@
         if (s_rvalid[p] && s_rready[p] && s_rlast[p] && cnt_ar_t[p][s_rid[p*8+:8]].size() > 0) begin
           automatic int lat = int'(cycle - cnt_ar_t[p][s_rid[p*8+:8]].pop_front());
           cnt_lat_bursts[p]++;
+          cnt_rlast_last[p] = cycle;
           if (lat > cnt_lat_max[p]) cnt_lat_max[p] = lat;
           if (lat > cnt_bound[p]) cnt_lat_late[p]++;
         end
@@ -173,6 +317,13 @@
   longint cnt_win_lo[$];
   longint cnt_win_hi[$];
   longint cnt_win_open;
+
+  function automatic int cnt_events_in(input longint log[$]);
+    int n = 0;
+    foreach (log[i])
+    foreach (cnt_win_lo[w]) if (log[i] >= cnt_win_lo[w] && log[i] <= cnt_win_hi[w]) n++;
+    return n;
+  endfunction
 
   // Read every counter; the low total word first, so the high word is captured with it
   task automatic cnt_read_all(output cnt_set_t v);
@@ -281,14 +432,58 @@
              v.waste_rd[1]);
   endfunction
 
+  // Check where the cycles of refreshes, power states and switches went
+  task automatic cnt_check_states(input cnt_set_t v);
+    longint switch_idle = 0;
+    longint may_refresh = 0;
+    longint refresh_or_none = 0;
+    longint down_idle = 0;
+    longint wanted_idle = 0;
+    longint wanted_waiting = 0;
+    foreach (cnt_win_lo[w])
+    for (longint c = cnt_win_lo[w]; c <= cnt_win_hi[w]; c++) begin
+      bit in_ref = cnt_ref_busy.exists(c);
+      if (cnt_rd_busy.exists(c) || cnt_wr_busy.exists(c)) continue;
+      if (cnt_in_switch(c, CNT_EDGE)) switch_idle++;
+      if (in_ref || cnt_in_switch(c, -CNT_EDGE)) may_refresh++;
+      if (in_ref || cnt_in_switch(c, CNT_EDGE)) refresh_or_none++;
+      if (cnt_down.exists(c) && !in_ref && !cnt_in_switch(c, -CNT_EDGE)) down_idle++;
+      if (cnt_wanted.exists(c)) begin
+        wanted_idle++;
+        if (!in_ref && !cnt_in_switch(c, -CNT_EDGE)) wanted_waiting++;
+      end
+    end
+    $display("monitor: idle cycles %0d in switches, %0d in refresh or switch windows, %0d with every rank powered down",
+             switch_idle, may_refresh, down_idle);
+    check(v.idle[0] >= switch_idle, $sformatf("idle refresh %0d, %0d idle cycles inside frequency switches",
+                                              v.idle[0], switch_idle));
+    check(v.idle[0] <= may_refresh, $sformatf("idle refresh %0d, only %0d idle cycles in refresh or switch windows",
+                                              v.idle[0], may_refresh));
+    check(v.idle[0] + v.idle[4] >= refresh_or_none, $sformatf(
+          "idle refresh %0d and no request %0d, %0d idle cycles in refresh, self-refresh or switch windows",
+          v.idle[0], v.idle[4], refresh_or_none));
+    check(v.idle[4] >= down_idle, $sformatf("idle no request %0d, %0d idle cycles with every rank powered down",
+                                            v.idle[4], down_idle));
+
+    // Idle cycles with an activated access waiting are never counted as no request
+    $display("monitor: %0d idle cycles with an access waiting after its ACT, %0d of them outside refresh and switches",
+             wanted_idle, wanted_waiting);
+    check(v.total - v.rd_data - v.wr_data - v.idle[4] >= wanted_idle, $sformatf(
+          "idle no request %0d leaves fewer than the %0d idle cycles with an access waiting", v.idle[4],
+          wanted_idle));
+    check(v.idle[1] + v.idle[2] + v.idle[3] >= wanted_waiting, $sformatf(
+          "turnaround, bank conflict and command bus %0d, %0d idle cycles with an access waiting outside refresh",
+          v.idle[1] + v.idle[2] + v.idle[3], wanted_waiting));
+  endtask
+
   // Check a frozen set against the monitors over the windows counted so far
   task automatic cnt_check_windows(input cnt_set_t v);
     longint cycles = 0;
     longint sum;
     longint rd_busy = cnt_sum_in(cnt_rd_busy, 0);
     longint wr_busy = cnt_sum_in(cnt_wr_busy, 0);
-    longint rd_beats = cnt_sum_in(cnt_rd_beats, tset[0][ARD_T_RDLAT]);
-    longint wr_beats = cnt_sum_in(cnt_wr_beats, tset[0][ARD_T_WDLAT]);
+    longint rd_beats = cnt_sum_in(cnt_rd_beats, 0);
+    longint wr_beats = cnt_sum_in(cnt_wr_beats, 0);
     longint reads = cnt_sum_in(cnt_ev_reads, 0);
     longint writes = cnt_sum_in(cnt_ev_writes, 0);
     longint acts = cnt_sum_in(cnt_ev_acts, 0);
@@ -317,9 +512,7 @@
     check(v.refs == refs, $sformatf("CNT_REFS %0d, monitor %0d", v.refs, refs));
     check(v.idle[1] <= turn_open, $sformatf("idle turnaround %0d, only %0d cycles inside turnaround windows",
                                             v.idle[1], turn_open));
-    if (!cnt_quiesce_seen)
-      check(v.idle[0] <= ref_open, $sformatf("idle refresh %0d, only %0d cycles inside refresh windows",
-                                             v.idle[0], ref_open));
+    if (!cnt_quiesce_seen) cnt_check_states(v);
     check(v.ecc_ce == 0 && v.ecc_ue == 0, $sformatf("ECC counters %0d and %0d with ECC off", v.ecc_ce,
                                                     v.ecc_ue));
   endtask
@@ -343,6 +536,10 @@
     logic [31:0] hi;
     longint lo_at;
     logic [31:0] bound;
+    if ($test$plusargs("cnt_power")) begin
+      test_cnt_power();
+      return;
+    end
     cnt_mon_on = 1;
     cfg_two_ranks = $test$plusargs("two_ranks");
     cfg_ref_pb = $test$plusargs("per_bank");
@@ -389,6 +586,219 @@
     check(bound == 32'd1234, $sformatf("CNT_RT_BOUND 0 reads 0x%08h after CLEAR", bound));
     apb_read(ARD_REG_CNT_RT_BOUND_BASE + 4, bound);
     check(bound == 32'h0000_ffff, $sformatf("CNT_RT_BOUND 1 reads 0x%08h, reset 0xffff", bound));
+  endtask
+
+  // Start random traffic on a few ports, odd ports on rank 1 when there are two ranks
+  task automatic cnt_burst_traffic(input int ports, input int per_port);
+    for (int i = 0; i < ports; i++) begin
+      automatic int pp = (ports == NPORT) ? i : $urandom_range(NPORT - 1);
+      automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 + pp * 64'h40_0000;
+      fork
+        random_traffic(pp, per_port, 64'h40_0000, base);
+      join_none
+    end
+  endtask
+
+  // Bursts separated by gaps that alternate between power-down and self-refresh lengths
+  task automatic cnt_power_bursts(input int bursts, input int pd_idle, input int sr_idle);
+    for (int b = 0; b < bursts; b++) begin
+      int gap = (b % 2) ? $urandom_range(sr_idle + 200, 2 * sr_idle + 200) :
+          $urandom_range(pd_idle + 20, 6 * pd_idle);
+      cnt_burst_traffic($urandom_range(1, 3), $urandom_range(4, 30));
+      wait fork;
+      wait_idle(50000, "burst");
+      repeat (gap) @(posedge clk);
+    end
+    $display("cycle %0d: %0d bursts done at set %0d", cycle, bursts, cnt_set);
+  endtask
+
+  // Switch under traffic on every port, with the counters frozen and checked while the queues drain
+  task automatic cnt_switch_frozen(input int target);
+    cnt_set_t v;
+    cnt_set_t again;
+    logic [31:0] status;
+    logic [31:0] ints;
+    longint start;
+    int polls = 0;
+    cnt_burst_traffic(NPORT, 60);
+    repeat ($urandom_range(400, 1200)) @(posedge clk);
+    apb_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_FREQ_DONE);
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (target << ARD_CTRL_FREQ_TARGET_LSB));
+    start = cycle;
+    $display("cycle %0d: switch to set %0d started under traffic", cycle, target);
+
+    // Freeze inside the switch
+    repeat ($urandom_range(10, 60)) @(posedge clk);
+    cnt_freeze();
+    check(cnt_in_switch(cnt_ctrl_at, 0), $sformatf("the freeze at cycle %0d falls inside the switch",
+                                                   cnt_ctrl_at));
+    cnt_read_all(v);
+    cnt_check_windows(v);
+    repeat (200) @(posedge clk);
+    cnt_read_all(again);
+    check(cnt_same(v, again), "a frozen set reads the same 200 cycles later during a switch");
+    cnt_resume();
+
+    // Wait for the switch to finish
+    do begin
+      apb_read(ARD_REG_STATUS, status);
+      polls++;
+    end while ((status[ARD_STATUS_FREQ_BUSY] || status[5:4] != target) && polls < 10000);
+    apb_read(ARD_REG_INT_STATUS, ints);
+    $display("cycle %0d: switch to set %0d ended after %0d cycles, STATUS 0x%08h", cycle, target,
+             cycle - start, status);
+    check(!status[ARD_STATUS_FREQ_BUSY] && status[5:4] == target && status[ARD_STATUS_RUNNING], $sformatf(
+          "STATUS after the switch to set %0d: 0x%08h", target, status));
+    check(ints[ARD_INT_FREQ_DONE], $sformatf("INT_STATUS.FREQ_DONE after the switch to set %0d", target));
+    check(cnt_set == target, $sformatf("handshake monitor on set %0d after the switch to set %0d", cnt_set,
+                                       target));
+    wait fork;
+    wait_idle(100000, "traffic across the switch");
+  endtask
+
+  // Differences of the seven categories between two frozen sets
+  function automatic void cnt_delta(input cnt_set_t opening, input cnt_set_t closing, output longint d[7]);
+    d[0] = closing.rd_data - opening.rd_data;
+    d[1] = closing.wr_data - opening.wr_data;
+    for (int k = 0; k < 5; k++) d[2+k] = closing.idle[k] - opening.idle[k];
+  endfunction
+
+  // Switch without traffic in a window of its own, then idle long enough for self-refresh. The switch
+  // cycles must count as refresh and every other cycle as no request, power states included.
+  task automatic cnt_switch_idle(input int target, input int sr_idle);
+    cnt_set_t opening;
+    cnt_set_t closing;
+    longint d[7];
+    longint lo;
+    longint hi;
+    longint in_switch = 0;
+    longint least = 0;
+    longint most = 0;
+    bit done;
+    cnt_read_all(opening);
+    cnt_resume();
+    repeat (50) @(posedge clk);
+    freq_switch_to(target, 40000, done);
+
+    // Allow for the eight refreshes that are pulled in ahead of each SRE
+    repeat (sr_idle + 9 * tset[target][ARD_T_RFCAB] + 200) @(posedge clk);
+    cnt_freeze();
+    cnt_read_all(closing);
+    cnt_delta(opening, closing, d);
+    lo = cnt_win_lo[$];
+    hi = cnt_win_hi[$];
+    for (longint c = lo; c <= hi; c++) begin
+      in_switch += cnt_in_switch(c, 0);
+      least += cnt_in_switch(c, CNT_EDGE);
+      most += cnt_in_switch(c, -CNT_EDGE);
+    end
+    $display("idle switch window: %0d cycles, %0d inside the switch; refresh %0d, no request %0d, others %0d",
+             hi - lo + 1, in_switch, d[2], d[6], d[0] + d[1] + d[3] + d[4] + d[5]);
+    check(d[0] + d[1] + d[3] + d[4] + d[5] == 0, "an idle switch window counts only refresh and no request");
+    check(d[2] >= least && d[2] <= most, $sformatf("idle switch refresh %0d, switch cycles %0d (%0d to %0d)",
+                                                   d[2], in_switch, least, most));
+    check(d[2] + d[6] == hi - lo + 1, $sformatf("idle switch window %0d cycles, refresh and no request %0d",
+                                               hi - lo + 1, d[2] + d[6]));
+    for (int r = 0; r < cnt_ranks(); r++)
+    check(cnt_power_at[r][2].size() > 0 && cnt_power_at[r][2][$] > cnt_sw_hi[$], $sformatf(
+          "rank %0d entered self-refresh after the idle switch", r));
+  endtask
+
+  // One read to rank 0 in self-refresh, in a window of its own. The XSR cycles after its SRX must
+  // count as refresh, and no more than the cycles from its AR to its RLAST.
+  task automatic cnt_wake_read();
+    cnt_set_t opening;
+    cnt_set_t closing;
+    longint d[7];
+    longint ar_at;
+    longint rlast_at;
+    longint srx_at;
+    int xsr = tset[cnt_set][ARD_T_XSR];
+    int srx_count = cnt_power_at[0][3].size();
+    check(cnt_in_sr[0], "rank 0 in self-refresh before the wake-up read");
+    cnt_read_all(opening);
+    cnt_resume();
+    repeat (20) @(posedge clk);
+    post_read(0, 64'h100_0000, 3, 4, ARD_AXI_INCR, 1);
+    wait_idle(5000, "wake-up read");
+    repeat (50) @(posedge clk);
+    cnt_freeze();
+    cnt_read_all(closing);
+    cnt_delta(opening, closing, d);
+    ar_at = cnt_ar_last[0];
+    rlast_at = cnt_rlast_last[0];
+    check(cnt_power_at[0][3].size() == srx_count + 1, "one SRX for the wake-up read");
+    srx_at = cnt_power_at[0][3][$];
+    $display("wake-up read: AR at %0d, SRX at %0d, XSR %0d, RLAST at %0d; refresh %0d, no request %0d, others %0d",
+             ar_at, srx_at, xsr, rlast_at, d[2], d[6], d[3] + d[4] + d[5]);
+    check(ar_at < srx_at && srx_at < rlast_at, "the wake-up read arrived in self-refresh");
+    check(d[0] == (cfg_bl32 ? 4 : 2) && d[1] == 0, $sformatf("wake-up read data %0d, write data %0d", d[0], d[1]));
+    check(d[2] >= xsr && d[2] <= rlast_at - ar_at + 1, $sformatf(
+          "wake-up read refresh %0d, XSR %0d, AR to RLAST %0d cycles", d[2], xsr, rlast_at - ar_at + 1));
+
+    // With one rank the refresh ends with XSR, while a second rank still in self-refresh extends it
+    if (!cfg_two_ranks)
+      check(d[2] <= srx_at + xsr - ar_at, $sformatf("wake-up read refresh %0d, AR to the end of XSR %0d cycles",
+                                                    d[2], srx_at + xsr - ar_at));
+  endtask
+
+  // Idle gaps for power-down and self-refresh, and two switches, all inside the counted windows
+  task automatic test_cnt_power();
+    cnt_set_t v;
+    int pd_idle = 24;
+    int sr_idle = 400;
+    int ranks;
+    int acks;
+    bit done;
+    string kinds[4] = '{"PDE", "PDX", "SRE", "SRX"};
+    cnt_mon_on = 1;
+    cfg_two_ranks = $test$plusargs("two_ranks");
+    cfg_ref_pb = $test$plusargs("per_bank");
+    ranks = cfg_two_ranks ? 2 : 1;
+    bring_up();
+    apb_write(ARD_REG_PWR, (sr_idle << ARD_PWR_SR_IDLE_LSB) | pd_idle);
+    random_knobs();
+    cnt_start();
+
+    // Run at set 0, switch to set 2, run, switch to set 1, run
+    cnt_power_bursts(6, pd_idle, sr_idle);
+    cnt_switch_frozen(2);
+    cnt_power_bursts(6, pd_idle, sr_idle);
+    $display("cycle %0d: switch to set 1 under traffic", cycle);
+    cnt_burst_traffic(NPORT, 40);
+    repeat ($urandom_range(300, 900)) @(posedge clk);
+    freq_switch_to(1, 40000, done);
+    wait fork;
+    wait_idle(100000, "traffic across the second switch");
+    cnt_power_bursts(4, pd_idle, sr_idle);
+
+    // Close the last window and check it
+    repeat (100) @(posedge clk);
+    cnt_freeze();
+    cnt_read_all(v);
+    cnt_check_windows(v);
+
+    // Check the stimulus reached every state inside the windows
+    for (int r = 0; r < ranks; r++)
+    for (int k = 0; k < 4; k++) begin
+      int n = cnt_events_in(cnt_power_at[r][k]);
+      $display("monitor: rank %0d, %0d %s in the windows", r, n, kinds[k]);
+      check(n > 0, $sformatf("rank %0d issued no %s inside the counted windows", r, kinds[k]));
+    end
+    // The first switch may complete while the counters are frozen, the second runs inside the last window
+    acks = cnt_events_in(cnt_ack_at);
+    $display("monitor: %0d frequency acknowledges, %0d inside the counted windows", cnt_ack_at.size(), acks);
+    check(cnt_ack_at.size() == 2 && acks >= 1, $sformatf(
+          "%0d frequency acknowledges, %0d inside the counted windows, for 2 switches", cnt_ack_at.size(), acks));
+    check(v.rd_data > 0 && v.wr_data > 0, "read and write data counted");
+    for (int k = 0; k < 5; k++)
+    check(v.idle[k] > 0, $sformatf("no cycle counted as idle %s", cnt_idle_name[k]));
+
+    // Add a window with an idle switch back to set 0, and one with a read that wakes rank 0
+    cnt_switch_idle(0, sr_idle);
+    cnt_wake_read();
+    cnt_read_all(v);
+    cnt_check_windows(v);
   endtask
 
   // Keep ports posting reads from a list of addresses until told to stop
