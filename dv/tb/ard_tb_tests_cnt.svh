@@ -199,7 +199,8 @@
               ARD_CMD_SRX: begin
                 cnt_in_sr[r] = 0;
                 cnt_power_at[r][3].push_back(cycle);
-                for (longint c = cnt_sre_at[r]; c < cycle + tset[cnt_set][ARD_T_XSR]; c++) cnt_ref_busy[c] = 1;
+                for (longint c = cnt_sre_at[r]; c < cycle + tset[cnt_set][ARD_T_XSR]; c++)
+                cnt_ref_busy[c] = 1;
                 if (cnt_sw_open && cnt_sw_acked) cnt_sw_srx[r] = 1;
               end
               default: ;
@@ -453,26 +454,26 @@
         if (!in_ref && !cnt_in_switch(c, -CNT_EDGE)) wanted_waiting++;
       end
     end
-    $display("monitor: idle cycles %0d in switches, %0d in refresh or switch windows, %0d with every rank powered down",
+    $display("monitor: idle cycles %0d in switches, %0d in refresh or switch windows, %0d with all ranks down",
              switch_idle, may_refresh, down_idle);
     check(v.idle[0] >= switch_idle, $sformatf("idle refresh %0d, %0d idle cycles inside frequency switches",
                                               v.idle[0], switch_idle));
-    check(v.idle[0] <= may_refresh, $sformatf("idle refresh %0d, only %0d idle cycles in refresh or switch windows",
-                                              v.idle[0], may_refresh));
+    check(v.idle[0] <= may_refresh, $sformatf(
+          "idle refresh %0d, only %0d idle cycles in refresh or switch windows", v.idle[0], may_refresh));
     check(v.idle[0] + v.idle[4] >= refresh_or_none, $sformatf(
           "idle refresh %0d and no request %0d, %0d idle cycles in refresh, self-refresh or switch windows",
           v.idle[0], v.idle[4], refresh_or_none));
-    check(v.idle[4] >= down_idle, $sformatf("idle no request %0d, %0d idle cycles with every rank powered down",
-                                            v.idle[4], down_idle));
+    check(v.idle[4] >= down_idle, $sformatf(
+          "idle no request %0d, %0d idle cycles with every rank powered down", v.idle[4], down_idle));
 
     // Idle cycles with an activated access waiting are never counted as no request
-    $display("monitor: %0d idle cycles with an access waiting after its ACT, %0d of them outside refresh and switches",
+    $display("monitor: %0d idle cycles with an access waiting after its ACT, %0d outside refresh and switches",
              wanted_idle, wanted_waiting);
     check(v.total - v.rd_data - v.wr_data - v.idle[4] >= wanted_idle, $sformatf(
           "idle no request %0d leaves fewer than the %0d idle cycles with an access waiting", v.idle[4],
           wanted_idle));
     check(v.idle[1] + v.idle[2] + v.idle[3] >= wanted_waiting, $sformatf(
-          "turnaround, bank conflict and command bus %0d, %0d idle cycles with an access waiting outside refresh",
+          "turnaround, bank conflict and command bus %0d, %0d idle cycles with an access waiting",
           v.idle[1] + v.idle[2] + v.idle[3], wanted_waiting));
   endtask
 
@@ -592,7 +593,8 @@
   task automatic cnt_burst_traffic(input int ports, input int per_port);
     for (int i = 0; i < ports; i++) begin
       automatic int pp = (ports == NPORT) ? i : $urandom_range(NPORT - 1);
-      automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 + pp * 64'h40_0000;
+      automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 +
+          pp * 64'h40_0000;
       fork
         random_traffic(pp, per_port, 64'h40_0000, base);
       join_none
@@ -729,17 +731,18 @@
     rlast_at = cnt_rlast_last[0];
     check(cnt_power_at[0][3].size() == srx_count + 1, "one SRX for the wake-up read");
     srx_at = cnt_power_at[0][3][$];
-    $display("wake-up read: AR at %0d, SRX at %0d, XSR %0d, RLAST at %0d; refresh %0d, no request %0d, others %0d",
-             ar_at, srx_at, xsr, rlast_at, d[2], d[6], d[3] + d[4] + d[5]);
+    $display("wake-up read: AR at %0d, SRX at %0d, XSR %0d, RLAST at %0d", ar_at, srx_at, xsr, rlast_at);
+    $display("wake-up read: refresh %0d, no request %0d, others %0d", d[2], d[6], d[3] + d[4] + d[5]);
     check(ar_at < srx_at && srx_at < rlast_at, "the wake-up read arrived in self-refresh");
-    check(d[0] == (cfg_bl32 ? 4 : 2) && d[1] == 0, $sformatf("wake-up read data %0d, write data %0d", d[0], d[1]));
+    check(d[0] == (cfg_bl32 ? 4 : 2) && d[1] == 0, $sformatf("wake-up read data %0d, write data %0d", d[0],
+                                                            d[1]));
     check(d[2] >= xsr && d[2] <= rlast_at - ar_at + 1, $sformatf(
           "wake-up read refresh %0d, XSR %0d, AR to RLAST %0d cycles", d[2], xsr, rlast_at - ar_at + 1));
 
     // With one rank the refresh ends with XSR, while a second rank still in self-refresh extends it
     if (!cfg_two_ranks)
-      check(d[2] <= srx_at + xsr - ar_at, $sformatf("wake-up read refresh %0d, AR to the end of XSR %0d cycles",
-                                                    d[2], srx_at + xsr - ar_at));
+      check(d[2] <= srx_at + xsr - ar_at, $sformatf(
+            "wake-up read refresh %0d, AR to the end of XSR %0d cycles", d[2], srx_at + xsr - ar_at));
   endtask
 
   // Idle gaps for power-down and self-refresh, and two switches, all inside the counted windows
@@ -789,7 +792,8 @@
     acks = cnt_events_in(cnt_ack_at);
     $display("monitor: %0d frequency acknowledges, %0d inside the counted windows", cnt_ack_at.size(), acks);
     check(cnt_ack_at.size() == 2 && acks >= 1, $sformatf(
-          "%0d frequency acknowledges, %0d inside the counted windows, for 2 switches", cnt_ack_at.size(), acks));
+          "%0d frequency acknowledges, %0d inside the counted windows, for 2 switches", cnt_ack_at.size(),
+          acks));
     check(v.rd_data > 0 && v.wr_data > 0, "read and write data counted");
     for (int k = 0; k < 5; k++)
     check(v.idle[k] > 0, $sformatf("no cycle counted as idle %s", cnt_idle_name[k]));
