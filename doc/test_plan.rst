@@ -343,7 +343,10 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
        4-cycle allowance and every other cycle must count as no request, power-down and self-refresh
        included. In the second, one read wakes rank 0 from self-refresh, and the refresh cause must lie
        between XSR and the cycles from its AR to the end of XSR (to its RLAST with two ranks, because the
-       other rank's self-refresh also counts)
+       other rank's self-refresh also counts). Rank 0 must then enter power-down within PD_IDLE + RC + 20
+       cycles of that read's RLAST. In the third window a page-hit read wakes it from power-down, and its
+       wait must count as command bus and never as refresh outside refresh windows, or as refresh alone
+       while rank 1 stays in self-refresh
    * - ``top_cnt_idle_*``
      - One directed pattern per idle cause on the continuous map, each checked as above and printed, and
        the cause must be the largest of the five and hold at least a quarter of the cycles: reads of one open row with REFI at 400 cycles (refresh),

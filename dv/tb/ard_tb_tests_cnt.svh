@@ -740,9 +740,77 @@
           "wake-up read refresh %0d, XSR %0d, AR to RLAST %0d cycles", d[2], xsr, rlast_at - ar_at + 1));
 
     // With one rank the refresh ends with XSR, while a second rank still in self-refresh extends it
+    if (cfg_two_ranks && cnt_in_sr[1])
+      check(d[3] + d[4] + d[5] == 0, $sformatf("wake-up read with rank 1 in self-refresh, others %0d",
+                                               d[3] + d[4] + d[5]));
     if (!cfg_two_ranks)
       check(d[2] <= srx_at + xsr - ar_at, $sformatf(
             "wake-up read refresh %0d, AR to the end of XSR %0d cycles", d[2], srx_at + xsr - ar_at));
+  endtask
+
+  // One page-hit read to rank 0 in power-down, in a window of its own. Its wait counts as command bus,
+  // or as refresh while rank 1 stays in self-refresh, because that cause covers either rank.
+  task automatic cnt_pd_read(input int pd_idle, input int sr_idle);
+    cnt_set_t opening;
+    cnt_set_t closing;
+    longint d[7];
+    longint lo;
+    longint hi;
+    longint ref_cycles = 0;
+    longint acts = 0;
+    int xp = tset[cnt_set][ARD_T_XP];
+    int pdx_count = cnt_power_at[0][1].size();
+    int srx_other = cfg_two_ranks ? cnt_power_at[1][3].size() : 0;
+    bit other_sr = cfg_two_ranks && cnt_in_sr[1];
+    longint idle_from = cnt_rlast_last[0];
+    longint limit = idle_from + pd_idle + tset[cnt_set][ARD_T_RC] + 20;
+    longint pde_at = -1;
+
+    // Wait for power-down, due PD_IDLE cycles after the last access once its bank timers have run out
+    while (!cnt_in_pd[0] && !cnt_in_sr[0] && cycle < limit + sr_idle + 9 * tset[cnt_set][ARD_T_RFCAB])
+      @(posedge clk);
+    for (int i = 0; i < cnt_power_at[0][0].size(); i++)
+    if (pde_at < 0 && cnt_power_at[0][0][i] > idle_from) pde_at = cnt_power_at[0][0][i];
+    $display("cycle %0d: rank 0 idle from cycle %0d, PDE at %0d, due by %0d, %s", cycle, idle_from, pde_at,
+             limit, cnt_in_pd[0] ? "in power-down" : cnt_in_sr[0] ? "in self-refresh" : "awake");
+    check(pde_at > 0 && pde_at <= limit, $sformatf(
+          "rank 0 idle from cycle %0d (PD_IDLE %0d, RC %0d) enters power-down by cycle %0d, PDE seen at %0d",
+          idle_from, pd_idle, tset[cnt_set][ARD_T_RC], limit, pde_at));
+    if (!cnt_in_pd[0]) return;
+    pdx_count = cnt_power_at[0][1].size();
+    srx_other = cfg_two_ranks ? cnt_power_at[1][3].size() : 0;
+    other_sr = cfg_two_ranks && cnt_in_sr[1];
+
+    // Count one read from power-down in a window of its own
+    cnt_read_all(opening);
+    cnt_resume();
+    repeat (20) @(posedge clk);
+    post_read(0, 64'h100_0000, 3, 4, ARD_AXI_INCR, 1);
+    wait_idle(5000, "read from power-down");
+    repeat (10) @(posedge clk);
+    cnt_freeze();
+    cnt_read_all(closing);
+    cnt_delta(opening, closing, d);
+    lo = cnt_win_lo[$];
+    hi = cnt_win_hi[$];
+    for (longint c = lo; c <= hi; c++) begin
+      ref_cycles += cnt_ref_busy.exists(c);
+      if (cnt_ev_acts.exists(c)) acts += cnt_ev_acts[c];
+    end
+    $display("power-down read: %0d ACT, %0d cycles in refresh windows; refresh %0d, bank %0d, command %0d",
+             acts, ref_cycles, d[2], d[4], d[5]);
+    check(cnt_power_at[0][1].size() == pdx_count + 1, "one PDX for the read");
+    check(d[0] == (cfg_bl32 ? 4 : 2) && d[1] == 0, $sformatf("power-down read data %0d, write data %0d", d[0],
+                                                            d[1]));
+    if (other_sr && cnt_power_at[1][3].size() == srx_other) begin
+      check(d[2] >= xp && d[3] + d[4] + d[5] == 0, $sformatf(
+            "power-down read with rank 1 in self-refresh: refresh %0d (XP %0d), others %0d", d[2], xp,
+            d[3] + d[4] + d[5]));
+    end else begin
+      check(ref_cycles > 0 || d[2] == 0, $sformatf("power-down read refresh %0d outside refresh windows", d[2]));
+      check(acts > 0 || (d[4] == 0 && d[5] >= xp), $sformatf(
+            "power-down page-hit read: bank conflict %0d, command bus %0d, XP %0d", d[4], d[5], xp));
+    end
   endtask
 
   // Idle gaps for power-down and self-refresh, and two switches, all inside the counted windows
@@ -798,9 +866,10 @@
     for (int k = 0; k < 5; k++)
     check(v.idle[k] > 0, $sformatf("no cycle counted as idle %s", cnt_idle_name[k]));
 
-    // Add a window with an idle switch back to set 0, and one with a read that wakes rank 0
+    // Add windows for an idle switch back to set 0 and for reads that wake rank 0
     cnt_switch_idle(0, sr_idle);
     cnt_wake_read();
+    cnt_pd_read(pd_idle, sr_idle);
     cnt_read_all(v);
     cnt_check_windows(v);
   endtask
