@@ -344,8 +344,9 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
        included. In the second, one read wakes rank 0 from self-refresh, and the refresh cause must lie
        between XSR and the cycles from its AR to the end of XSR (to its RLAST with two ranks, because the
        other rank's self-refresh also counts). Rank 0 must then enter power-down within PD_IDLE + RC + 20
-       cycles of that read's RLAST. In the third window a page-hit read wakes it from power-down, and its
-       wait must count as command bus and never as refresh outside refresh windows, or as refresh alone
+       cycles of that read's RLAST. If it does not, self-refresh is turned off and another read wakes it, so
+       that it can reach power-down. In the third window a read wakes it from power-down. Its wait must
+       count as command bus or bank conflict, and as refresh only inside refresh windows, or as refresh alone
        while rank 1 stays in self-refresh
    * - ``top_cnt_idle_*``
      - One directed pattern per idle cause on the continuous map, each checked as above and printed, and

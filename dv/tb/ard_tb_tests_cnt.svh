@@ -748,8 +748,8 @@
             "wake-up read refresh %0d, AR to the end of XSR %0d cycles", d[2], srx_at + xsr - ar_at));
   endtask
 
-  // One page-hit read to rank 0 in power-down, in a window of its own. Its wait counts as command bus,
-  // or as refresh while rank 1 stays in self-refresh, because that cause covers either rank.
+  // One read to rank 0 in power-down, in a window of its own. Its wait counts as command bus or bank
+  // conflict, or as refresh while rank 1 stays in self-refresh, because that cause covers either rank.
   task automatic cnt_pd_read(input int pd_idle, input int sr_idle);
     cnt_set_t opening;
     cnt_set_t closing;
@@ -776,7 +776,22 @@
     check(pde_at > 0 && pde_at <= limit, $sformatf(
           "rank 0 idle from cycle %0d (PD_IDLE %0d, RC %0d) enters power-down by cycle %0d, PDE seen at %0d",
           idle_from, pd_idle, tset[cnt_set][ARD_T_RC], limit, pde_at));
-    if (!cnt_in_pd[0]) return;
+
+    // Turn self-refresh off and wake rank 0 again, so that it can still reach power-down for the read below
+    if (!cnt_in_pd[0]) begin
+      int waited = 0;
+      apb_write(ARD_REG_PWR, pd_idle);
+      post_read(0, 64'h100_0000, 3, 4, ARD_AXI_INCR, 1);
+      wait_idle(5000, "read with self-refresh off");
+      while (!cnt_in_pd[0] && waited < 9 * tset[cnt_set][ARD_T_RFCAB] + 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("cycle %0d: rank 0 %s %0d cycles after a read with self-refresh off", cycle,
+               cnt_in_pd[0] ? "in power-down" : "still awake", waited);
+      check(cnt_in_pd[0], "rank 0 reaches power-down with self-refresh off");
+      if (!cnt_in_pd[0]) return;
+    end
     pdx_count = cnt_power_at[0][1].size();
     srx_other = cfg_two_ranks ? cnt_power_at[1][3].size() : 0;
     other_sr = cfg_two_ranks && cnt_in_sr[1];
@@ -808,8 +823,8 @@
             d[3] + d[4] + d[5]));
     end else begin
       check(ref_cycles > 0 || d[2] == 0, $sformatf("power-down read refresh %0d outside refresh windows", d[2]));
-      check(acts > 0 || (d[4] == 0 && d[5] >= xp), $sformatf(
-            "power-down page-hit read: bank conflict %0d, command bus %0d, XP %0d", d[4], d[5], xp));
+      check(d[4] + d[5] >= xp && (acts > 0 || d[4] == 0), $sformatf(
+            "power-down read with %0d ACT: bank conflict %0d, command bus %0d, XP %0d", acts, d[4], d[5], xp));
     end
   endtask
 
