@@ -524,6 +524,24 @@ comparisons, and registers them. The third stage adds them into the 32-bit count
 than one 32-bit add. All counters step on the same edge under one FREEZE, which keeps the categories and
 CNT_TOTAL equal. The upper word of CNT_TOTAL steps from a flag set one cycle ahead of the lower word's wrap.
 
+Refresh
+-------
+
+``ard_ref`` keeps, per rank, an interval timer, a signed credit counter and a rotation pointer. The credit is
+the owed count of the specification. It rises by one when the timer expires and falls by one for each REFAB
+or REFPB event from ``ard_bnk``, whose events reach the unit in the same cycle as the command reaches the slot
+interface. The timers start on the first rise of ``seq_running`` after reset, rank 0 with a full interval and
+rank 1 with half of one. A rank's SRX event on leaving idle self-refresh reloads that rank's timer and clears
+its credit, and ``seq_ref_restart`` does the same for both ranks after a frequency switch, with rank 1 again
+at half an interval. A quiesce and a repeated initialization leave the timers running.
+
+A rank requests a refresh when its credit is above zero, or when it has no queued access and its credit is
+above -L. The request is urgent once the credit reaches L and is above zero, and the row sub-controller then
+serves it ahead of the rank's other row commands, within one interval. In per-bank mode the rotation pointer
+names the next bank pair and moves to the pair after the one that was refreshed. The pointer is not reset by
+a restart of the count. The specification's per-pair window follows from the bound on the credit and the
+strict rotation, so no per-pair state is kept.
+
 Frequency switch and power states
 ---------------------------------
 

@@ -347,15 +347,55 @@ RTW keeps the read and write data windows apart on the device side. Read data re
 after the PHY's own delay, so a write beat on ``phy_wr_*`` can share a cycle with a read beat of an earlier RD
 on ``phy_rd_*``.
 
-Refresh interval. Counting from the cycle in which initialization ends, the number of refresh intervals
-(REFI) that have elapsed minus the number of refreshes issued to a rank never exceeds 8 and never falls below
--9 (eight pulled in, plus one for the half-interval offset of rank 1). In per-bank mode each REFPB covers one
-bank pair (one bank in the 8-bank organization), the eight REFPB commands of one rotation are REFIPB apart,
-and for each pair the elapsed REFI intervals minus its refreshes stay between -2 and 2. Intervals keep
-counting in power-down. A rank enters self-refresh owing no refresh. From its SRE to its SRX the count is
-suspended, and at SRX it starts again from zero, so the bounds above are counted from SRX, and the lower
-bound from XSR + 64 cycles after SRX. No refresh is forced on exit, and refreshes pulled in before entry
-are not carried over.
+Refresh count
+~~~~~~~~~~~~~
+
+Each rank keeps a refresh count in intervals of length I, which is REFI in all-bank mode and REFIPB in
+per-bank mode (``CFG.REF_PER_BANK``). The owed count of a rank is the number of its intervals that have ended
+minus the refreshes issued to it since the count started. A REFAB counts one in all-bank mode and a REFPB
+counts one in per-bank mode. The owed count never exceeds L and never falls below -L, where L is ``REF.LIMIT``
+(a value above 8 acts as 8). With L = 0 every refresh is issued after its interval ends, so the owed count
+reaches 1 until it is issued. A refresh is therefore postponed or pulled in by at most L intervals. The device
+needs only the average rate, because every row must be refreshed within its retention time and the refreshes
+are spread over that time (the DDR packet-buffer thesis, section 2.2.1, "SDRAM"). LPDDR5 allows up to eight
+refreshes to be postponed and up to eight to be pulled in, so any L up to 8 is safe.
+
+The count starts at one of the points below. Rank 0's k-th interval ends k x I cycles after that point.
+Rank 1 is staggered by half an interval, so its k-th interval ends floor(I / 2) + (k - 1) x I cycles after it.
+
+.. list-table:: Start of the refresh count
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Start point
+   * - End of initialization
+     - The first cycle after reset in which ``STATUS.RUNNING`` is 1. The initialization sequence, including
+       the mode-register table, carries no refresh, and no data is written before this cycle.
+   * - SRX of a rank that entered self-refresh on idle
+     - The cycle in which that SRX is on the slot interface, for that rank only, with no stagger
+   * - SRX after a frequency switch, or after its time-out
+     - The cycle before the SRX of the last rank is on the slot interface, for every rank, with rank 1
+       staggered again
+
+Nothing else restarts the count. It keeps running in power-down, during a quiesce and through a later
+initialization without reset, because none of them refreshes the device. From a rank's SRE to its SRX the
+count is suspended. A rank enters self-refresh owing at most one refresh, the interval that can end between
+the entry decision and the SRE. Refreshes pulled in before the entry are not carried over, and no refresh is
+forced on exit.
+
+In per-bank mode each REFPB covers one bank pair, banks b and b + 8 in the 16-bank and BG organizations and
+bank b alone with 8 banks. The pairs are refreshed in the fixed rotation 0, 1, ..., 7, which carries on
+across restarts of the count. A pair is therefore due once per rotation of 8 x REFIPB cycles. For each pair,
+the rotations that have ended since the start (with the same stagger as its rank) minus the pair's REFPB
+commands stay between -2 and 1. This window follows from the owed count and the rotation, and you can check
+it at the slot interface on its own.
+
+You must program REFIPB no larger than REFI / 8, rounded down. A rotation then never takes longer than REFI,
+so every bank is refreshed at least as often as LPDDR5 requires. It may be refreshed slightly more often,
+because both intervals are rounded down to whole cycles. In the test plan's set at 200 MHz, for example, a
+rotation takes 776 cycles against a REFI of 780. Refreshes beyond the requirement do no harm, so the
+window's lower end only reflects the pull-in limit.
 
 Power states and frequency switch
 ---------------------------------
