@@ -84,13 +84,21 @@ module ard_tb_dram (
   int pstate[NR];
   byte unsigned mr[NR][256];
 
-  // Refresh accounting
+  // Refresh accounting. The count of a rank starts at one point that the model knows only within
+  // [ref_base_lo, ref_base_hi], so the owed bound uses the latest start and the pull-in bound the earliest.
   bit ref_on[NR];
-  longint ref_base_early[NR];
-  longint ref_base_late[NR];
+  bit ref_armed[NR];
+  longint ref_base_lo[NR];
+  longint ref_base_hi[NR];
+  longint ref_init_end;
+  bit ref_switch_exit[NR];
   int refs_ab[NR];
   int refs_pb[NR][8];
   bit ref_late_flag[NR][9];
+  longint ref_owed_peak;
+  longint ref_ahead_peak;
+  longint ref_pair_owed_peak;
+  longint ref_pair_ahead_peak;
 
   // Data and bus schedule
   bit [255:0] store[int];
@@ -159,6 +167,10 @@ module ard_tb_dram (
     active_set = 0;
     cyc = 0;
     violations = 0;
+    ref_owed_peak = 0;
+    ref_ahead_peak = 0;
+    ref_pair_owed_peak = 0;
+    ref_pair_ahead_peak = 0;
     freq_changes = 0;
     freq_aborts = 0;
     freq_no_ack = 0;
@@ -185,9 +197,19 @@ module ard_tb_dram (
     ref_per_bank = per_bank;
   endfunction
 
-  // Start the lower refresh bound once the controller is seen running
+  // Place the start of the refresh count once STATUS.RUNNING has been read as 1. It rose after the
+  // last command of initialization and no later than now.
   function automatic void running_seen();
-    for (int r = 0; r < NR; r++) ref_base_late[r] = cyc;
+    for (int r = 0; r < NR; r++) begin
+      if (ref_on[r] && !ref_armed[r]) begin
+        ref_armed[r] = 1;
+        ref_base_lo[r] = ref_init_end + ref_stagger(r);
+        ref_base_hi[r] = cyc + ref_stagger(r);
+        if (r == 0 || two_ranks)
+          $display("DRAM cycle %0d: rank %0d refresh count starts between cycles %0d and %0d", cyc, r,
+                   ref_init_end, cyc);
+      end
+    end
   endfunction
 
   function automatic void inject_drop();
@@ -255,7 +277,7 @@ module ard_tb_dram (
       t_pde[r] = NEVER;
       wake_pending[r] = 0;
       for (int a = 0; a < 256; a++) mr[r][a] = 8'(a ^ 8'ha5 ^ r);
-      ref_on[r] = 0;
+      ref_switch_exit[r] = 0;
     end
     last_rd_any = NEVER;
     rd_beat.delete();
@@ -267,13 +289,31 @@ module ard_tb_dram (
     freq_active = 0;
   endfunction
 
-  function automatic void ref_restart(input int r, input longint early, input longint late);
+  // Restart the refresh count of a rank; armed is 0 while its start is not yet known
+  function automatic void ref_restart(input int r, input bit armed, input longint lo, input longint hi);
     ref_on[r] = 1;
-    ref_base_early[r] = early;
-    ref_base_late[r] = late;
+    ref_armed[r] = armed;
+    ref_base_lo[r] = lo;
+    ref_base_hi[r] = hi;
     refs_ab[r] = 0;
     for (int p = 0; p < 8; p++) refs_pb[r][p] = 0;
     for (int i = 0; i < 9; i++) ref_late_flag[r][i] = 0;
+  endfunction
+
+  // Interval of the rank count: REFI, or REFIPB in per-bank mode
+  function automatic int ref_interval();
+    return ref_per_bank ? t(ARD_T_REFIPB) : t(ARD_T_REFI);
+  endfunction
+
+  // Rank 1 counts from half an interval earlier, so its first interval ends half an interval in
+  function automatic int ref_stagger(input int r);
+    return (r == 1) ? ref_interval() / 2 - ref_interval() : 0;
+  endfunction
+
+  // Intervals of the given length ended since base
+  function automatic longint ref_elapsed(input longint now, input longint base, input int len);
+    if (len <= 0 || now < base) return 0;
+    return (now - base) / len;
   endfunction
 
   function automatic int group_of(input int b);
@@ -332,91 +372,81 @@ module ard_tb_dram (
     end
   endfunction
 
-  // Refresh upper bound at each interval boundary
+  // Owed bound, checked every cycle from the latest possible start
   function automatic void ref_interval_check(input longint now);
     for (int r = 0; r < NR; r++) begin
-      longint elapsed;
-      longint elapsed_pb;
+      longint owed;
       int total_pb;
-      if (!ref_on[r] || !ref_check_en || pstate[r] == 2 || t(
-              ARD_T_REFI
-          ) == 0 || (r == 1 && !two_ranks))
+      if (!ref_on[r] || !ref_armed[r] || !ref_check_en || pstate[r] == 2 || ref_interval() == 0 ||
+          (r == 1 && !two_ranks))
         continue;
-      if (now < ref_base_early[r]) continue;
-      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFI);
       if (!ref_per_bank) begin
-        if (elapsed - refs_ab[r] > 8 && !ref_late_flag[r][8]) begin
+        owed = ref_elapsed(now, ref_base_hi[r], t(ARD_T_REFI)) - refs_ab[r];
+        if (owed > ref_owed_peak) ref_owed_peak = owed;
+        if (owed > 8 && !ref_late_flag[r][8]) begin
           ref_late_flag[r][8] = 1;
-          viol("refresh interval", $sformatf(
-               "rank %0d owes %0d all-bank refreshes", r, elapsed - refs_ab[r]));
-        end else if (elapsed - refs_ab[r] <= 8) ref_late_flag[r][8] = 0;
+          viol("refresh interval", $sformatf("rank %0d owes %0d all-bank refreshes", r, owed));
+        end else if (owed <= 8) ref_late_flag[r][8] = 0;
       end else begin
         total_pb = 0;
+
+        // Each pair is due once per rotation of eight REFIPB intervals
         for (int p = 0; p < 8; p++) begin
           total_pb += refs_pb[r][p];
-          if (org == ARD_ORG_8B || p < 8) begin
-            if (elapsed - refs_pb[r][p] > 2 && !ref_late_flag[r][p]) begin
-              ref_late_flag[r][p] = 1;
-              viol("refresh interval", $sformatf(
-                   "rank %0d bank pair %0d owes %0d refreshes", r, p, elapsed - refs_pb[r][p]));
-            end else if (elapsed - refs_pb[r][p] <= 2) ref_late_flag[r][p] = 0;
-          end
-        end
-        if (t(ARD_T_REFIPB) > 0) begin
-          elapsed_pb = (now - ref_base_early[r]) / t(ARD_T_REFIPB);
-          if (elapsed_pb - total_pb > 8 && !ref_late_flag[r][8]) begin
-            ref_late_flag[r][8] = 1;
+          owed = ref_elapsed(now, ref_base_hi[r], 8 * t(ARD_T_REFIPB)) - refs_pb[r][p];
+          if (owed > ref_pair_owed_peak) ref_pair_owed_peak = owed;
+          if (owed > 1 && !ref_late_flag[r][p]) begin
+            ref_late_flag[r][p] = 1;
             viol("refresh interval", $sformatf(
-                 "rank %0d owes %0d per-bank refreshes", r, elapsed_pb - total_pb));
-          end else if (elapsed_pb - total_pb <= 8) ref_late_flag[r][8] = 0;
+                 "rank %0d bank pair %0d owes %0d rotations", r, p, owed));
+          end else if (owed <= 1) ref_late_flag[r][p] = 0;
         end
+        owed = ref_elapsed(now, ref_base_hi[r], t(ARD_T_REFIPB)) - total_pb;
+        if (owed > ref_owed_peak) ref_owed_peak = owed;
+        if (owed > 8 && !ref_late_flag[r][8]) begin
+          ref_late_flag[r][8] = 1;
+          viol("refresh interval", $sformatf("rank %0d owes %0d per-bank refreshes", r, owed));
+        end else if (owed <= 8) ref_late_flag[r][8] = 0;
       end
     end
   endfunction
 
-  // Count the refreshes a rank owes under the model's interval accounting
+  // Count the refreshes a rank owes, from the latest possible start of its count
   function automatic int owed_refreshes(input int r);
     int total_pb = 0;
-    if (!ref_on[r] || t(ARD_T_REFI) == 0 || cyc < ref_base_early[r]) return 0;
-    if (!ref_per_bank) return int'((cyc - ref_base_early[r]) / t(ARD_T_REFI)) - refs_ab[r];
+    if (!ref_on[r] || !ref_armed[r] || ref_interval() == 0) return 0;
+    if (!ref_per_bank) return int'(ref_elapsed(cyc, ref_base_hi[r], t(ARD_T_REFI))) - refs_ab[r];
     for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
-    return int'((cyc - ref_base_early[r]) / t(ARD_T_REFIPB)) - total_pb;
+    return int'(ref_elapsed(cyc, ref_base_hi[r], t(ARD_T_REFIPB))) - total_pb;
   endfunction
 
-  // Allow at most the interval whose phase differs between the controller's timer and this model
+  // Allow at most the interval that can end between the entry request and the SRE
   function automatic void sre_owed_check(input int r, input longint now, input string what);
-    longint elapsed;
-    int total_pb = 0;
-    if (!ref_on[r] || !ref_check_en || t(ARD_T_REFI) == 0 || now < ref_base_early[r]) return;
-    if (!ref_per_bank) begin
-      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFI);
-      need(elapsed - refs_ab[r] <= 1, "refresh owed at SRE", $sformatf("%s owing %0d all-bank refreshes", what,
-                                                                       elapsed - refs_ab[r]));
-    end else if (t(ARD_T_REFIPB) > 0) begin
-      elapsed = (now - ref_base_early[r]) / t(ARD_T_REFIPB);
-      for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
-      need(elapsed - total_pb <= 1, "refresh owed at SRE", $sformatf("%s owing %0d per-bank refreshes", what,
-                                                                     elapsed - total_pb));
-    end
+    int owed;
+    if (!ref_on[r] || !ref_armed[r] || !ref_check_en || ref_interval() == 0) return;
+    owed = owed_refreshes(r);
+    need(owed <= 1, "refresh owed at SRE", $sformatf("%s owing %0d %s refreshes", what, owed,
+                                                     ref_per_bank ? "per-bank" : "all-bank"));
   endfunction
 
-  // Refresh lower bound at each refresh command
+  // Pull-in bound at each refresh command, from the earliest possible start
   function automatic void ref_pullin_check(input int r, input int pair, input longint now);
-    longint elapsed;
-    longint elapsed_pb;
+    longint ahead;
     int total_pb = 0;
-    if (!ref_on[r] || !ref_check_en || t(ARD_T_REFI) == 0) return;
-    elapsed = (now < ref_base_late[r]) ? 0 : (now - ref_base_late[r]) / t(ARD_T_REFI);
+    if (!ref_on[r] || !ref_armed[r] || !ref_check_en || ref_interval() == 0) return;
     if (pair < 0) begin
-      need(elapsed - refs_ab[r] >= -9, "refresh pull-in", $sformatf(
-           "rank %0d is %0d all-bank refreshes ahead", r, refs_ab[r] - elapsed));
+      ahead = refs_ab[r] - ref_elapsed(now, ref_base_lo[r], t(ARD_T_REFI));
+      if (ahead > ref_ahead_peak) ref_ahead_peak = ahead;
+      need(ahead <= 8, "refresh pull-in", $sformatf("rank %0d is %0d all-bank refreshes ahead", r, ahead));
     end else begin
-      need(elapsed - refs_pb[r][pair] >= -2, "refresh pull-in", $sformatf(
-           "rank %0d bank pair %0d is %0d refreshes ahead", r, pair, refs_pb[r][pair] - elapsed));
+      ahead = refs_pb[r][pair] - ref_elapsed(now, ref_base_lo[r], 8 * t(ARD_T_REFIPB));
+      if (ahead > ref_pair_ahead_peak) ref_pair_ahead_peak = ahead;
+      need(ahead <= 2, "refresh pull-in", $sformatf(
+           "rank %0d bank pair %0d is %0d rotations ahead", r, pair, ahead));
       for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
-      elapsed_pb = (now < ref_base_late[r]) ? 0 : (now - ref_base_late[r]) / t(ARD_T_REFIPB);
-      need(elapsed_pb - total_pb >= -9, "refresh pull-in", $sformatf(
-           "rank %0d is %0d per-bank refreshes ahead", r, total_pb - elapsed_pb));
+      ahead = total_pb - ref_elapsed(now, ref_base_lo[r], t(ARD_T_REFIPB));
+      if (ahead > ref_ahead_peak) ref_ahead_peak = ahead;
+      need(ahead <= 8, "refresh pull-in", $sformatf("rank %0d is %0d per-bank refreshes ahead", r, ahead));
     end
   endfunction
 
@@ -610,9 +640,11 @@ module ard_tb_dram (
       ARD_CMD_MRW: begin
         mr[r][ma] = 8'(op);
         t_mrw[r]  = now;
+        if (!ref_armed[0]) ref_init_end = now;
       end
 
       ARD_CMD_MRR: begin
+        if (!ref_armed[0]) ref_init_end = now;
         bus_claim(now + t(ARD_T_RDLAT) - PHY_RD_DELAY, 2, "R", "MRR");
         rd_beat[now+t(ARD_T_RDLAT)] = {120'd0, mr[r][ma]};
         rd_beat[now+t(ARD_T_RDLAT)+1] = '0;
@@ -642,8 +674,15 @@ module ard_tb_dram (
         if (sr_min_stay[r] < 0 || now - t_sre[r] < sr_min_stay[r]) sr_min_stay[r] = now - t_sre[r];
         wake_pending[r] = 1;
 
-        // The device refreshes itself while in self-refresh, so the interval bounds restart at the exit
-        if (ref_on[r]) ref_restart(r, now, now + t(ARD_T_XSR) + 64);
+        // The device refreshes itself while in self-refresh, so the count restarts at the exit. The
+        // controller restarts a switch's count with the last rank's SRX, one cycle before this one reaches
+        // the interface, and staggers rank 1 again.
+        if (ref_on[r]) begin
+          if (ref_switch_exit[r])
+            ref_restart(r, ref_armed[r], now - 2 + ref_stagger(r), now + ref_stagger(r));
+          else ref_restart(r, ref_armed[r], now, now);
+          ref_switch_exit[r] = 0;
+        end
       end
 
       ARD_CMD_PDE: begin
@@ -731,7 +770,11 @@ module ard_tb_dram (
     if (phy_init_start && now - init_start_t >= init_delay) begin
       if (!init_seen) begin
         init_seen = 1;
-        for (int r = 0; r < NR; r++) ref_restart(r, now, 64'h7fff_ffff_ffff);
+        ref_init_end = now;
+
+        // Count refreshes from here; the bounds apply once the controller is seen running, and a
+        // later initialization without reset does not restart them
+        for (int r = 0; r < NR; r++) if (!ref_on[r]) ref_restart(r, 0, now, now);
       end
       phy_init_done <= 1;
     end else if (!phy_init_start) begin
@@ -747,10 +790,12 @@ module ard_tb_dram (
       need(phy_freq_set <= 2, "frequency change", $sformatf("request for set %0d", phy_freq_set));
       need(rd_beat.size() == 0 && wr_exp_key.size() == 0, "frequency change",
            "request with data still due on the bus");
-      for (int r = 0; r < NR; r++)
-      if (r == 0 || two_ranks)
-        need(pstate[r] == 2, "frequency change", $sformatf(
-             "request while rank %0d is not in self-refresh", r));
+      for (int r = 0; r < NR; r++) begin
+        if (r == 0 || two_ranks)
+          need(pstate[r] == 2, "frequency change", $sformatf(
+               "request while rank %0d is not in self-refresh", r));
+        ref_switch_exit[r] = 1;
+      end
     end
     if (!rst_n) begin
       freq_active = 0;
@@ -776,7 +821,10 @@ module ard_tb_dram (
       if (now > 0) need(phy_cmd_valid == 2'b00, "reset", "command valid while in reset");
       wr_exp_key.delete();
       wr_exp_beat.delete();
-      for (int r = 0; r < NR; r++) ref_on[r] = 0;
+      for (int r = 0; r < NR; r++) begin
+        ref_on[r] = 0;
+        ref_armed[r] = 0;
+      end
     end else begin
       // Keep the column command in slot 0 when a row command shares the cycle
       if (phy_cmd_valid == 2'b11 && is_column(phy_cmd_code[7:4]) && !is_column(phy_cmd_code[3:0]))
@@ -827,6 +875,15 @@ module ard_tb_dram (
       phy_rd_valid <= 0;
       phy_rd_data  <= '0;
     end
+  end
+
+  // Report the refresh extremes seen against their bounds
+  final begin
+    if (n_cmd[ARD_CMD_REFAB] + n_cmd[ARD_CMD_REFPB] > 0)
+      $display("DRAM refresh: owed at most %0d (bound 8), ahead at most %0d (bound 8)%s", ref_owed_peak,
+               ref_ahead_peak, ref_per_bank ? $sformatf(
+               ", bank pair owed at most %0d rotations (bound 1), ahead at most %0d (bound 2)",
+               ref_pair_owed_peak, ref_pair_ahead_peak) : "");
   end
 
 endmodule
