@@ -40,6 +40,32 @@ module ard_ref_sva (
   a_pull_in1 :
   assert property (@(posedge clk) disable iff (!rst_n) $signed(ref_credit1) >= -5'sd8);
 
+  // A refresh never pulls the credit in past the programmed limit
+  a_pull_in_limit0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      ref_credit0
+  ) < $signed(
+      $past(ref_credit0)
+  ) && $stable(
+      ref_limit
+  ) |-> $signed(
+      ref_credit0
+  ) >= -$signed(
+      ref_limit
+  ));
+  a_pull_in_limit1 :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      ref_credit1
+  ) < $signed(
+      $past(ref_credit1)
+  ) && $stable(
+      ref_limit
+  ) |-> $signed(
+      ref_credit1
+  ) >= -$signed(
+      ref_limit
+  ));
+
   // Urgent exactly when the owed count reaches the limit
   a_urgent_at_limit0 :
   assert property (@(posedge clk) disable iff (!rst_n) ref_started_q && csr_ref_en && $signed(

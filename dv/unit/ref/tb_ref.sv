@@ -100,6 +100,12 @@ module tb_ref;
   int urgent_cycles[2];
   int refreshes[2];
 
+  // Per-pair window of per-bank mode: rotations of eight intervals minus the pair's refreshes
+  int mdl_ticks[2];
+  int mdl_pair_refs[2][8];
+  int pair_owed_max;
+  int pair_owed_min;
+
   // Power-state model: state 0 on, 1 power-down, 2 self-refresh
   int mdl_pwr[2];
   int mdl_idle[2];
@@ -137,6 +143,8 @@ module tb_ref;
       mdl_req[r] = 0;
       mdl_urgent[r] = 0;
       mdl_first_tick[r] = -1;
+      mdl_ticks[r] = 0;
+      for (int p = 0; p < 8; p++) mdl_pair_refs[r][p] = 0;
       sch_wait[r] = 0;
       mdl_pwr[r] = 0;
       mdl_idle[r] = 0;
@@ -169,6 +177,7 @@ module tb_ref;
         if (ofs == 0 ? (mdl_elapsed[r] % period == 0) :
             (mdl_elapsed[r] >= ofs && (mdl_elapsed[r] - ofs) % period == 0)) begin
           mdl_credit[r]++;
+          mdl_ticks[r]++;
           if (mdl_first_tick[r] < 0) mdl_first_tick[r] = cyc - mdl_start_cyc;
         end
       end
@@ -179,6 +188,7 @@ module tb_ref;
           refreshes[r]++;
           if (bnk_ev_code[s*4+:4] == ARD_CMD_REFPB) begin
             mdl_next_bank[r] = (int'(bnk_ev_bank[s*4+:3]) + 1) % 8;
+            mdl_pair_refs[r][bnk_ev_bank[s*4+:3]]++;
           end
         end
       end
@@ -224,6 +234,8 @@ module tb_ref;
           mdl_credit[r] = 0;
           mdl_elapsed[r] = 0;
           mdl_ofs[r] = 0;
+          mdl_ticks[r] = 0;
+          for (int p = 0; p < 8; p++) mdl_pair_refs[r][p] = 0;
         end
         mdl_pwr[r] = 0;
       end else if (pde_ev) begin
@@ -242,6 +254,20 @@ module tb_ref;
     end
     mdl_prev_running = seq_running;
     mdl_pb = csr_ref_per_bank;
+  endtask
+
+  // Check every pair against the window of the specification, -2 to 1 rotations owed
+  task automatic pair_window_check();
+    for (int r = 0; r < 2; r++) begin
+      for (int p = 0; p < 8; p++) begin
+        int owed = mdl_ticks[r] / 8 - mdl_pair_refs[r][p];
+        if (owed > pair_owed_max) pair_owed_max = owed;
+        if (owed < pair_owed_min) pair_owed_min = owed;
+        if (owed > 1 || owed < -2) begin
+          check(0, $sformatf("rank %0d pair %0d owes %0d rotations", r, p, owed));
+        end
+      end
+    end
   endtask
 
   // Compare outputs, then step the model
@@ -273,6 +299,7 @@ module tb_ref;
               mdl_pwr_code[r], mdl_pwr_down[r]));
       end
       check(ref_pb == mdl_pb, "per-bank flag");
+      if (mdl_pb) pair_window_check();
       model_step();
     end
   end
@@ -332,6 +359,8 @@ module tb_ref;
       urgent_cycles[r] = 0;
       refreshes[r] = 0;
       for (int b = 0; b < 8; b++) bank_seen[r][b] = 0;
+      pair_owed_max = 0;
+      pair_owed_min = 0;
     end
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -340,9 +369,9 @@ module tb_ref;
 
   task automatic report(input string name);
     $display(
-        "tb_ref: %s: credit rank0 %0d..%0d rank1 %0d..%0d, refreshes %0d/%0d, %0d passed, %0d failed",
-        name, min_credit[0], max_credit[0], min_credit[1], max_credit[1], refreshes[0],
-        refreshes[1], passed, failed);
+        "tb_ref: %s: credit rank0 %0d..%0d rank1 %0d..%0d, pair owed %0d..%0d, refreshes %0d/%0d, %0d passed, %0d failed",
+        name, min_credit[0], max_credit[0], min_credit[1], max_credit[1], pair_owed_min,
+        pair_owed_max, refreshes[0], refreshes[1], passed, failed);
   endtask
 
   initial begin
@@ -417,6 +446,7 @@ module tb_ref;
         check(bank_seen[r][b] > 10, $sformatf("rank %0d bank %0d refreshed", r, b));
       end
     end
+    check(pair_owed_min == -2, $sformatf("pull-in reaches -2 rotations on a pair (%0d)", pair_owed_min));
     report("per-bank BG");
     configure(1'b1, 1'b1, 4, 2'd0);
     restart();
@@ -424,6 +454,7 @@ module tb_ref;
     sch_lazy = 1;
     repeat (interval_pb * 200) @(posedge clk);
     check(max_credit[0] <= 4 && refreshes[0] > 100, "per-bank 8B at limit 4");
+    check(pair_owed_max == 1, $sformatf("a postponed pair owes 1 rotation (%0d)", pair_owed_max));
     report("per-bank 8B busy");
     sch_lazy = 0;
     busy_pct = 50;
