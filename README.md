@@ -153,7 +153,6 @@ change to the refresh condition of the row sub-controller.
 | ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not run with ECC on, because random ECC-on traffic hangs |
 | Real-time bound with an outstanding-read limit (`top_rt_mid_4rd_maxrd_575`) | In Verilator, seed 1, one real-time read takes 527 cycles from AR to its last R beat against the bound of 520 (deadline 128, four reads outstanding, QOS_CFG.MAX_RD 4). The simulator's run of the same case meets the bound, and the cause is not yet found |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues |
-| Per-bank refresh at 200 MHz on two ranks (`top_rand_modes_s4`) | The device model starts its refresh count at the PHY init handshake, 74 cycles before the controller starts at RUNNING, and checks each bank pair against tREFI while the rotation takes 8 x tREFIpb. The specification must fix one start point and one per-pair window |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
