@@ -405,7 +405,9 @@ Power-down and self-refresh on idle
 
 Each rank counts the cycles in which no access for it is queued. Refreshes and power commands do not
 restart the count. With ``PWR.PD_IDLE`` not zero, a rank whose count reaches PD_IDLE and that owes no
-refresh enters power-down (PDE) once its bank timers and the data bus are idle. Open rows stay open. The
+refresh enters power-down (PDE) once its bank timers and the data bus are idle. Open rows stay open.
+While power-down is enabled, an idle rank pulls in no refresh except ahead of a self-refresh entry, so it
+reaches power-down PD_IDLE cycles after its last access rather than after a run of pulled-in refreshes. The
 rank leaves power-down (PDX) when an access for it is queued, when a refresh becomes owed, when its count
 reaches SR_IDLE, or when the controller stops admitting accesses. Refreshes owed in power-down are
 issued after the exit, and the rank enters power-down again as soon as it owes none and its timers

@@ -296,10 +296,13 @@ module ard_ref (
                                   (ref_pwr_q[rank] != PWR_ON))) begin
           ref_owed <= 1'b1;
         end
+        // Pull refreshes in on idle only without power-down, or ahead of a self-refresh entry, so
+        // that an idle rank reaches power-down after PD_IDLE rather than after a run of pull-ins.
         ref_req[rank] <= ref_started_q && csr_ref_en && ref_present[rank] && !seq_ref_hold &&
             (ref_pwr_q[rank] == PWR_ON) &&
             ((ref_credit_nx[rank] > 5'sd0) ||
-             (!txq_rank_pending[rank] && (ref_credit_nx[rank] > -ref_limit)));
+             (!txq_rank_pending[rank] && (ref_credit_nx[rank] > -ref_limit) &&
+              ((csr_pd_idle == {IDLE_W{1'b0}}) || ref_sr_due[rank])));
         ref_urgent[rank] <= ref_started_q && csr_ref_en && ref_present[rank] && !seq_ref_hold &&
             (ref_pwr_q[rank] == PWR_ON) && (ref_credit_nx[rank] > 5'sd0) && (ref_credit_nx[rank] >= ref_limit);
         ref_bank[rank*ARD_BANK_W+:ARD_BANK_W] <= {
