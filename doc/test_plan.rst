@@ -156,7 +156,7 @@ Targets
      - ``make test`` case ``top_util_rand``
    * - Real-time 64 B read with seven ports saturating, ECC off and on
      - the bound in the design document
-     - ``make test`` cases ``top_rt_*`` with ECC off and ``top_ecc_rt_reserve`` with ECC on
+     - ``make test`` cases ``top_rt_*`` with ECC off, ``top_rt_ecc_*`` and ``top_ecc_rt_reserve`` with ECC on
 
 Tests
 -----
@@ -238,6 +238,22 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
        and ``top_rt_d0_2rd_2r_ab_400`` also read the chain lines and add the blocking-write term, and
        ``top_rt_mid_4rd_maxrd_575`` programs QOS_CFG.MAX_RD to the number of outstanding reads.
        ``top_rt_d0_rdbg_575`` runs the other ports with reads only, which separates write-related faults
+   * - ``top_rt_ecc_*``
+     - The ``top_rt_*`` settings with ``+rt_ecc``: ECC on with a zero background, and the scrubber reading
+       the whole data range every 500 cycles (``+rt_scrub_rate``). Every read is checked against the
+       bound of the design document for the case with one ECC fill and one write-back added, for example
+       468 cycles at deadline 0 with one rank at 575 MHz. The design document does not say whether each
+       further outstanding real-time read adds a fill of its own, so the testbench adds one fill and one
+       write-back in every case. After the run no corrected error may be logged, ECC-region reads and
+       writes must have reached the device (counted with one rank only), and after a flush every stored
+       check byte of the chain lines must match its data. ``top_rt_ecc_d0_rdbg_575`` runs the other ports
+       with reads only, so no ECC line becomes dirty and only fills reach the ECC region
+   * - ``top_rt_ecc_modes``
+     - The same with random bursts of every kind on ports 1 to 7 and modes that the seed chooses. Seeds 1
+       to 4 cover one and two ranks, per-bank and all-bank refresh, 64 B and 32 B bursts (and so both ECC
+       line sizes), the three maps, the three page policies and the three timing sets. The design
+       document gives no bound for a 64 B read in 32 B bursts, so with 32 B bursts the worst latency is
+       reported and not checked. The check-byte audit covers the 16 KB region that all ports share
    * - ``top_rand_modes``
      - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
        or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes

@@ -23,7 +23,7 @@
           rt_worst   = lat;
           rt_worst_t = cycle;
         end
-        if (lat > rt_bound) begin
+        if (rt_bound > 0 && lat > rt_bound) begin
           rt_over++;
           fail($sformatf("real-time read ID %0d took %0d cycles from AR to its last R beat, bound %0d",
                          s_rid[7:0], lat, rt_bound));
@@ -121,6 +121,8 @@
     int run_cycles;
     int port_class;
     bit shared;
+    bit ecc;
+    bit modes;
     if (!$value$plusargs("rt_deadline=%d", deadline)) deadline = 0;
     if (!$value$plusargs("rt_reads=%d", reads)) reads = 1;
     if (!$value$plusargs("rt_set=%d", set)) set = 0;
@@ -130,16 +132,27 @@
     cfg_ref_pb = $test$plusargs("rt_per_bank");
     shared = $test$plusargs("rt_shared");
     cfg_page = ARD_PAGE_OPEN;
+    ecc = $test$plusargs("rt_ecc");
+    modes = $test$plusargs("rt_modes");
+
+    // Let the seed choose the modes of the mixed case, whose traffic never touches the chain lines
+    if (modes) begin
+      rt_choose_modes(seed, set);
+      shared = 0;
+    end
 
     // Run the chosen operating point from set 0, since initialization loads set 0
     for (int f = 0; f < ARD_TIM_N; f++) tset[0][f] = tset[set][f];
     $display("real-time bound: set %0d values, deadline %0d, %0d outstanding, %0d rank(s), %s refresh, limit %0d%s",
              set, deadline, reads, cfg_two_ranks ? 2 : 1, cfg_ref_pb ? "per-bank" : "all-bank", limit,
              shared ? ", reads of chain lines" : "");
-    rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1);
+    if (ecc || modes) rt_bound = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, ecc);
+    else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1);
 
-    bring_up();
+    if (ecc) ecc_bring_up();
+    else bring_up();
     apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
+    if (ecc) rt_ecc_scrub_start();
 
     // Allow port 0 to run as another class, as a control for the real-time cases
     if (!$value$plusargs("rt_port_class=%d", port_class)) port_class = ARD_CLASS_RT;
@@ -154,7 +167,8 @@
     for (int p = 1; p < NPORT; p++) begin
       automatic int pp = p;
       fork
-        saturating_traffic(pp);
+        if (modes) rt_mixed_traffic(pp);
+        else saturating_traffic(pp);
       join_none
     end
     repeat (500) @(posedge clk);
@@ -173,5 +187,7 @@
     $display("rank 0 owed at most %0d refreshes during the run, limit %0d", rt_owed_peak, limit);
     check(rt_reads >= 50, $sformatf("%0d real-time reads measured", rt_reads));
     check(u_dram.n_cmd[cfg_ref_pb ? ARD_CMD_REFPB : ARD_CMD_REFAB] > 0, "refreshes issued during the run");
-    figure("rt_worst_latency", rt_worst, "cycles", "<=", rt_bound);
+    if (rt_bound > 0) figure("rt_worst_latency", rt_worst, "cycles", "<=", rt_bound);
+    else report_figure("rt_worst_latency", rt_worst, "cycles");
+    if (ecc) rt_ecc_wrap_up(modes);
   endtask
