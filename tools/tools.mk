@@ -17,3 +17,10 @@ ELAB_BLACKBOX_OPT = --empty-blackboxes --ours
 SYNTH_RUN = python3 tools/synth.py --top $(TOP) --files $(RTL_SYN_F) --sdc $(SYN_SDC) --libs $(SYN_LIBS) \
   --lefs $(SYN_LEFS) --dont-use $(SYN_DONT_USE) --units $(SYN_UNITS) --macro $(SYN_MACRO) \
   --threads $(SYN_THREADS) --out $(BUILD)/synth
+
+# Layout and equivalence by unit: tools/pnr.py runs gatesyn, then the layout flow on laypnr, then eqcheck
+PNR_LAYOUT_EXE = laypnr
+PNR_RUN = python3 tools/pnr.py --units $(PNR_UNITS) --files $(RTL_SYN_F) --sdc $(PNR_SDC) --config $(PNR_CONFIG) \
+  --report-tcl $(PNR_REPORT) --libs-wc $(SYN_LIBS) --libs-bc $(PNR_LIBS_BC) --lefs $(SYN_LEFS) \
+  --dont-use $(SYN_DONT_USE) --flow-home $(FLOW_HOME) --layout-exe $(PNR_LAYOUT_EXE) \
+  --threads $(PNR_CORES) --cell-limit $(PNR_CELL_LIMIT) --out $(BUILD)/pnr

@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Synthesize, lay out and check each unit of the design in turn."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+
+class StepError(Exception):
+    pass
+
+
+def log_run(command, log_path, cwd=None, env=None, timeout=None):
+    """Run a command into a log file and return its exit code, or None on a time-out."""
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(command) + "\n")
+        log.flush()
+        proc = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            return None
+
+
+def read_text(path):
+    if not os.path.isfile(path):
+        raise StepError(f"{path} is missing")
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+def synthesize(args, unit, module, unit_dir):
+    netlist = os.path.join(unit_dir, module + ".v")
+    stages = os.path.join(unit_dir, "stages")
+    command = ["gatesyn", "--top", module, "--threads", str(args.threads), "--same-polarity",
+               "--stages", stages, "-o", netlist]
+    for lib in args.libs_wc:
+        command += ["--lib", lib]
+    for lef in args.lefs:
+        command += ["--lef", lef]
+    for pattern in args.dont_use:
+        command += ["--dont-use", pattern]
+    command += ["--sdc", args.sdc, "-F", args.files]
+    log_path = os.path.join(unit_dir, "synth.log")
+    code = log_run(command, log_path, timeout=args.step_timeout * 60)
+    if code != 0:
+        raise StepError(f"synthesis exited with {code}; see {log_path}")
+    match = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers", read_text(log_path))
+    if not match:
+        raise StepError(f"no cell count in {log_path}")
+    return netlist, stages, int(match.group(1))
+
+
+def lay_out(args, module, netlist, unit_dir):
+    work = os.path.join(unit_dir, "flow")
+    shutil.rmtree(work, ignore_errors=True)
+    command = ["make", "-f", os.path.join(args.flow_home, "Makefile"),
+               f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"DESIGN_NAME={module}",
+               f"UNIT_NETLIST={netlist}", f"OPENROAD_EXE={shutil.which(args.layout_exe) or args.layout_exe}",
+               f"NUM_CORES={args.threads}", f"WORK_HOME={work}", "finish"]
+    env = dict(os.environ, TMPDIR="/tmp")
+    log_path = os.path.join(unit_dir, "layout.log")
+    code = log_run(command, log_path, cwd=unit_dir, env=env, timeout=args.step_timeout * 60)
+    if code is None:
+        raise StepError(f"layout timed out after {args.step_timeout} min; see {log_path}")
+    if code != 0:
+        raise StepError(f"layout exited with {code}; see {log_path}")
+    return os.path.join(work, "results", "asap7", module, "base"), os.path.join(work, "logs", "asap7", module, "base")
+
+
+def route_drc(log_dir):
+    path = os.path.join(log_dir, "5_2_route.log")
+    counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.", read_text(path))
+    if not counts:
+        raise StepError(f"no violation count in {path}")
+    return int(counts[-1])
+
+
+def report_figures(args, results, unit_dir):
+    env = dict(os.environ, UNIT_RESULTS=results, UNIT_WC_LIBS=" ".join(args.libs_wc),
+               UNIT_BC_LIBS=" ".join(args.libs_bc))
+    log_path = os.path.join(unit_dir, "figures.log")
+    command = [args.layout_exe, "-exit", os.path.abspath(args.report_tcl)]
+    code = log_run(command, log_path, env=env, timeout=args.step_timeout * 60)
+    text = read_text(log_path)
+    if code != 0 or "unit_report: done" not in text:
+        raise StepError(f"figure report exited with {code}; see {log_path}")
+    figures = {}
+    for key, value in re.findall(r"^unit_report: (\w+) (-?[\d.]+)$", text, re.M):
+        figures[key] = float(value)
+    needed = ["signal_nets", "unrouted_nets", "cells", "setup_wns_WC", "setup_tns_WC", "hold_wns_BC",
+              "hold_wns_WC", "setup_wns_BC"]
+    missing = [key for key in needed if key not in figures]
+    if missing:
+        raise StepError(f"figures {', '.join(missing)} missing from {log_path}")
+    return figures
+
+
+def check_equivalence(args, module, results, stages, unit_dir):
+    eq_dir = os.path.join(unit_dir, "eq")
+    shutil.rmtree(eq_dir, ignore_errors=True)
+    in_dir = os.path.join(eq_dir, "in")
+    os.makedirs(in_dir)
+
+    # Write the reference from the RTL
+    command = ["gatesyn", "ref", "--top", module, "-o", os.path.join(in_dir, "ref.v"),
+               "--findings", os.path.join(in_dir, "ref.found")]
+    for lib in args.libs_wc:
+        command += ["--lib", lib]
+    command += ["-F", args.files]
+    code = log_run(command, os.path.join(eq_dir, "ref.log"), timeout=args.step_timeout * 60)
+    if code != 0:
+        raise StepError(f"reference exited with {code}; see {eq_dir}/ref.log")
+    # Keep golden_x free, so an x of the RTL must be matched whatever value it takes
+    kinds = set(line.split()[0] for line in read_text(os.path.join(in_dir, "ref.found")).splitlines() if line.strip())
+    if kinds & {"z", "latch", "stop"}:
+        raise StepError(f"reference findings {', '.join(sorted(kinds & {'z', 'latch', 'stop'}))}; see {in_dir}/ref.found")
+
+    # Copy the routed netlist and the synthesis hints below the run folder
+    shutil.copy(os.path.join(results, "6_final.v"), os.path.join(in_dir, "net.v"))
+    shutil.copytree(stages, os.path.join(in_dir, "st"))
+    libs = ", ".join(f"'{lib}'" for lib in args.libs_wc)
+    with open(os.path.join(eq_dir, "job.yaml"), "w") as job:
+        job.write("input_paths:\n")
+        job.write("  - ['in/ref.v', 'in/ref.v.boxes']\n")
+        job.write("  - ['in/net.v', 'in/ref.v.boxes']\n")
+        job.write(f"verilog_design1_top: '{module}'\n")
+        job.write(f"verilog_design2_top: '{module}'\n")
+        job.write(f"liberty_files: [{libs}]\n")
+        job.write("mode: replace\n")
+        job.write("golden_x: free\n")
+        job.write("coarse_cells: true\n")
+        job.write("clock: ['clk']\n")
+        job.write("hints: ['in/st']\n")
+        job.write("report_json: 'report.json'\n")
+        job.write("log_file: 'eq.log'\n")
+        job.write(f"budget_wall_s: {args.step_timeout * 60}\n")
+    code = log_run(["eqcheck", "--config", "job.yaml"],
+                   os.path.join(eq_dir, "eqcheck.out"), cwd=eq_dir, timeout=args.step_timeout * 60 + 60)
+    verdicts = re.findall(r"Verdict: (\S+) \(exit (\d+)\)", read_text(os.path.join(eq_dir, "eqcheck.out")))
+    if code is None:
+        return "FAIL (timed out)"
+    if code == 0 and verdicts and verdicts[-1][0] == "EQUIVALENT":
+        return "pass"
+    word = verdicts[-1][0] if verdicts else "no verdict"
+    return f"FAIL ({word}, exit {code})"
+
+
+def run_unit(args, unit):
+    module = "ard_" + unit[2:] if unit.startswith("u_") else unit
+    unit_dir = os.path.abspath(os.path.join(args.out, unit))
+    os.makedirs(unit_dir, exist_ok=True)
+    row = {"unit": unit, "cells": "-", "routed": "not run", "drc": "-", "setup": "-", "tns": "-",
+           "hold": "-", "eq": "not run", "minutes": 0.0, "pass": False, "note": ""}
+    began = time.time()
+    try:
+        print(f"pnr: {unit}: synthesis", flush=True)
+        netlist, stages, cells = synthesize(args, unit, module, unit_dir)
+        row["cells"] = str(cells)
+        if cells > args.cell_limit:
+            row["note"] = f"not laid out: {cells} cells, past the limit of {args.cell_limit}"
+            return row
+        print(f"pnr: {unit}: layout of {cells} cells", flush=True)
+        results, log_dir = lay_out(args, module, netlist, unit_dir)
+        print(f"pnr: {unit}: figures", flush=True)
+        figures = report_figures(args, results, unit_dir)
+        drc = route_drc(log_dir)
+        row["cells"] = f"{cells}/{int(figures['cells'])}"
+        unrouted = int(figures["unrouted_nets"])
+        row["routed"] = "yes" if unrouted == 0 else f"{unrouted} open"
+        row["drc"] = str(drc)
+        row["setup"] = f"{figures['setup_wns_WC']:.1f}"
+        row["tns"] = f"{figures['setup_tns_WC']:.1f}"
+        row["hold"] = f"{figures['hold_wns_BC']:.1f}"
+        other = min(figures["hold_wns_WC"], figures["setup_wns_BC"])
+        print(f"pnr: {unit}: equivalence", flush=True)
+        row["eq"] = check_equivalence(args, module, results, stages, unit_dir)
+        timing_met = min(figures["setup_wns_WC"], figures["hold_wns_BC"], other) >= 0
+        row["pass"] = unrouted == 0 and drc == 0 and timing_met and row["eq"] == "pass"
+        if other < 0:
+            row["note"] = f"hold WC or setup BC {other:.1f} ps"
+    except StepError as error:
+        row["note"] = f"FAIL: {error}"
+    finally:
+        row["minutes"] = (time.time() - began) / 60.0
+        print(f"pnr: {unit}: {'pass' if row['pass'] else 'FAIL'} in {row['minutes']:.1f} min {row['note']}",
+              flush=True)
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", nargs="+", required=True, help="unit instances, smallest first")
+    parser.add_argument("--files", required=True, help="synthesis file list")
+    parser.add_argument("--sdc", required=True)
+    parser.add_argument("--config", required=True, help="layout config.mk")
+    parser.add_argument("--report-tcl", required=True, help="Tcl that prints the routed figures")
+    parser.add_argument("--libs-wc", nargs="+", required=True, help="slow-corner Liberty files, macros last")
+    parser.add_argument("--libs-bc", nargs="+", required=True, help="fast-corner Liberty files, macros last")
+    parser.add_argument("--lefs", nargs="*", default=[])
+    parser.add_argument("--dont-use", nargs="*", default=[])
+    parser.add_argument("--flow-home", default=os.environ.get("FLOW_HOME", ""))
+    parser.add_argument("--layout-exe", default="laypnr")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--cell-limit", type=int, default=40000)
+    parser.add_argument("--step-timeout", type=int, default=60, help="minutes for each step")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    for path in [args.files, args.sdc, args.config, args.report_tcl] + args.libs_wc + args.libs_bc + args.lefs:
+        if not os.path.isfile(path):
+            print(f"pnr: FAIL: input {path} not found", file=sys.stderr)
+            return 2
+    if not os.path.isfile(os.path.join(args.flow_home, "Makefile")):
+        print("pnr: FAIL: FLOW_HOME does not hold the layout flow", file=sys.stderr)
+        return 2
+    for tool in ["gatesyn", "eqcheck", args.layout_exe]:
+        if not shutil.which(tool):
+            print(f"pnr: FAIL: {tool} not found", file=sys.stderr)
+            return 2
+    args.files = os.path.abspath(args.files)
+    args.sdc = os.path.abspath(args.sdc)
+    os.makedirs(args.out, exist_ok=True)
+
+    # Take the units one at a time
+    rows = [run_unit(args, unit) for unit in args.units]
+
+    # Print the summary
+    lines = [f"{'unit':<12} {'cells syn/placed':>17} {'routed':>8} {'DRC':>5} {'WNS WC':>8} {'TNS WC':>9} "
+             f"{'hold BC':>8} {'equivalence':<22} {'min':>5}  result"]
+    for row in rows:
+        lines.append(f"{row['unit']:<12} {row['cells']:>17} {row['routed']:>8} {row['drc']:>5} {row['setup']:>8} "
+                     f"{row['tns']:>9} {row['hold']:>8} {row['eq']:<22} {row['minutes']:5.1f}  "
+                     f"{'pass' if row['pass'] else 'FAIL'} {row['note']}".rstrip())
+    passed = sum(1 for row in rows if row["pass"])
+    lines.append(f"{passed} passed, {len(rows) - passed} failed")
+    with open(os.path.join(args.out, "pnr.rpt"), "w") as report:
+        report.write("\n".join(lines) + "\n")
+    print()
+    print("\n".join(lines))
+    return 0 if passed == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
