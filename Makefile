@@ -37,7 +37,21 @@ SYN_SDC := syn/ard_ddrc.sdc syn/ard_ddrc_unplaced.sdc
 SYN_UNITS := u_rst_sync u_csr u_seq u_axi u_map u_qos u_txq u_sch u_bnk u_ref u_phy u_dp u_ecc
 SYN_THREADS ?= 4
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean help
+# Layout by unit, smallest first, at both corners of the platform
+PNR_UNITS ?= u_rst_sync u_seq u_ref u_map u_phy u_dp u_bnk u_qos u_csr u_txq u_sch u_ecc u_axi
+PNR_CORES ?= 2
+PNR_CELL_LIMIT ?= 40000
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/ard_unit.sdc
+PNR_REPORT := syn/pnr/unit_report.tcl
+PNR_LIBS_BC := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/fakeregfile_128x64.lib
+
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr mutants clean help
 
 all: lint test elab
 
@@ -46,6 +60,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator and in Verilator (ONLY=regex, SIMS=sim,vl)"
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
+	@echo "make pnr    synthesis, layout and equivalence check of each unit for ASAP7 (PNR_UNITS=..., outside CI)"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator over the regression"
 	@echo "make formal  SymbiYosys proofs"
 	@echo "make mutants  run the mutant table against the tests of the enabled units"
@@ -78,6 +93,10 @@ elab:
 synth:
 	@echo "== synth: $(TOP), $(RTL_SYN_F)"
 	$(SYNTH_RUN)
+
+pnr:
+	@echo "== pnr: $(PNR_UNITS)"
+	$(PNR_RUN)
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"

@@ -1,0 +1,37 @@
+# Layout of one unit of Ardara-DDRC on ASAP7
+
+# Unit module and the synthesized netlist, set by the Makefile's pnr target
+export PLATFORM = asap7
+UNIT_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export DESIGN_NAME ?= ard_ref
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(UNIT_NETLIST)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(UNIT_CONFIG_DIR)ard_unit.sdc
+
+# Slow and fast corners, with the register-file macro in both
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+ifneq ($(DESIGN_NAME),ard_rst_sync)
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+else
+# Give the reset synchronizer a fixed 20 um die, because its few cells leave no room for the
+# power straps
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+endif
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
