@@ -31,11 +31,9 @@ export CORE_AREA = 2 2 18 18
 endif
 export PLACE_DENSITY ?= 0.60
 
-# Put the address map's pins on every track, because its 1,212 pins do not fit every second track of
-# a die sized for 1,000 cells
-ifeq ($(DESIGN_NAME),ard_map)
+# Put pins on every track, because a unit cut from the top has many pins for its area (the address
+# map has 1,212 on a die sized for 1,000 cells)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
 export MACRO_PLACE_HALO = 2 2
 
 # Timing repair
