@@ -85,6 +85,7 @@ reported but not counted. `ONLY=regex` runs part of the list and `SIMS=sim` skip
 | `make mutants` | The 30 deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
 | `make synth` | Synthesis of the full design for ASAP7 with its timing, area and macro figures (needs `FLOW_HOME`; not run in CI) |
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
+| `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
 CI runs `.ci/run`, which installs its packages and runs lint, elab, test, coverage, formal and mutants.
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
@@ -143,6 +144,54 @@ change to the refresh condition of the row sub-controller.
 | Register-file macros | 16 (4,403 um2) |
 | Run time | 3.3 minutes on four threads |
 
+## Layout and equivalence
+
+The full block is about 450,000 cells, which is past the 40,000-cell limit of the layout flow, so
+`make pnr` takes it unit by unit. Each unit instance of `ard_ddrc` is synthesized alone from
+`rtl/ard_ddrc_syn.f`, laid out and routed by the stock OpenROAD-flow-scripts for ASAP7 with
+`syn/pnr/config.mk` and `syn/pnr/ard_unit.sdc`, and its routed netlist is then proved equal to the unit's
+RTL. Every unit shares the one config and SDC. The SDC puts the 1.739 ns clock on `clk` with 50 ps of
+setup and 20 ps of hold uncertainty. Every other port gets a maximum delay of 500 ps for the logic of the
+neighbouring unit, a little under a third of the period, and a minimum delay of 30 ps on inputs and 10 ps
+on outputs for a register at the pin. Port delays count from the clock at one register of the unit,
+because the neighbouring units hang on the same clock tree. Setup and hold are both timed at the slow
+corner (WC, SS libraries) and the fast corner (BC, FF libraries), and the figures below are read from the
+routed design with extracted wires. A unit passes when every signal
+net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner
+and the equivalence proof holds.
+
+`PNR_UNITS` chooses the units, smallest first by default, and only one layout runs at a time on
+`PNR_CORES` cores (2). The units above 40,000 cells (`u_txq`, `u_sch`, `u_ecc` and `u_axi`) are
+synthesized and counted but are not laid out, so they are reported as not run. The run prints one line per
+unit and ends with `N passed, N failed`. The logs stay in `build/pnr/<unit>`, and `tools/README.rst`
+describes the steps.
+
+The figures below come from one run of `make pnr` with the default units, two cores and the stock flow.
+Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
+tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
+checked and are positive for every unit that was laid out.
+
+| Unit | Cells (synthesis / placed) | Routed | Router DRC | WNS setup, WC | TNS setup, WC | Worst hold, BC | Equivalence | Run time |
+|---|---|---|---|---|---|---|---|---|
+| `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 1.5 min |
+| `u_seq` | 660 / 867 | yes | 0 | 276.6 | 0.0 | 12.3 | pass | 1.6 min |
+| `u_ref` | 670 / 824 | yes | 0 | 136.4 | 0.0 | 13.5 | pass | 1.5 min |
+| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 1.5 min |
+| `u_phy` | 2,517 / 3,706 | yes | 0 | 604.6 | 0.0 | 10.2 | pass | 1.7 min |
+| `u_dp` | 12,627 / 14,675 | yes | 0 | 189.2 | 0.0 | 10.0 | pass | 2.4 min |
+| `u_bnk` | 19,704 / 22,846 | yes | 0 | 50.3 | 0.0 | 11.2 | pass | 5.1 min |
+| `u_qos` | 21,857 / 27,422 | yes | 0 | 64.2 | 0.0 | 12.9 | pass | 4.2 min |
+| `u_csr` | 22,003 / 25,620 | yes | 0 | 210.0 | 0.0 | 10.6 | pass | 4.3 min |
+| `u_txq` | 69,703 / - | not run | - | - | - | - | not run | - |
+| `u_sch` | 77,839 / - | not run | - | - | - | - | not run | - |
+| `u_ecc` | 81,982 / - | not run | - | - | - | - | not run | - |
+| `u_axi` | 130,119 / - | not run | - | - | - | - | not run | - |
+
+Nine of the thirteen units pass, and the run ends with `9 passed, 4 failed` because the four largest units
+were not laid out. The whole run took 27 minutes. The top level itself, which holds only the unit
+instances and their wiring, was not laid out, and neither the gate-level top-level test nor the start from
+unknown values was run.
+
 ## Known issues
 
 | Item | Reason |
@@ -157,7 +206,7 @@ change to the refresh condition of the row sub-controller.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure, equivalence proof or gate-level test exists yet |
+| Layout and equivalence (`make pnr`) | Nine units are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `u_txq`, `u_sch`, `u_ecc` and `u_axi` are past the 40,000-cell limit of the layout flow and are not laid out, so they have no routed figures or equivalence proof, and `make pnr` fails on them. They need to be taken by their own submodules or at reduced queue and port counts. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
