@@ -156,9 +156,8 @@ neighbouring unit, a little under a third of the period, and a minimum delay of 
 on outputs for a register at the pin. Port delays count from the clock at one register of the unit,
 because the neighbouring units hang on the same clock tree. Setup and hold are both timed at the slow
 corner (WC, SS libraries) and the fast corner (BC, FF libraries), and the figures below are read from the
-routed design with extracted wires. A unit passes when every signal
-net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner
-and the equivalence proof holds.
+routed design with extracted wires. A unit passes when every signal net is routed, the router reports no
+DRC violation, no setup or hold slack is negative at either corner and the equivalence proof holds.
 
 `PNR_UNITS` chooses the units, smallest first by default, and only one layout runs at a time on
 `PNR_CORES` cores (2). The units above 40,000 cells (`u_txq`, `u_sch`, `u_ecc` and `u_axi`) are
