@@ -146,7 +146,7 @@ change to the refresh condition of the row sub-controller.
 
 ## Layout and equivalence
 
-The full block is about 450,000 cells, which is past the 40,000-cell limit of the layout flow, so
+The full block is about 450,000 cells, which is past the 40,000-cell limit of the specification for one layout, so
 `make pnr` takes it unit by unit. Each unit instance of `ard_ddrc` is synthesized alone from
 `rtl/ard_ddrc_syn.f`, laid out and routed by the stock OpenROAD-flow-scripts for ASAP7 with
 `syn/pnr/config.mk` and `syn/pnr/ard_unit.sdc`, and its routed netlist is then proved equal to the unit's
@@ -209,7 +209,7 @@ unknown values was run.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | Nine units are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `u_txq`, `u_sch`, `u_ecc` and `u_axi` are past the 40,000-cell limit of the layout flow and are not laid out, so they have no routed figures or equivalence proof, and `make pnr` fails on them. They need to be taken by their own submodules or at reduced queue and port counts, and so far only the column picker of `u_sch` has been laid out that way. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
+| Layout and equivalence (`make pnr`) | Nine units are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `u_txq`, `u_sch`, `u_ecc` and `u_axi` are past the 40,000-cell limit of the specification for one layout and are not laid out, so they have no routed figures or equivalence proof, and `make pnr` fails on them. They need to be taken by their own submodules or at reduced queue and port counts, and so far only the column picker of `u_sch` has been laid out that way. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
