@@ -171,10 +171,12 @@ module ard_ecc_sva (
     input        rst_n,
     input        csr_ecc_en,
     input        ecc_ird_valid,
+    input        ecc_ird_rsv,
     input [ 8:0] ecc_ird_tag,
     input [27:0] ecc_ird_laddr,
     input        qos_ird_ready,
     input        ecc_iwr_valid,
+    input        ecc_iwr_rsv,
     input [ 1:0] ecc_iwr_src,
     input [27:0] ecc_iwr_laddr,
     input [63:0] ecc_iwr_mask,
@@ -185,16 +187,23 @@ module ard_ecc_sva (
     input        dp_chk_pop
 );
 
-  // Internal requests hold until taken
+  // Fills and write-backs hold until taken, and only they may pass a waiting scrub access
   a_ird_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_ecc_en)
     ecc_ird_valid && !qos_ird_ready ##1 csr_ecc_en |->
-      ecc_ird_valid && $stable(ecc_ird_tag) && $stable(ecc_ird_laddr));
+      ecc_ird_valid && ($past(ecc_ird_rsv) ? (ecc_ird_rsv && $stable(ecc_ird_tag) && $stable(ecc_ird_laddr)) :
+      (ecc_ird_rsv || $stable(ecc_ird_laddr))));
 
   a_iwr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_ecc_en)
     ecc_iwr_valid && !qos_iwr_ready ##1 csr_ecc_en |->
-      ecc_iwr_valid && $stable(ecc_iwr_src) && $stable(ecc_iwr_laddr) && $stable(ecc_iwr_mask));
+      ecc_iwr_valid && ($past(ecc_iwr_rsv) ?
+      (ecc_iwr_rsv && $stable(ecc_iwr_src) && $stable(ecc_iwr_laddr) && $stable(ecc_iwr_mask)) :
+      (ecc_iwr_rsv || ($stable(ecc_iwr_src) && $stable(ecc_iwr_laddr)))));
+
+  // Fills and write-backs are the reserved internal requests
+  a_ird_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid |-> ecc_ird_rsv == (ecc_ird_tag[8:7] == 2'd2));
 
   // No internal traffic with ECC off
   a_idle_off :
@@ -255,10 +264,12 @@ bind ard_ecc ard_ecc_sva u_sva (
     .rst_n(rst_n),
     .csr_ecc_en(csr_ecc_en),
     .ecc_ird_valid(ecc_ird_valid),
+    .ecc_ird_rsv(ecc_ird_rsv),
     .ecc_ird_tag(ecc_ird_tag),
     .ecc_ird_laddr(ecc_ird_laddr),
     .qos_ird_ready(qos_ird_ready),
     .ecc_iwr_valid(ecc_iwr_valid),
+    .ecc_iwr_rsv(ecc_iwr_rsv),
     .ecc_iwr_src(ecc_iwr_src),
     .ecc_iwr_laddr(ecc_iwr_laddr),
     .ecc_iwr_mask(ecc_iwr_mask),

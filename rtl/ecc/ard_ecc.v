@@ -124,21 +124,21 @@ module ard_ecc (
   output [ARD_ECC_LINES-1:0] ecc_line_full;
 
   // Internal requests toward the insert arbiter
-  output reg ecc_ird_valid;
-  output reg [ARD_TAG_W-1:0] ecc_ird_tag;
-  output reg [ARD_LADDR_W-1:0] ecc_ird_laddr;
-  output reg ecc_ird_eline;
-  output reg [ARD_CLASS_W-1:0] ecc_ird_class;
-  output reg ecc_ird_rsv;
+  output ecc_ird_valid;
+  output [ARD_TAG_W-1:0] ecc_ird_tag;
+  output [ARD_LADDR_W-1:0] ecc_ird_laddr;
+  output ecc_ird_eline;
+  output [ARD_CLASS_W-1:0] ecc_ird_class;
+  output ecc_ird_rsv;
   input qos_ird_ready;
-  output reg ecc_iwr_valid;
-  output reg [ARD_WSRC_W-1:0] ecc_iwr_src;
-  output reg [ARD_WBL_W-1:0] ecc_iwr_buf;
-  output reg [ARD_MASK_W-1:0] ecc_iwr_mask;
-  output reg [ARD_LADDR_W-1:0] ecc_iwr_laddr;
-  output reg ecc_iwr_eline;
-  output reg [ARD_CLASS_W-1:0] ecc_iwr_class;
-  output reg ecc_iwr_rsv;
+  output ecc_iwr_valid;
+  output [ARD_WSRC_W-1:0] ecc_iwr_src;
+  output [ARD_WBL_W-1:0] ecc_iwr_buf;
+  output [ARD_MASK_W-1:0] ecc_iwr_mask;
+  output [ARD_LADDR_W-1:0] ecc_iwr_laddr;
+  output ecc_iwr_eline;
+  output [ARD_CLASS_W-1:0] ecc_iwr_class;
+  output ecc_iwr_rsv;
   input qos_iwr_ready;
 
   // Writes seen at insert, for the scrubber
@@ -217,12 +217,17 @@ module ard_ecc (
   wire chk_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire rd_load;
-  wire wr_load;
-  wire rd_take_fill;
-  wire rd_take_scrub;
-  wire wr_take_wb;
-  wire wr_take_scrub;
+  reg fill_valid_q;
+  reg [LINE_W-1:0] fill_line_q;
+  reg [ARD_LADDR_W-1:0] fill_laddr_q;
+  reg fill_rt_q;
+  reg wb_valid_q;
+  reg [WB_W-1:0] wb_buf_q;
+  reg [ARD_MASK_W-1:0] wb_mask_q;
+  reg [ARD_LADDR_W-1:0] wb_laddr_q;
+  reg wb_rt_q;
+  wire scrub_rd;
+  wire scrub_wr;
 
   // Cache
   ard_ecc_cache u_cache (
@@ -334,77 +339,68 @@ module ard_ecc (
       .txq_scrub_wb_drop (txq_scrub_wb_drop)
   );
 
-  // Fills go ahead of scrub reads, write-backs ahead of scrub writes
-  assign rd_load = !ecc_ird_valid || qos_ird_ready;
-  assign wr_load = !ecc_iwr_valid || qos_iwr_ready;
-  assign rd_take_fill = rd_load && fill_req_valid;
-  assign rd_take_scrub = rd_load && !fill_req_valid && scrub_req_valid && !scrub_req_write;
-  assign wr_take_wb = wr_load && wb_req_valid;
-  assign wr_take_scrub = wr_load && !wb_req_valid && scrub_req_valid && scrub_req_write;
-  assign fill_req_ready = rd_take_fill;
-  assign wb_req_ready = wr_take_wb;
-  assign scrub_req_ready = rd_take_scrub || wr_take_scrub;
-
-  // Hold each internal request until the arbiter takes it
+  // Hold fills and write-backs until the arbiter takes them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_ird_valid <= 1'b0;
-      ecc_ird_tag <= {ARD_TAG_W{1'b0}};
-      ecc_ird_laddr <= {ARD_LADDR_W{1'b0}};
-      ecc_ird_eline <= 1'b0;
-      ecc_ird_class <= ARD_CLASS_BE;
-      ecc_ird_rsv <= 1'b0;
-      ecc_iwr_valid <= 1'b0;
-      ecc_iwr_src <= ARD_WSRC_ECCWB;
-      ecc_iwr_buf <= {ARD_WBL_W{1'b0}};
-      ecc_iwr_mask <= {ARD_MASK_W{1'b0}};
-      ecc_iwr_laddr <= {ARD_LADDR_W{1'b0}};
-      ecc_iwr_eline <= 1'b0;
-      ecc_iwr_class <= ARD_CLASS_BE;
-      ecc_iwr_rsv <= 1'b0;
+      fill_valid_q <= 1'b0;
+      fill_line_q <= {LINE_W{1'b0}};
+      fill_laddr_q <= {ARD_LADDR_W{1'b0}};
+      fill_rt_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+      wb_buf_q <= {WB_W{1'b0}};
+      wb_mask_q <= {ARD_MASK_W{1'b0}};
+      wb_laddr_q <= {ARD_LADDR_W{1'b0}};
+      wb_rt_q <= 1'b0;
     end else if (!csr_ecc_en) begin
-      ecc_ird_valid <= 1'b0;
-      ecc_iwr_valid <= 1'b0;
+      fill_valid_q <= 1'b0;
+      wb_valid_q <= 1'b0;
     end else begin
-      if (rd_take_fill) begin
-        ecc_ird_valid <= 1'b1;
-        ecc_ird_tag <= {ARD_TAG_ECCFILL, {(PAYLOAD_W - LINE_W) {1'b0}}, fill_req_line};
-        ecc_ird_laddr <= fill_req_laddr;
-        ecc_ird_eline <= 1'b1;
-        ecc_ird_class <= fill_req_rt ? ARD_CLASS_RT : ARD_CLASS_BE;
-        ecc_ird_rsv <= 1'b1;
-      end else if (rd_take_scrub) begin
-        ecc_ird_valid <= 1'b1;
-        ecc_ird_tag <= {ARD_TAG_INTERNAL, 1'b1, {(PAYLOAD_W - 1) {1'b0}}};
-        ecc_ird_laddr <= scrub_req_laddr;
-        ecc_ird_eline <= 1'b0;
-        ecc_ird_class <= ARD_CLASS_BE;
-        ecc_ird_rsv <= 1'b0;
+      if (fill_req_ready) begin
+        fill_valid_q <= 1'b1;
+        fill_line_q <= fill_req_line;
+        fill_laddr_q <= fill_req_laddr;
+        fill_rt_q <= fill_req_rt;
       end else if (qos_ird_ready) begin
-        ecc_ird_valid <= 1'b0;
+        fill_valid_q <= 1'b0;
       end
-      if (wr_take_wb) begin
-        ecc_iwr_valid <= 1'b1;
-        ecc_iwr_src <= ARD_WSRC_ECCWB;
-        ecc_iwr_buf <= {{(ARD_WBL_W - WB_W) {1'b0}}, wb_req_buf};
-        ecc_iwr_mask <= wb_req_mask;
-        ecc_iwr_laddr <= wb_req_laddr;
-        ecc_iwr_eline <= 1'b1;
-        ecc_iwr_class <= wb_req_rt ? ARD_CLASS_RT : ARD_CLASS_BE;
-        ecc_iwr_rsv <= 1'b1;
-      end else if (wr_take_scrub) begin
-        ecc_iwr_valid <= 1'b1;
-        ecc_iwr_src <= scrub_req_src;
-        ecc_iwr_buf <= {ARD_WBL_W{1'b0}};
-        ecc_iwr_mask <= scrub_req_mask;
-        ecc_iwr_laddr <= scrub_req_laddr;
-        ecc_iwr_eline <= 1'b0;
-        ecc_iwr_class <= ARD_CLASS_BE;
-        ecc_iwr_rsv <= 1'b0;
+      if (wb_req_ready) begin
+        wb_valid_q <= 1'b1;
+        wb_buf_q <= wb_req_buf;
+        wb_mask_q <= wb_req_mask;
+        wb_laddr_q <= wb_req_laddr;
+        wb_rt_q <= wb_req_rt;
       end else if (qos_iwr_ready) begin
-        ecc_iwr_valid <= 1'b0;
+        wb_valid_q <= 1'b0;
       end
     end
   end
+
+  assign fill_req_ready = fill_req_valid && (!fill_valid_q || qos_ird_ready);
+  assign wb_req_ready = wb_req_valid && (!wb_valid_q || qos_iwr_ready);
+
+  // Offer a scrub access only behind every fill and write-back
+  // The scrub request comes straight from the scrubber, which holds it, so a fill or write-back that
+  // arrives later is offered first and never waits behind a scrub access short of queue entries.
+  assign scrub_rd = csr_ecc_en && !fill_valid_q && scrub_req_valid && !scrub_req_write;
+  assign scrub_wr = csr_ecc_en && !wb_valid_q && scrub_req_valid && scrub_req_write;
+  assign scrub_req_ready = (scrub_rd && qos_ird_ready) || (scrub_wr && qos_iwr_ready);
+
+  // Select the internal requests
+  assign ecc_ird_valid = fill_valid_q || scrub_rd;
+  assign ecc_ird_tag = fill_valid_q ? {ARD_TAG_ECCFILL, {(PAYLOAD_W - LINE_W) {1'b0}}, fill_line_q} :
+      {ARD_TAG_INTERNAL, 1'b1, {(PAYLOAD_W - 1) {1'b0}}};
+  assign ecc_ird_laddr = fill_valid_q ? fill_laddr_q : scrub_req_laddr;
+  assign ecc_ird_eline = fill_valid_q;
+  assign ecc_ird_class = (fill_valid_q && fill_rt_q) ? ARD_CLASS_RT : ARD_CLASS_BE;
+  assign ecc_ird_rsv = fill_valid_q;
+
+  assign ecc_iwr_valid = wb_valid_q || scrub_wr;
+  assign ecc_iwr_src = wb_valid_q ? ARD_WSRC_ECCWB : scrub_req_src;
+  assign ecc_iwr_buf = wb_valid_q ? {{(ARD_WBL_W - WB_W) {1'b0}}, wb_buf_q} : {ARD_WBL_W{1'b0}};
+  assign ecc_iwr_mask = wb_valid_q ? wb_mask_q : scrub_req_mask;
+  assign ecc_iwr_laddr = wb_valid_q ? wb_laddr_q : scrub_req_laddr;
+  assign ecc_iwr_eline = wb_valid_q;
+  assign ecc_iwr_class = (wb_valid_q && wb_rt_q) ? ARD_CLASS_RT : ARD_CLASS_BE;
+  assign ecc_iwr_rsv = wb_valid_q;
 
 endmodule
