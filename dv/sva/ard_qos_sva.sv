@@ -29,7 +29,11 @@ module ard_qos_sva (
     input [  2:0] qos_wr_ins_port,
     input [132:0] wr_ins_data,
     input [  6:0] rq_free_q,
-    input [  5:0] wq_free_q
+    input [  5:0] wq_free_q,
+    input         rd_park,
+    input         wr_park,
+    input         rd_ins_urgent,
+    input         wr_ins_urgent
 );
 
   function automatic logic [2:0] onehot_index(input logic [7:0] v);
@@ -73,18 +77,42 @@ module ard_qos_sva (
     qos_wr_ins_valid && !txq_wr_ins_ready |-> qos_wr_ready == 8'd0);
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && $stable(
+    qos_rd_ins_valid && !txq_rd_ins_ready && !qos_ird_ready |=> qos_rd_ins_valid && $stable(
       qos_rd_ins_port
   ) && $stable(
       rd_ins_data
   ));
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && $stable(
+    qos_wr_ins_valid && !txq_wr_ins_ready && !qos_iwr_ready |=> qos_wr_ins_valid && $stable(
       qos_wr_ins_port
   ) && $stable(
       wr_ins_data
   ));
+
+  // Only a fill or write-back passes a held request, which waits parked and returns first
+  a_rd_pass_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && !txq_rd_ins_ready && qos_ird_ready |-> ecc_ird_rsv && !rd_park && !rd_ins_urgent);
+  a_wr_pass_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && !txq_wr_ins_ready && qos_iwr_ready |-> ecc_iwr_rsv && !wr_park && !wr_ins_urgent);
+  a_rd_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && !txq_rd_ins_ready && qos_ird_ready |=> rd_park);
+  a_wr_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && !txq_wr_ins_ready && qos_iwr_ready |=> wr_park);
+  a_rd_park_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_park |-> qos_rd_ready == 8'd0);
+  a_wr_park_first :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_park |-> qos_wr_ready == 8'd0);
+  a_rd_park_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_park && (!qos_rd_ins_valid || txq_rd_ins_ready) && !qos_ird_ready |=> qos_rd_ins_valid && !rd_park);
+  a_wr_park_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_park && (!qos_wr_ins_valid || txq_wr_ins_ready) && !qos_iwr_ready |=> qos_wr_ins_valid && !wr_park);
 
   // Queue credits
   a_rq_free_range :
@@ -163,7 +191,11 @@ bind ard_qos ard_qos_sva u_sva (
     .qos_wr_ins_port (qos_wr_ins_port),
     .wr_ins_data     (wr_ins_data),
     .rq_free_q       (rq_free_q),
-    .wq_free_q       (wq_free_q)
+    .wq_free_q       (wq_free_q),
+    .rd_park         (rd_park),
+    .wr_park         (wr_park),
+    .rd_ins_urgent   (rd_ins_urgent),
+    .wr_ins_urgent   (wr_ins_urgent)
 );
 
 // Token-bucket checker

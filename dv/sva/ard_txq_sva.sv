@@ -76,14 +76,17 @@ module ard_txq_sva (
   end
 
   // Insert handshakes
+  // A held request stays until taken, unless an ECC fill or write-back passes it
   a_rd_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && $stable(qos_rd_ins_laddr)
-      && $stable(qos_rd_ins_port) && $stable(qos_rd_ins_rbl));
+    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && (($stable(qos_rd_ins_laddr)
+      && $stable(qos_rd_ins_port) && $stable(qos_rd_ins_rbl)) ||
+      (qos_rd_ins_kind == 2'd2 && $past(qos_rd_ins_kind) != 2'd2)));
   a_wr_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && $stable(qos_wr_ins_laddr)
-      && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask));
+    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && (($stable(qos_wr_ins_laddr)
+      && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask)) ||
+      (qos_wr_ins_src == 2'd1 && $past(qos_wr_ins_src) != 2'd1)));
 
   // Free pointers never name a valid entry
   a_rq_free_not_valid :

@@ -133,6 +133,12 @@ module ard_qos (
   wire    [           ARD_RQ_N-1:0] rq_due_port;
   wire                              rd_load;
   wire                              wr_load;
+  wire                              rd_urgent_load;
+  wire                              wr_urgent_load;
+  wire                              rd_ins_urgent;
+  wire                              wr_ins_urgent;
+  wire                              rd_park;
+  wire                              wr_park;
   wire    [          ARD_NPORT-1:0] bucket_ok;
   wire    [          ARD_NPORT-1:0] rd_limit_ok;
   reg     [          ARD_NPORT-1:0] rd_offer;
@@ -228,12 +234,18 @@ module ard_qos (
   endgenerate
 
   // Offer eligible ports. The arbiters take the late insert-register load last.
-  assign rd_load = !qos_rd_ins_valid || txq_rd_ins_ready;
-  assign wr_load = !qos_wr_ins_valid || txq_wr_ins_ready;
+  assign rd_load = (!qos_rd_ins_valid || txq_rd_ins_ready) && !rd_park;
+  assign wr_load = (!qos_wr_ins_valid || txq_wr_ins_ready) && !wr_park;
+
+  // Let ECC fills and write-backs pass a held request
+  // A port write held by the same-line rule may wait for a write whose ECC line needs a write-back,
+  // so a reserved request parks the held one instead of waiting behind it.
+  assign rd_urgent_load = !qos_rd_ins_valid || txq_rd_ins_ready || (!rd_park && !rd_ins_urgent);
+  assign wr_urgent_load = !qos_wr_ins_valid || txq_wr_ins_ready || (!wr_park && !wr_ins_urgent);
 
   // Grant internal requests ahead of every port
-  assign int_rd_grant = ecc_ird_valid && rd_load && (ecc_ird_rsv ? rq_free_any : rq_free_int);
-  assign int_wr_grant = ecc_iwr_valid && wr_load && (ecc_iwr_rsv ? wq_free_any : wq_free_int);
+  assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_any) : (rd_load && rq_free_int));
+  assign int_wr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_urgent_load && wq_free_any) : (wr_load && wq_free_int));
 
   // Flag port writes that cover part of a 64-bit word
   // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
@@ -347,12 +359,15 @@ module ard_qos (
   ) u_rd_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (ins_rd_grant),
-      .ins_data_in(rd_data_in),
-      .ins_ready  (txq_rd_ins_ready),
-      .ins_valid  (qos_rd_ins_valid),
-      .ins_port   (qos_rd_ins_port),
-      .ins_data   (rd_ins_data)
+      .ins_grant   (ins_rd_grant),
+      .ins_urgent  (int_rd_grant && ecc_ird_rsv),
+      .ins_data_in (rd_data_in),
+      .ins_ready   (txq_rd_ins_ready),
+      .ins_valid   (qos_rd_ins_valid),
+      .ins_port    (qos_rd_ins_port),
+      .ins_data    (rd_ins_data),
+      .ins_urgent_q(rd_ins_urgent),
+      .park_valid  (rd_park)
   );
 
   ard_qos_ins #(
@@ -360,12 +375,15 @@ module ard_qos (
   ) u_wr_ins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ins_grant  (ins_wr_grant),
-      .ins_data_in(wr_data_in),
-      .ins_ready  (txq_wr_ins_ready),
-      .ins_valid  (qos_wr_ins_valid),
-      .ins_port   (qos_wr_ins_port),
-      .ins_data   (wr_ins_data)
+      .ins_grant   (ins_wr_grant),
+      .ins_urgent  (int_wr_grant && ecc_iwr_rsv),
+      .ins_data_in (wr_data_in),
+      .ins_ready   (txq_wr_ins_ready),
+      .ins_valid   (qos_wr_ins_valid),
+      .ins_port    (qos_wr_ins_port),
+      .ins_data    (wr_ins_data),
+      .ins_urgent_q(wr_ins_urgent),
+      .park_valid  (wr_park)
   );
 
   assign {qos_rd_ins_kind, qos_rd_ins_class, qos_rd_ins_laddr, qos_rd_ins_rank, qos_rd_ins_bank, qos_rd_ins_row,

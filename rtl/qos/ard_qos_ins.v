@@ -6,11 +6,14 @@ module ard_qos_ins #(
     input                     clk,
     input                     rst_n,
     input      [         7:0] ins_grant,
+    input                     ins_urgent,
     input      [8*DATA_W-1:0] ins_data_in,
     input                     ins_ready,
     output reg                ins_valid,
     output reg [         2:0] ins_port,
-    output reg [  DATA_W-1:0] ins_data
+    output reg [  DATA_W-1:0] ins_data,
+    output reg                ins_urgent_q,
+    output reg                park_valid
 );
 
   // Only part of the shared definitions is used here
@@ -20,6 +23,9 @@ module ard_qos_ins #(
 
   reg     [ARD_PORT_W-1:0] grant_idx;
   reg     [    DATA_W-1:0] grant_data;
+  reg     [ARD_PORT_W-1:0] park_port;
+  reg     [    DATA_W-1:0] park_data;
+  wire                     ins_free;
 
   integer                  port;
 
@@ -35,18 +41,44 @@ module ard_qos_ins #(
     end
   end
 
+  assign ins_free = !ins_valid || ins_ready;
+
   // Load on a grant, hold until taken
+  // An urgent grant may find a request that the queue holds back. That request moves to the park
+  // register and returns to the insert register, ahead of any new grant, once the urgent one is taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ins_valid <= 1'b0;
-      ins_port  <= {ARD_PORT_W{1'b0}};
-      ins_data  <= {DATA_W{1'b0}};
+      ins_valid    <= 1'b0;
+      ins_port     <= {ARD_PORT_W{1'b0}};
+      ins_data     <= {DATA_W{1'b0}};
+      ins_urgent_q <= 1'b0;
     end else if (|ins_grant) begin
-      ins_valid <= 1'b1;
-      ins_port  <= grant_idx;
-      ins_data  <= grant_data;
+      ins_valid    <= 1'b1;
+      ins_port     <= grant_idx;
+      ins_data     <= grant_data;
+      ins_urgent_q <= ins_urgent;
+    end else if (ins_free && park_valid) begin
+      ins_valid    <= 1'b1;
+      ins_port     <= park_port;
+      ins_data     <= park_data;
+      ins_urgent_q <= 1'b0;
     end else if (ins_ready) begin
       ins_valid <= 1'b0;
+    end
+  end
+
+  // Park a request that an urgent grant displaces
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid <= 1'b0;
+      park_port  <= {ARD_PORT_W{1'b0}};
+      park_data  <= {DATA_W{1'b0}};
+    end else if ((|ins_grant) && !ins_free) begin
+      park_valid <= 1'b1;
+      park_port  <= ins_port;
+      park_data  <= ins_data;
+    end else if (ins_free && !(|ins_grant)) begin
+      park_valid <= 1'b0;
     end
   end
 
