@@ -310,6 +310,7 @@ module ard_txq (
 
   // Read-modify-write
   wire rmw_block;
+  wire rd_ins_fill;
   wire rmw_take;
   wire rq_alloc;
   reg [WQ_N-1:0] wq_rmw_d;
@@ -616,13 +617,15 @@ module ard_txq (
   // A sub-word write takes the read free pointer for its fill, so it holds the read insert for a
   // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
   // write's insert decision off those paths. A pointer moved for a write that was held only skips a
-  // free entry.
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw;
+  // free entry. An ECC fill waiting at the read insert goes first, because the sub-word write may be
+  // held behind a write that needs that fill's line.
+  assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || rq_next_valid_q);
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
