@@ -147,6 +147,22 @@ package ard_tb_ref_model;
     return ecc_word.exists(byte_addr >> 3) ? ecc_word[byte_addr>>3] : ECC_CLEAN;
   endfunction
 
+  // Tell whether a write still open at the read's AR can change the state of one word. Its B may come
+  // after the read's data, while the read already sees its data, which a sub-word write poisons.
+  function automatic bit ecc_in_flight(input int h, input longint word_addr, input int state);
+    foreach (w_live[i]) begin
+      int x = w_live[i];
+      int written = 0;
+      if (w_hi[x] < word_addr || w_lo[x] > word_addr + 7) continue;
+      if (w_b_t[x] >= 0 && w_b_t[x] < r_ar_t[h]) continue;
+      for (longint a = word_addr; a < word_addr + 8; a++)
+      if (a >= w_lo[x] && a <= w_hi[x] && w_byte.exists(key(x, w_lo[x], a))) written++;
+      if (written > 0 && written < 8 && ecc_sub_word_poison) return 1;
+      if (written == 8 && state != ECC_CLEAN) return 1;
+    end
+    return 0;
+  endfunction
+
   // Expected RRESP of one beat: SLVERR when a word in its lanes is uncorrectable, either response when
   // such a word only shares the 16-byte beat, OKAY otherwise
   function automatic int ecc_beat_resp(input int h, input longint base, input int lo_lane,
@@ -161,6 +177,7 @@ package ard_tb_ref_model;
 
       // A write between the AR handshake and now may or may not be seen by the read
       if (state_ar != state) state = ECC_EITHER;
+      if (ecc_in_flight(h, base + half * 8, state)) state = ECC_EITHER;
       if (state == ECC_BAD && in_lanes) return 2;
       if (state == ECC_BAD || state == ECC_EITHER) resp = RESP_EITHER;
     end
