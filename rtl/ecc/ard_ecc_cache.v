@@ -75,8 +75,6 @@ module ard_ecc_cache (
   localparam WRQ_W = ARD_ECC_WRQ_W;
   localparam GEN_LINES = ARD_ECC_LINES - ARD_ECC_RT_LINES;
   localparam CNT_W = LINE_W + 1;
-  // Idle clean or free lines below which dirty lines are written back early
-  localparam CLEAN_MIN = 4;
   localparam BEAT_BYTES = ARD_DATA_W / 8;
 
   input clk;
@@ -168,8 +166,6 @@ module ard_ecc_cache (
   reg [LINE_W-1:0] vptr_q;
   reg flush_q;
   reg flush_turn_q;
-  reg early_q;
-  wire sweep;
 
   // Write-back buffers
   reg [WB_N-1:0] wbb_busy_q;
@@ -224,10 +220,8 @@ module ard_ecc_cache (
   reg pick_inv_any;
   reg pick_clean_any;
   reg pick_dirty_any;
-  reg [CNT_W-1:0] spare_count;
   reg s1_valid;
   reg s1_flush;
-  reg s1_early;
   reg s1_wr;
   reg [IDX_W-1:0] s1_idx;
   reg [ARD_LADDR_W-1:0] s1_laddr;
@@ -371,10 +365,6 @@ module ard_ecc_cache (
     {pick_inv_any, pick_inv} = first_from(cand_inv, vptr_q);
     {pick_clean_any, pick_clean} = first_from(cand_clean, vptr_q);
     {pick_dirty_any, pick_dirty} = first_from(cand_dirty, vptr_q);
-    spare_count = {CNT_W{1'b0}};
-    for (i = 0; i < LINES; i = i + 1) begin
-      spare_count = spare_count + {{(CNT_W - 1) {1'b0}}, cand_inv[i] || cand_clean[i]};
-    end
   end
 
   // Stage one: compare tags and choose a victim
@@ -382,7 +372,6 @@ module ard_ecc_cache (
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_flush <= 1'b0;
-      s1_early <= 1'b0;
       s1_wr <= 1'b0;
       s1_idx <= {IDX_W{1'b0}};
       s1_laddr <= {ARD_LADDR_W{1'b0}};
@@ -396,8 +385,7 @@ module ard_ecc_cache (
       s1_fl_line <= {LINE_W{1'b0}};
     end else begin
       s1_valid <= csr_ecc_en && txq_ecc_req_valid;
-      s1_flush <= csr_ecc_en && sweep && (!txq_ecc_req_valid || flush_turn_q);
-      s1_early <= !flush_q;
+      s1_flush <= csr_ecc_en && flush_q && (!txq_ecc_req_valid || flush_turn_q);
       s1_wr <= txq_ecc_req_wr;
       s1_idx <= txq_ecc_req_idx;
       s1_laddr <= txq_ecc_req_laddr;
@@ -484,7 +472,7 @@ module ard_ecc_cache (
       if (line_dirty_any[s1_fl_line]) begin
         op_wb = s2_wb_free;
       end else begin
-        op_inval = !s1_early;
+        op_inval = 1'b1;
       end
     end
   end
@@ -871,27 +859,15 @@ module ard_ecc_cache (
     ecc_wb_rd_data <= wbb_data_q[dp_ecc_wb_rd_buf][dp_ecc_wb_rd_beat*ARD_DATA_W+:ARD_DATA_W];
   end
 
-  // Flush every idle line, or write back dirty lines early
-  // A sweep takes every other lookup slot while requests keep coming, and refuses their lookups. The
-  // early write-back starts while few idle lines are clean, so a miss seldom finds only dirty victims
-  // and waits for a write-back to reach the DRAM.
-  assign sweep = flush_q || early_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_q <= 1'b0;
-    end else begin
-      early_q <= csr_ecc_en && (spare_count < CLEAN_MIN[CNT_W-1:0]) && pick_dirty_any && !(&wbb_busy_q);
-    end
-  end
-
+  // Flush every idle line
+  // A flush takes every other lookup slot while requests keep coming, and refuses their lookups
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
       flush_turn_q <= 1'b0;
       ecc_flush_busy <= 1'b0;
     end else begin
-      flush_turn_q <= sweep && !flush_turn_q;
+      flush_turn_q <= flush_q && !flush_turn_q;
       if (csr_ecc_flush && csr_ecc_en) begin
         flush_q <= 1'b1;
       end else if (!(|(line_valid_q & line_dirty_any)) && !(|wb_pend_q) &&
