@@ -597,43 +597,39 @@ module ard_ecc_cache (
     wb_req_rt = wbb_rt_q[wb_pick];
   end
 
+  // Empty every line, at reset and while ECC is off
+  task clear_lines;
+    integer n;
+    begin
+      line_valid_q <= {LINES{1'b0}};
+      fill_pend_q <= {LINES{1'b0}};
+      fill_sent_q <= {LINES{1'b0}};
+      fill_rt_q <= {LINES{1'b0}};
+      fill_err_q <= {LINES{1'b0}};
+      wb_pend_q <= {LINES{1'b0}};
+      ecc_line_full <= {LINES{1'b0}};
+      touch_q <= {LINES{1'b0}};
+      alloc_q <= {LINES{1'b0}};
+      for (n = 0; n < LINES; n = n + 1) begin
+        line_cvalid_q[n] <= {LBYTES{1'b0}};
+        line_dirty_q[n] <= {LBYTES{1'b0}};
+        pin_gen_q[n] <= {PIN_W{1'b0}};
+        pin_rt_q[n] <= {PIN_W{1'b0}};
+      end
+    end
+  endtask
+
   // Update line state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_valid_q <= {LINES{1'b0}};
-      fill_pend_q <= {LINES{1'b0}};
-      fill_sent_q <= {LINES{1'b0}};
-      fill_rt_q <= {LINES{1'b0}};
-      fill_err_q <= {LINES{1'b0}};
-      wb_pend_q <= {LINES{1'b0}};
-      ecc_line_full <= {LINES{1'b0}};
+      clear_lines;
       vptr_q <= {LINE_W{1'b0}};
-      touch_q <= {LINES{1'b0}};
-      alloc_q <= {LINES{1'b0}};
       alloc_tag_q <= {TAG_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
         line_tag_q[i] <= {TAG_W{1'b0}};
-        line_cvalid_q[i] <= {LBYTES{1'b0}};
-        line_dirty_q[i] <= {LBYTES{1'b0}};
-        pin_gen_q[i] <= {PIN_W{1'b0}};
-        pin_rt_q[i] <= {PIN_W{1'b0}};
       end
     end else if (!csr_ecc_en) begin
-      line_valid_q <= {LINES{1'b0}};
-      fill_pend_q <= {LINES{1'b0}};
-      fill_sent_q <= {LINES{1'b0}};
-      fill_rt_q <= {LINES{1'b0}};
-      fill_err_q <= {LINES{1'b0}};
-      wb_pend_q <= {LINES{1'b0}};
-      ecc_line_full <= {LINES{1'b0}};
-      touch_q <= {LINES{1'b0}};
-      alloc_q <= {LINES{1'b0}};
-      for (i = 0; i < LINES; i = i + 1) begin
-        line_cvalid_q[i] <= {LBYTES{1'b0}};
-        line_dirty_q[i] <= {LBYTES{1'b0}};
-        pin_gen_q[i] <= {PIN_W{1'b0}};
-        pin_rt_q[i] <= {PIN_W{1'b0}};
-      end
+      clear_lines;
     end else begin
       line_valid_q <= valid_d;
       for (i = 0; i < LINES; i = i + 1) begin
