@@ -288,6 +288,9 @@ module ard_ecc_cache (
   reg [LBYTES-1:0] cvalid_d[0:LINES-1];
   reg [LBITS-1:0] chk_d[0:LINES-1];
   reg [LINES-1:0] valid_d;
+  reg [LINES-1:0] wchk_line_hot;
+  reg [LINES-1:0] rdi_line_hot;
+  wire rdi_rt;
   reg [OFS_W-1:0] wchk_byte;
   reg [OFS_W-1:0] fill_byte;
 
@@ -496,6 +499,36 @@ module ard_ecc_cache (
   assign fill_any_err = dp_fill_err || fill_err_q[dp_fill_line];
   assign wb_rd_last = csr_ecc_en && dp_ecc_wb_rd_en && (dp_ecc_wb_rd_beat == (csr_bl32 ? 2'd3 : 2'd1));
 
+  // Tell whether a pin count is zero after one optional pin and two optional unpins
+  function automatic zero_after;
+    input [PIN_W-1:0] count;
+    input pin;
+    input unpin_a;
+    input unpin_b;
+    reg both;
+    reg one;
+    reg none;
+    begin
+      both = unpin_a && unpin_b;
+      one = unpin_a ^ unpin_b;
+      none = !unpin_a && !unpin_b;
+      zero_after = ((count == {PIN_W{1'b0}}) && (pin ? one : none)) ||
+          ((count == {{(PIN_W - 1) {1'b0}}, 1'b1}) && (pin ? both : one)) ||
+          ((count == {{(PIN_W - 2) {1'b0}}, 2'd2}) && !pin && both);
+    end
+  endfunction
+
+  // Find the lines that this cycle's write check bytes and read issue touch
+  assign rdi_rt = rq_rt_q[bnk_col_issue_idx];
+
+  always @(*) begin
+    for (i = 0; i < LINES; i = i + 1) begin
+      wchk_line_hot[i] = csr_ecc_en && dp_wchk_valid && !wrq_empty && wrq_head_line == i[LINE_W-1:0];
+      rdi_line_hot[i] = rdi_valid && rq_pin_q[bnk_col_issue_idx] &&
+          rq_line_q[bnk_col_issue_idx] == i[LINE_W-1:0];
+    end
+  end
+
   // Compute line next state
   always @(*) begin
     fill_byte = {OFS_W{1'b0}};
@@ -516,8 +549,8 @@ module ard_ecc_cache (
           pin_gen_d[i] = pin_gen_d[i] + 1'b1;
         end
       end
-      if (rdi_valid && rq_pin_q[bnk_col_issue_idx] && rq_line_q[bnk_col_issue_idx] == i[LINE_W-1:0]) begin
-        if (rq_rt_q[bnk_col_issue_idx]) begin
+      if (rdi_line_hot[i]) begin
+        if (rdi_rt) begin
           pin_rt_d[i] = pin_rt_d[i] - 1'b1;
         end else begin
           pin_gen_d[i] = pin_gen_d[i] - 1'b1;
@@ -554,7 +587,7 @@ module ard_ecc_cache (
       end
 
       // Write check bytes are valid and dirty
-      if (csr_ecc_en && dp_wchk_valid && !wrq_empty && wrq_head_line == i[LINE_W-1:0]) begin
+      if (wchk_line_hot[i]) begin
         for (k = 0; k < 2; k = k + 1) begin
           wchk_byte = wrq_head_ofs + {3'b000, dp_wchk_beat, 1'b0} + k[OFS_W-1:0];
           if (dp_wchk_en[k]) begin
@@ -566,8 +599,14 @@ module ard_ecc_cache (
       end
 
       // Free a written-back line only if it is unpinned and still clean
-      if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && pin_gen_d[i] == {PIN_W{1'b0}} &&
-          pin_rt_d[i] == {PIN_W{1'b0}} && dirty_d[i] == {LBYTES{1'b0}}) begin
+      // The counts after this cycle are judged from the small registered values and this cycle's pins
+      // and unpins, which keeps the pin arithmetic off the valid path.
+      if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && !line_dirty_any[i] &&
+          !(wchk_line_hot[i] && (|dp_wchk_en)) &&
+          zero_after(pin_gen_q[i], op_pin && op_line == i[LINE_W-1:0] && !s1_rt,
+                     rdi_line_hot[i] && !rdi_rt, wchk_pop && wrq_head_line == i[LINE_W-1:0]) &&
+          zero_after(pin_rt_q[i], op_pin && op_line == i[LINE_W-1:0] && s1_rt,
+                     rdi_line_hot[i] && rdi_rt, 1'b0)) begin
         valid_d[i] = 1'b0;
       end
     end
