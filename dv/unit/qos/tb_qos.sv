@@ -157,6 +157,18 @@ module tb_qos;
   int iwr_grants = 0;
   int m_rd_ins_port;
   int m_wr_ins_port;
+  bit m_rd_ins_urgent;
+  bit m_wr_ins_urgent;
+  bit m_rd_park_valid;
+  bit m_wr_park_valid;
+  logic [67:0] m_rd_park;
+  logic [132:0] m_wr_park;
+  int m_rd_park_port;
+  int m_wr_park_port;
+  bit m_rd_free;
+  bit m_wr_free;
+  int rd_parks = 0;
+  int wr_parks = 0;
   int m_rq_age[RQ_N];
   int m_rq_port[RQ_N];
   int m_wq_age[WQ_N];
@@ -235,11 +247,19 @@ module tb_qos;
     bit [NPORT-1:0] wr_offer;
     bit rd_load;
     bit wr_load;
-    rd_load = !m_rd_ins_valid || txq_rd_ins_ready;
-    wr_load = !m_wr_ins_valid || txq_wr_ins_ready;
+    bit rd_pass;
+    bit wr_pass;
+    m_rd_free = !m_rd_ins_valid || txq_rd_ins_ready;
+    m_wr_free = !m_wr_ins_valid || txq_wr_ins_ready;
+    // A parked request goes back before any new grant
+    rd_load = m_rd_free && !m_rd_park_valid;
+    wr_load = m_wr_free && !m_wr_park_valid;
+    // A fill or write-back may park a held request that is not itself a fill or write-back
+    rd_pass = m_rd_free || (!m_rd_park_valid && !m_rd_ins_urgent);
+    wr_pass = m_wr_free || (!m_wr_park_valid && !m_wr_ins_urgent);
     // Internal requests go first and may reach into the internal reserve
-    exp_ird_grant = ecc_ird_valid && rd_load && m_rq_free > (ecc_ird_rsv ? 0 : 1);
-    exp_iwr_grant = ecc_iwr_valid && wr_load && m_wq_free > (ecc_iwr_rsv ? 0 : 1);
+    exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > 0) : (rd_load && m_rq_free > 1));
+    exp_iwr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_pass && m_wq_free > 0) : (wr_load && m_wq_free > 1));
     for (int p = 0; p < NPORT; p++) begin
       bit credit;
       int keep;
@@ -287,6 +307,7 @@ module tb_qos;
       m_rd_ptr[port_class(p)] = (p + 1) % NPORT;
       m_rd_ins_valid = 1;
       m_rd_ins_port = p;
+      m_rd_ins_urgent = 0;
       m_rd_ins = {
         2'd0,
         csr_qos_class[p*2+:2],
@@ -298,8 +319,15 @@ module tb_qos;
         axi_rd_rbl[p*7+:7]
       };
     end else if (exp_ird_grant) begin
+      if (!m_rd_free) begin
+        m_rd_park_valid = 1;
+        m_rd_park = m_rd_ins;
+        m_rd_park_port = m_rd_ins_port;
+        rd_parks++;
+      end
       m_rd_ins_valid = 1;
       m_rd_ins_port = 0;
+      m_rd_ins_urgent = ecc_ird_rsv;
       m_rd_ins = {
         ecc_ird_tag[8:7],
         ecc_ird_class,
@@ -310,6 +338,12 @@ module tb_qos;
         map_ird_col,
         ecc_ird_tag[6:0]
       };
+    end else if (m_rd_free && m_rd_park_valid) begin
+      m_rd_ins_valid = 1;
+      m_rd_ins = m_rd_park;
+      m_rd_ins_port = m_rd_park_port;
+      m_rd_ins_urgent = 0;
+      m_rd_park_valid = 0;
     end else if (txq_rd_ins_ready) begin
       m_rd_ins_valid = 0;
     end
@@ -318,6 +352,7 @@ module tb_qos;
       m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
       m_wr_ins_valid = 1;
       m_wr_ins_port = p;
+      m_wr_ins_urgent = 0;
       m_wr_ins = {
         2'd0,
         wr_rmw(p),
@@ -331,8 +366,15 @@ module tb_qos;
         axi_wr_mask[p*64+:64]
       };
     end else if (exp_iwr_grant) begin
+      if (!m_wr_free) begin
+        m_wr_park_valid = 1;
+        m_wr_park = m_wr_ins;
+        m_wr_park_port = m_wr_ins_port;
+        wr_parks++;
+      end
       m_wr_ins_valid = 1;
       m_wr_ins_port = 0;
+      m_wr_ins_urgent = ecc_iwr_rsv;
       m_wr_ins = {
         ecc_iwr_src,
         1'b0,
@@ -345,6 +387,12 @@ module tb_qos;
         ecc_iwr_buf,
         ecc_iwr_mask
       };
+    end else if (m_wr_free && m_wr_park_valid) begin
+      m_wr_ins_valid = 1;
+      m_wr_ins = m_wr_park;
+      m_wr_ins_port = m_wr_park_port;
+      m_wr_ins_urgent = 0;
+      m_wr_park_valid = 0;
     end else if (txq_wr_ins_ready) begin
       m_wr_ins_valid = 0;
     end
@@ -645,11 +693,12 @@ module tb_qos;
           max_seen_out[p] = m_out[p] + int'(rd_taken[p]);
       end
       if (rd_taken != 0 && port_class(exp_rd_grant) != CLASS_RT) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > RT_RSV + (csr_ecc_en ? INT_RSV : 0),
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) >
+              RT_RSV + (csr_ecc_en ? INT_RSV : 0),
               "shared read entries left for real-time and internal traffic");
       end
       if (rd_taken != 0 && csr_ecc_en) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) > INT_RSV,
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) > INT_RSV,
               "read entries left for internal traffic");
       end
       @(posedge clk);
@@ -740,6 +789,10 @@ module tb_qos;
     m_wq_free = WQ_N;
     m_rd_ins_valid = 0;
     m_wr_ins_valid = 0;
+    m_rd_ins_urgent = 0;
+    m_wr_ins_urgent = 0;
+    m_rd_park_valid = 0;
+    m_wr_park_valid = 0;
     for (int e = 0; e < RQ_N; e++) begin
       m_rq_age[e]  = 0;
       m_rq_port[e] = 0;
@@ -1111,7 +1164,9 @@ module tb_qos;
     csr_ecc_en = 1'b0;
     $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted, %0d RMW writes",
              ird_grants, iwr_grants, rmw_grants);
+    $display("tb_qos: %0d held reads and %0d held writes parked for a fill or write-back", rd_parks, wr_parks);
     check(rmw_grants > 20, "RMW writes granted");
+    check(rd_parks > 10 && wr_parks > 10, "held requests parked for fills and write-backs");
     check(inherit_cycles > 50, $sformatf("late reads waiting for check bytes seen in %0d entry cycles",
                                          inherit_cycles));
   endtask
