@@ -335,19 +335,15 @@ module ard_ecc_cache (
     end
   endfunction
 
-  // Rotate the candidates so the search starts at the victim pointer
+  // Find the first candidate at or after the victim pointer, wrapping around
+  // The candidates above the pointer are searched beside all of them, which avoids a rotate and an add.
   function automatic [LINE_W:0] first_from;
     input [LINES-1:0] cand;
     input [LINE_W-1:0] start;
-    reg [LINES-1:0] rot;
-    reg [LINE_W-1:0] from;
-    integer n;
+    reg [LINES-1:0] upper;
     begin
-      for (n = 0; n < LINES; n = n + 1) begin
-        from = n[LINE_W-1:0] + start;
-        rot[n] = cand[from];
-      end
-      first_from = {|rot, encode(lowest(rot)) + start};
+      upper = cand & ~((({{(LINES - 1) {1'b0}}, 1'b1}) << start) - 1'b1);
+      first_from = {|cand, encode(lowest((|upper) ? upper : cand))};
     end
   endfunction
 
