@@ -305,6 +305,13 @@ request asks for it, and decodes the result like a port address. ``ard_qos`` gra
 ahead of every port and loads it through the port 0 slot of its insert register. The entry is marked
 internal there, so it never becomes due on port 0's deadline.
 
+ECC fills and write-backs never wait behind a request that may itself wait for them. ``ard_ecc`` holds
+them in registers of their own and offers a scrub access only while none is held. In ``ard_qos`` a fill or
+write-back that finds the insert register held by ``ard_txq`` (for example a port write held by the
+same-line rule behind a write that needs an ECC line) moves the held request to a park register and takes
+its place. The parked request returns to the insert register before any new port grant. In ``ard_txq`` a
+fill waiting at the read insert goes ahead of a sub-word write's RMW fill.
+
 With ECC on, ``ard_qos`` counts the reserves below. The counts are free entries as the arbiter sees them.
 
 .. list-table:: Queue reserves with ECC on
