@@ -71,8 +71,6 @@ module ard_ecc_cache (
   localparam IDX_W = ARD_ECC_REQ_IDX_W;
   localparam WB_N = ARD_ECC_WB_N;
   localparam WB_W = ARD_ECC_WB_W;
-  localparam WRQ_N = ARD_ECC_WRQ_N;
-  localparam WRQ_W = ARD_ECC_WRQ_W;
   localparam GEN_LINES = ARD_ECC_LINES - ARD_ECC_RT_LINES;
   localparam CNT_W = LINE_W + 1;
   localparam BEAT_BYTES = ARD_DATA_W / 8;
@@ -126,7 +124,7 @@ module ard_ecc_cache (
   input dp_ecc_wb_rd_en;
   input [WB_W-1:0] dp_ecc_wb_rd_buf;
   input [ARD_BEAT_W-1:0] dp_ecc_wb_rd_beat;
-  output reg [ARD_DATA_W-1:0] ecc_wb_rd_data;
+  output [ARD_DATA_W-1:0] ecc_wb_rd_data;
 
   // Fill data
   input dp_fill_valid;
@@ -142,10 +140,10 @@ module ard_ecc_cache (
   output reg fill_req_rt;
   input fill_req_ready;
   output wb_req_valid;
-  output reg [WB_W-1:0] wb_req_buf;
-  output reg [ARD_LADDR_W-1:0] wb_req_laddr;
-  output reg [ARD_MASK_W-1:0] wb_req_mask;
-  output reg wb_req_rt;
+  output [WB_W-1:0] wb_req_buf;
+  output [ARD_LADDR_W-1:0] wb_req_laddr;
+  output [ARD_MASK_W-1:0] wb_req_mask;
+  output wb_req_rt;
   input wb_req_ready;
 
   output reg ecc_flush_busy;
@@ -168,41 +166,17 @@ module ard_ecc_cache (
   reg flush_turn_q;
 
   // Write-back buffers
-  reg [WB_N-1:0] wbb_busy_q;
-  reg [WB_N-1:0] wbb_req_q;
-  reg [WB_N-1:0] wbb_rt_q;
-  reg [LINE_W-1:0] wbb_line_q[0:WB_N-1];
-  reg [ARD_LADDR_W-1:0] wbb_eaddr_q[0:WB_N-1];
-  reg [LBITS-1:0] wbb_data_q[0:WB_N-1];
-  reg [LBYTES-1:0] wbb_mask_q[0:WB_N-1];
+  wire [WB_N-1:0] wbb_busy_q;
 
-  // Entry tables
-  reg [LINE_W-1:0] rq_line_q[0:ARD_RQ_N-1];
-  reg [OFS_W-1:0] rq_ofs_q[0:ARD_RQ_N-1];
-  reg [ARD_LADDR_W-1:0] rq_laddr_q[0:ARD_RQ_N-1];
-  reg [ARD_PORT_W-1:0] rq_port_q[0:ARD_RQ_N-1];
-  reg [ARD_RQ_N-1:0] rq_pin_q;
-  reg [ARD_RQ_N-1:0] rq_rt_q;
-  reg [LINE_W-1:0] wq_line_q[0:ARD_WQ_N-1];
-  reg [OFS_W-1:0] wq_ofs_q[0:ARD_WQ_N-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Grants are kept for the bound checker only.
-  reg [ARD_WQ_N-1:0] wq_gnt_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Issued writes waiting for their check bytes
-  reg [LINE_W-1:0] wrq_line_q[0:WRQ_N-1];
-  reg [OFS_W-1:0] wrq_ofs_q[0:WRQ_N-1];
-  reg [WRQ_W:0] wrq_wr_ptr_q;
-  reg [WRQ_W:0] wrq_rd_ptr_q;
+  // Entry lines and issued writes
+  wire rdi_pinned;
+  wire [LINE_W-1:0] rdi_line;
+  wire [OFS_W-1:0] rdi_ofs;
+  wire [ARD_LADDR_W-1:0] rdi_laddr;
+  wire [ARD_PORT_W-1:0] rdi_port;
   wire wrq_empty;
   wire [LINE_W-1:0] wrq_head_line;
   wire [OFS_W-1:0] wrq_head_ofs;
-
-  // Write issue, one cycle behind the slot
-  reg wri_valid_q;
-  reg [WB_W-1:0] wri_buf_q;
-  reg [ARD_WSRC_W-1:0] wri_src_q;
 
   // Stage one
   wire [TAG_W-1:0] req_tag;
@@ -265,7 +239,6 @@ module ard_ecc_cache (
 
   // Event decode
   wire rdi_valid;
-  wire wri_valid;
   wire wri_ecc_wb;
   wire [WB_W-1:0] wri_buf;
   wire [LINE_W-1:0] wri_wb_line;
@@ -278,8 +251,6 @@ module ard_ecc_cache (
   reg [LINES-1:0] fill_cand;
   reg [LINES-1:0] fill_cand_rt;
   reg fill_pick_any;
-  reg [WB_W-1:0] wb_pick;
-  reg wb_pick_any;
 
   // Next state
   reg [PIN_W-1:0] pin_gen_d[0:LINES-1];
@@ -480,17 +451,6 @@ module ard_ecc_cache (
   assign wb_line = (s1_valid && !s1_flush) ? s1_vic : s1_fl_line;
 
   // Decode issue and data-path events
-  assign rdi_valid = csr_ecc_en && bnk_col_issue_valid && !bnk_col_issue_wr;
-  assign wri_valid = csr_ecc_en && bnk_col_issue_valid && bnk_col_issue_wr && wri_valid_q;
-  assign wri_ecc_wb = wri_valid && (wri_src_q == ARD_WSRC_ECCWB);
-  assign wri_buf = wri_buf_q;
-  assign wri_wb_line = wbb_line_q[wri_buf];
-
-  assign wrq_empty = (wrq_wr_ptr_q == wrq_rd_ptr_q);
-  assign wrq_head_line = wrq_line_q[wrq_rd_ptr_q[WRQ_W-1:0]];
-  assign wrq_head_ofs = wrq_ofs_q[wrq_rd_ptr_q[WRQ_W-1:0]];
-  assign wchk_pop = csr_ecc_en && dp_wchk_valid && dp_wchk_last && !wrq_empty;
-
   assign fill_last = csr_ecc_en && dp_fill_valid && (dp_fill_beat == (csr_bl32 ? 2'd3 : 2'd1));
   assign fill_any_err = dp_fill_err || fill_err_q[dp_fill_line];
   assign wb_rd_last = csr_ecc_en && dp_ecc_wb_rd_en && (dp_ecc_wb_rd_beat == (csr_bl32 ? 2'd3 : 2'd1));
@@ -515,13 +475,10 @@ module ard_ecc_cache (
   endfunction
 
   // Find the lines that this cycle's write check bytes and read issue touch
-  assign rdi_rt = rq_rt_q[bnk_col_issue_idx];
-
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
       wchk_line_hot[i] = csr_ecc_en && dp_wchk_valid && !wrq_empty && wrq_head_line == i[LINE_W-1:0];
-      rdi_line_hot[i] = rdi_valid && rq_pin_q[bnk_col_issue_idx] &&
-          rq_line_q[bnk_col_issue_idx] == i[LINE_W-1:0];
+      rdi_line_hot[i] = rdi_valid && rdi_pinned && rdi_line == i[LINE_W-1:0];
     end
   end
 
@@ -614,22 +571,15 @@ module ard_ecc_cache (
     fill_cand_rt = fill_cand & fill_rt_q;
     fill_pick_any = |fill_cand;
     fill_pick = encode(lowest((|fill_cand_rt) ? fill_cand_rt : fill_cand));
-    wb_pick_any = |wbb_req_q;
-    wb_pick = wbb_req_q[0] ? 1'b0 : 1'b1;
   end
 
-  // Offer fills and write-backs
+  // Offer fills
   assign fill_req_valid = fill_pick_any;
-  assign wb_req_valid = wb_pick_any;
 
   always @(*) begin
     fill_req_line = fill_pick;
     fill_req_laddr = {line_tag_q[fill_pick], 3'b000};
     fill_req_rt = fill_rt_q[fill_pick];
-    wb_req_buf = wb_pick;
-    wb_req_laddr = wbb_eaddr_q[wb_pick];
-    wb_req_mask = wbb_mask_q[wb_pick];
-    wb_req_rt = wbb_rt_q[wb_pick];
   end
 
   // Empty every line, at reset and while ECC is off
@@ -748,86 +698,6 @@ module ard_ecc_cache (
     end
   end
 
-  // Keep each entry's line
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_pin_q <= {ARD_RQ_N{1'b0}};
-      rq_rt_q <= {ARD_RQ_N{1'b0}};
-      wq_gnt_q <= {ARD_WQ_N{1'b0}};
-      for (i = 0; i < ARD_RQ_N; i = i + 1) begin
-        rq_line_q[i] <= {LINE_W{1'b0}};
-        rq_ofs_q[i] <= {OFS_W{1'b0}};
-        rq_laddr_q[i] <= {ARD_LADDR_W{1'b0}};
-        rq_port_q[i] <= {ARD_PORT_W{1'b0}};
-      end
-      for (i = 0; i < ARD_WQ_N; i = i + 1) begin
-        wq_line_q[i] <= {LINE_W{1'b0}};
-        wq_ofs_q[i] <= {OFS_W{1'b0}};
-      end
-    end else if (!csr_ecc_en) begin
-      rq_pin_q <= {ARD_RQ_N{1'b0}};
-      wq_gnt_q <= {ARD_WQ_N{1'b0}};
-    end else begin
-      if (rdi_valid) begin
-        rq_pin_q[bnk_col_issue_idx] <= 1'b0;
-      end
-      if (wri_valid && !wri_ecc_wb) begin
-        wq_gnt_q[bnk_col_issue_idx[ARD_WQ_W-1:0]] <= 1'b0;
-      end
-      if (rsp_ok && !s1_wr) begin
-        rq_pin_q[s1_idx] <= 1'b1;
-        rq_rt_q[s1_idx] <= s1_rt;
-        rq_line_q[s1_idx] <= op_line;
-        rq_ofs_q[s1_idx] <= s2_ofs;
-        rq_laddr_q[s1_idx] <= s1_laddr;
-        rq_port_q[s1_idx] <= s1_port;
-      end
-      if (rsp_ok && s1_wr) begin
-        wq_gnt_q[s1_idx[ARD_WQ_W-1:0]] <= 1'b1;
-        wq_line_q[s1_idx[ARD_WQ_W-1:0]] <= op_line;
-        wq_ofs_q[s1_idx[ARD_WQ_W-1:0]] <= s2_ofs;
-      end
-    end
-  end
-
-  // Register the write issue beside its entry index
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wri_valid_q <= 1'b0;
-      wri_buf_q <= {WB_W{1'b0}};
-      wri_src_q <= {ARD_WSRC_W{1'b0}};
-    end else begin
-      wri_valid_q <= bnk_wr_issue_valid;
-      wri_buf_q <= bnk_wr_issue_wbl[WB_W-1:0];
-      wri_src_q <= col_wsrc;
-    end
-  end
-
-  // Queue issued writes for their check bytes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wrq_wr_ptr_q <= {(WRQ_W + 1) {1'b0}};
-      wrq_rd_ptr_q <= {(WRQ_W + 1) {1'b0}};
-    end else if (!csr_ecc_en) begin
-      wrq_wr_ptr_q <= {(WRQ_W + 1) {1'b0}};
-      wrq_rd_ptr_q <= {(WRQ_W + 1) {1'b0}};
-    end else begin
-      if (wri_valid && !wri_ecc_wb) begin
-        wrq_wr_ptr_q <= wrq_wr_ptr_q + 1'b1;
-      end
-      if (wchk_pop) begin
-        wrq_rd_ptr_q <= wrq_rd_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wri_valid && !wri_ecc_wb) begin
-      wrq_line_q[wrq_wr_ptr_q[WRQ_W-1:0]] <= wq_line_q[bnk_col_issue_idx[ARD_WQ_W-1:0]];
-      wrq_ofs_q[wrq_wr_ptr_q[WRQ_W-1:0]] <= wq_ofs_q[bnk_col_issue_idx[ARD_WQ_W-1:0]];
-    end
-  end
-
   // Capture a read's check bytes at its RD issue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -838,57 +708,76 @@ module ard_ecc_cache (
   end
 
   // Pad the line so the selection never runs past its end
-  assign rdi_line_chk = {{ARD_ECC_CHK_W{1'b0}}, line_chk_q[rq_line_q[bnk_col_issue_idx]]};
+  assign rdi_line_chk = {{ARD_ECC_CHK_W{1'b0}}, line_chk_q[rdi_line]};
 
   always @(posedge clk) begin
-    chk_push_data <= rdi_line_chk[{1'b0, rq_ofs_q[bnk_col_issue_idx], 3'b000}+:ARD_ECC_CHK_W];
-    chk_push_laddr <= rq_laddr_q[bnk_col_issue_idx];
-    chk_push_port <= rq_port_q[bnk_col_issue_idx];
+    chk_push_data <= rdi_line_chk[{1'b0, rdi_ofs, 3'b000}+:ARD_ECC_CHK_W];
+    chk_push_laddr <= rdi_laddr;
+    chk_push_port <= rdi_port;
   end
 
-  // Copy a line into a write-back buffer and hand it out
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wbb_busy_q <= {WB_N{1'b0}};
-      wbb_req_q <= {WB_N{1'b0}};
-      wbb_rt_q <= {WB_N{1'b0}};
-      for (i = 0; i < WB_N; i = i + 1) begin
-        wbb_line_q[i] <= {LINE_W{1'b0}};
-        wbb_eaddr_q[i] <= {ARD_LADDR_W{1'b0}};
-        wbb_mask_q[i] <= {LBYTES{1'b0}};
-      end
-    end else if (!csr_ecc_en) begin
-      wbb_busy_q <= {WB_N{1'b0}};
-      wbb_req_q <= {WB_N{1'b0}};
-    end else begin
-      for (i = 0; i < WB_N; i = i + 1) begin
-        if (op_wb && s2_wb_buf == i[WB_W-1:0]) begin
-          wbb_busy_q[i] <= 1'b1;
-          wbb_req_q[i] <= 1'b1;
-          wbb_rt_q[i] <= s1_rt;
-          wbb_line_q[i] <= wb_line;
-          wbb_eaddr_q[i] <= {line_tag_q[wb_line], 3'b000};
-          wbb_mask_q[i] <= line_dirty_q[wb_line];
-        end else begin
-          if (wb_req_valid && wb_req_ready && wb_pick == i[WB_W-1:0]) begin
-            wbb_req_q[i] <= 1'b0;
-          end
-          if (wb_rd_last && dp_ecc_wb_rd_buf == i[WB_W-1:0]) begin
-            wbb_busy_q[i] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  // Keep each entry's line and queue issued writes
+  ard_ecc_cache_ent u_ent (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_ecc_en         (csr_ecc_en),
+      .ent_grant          (rsp_ok),
+      .ent_wr             (s1_wr),
+      .ent_idx            (s1_idx),
+      .ent_line           (op_line),
+      .ent_ofs            (s2_ofs),
+      .ent_rt             (s1_rt),
+      .ent_laddr          (s1_laddr),
+      .ent_port           (s1_port),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr   (bnk_col_issue_wr),
+      .bnk_col_issue_idx  (bnk_col_issue_idx),
+      .bnk_wr_issue_valid (bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl   (bnk_wr_issue_wbl),
+      .col_wsrc           (col_wsrc),
+      .dp_wchk_valid      (dp_wchk_valid),
+      .dp_wchk_last       (dp_wchk_last),
+      .rdi_valid          (rdi_valid),
+      .rdi_pinned         (rdi_pinned),
+      .rdi_rt             (rdi_rt),
+      .rdi_line           (rdi_line),
+      .rdi_ofs            (rdi_ofs),
+      .rdi_laddr          (rdi_laddr),
+      .rdi_port           (rdi_port),
+      .wri_ecc_wb         (wri_ecc_wb),
+      .wri_buf            (wri_buf),
+      .wrq_empty          (wrq_empty),
+      .wrq_head_line      (wrq_head_line),
+      .wrq_head_ofs       (wrq_head_ofs),
+      .wchk_pop           (wchk_pop)
+  );
 
-  always @(posedge clk) begin
-    for (i = 0; i < WB_N; i = i + 1) begin
-      if (op_wb && s2_wb_buf == i[WB_W-1:0]) begin
-        wbb_data_q[i] <= line_chk_q[wb_line];
-      end
-    end
-    ecc_wb_rd_data <= wbb_data_q[dp_ecc_wb_rd_buf][dp_ecc_wb_rd_beat*ARD_DATA_W+:ARD_DATA_W];
-  end
+  // Copy lines into write-back buffers and hand them out
+  ard_ecc_cache_wbb u_wbb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_ecc_en       (csr_ecc_en),
+      .wb_copy          (op_wb),
+      .wb_copy_buf      (s2_wb_buf),
+      .wb_copy_rt       (s1_rt),
+      .wb_copy_line     (wb_line),
+      .wb_copy_laddr    ({line_tag_q[wb_line], 3'b000}),
+      .wb_copy_mask     (line_dirty_q[wb_line]),
+      .wb_copy_data     (line_chk_q[wb_line]),
+      .wbb_busy_q       (wbb_busy_q),
+      .wb_req_valid     (wb_req_valid),
+      .wb_req_buf       (wb_req_buf),
+      .wb_req_laddr     (wb_req_laddr),
+      .wb_req_mask      (wb_req_mask),
+      .wb_req_rt        (wb_req_rt),
+      .wb_req_ready     (wb_req_ready),
+      .wb_rd_last       (wb_rd_last),
+      .dp_ecc_wb_rd_buf (dp_ecc_wb_rd_buf),
+      .dp_ecc_wb_rd_beat(dp_ecc_wb_rd_beat),
+      .ecc_wb_rd_data   (ecc_wb_rd_data),
+      .wri_buf          (wri_buf),
+      .wri_wb_line      (wri_wb_line)
+  );
 
   // Flush every idle line
   // A flush takes every other lookup slot while requests keep coming, and refuses their lookups
