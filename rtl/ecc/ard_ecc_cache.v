@@ -263,6 +263,8 @@ module ard_ecc_cache (
   reg [LINES-1:0] rdi_line_hot;
   wire rdi_rt;
   reg [OFS_W-1:0] wchk_byte;
+  reg [OFS_W-1:0] wchk_byte_odd;
+  reg [LBYTES-1:0] wchk_mask;
   reg [OFS_W-1:0] fill_byte;
 
   integer i;
@@ -474,6 +476,16 @@ module ard_ecc_cache (
     end
   endfunction
 
+  // Decode this cycle's write check bytes once for every line
+  // An access starts on an even check byte, so the second byte of a beat only sets bit 0.
+  always @(*) begin
+    wchk_byte = wrq_head_ofs + {3'b000, dp_wchk_beat, 1'b0};
+    wchk_byte_odd = {wchk_byte[OFS_W-1:1], 1'b1};
+    wchk_mask = {LBYTES{1'b0}};
+    wchk_mask[wchk_byte] = dp_wchk_en[0];
+    wchk_mask[wchk_byte_odd] = dp_wchk_en[1];
+  end
+
   // Find the lines that this cycle's write check bytes and read issue touch
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
@@ -485,7 +497,6 @@ module ard_ecc_cache (
   // Compute line next state
   always @(*) begin
     fill_byte = {OFS_W{1'b0}};
-    wchk_byte = {OFS_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
       pin_gen_d[i] = pin_gen_q[i];
       pin_rt_d[i] = pin_rt_q[i];
@@ -541,21 +552,21 @@ module ard_ecc_cache (
 
       // Write check bytes are valid and dirty
       if (wchk_line_hot[i]) begin
-        for (k = 0; k < 2; k = k + 1) begin
-          wchk_byte = wrq_head_ofs + {3'b000, dp_wchk_beat, 1'b0} + k[OFS_W-1:0];
-          if (dp_wchk_en[k]) begin
-            chk_d[i][wchk_byte*8+:8] = dp_wchk_data[k*8+:8];
-            cvalid_d[i][wchk_byte] = 1'b1;
-            dirty_d[i][wchk_byte] = 1'b1;
-          end
+        if (dp_wchk_en[0]) begin
+          chk_d[i][wchk_byte*8+:8] = dp_wchk_data[7:0];
         end
+        if (dp_wchk_en[1]) begin
+          chk_d[i][wchk_byte_odd*8+:8] = dp_wchk_data[15:8];
+        end
+        cvalid_d[i] = cvalid_d[i] | wchk_mask;
+        dirty_d[i] = dirty_d[i] | wchk_mask;
       end
 
       // Free a written-back line only if it is unpinned and still clean
       // The counts after this cycle are judged from the small registered values and this cycle's pins
       // and unpins, which keeps the pin arithmetic off the valid path.
       if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && !line_dirty_any[i] &&
-          !(wchk_line_hot[i] && (|dp_wchk_en)) &&
+          !(wchk_line_hot[i] && (|wchk_mask)) &&
           zero_after(pin_gen_q[i], op_pin && op_line == i[LINE_W-1:0] && !s1_rt,
                      rdi_line_hot[i] && !rdi_rt, wchk_pop && wrq_head_line == i[LINE_W-1:0]) &&
           zero_after(pin_rt_q[i], op_pin && op_line == i[LINE_W-1:0] && s1_rt,
