@@ -357,8 +357,8 @@ module ard_qos (
   ard_qos_ins #(
       .DATA_W(RD_DATA_W)
   ) u_rd_ins (
-      .clk        (clk),
-      .rst_n      (rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
       .ins_grant   (ins_rd_grant),
       .ins_urgent  (int_rd_grant && ecc_ird_rsv),
       .ins_data_in (rd_data_in),
@@ -373,8 +373,8 @@ module ard_qos (
   ard_qos_ins #(
       .DATA_W(WR_DATA_W)
   ) u_wr_ins (
-      .clk        (clk),
-      .rst_n      (rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
       .ins_grant   (ins_wr_grant),
       .ins_urgent  (int_wr_grant && ecc_iwr_rsv),
       .ins_data_in (wr_data_in),
