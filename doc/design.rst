@@ -223,6 +223,8 @@ ECC cache
 (``ard_ecc_chkq``), the scrubber and the arbiter of its internal requests. Check bytes, their valid and
 dirty bits, tags and pin counts are kept in flops, because every port of the cache (fill beats, write
 check bytes, the RD capture and the write-back copy) touches a different part of a line in the same cycle.
+The line and offset of every queue entry, with the FIFO of issued writes that wait for their check bytes,
+are kept in ``ard_ecc_cache_ent``, and the two write-back buffers in ``ard_ecc_cache_wbb``.
 
 A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag
 with all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean
