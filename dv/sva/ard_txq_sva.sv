@@ -141,9 +141,13 @@ module ard_txq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (wq_rmw_q & ~txq_wq_lock) == 32'd0);
 
   // RMW fills and poison
+  // A waiting ECC fill goes ahead of a sub-word write, which then waits
   a_rmw_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && qos_wr_ins_rmw |-> !txq_rd_ins_ready);
+    qos_wr_ins_valid && qos_wr_ins_rmw && !(qos_rd_ins_valid && qos_rd_ins_kind == 2'd2) |-> !txq_rd_ins_ready);
+  a_rmw_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && qos_wr_ins_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2 |-> !txq_wr_ins_ready);
   a_rmw_fill_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |=>

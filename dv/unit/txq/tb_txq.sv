@@ -1349,7 +1349,8 @@ module tb_txq;
     if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
       hold_wr_count++;
       check(same_line || line_read_waits(wr_pend_line) || mrg_busy || mrg_recent > 0 ||
-                (wr_pend_rmw && $countones(txq_rq_valid) >= RQ_N - 1),
+                (wr_pend_rmw && $countones(txq_rq_valid) >= RQ_N - 1) ||
+                (wr_pend_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2),
             "write insert held without cause");
     end
     if (qos_wr_ins_valid && txq_wr_ins_ready) begin
