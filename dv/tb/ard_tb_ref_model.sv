@@ -108,6 +108,21 @@ package ard_tb_ref_model;
     if (commits % 64 == 0) prune();
   endfunction
 
+  // Tell whether a write that completed while h was outstanding covers part of one word. The two may
+  // reach the DRAM in either order, so the word may end poisoned although h covers it whole.
+  function automatic bit ecc_poisoned_near(input int h, input longint word_addr);
+    foreach (w_live[i]) begin
+      int x = w_live[i];
+      int written = 0;
+      if (x == h || w_b_t[x] < w_aw_t[h]) continue;
+      if (w_hi[x] < word_addr || w_lo[x] > word_addr + 7) continue;
+      for (longint a = word_addr; a < word_addr + 8; a++)
+      if (a >= w_lo[x] && a <= w_hi[x] && w_byte.exists(key(x, w_lo[x], a))) written++;
+      if (written > 0 && written < 8) return 1;
+    end
+    return 0;
+  endfunction
+
   // Update word states for a write at its B response. A word that the write covers whole is clean.
   // An access with a partly written word is read, corrected and rewritten whole, which clears every
   // correctable word of it and keeps every uncorrectable one poisoned. Where a sub-word write poisons its
@@ -121,7 +136,9 @@ package ard_tb_ref_model;
       int written = 0;
       for (longint a = w * 8; a < w * 8 + 8; a++)
       if (a >= w_lo[h] && a <= w_hi[h] && w_byte.exists(key(h, w_lo[h], a))) written++;
-      if (written == 8) begin
+      if (written == 8 && ecc_sub_word_poison && ecc_poisoned_near(h, w * 8)) begin
+        ecc_word[w] = ECC_EITHER;
+      end else if (written == 8) begin
         if (ecc_word.exists(w)) ecc_word.delete(w);
       end else if (written > 0 && ecc_sub_word_poison) begin
         ecc_word[w] = ECC_EITHER;
