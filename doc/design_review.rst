@@ -146,7 +146,8 @@ Second review
      - High
      - One read entry, one write entry and one write-buffer line are kept for ECC fills and write-backs of
        any class, besides the real-time reserve. RMW and scrub accesses cannot use them.
-     - ``top_ecc_write_sat``. The rule is in the specification.
+     - ``top_ecc_write_sat``, ``top_ecc_rand``, ``unit_qos`` (held requests parked for fills and
+       write-backs). The rule is in the specification.
    * - 18
      - A write hits an ECC line while the line's write-back waits. The write stores a new check byte, then the
        older write-back issues with the old byte and frees the line, so the DRAM keeps the old check byte.
