@@ -147,16 +147,15 @@ change to the refresh condition of the row sub-controller.
 
 | Item | Reason |
 |---|---|
-| Random traffic with ECC on hangs (`top_ecc_rand`, `top_ecc_rand_words`, `top_ecc_evict_write`) | A port write held in the insert register of `ard_qos` by the same-line hold blocks the insert of an ECC write-back, so no dirty cache line is freed, writes get no line grant and reads wait for check bytes. Random ECC-on traffic stops after a few hundred accesses. Directed ECC cases pass |
 | Read-modify-write is off | It is built in `ard_txq` and `ard_dp` and unit tested, but `dp_rmw_en` is tied low at the top level. A sub-word write with ECC on therefore writes each partly covered 64-bit word whole with the poison check byte, so the word's other bytes are lost and later reads of it get SLVERR, with B OKAY, as the specification states for this release. `top_ecc_reserve_rmw` fails on this |
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not run with ECC on, because random ECC-on traffic hangs |
+| ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not yet run with ECC on |
 | Real-time bound with an outstanding-read limit (`top_rt_mid_4rd_maxrd_575`) | In Verilator, seed 1, one real-time read takes 527 cycles from AR to its last R beat against the bound of 520 (deadline 128, four reads outstanding, QOS_CFG.MAX_RD 4). The simulator's run of the same case meets the bound, and the cause is not yet found |
-| ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues |
+| ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Per-bank refresh at 200 MHz on two ranks (`top_rand_modes_s4`) | The device model starts its refresh count at the PHY init handshake, 74 cycles before the controller starts at RUNNING, and checks each bank pair against tREFI while the rotation takes 8 x tREFIpb. The specification must fix one start point and one per-pair window |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports. A later run with the ECC cache's pin counts taken off the line-valid update and its victim search done without a rotate gave the line-valid update +357.7 ps and the victim search +296.2 ps, but the line-full flags behind the write check-byte decode missed by 68.8 ps. That decode is now shared by all lines and has not been synthesized since |
 | Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure, equivalence proof or gate-level test exists yet |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
@@ -167,4 +166,4 @@ change to the refresh condition of the row sub-controller.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| File size | `ard_txq.v`, `ard_ecc_cache.v` and `ard_bnk.v` hold more than 600 lines of logic each and are not yet split |
+| File size | `ard_txq.v` and `ard_bnk.v` hold more than 600 lines of logic each and are not yet split |
