@@ -223,6 +223,8 @@ ECC cache
 (``ard_ecc_chkq``), the scrubber and the arbiter of its internal requests. Check bytes, their valid and
 dirty bits, tags and pin counts are kept in flops, because every port of the cache (fill beats, write
 check bytes, the RD capture and the write-back copy) touches a different part of a line in the same cycle.
+The line and offset of every queue entry, with the FIFO of issued writes that wait for their check bytes,
+are kept in ``ard_ecc_cache_ent``, and the two write-back buffers in ``ard_ecc_cache_wbb``.
 
 A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag
 with all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean
@@ -304,6 +306,13 @@ the ECC access that holds its check bytes (7/8 of the capacity plus A/8, aligned
 request asks for it, and decodes the result like a port address. ``ard_qos`` grants an internal request
 ahead of every port and loads it through the port 0 slot of its insert register. The entry is marked
 internal there, so it never becomes due on port 0's deadline.
+
+ECC fills and write-backs never wait behind a request that may itself wait for them. ``ard_ecc`` holds
+them in registers of their own and offers a scrub access only while none is held. In ``ard_qos`` a fill or
+write-back that finds the insert register held by ``ard_txq`` (for example a port write held by the
+same-line rule behind a write that needs an ECC line) moves the held request to a park register and takes
+its place. The parked request returns to the insert register before any new port grant. In ``ard_txq`` a
+fill waiting at the read insert goes ahead of a sub-word write's RMW fill.
 
 With ECC on, ``ard_qos`` counts the reserves below. The counts are free entries as the arbiter sees them.
 

@@ -171,10 +171,12 @@ module ard_ecc_sva (
     input        rst_n,
     input        csr_ecc_en,
     input        ecc_ird_valid,
+    input        ecc_ird_rsv,
     input [ 8:0] ecc_ird_tag,
     input [27:0] ecc_ird_laddr,
     input        qos_ird_ready,
     input        ecc_iwr_valid,
+    input        ecc_iwr_rsv,
     input [ 1:0] ecc_iwr_src,
     input [27:0] ecc_iwr_laddr,
     input [63:0] ecc_iwr_mask,
@@ -185,16 +187,23 @@ module ard_ecc_sva (
     input        dp_chk_pop
 );
 
-  // Internal requests hold until taken
+  // Fills and write-backs hold until taken, and only they may pass a waiting scrub access
   a_ird_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_ecc_en)
     ecc_ird_valid && !qos_ird_ready ##1 csr_ecc_en |->
-      ecc_ird_valid && $stable(ecc_ird_tag) && $stable(ecc_ird_laddr));
+      ecc_ird_valid && ($past(ecc_ird_rsv) ? (ecc_ird_rsv && $stable(ecc_ird_tag) && $stable(ecc_ird_laddr)) :
+      (ecc_ird_rsv || $stable(ecc_ird_laddr))));
 
   a_iwr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_ecc_en)
     ecc_iwr_valid && !qos_iwr_ready ##1 csr_ecc_en |->
-      ecc_iwr_valid && $stable(ecc_iwr_src) && $stable(ecc_iwr_laddr) && $stable(ecc_iwr_mask));
+      ecc_iwr_valid && ($past(ecc_iwr_rsv) ?
+      (ecc_iwr_rsv && $stable(ecc_iwr_src) && $stable(ecc_iwr_laddr) && $stable(ecc_iwr_mask)) :
+      (ecc_iwr_rsv || ($stable(ecc_iwr_src) && $stable(ecc_iwr_laddr)))));
+
+  // Fills and write-backs are the reserved internal requests
+  a_ird_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid |-> ecc_ird_rsv == (ecc_ird_tag[8:7] == 2'd2));
 
   // No internal traffic with ECC off
   a_idle_off :
@@ -226,23 +235,23 @@ bind ard_ecc_cache ard_ecc_cache_sva u_sva (
     .fill_sent_q(fill_sent_q),
     .wb_pend_q(wb_pend_q),
     .wbb_busy_q(wbb_busy_q),
-    .wbb_line_flat({wbb_line_q[1], wbb_line_q[0]}),
+    .wbb_line_flat({u_wbb.wbb_line_q[1], u_wbb.wbb_line_q[0]}),
     .op_alloc(op_alloc),
     .op_wb(op_wb),
     .op_inval(op_inval),
     .op_line(op_line),
     .rdi_valid(rdi_valid),
-    .rdi_pinned(rq_pin_q[bnk_col_issue_idx]),
-    .rdi_line(rq_line_q[bnk_col_issue_idx]),
-    .rdi_ofs(rq_ofs_q[bnk_col_issue_idx]),
-    .wri_valid(wri_valid),
+    .rdi_pinned(rdi_pinned),
+    .rdi_line(rdi_line),
+    .rdi_ofs(rdi_ofs),
+    .wri_valid(u_ent.wri_valid),
     .wri_ecc_wb(wri_ecc_wb),
-    .wri_granted(wq_gnt_q[bnk_col_issue_idx[4:0]]),
+    .wri_granted(u_ent.wq_gnt_q[bnk_col_issue_idx[4:0]]),
     .wri_buf(wri_buf),
-    .wrq_wr_ptr_q(wrq_wr_ptr_q),
-    .wrq_rd_ptr_q(wrq_rd_ptr_q),
-    .wrq_line_flat({wrq_line_q[7], wrq_line_q[6], wrq_line_q[5], wrq_line_q[4], wrq_line_q[3], wrq_line_q[2], wrq_line_q[1], wrq_line_q[0]}),
-    .wrq_ofs_flat({wrq_ofs_q[7], wrq_ofs_q[6], wrq_ofs_q[5], wrq_ofs_q[4], wrq_ofs_q[3], wrq_ofs_q[2], wrq_ofs_q[1], wrq_ofs_q[0]}),
+    .wrq_wr_ptr_q(u_ent.wrq_wr_ptr_q),
+    .wrq_rd_ptr_q(u_ent.wrq_rd_ptr_q),
+    .wrq_line_flat({u_ent.wrq_line_q[7], u_ent.wrq_line_q[6], u_ent.wrq_line_q[5], u_ent.wrq_line_q[4], u_ent.wrq_line_q[3], u_ent.wrq_line_q[2], u_ent.wrq_line_q[1], u_ent.wrq_line_q[0]}),
+    .wrq_ofs_flat({u_ent.wrq_ofs_q[7], u_ent.wrq_ofs_q[6], u_ent.wrq_ofs_q[5], u_ent.wrq_ofs_q[4], u_ent.wrq_ofs_q[3], u_ent.wrq_ofs_q[2], u_ent.wrq_ofs_q[1], u_ent.wrq_ofs_q[0]}),
     .dp_wchk_valid(dp_wchk_valid),
     .dp_fill_valid(dp_fill_valid),
     .dp_fill_line(dp_fill_line),
@@ -255,10 +264,12 @@ bind ard_ecc ard_ecc_sva u_sva (
     .rst_n(rst_n),
     .csr_ecc_en(csr_ecc_en),
     .ecc_ird_valid(ecc_ird_valid),
+    .ecc_ird_rsv(ecc_ird_rsv),
     .ecc_ird_tag(ecc_ird_tag),
     .ecc_ird_laddr(ecc_ird_laddr),
     .qos_ird_ready(qos_ird_ready),
     .ecc_iwr_valid(ecc_iwr_valid),
+    .ecc_iwr_rsv(ecc_iwr_rsv),
     .ecc_iwr_src(ecc_iwr_src),
     .ecc_iwr_laddr(ecc_iwr_laddr),
     .ecc_iwr_mask(ecc_iwr_mask),

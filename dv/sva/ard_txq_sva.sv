@@ -76,14 +76,17 @@ module ard_txq_sva (
   end
 
   // Insert handshakes
+  // A held request stays until taken, unless an ECC fill or write-back passes it
   a_rd_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && $stable(qos_rd_ins_laddr)
-      && $stable(qos_rd_ins_port) && $stable(qos_rd_ins_rbl));
+    qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && (($stable(qos_rd_ins_laddr)
+      && $stable(qos_rd_ins_port) && $stable(qos_rd_ins_rbl)) ||
+      (qos_rd_ins_kind == 2'd2 && $past(qos_rd_ins_kind) != 2'd2)));
   a_wr_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && $stable(qos_wr_ins_laddr)
-      && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask));
+    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && (($stable(qos_wr_ins_laddr)
+      && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask)) ||
+      (qos_wr_ins_src == 2'd1 && $past(qos_wr_ins_src) != 2'd1)));
 
   // Free pointers never name a valid entry
   a_rq_free_not_valid :
@@ -138,9 +141,13 @@ module ard_txq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (wq_rmw_q & ~txq_wq_lock) == 32'd0);
 
   // RMW fills and poison
+  // A waiting ECC fill goes ahead of a sub-word write, which then waits
   a_rmw_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && qos_wr_ins_rmw |-> !txq_rd_ins_ready);
+    qos_wr_ins_valid && qos_wr_ins_rmw && !(qos_rd_ins_valid && qos_rd_ins_kind == 2'd2) |-> !txq_rd_ins_ready);
+  a_rmw_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && qos_wr_ins_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2 |-> !txq_wr_ins_ready);
   a_rmw_fill_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |=>

@@ -71,8 +71,6 @@ module ard_ecc_cache (
   localparam IDX_W = ARD_ECC_REQ_IDX_W;
   localparam WB_N = ARD_ECC_WB_N;
   localparam WB_W = ARD_ECC_WB_W;
-  localparam WRQ_N = ARD_ECC_WRQ_N;
-  localparam WRQ_W = ARD_ECC_WRQ_W;
   localparam GEN_LINES = ARD_ECC_LINES - ARD_ECC_RT_LINES;
   localparam CNT_W = LINE_W + 1;
   localparam BEAT_BYTES = ARD_DATA_W / 8;
@@ -126,7 +124,7 @@ module ard_ecc_cache (
   input dp_ecc_wb_rd_en;
   input [WB_W-1:0] dp_ecc_wb_rd_buf;
   input [ARD_BEAT_W-1:0] dp_ecc_wb_rd_beat;
-  output reg [ARD_DATA_W-1:0] ecc_wb_rd_data;
+  output [ARD_DATA_W-1:0] ecc_wb_rd_data;
 
   // Fill data
   input dp_fill_valid;
@@ -142,10 +140,10 @@ module ard_ecc_cache (
   output reg fill_req_rt;
   input fill_req_ready;
   output wb_req_valid;
-  output reg [WB_W-1:0] wb_req_buf;
-  output reg [ARD_LADDR_W-1:0] wb_req_laddr;
-  output reg [ARD_MASK_W-1:0] wb_req_mask;
-  output reg wb_req_rt;
+  output [WB_W-1:0] wb_req_buf;
+  output [ARD_LADDR_W-1:0] wb_req_laddr;
+  output [ARD_MASK_W-1:0] wb_req_mask;
+  output wb_req_rt;
   input wb_req_ready;
 
   output reg ecc_flush_busy;
@@ -168,41 +166,17 @@ module ard_ecc_cache (
   reg flush_turn_q;
 
   // Write-back buffers
-  reg [WB_N-1:0] wbb_busy_q;
-  reg [WB_N-1:0] wbb_req_q;
-  reg [WB_N-1:0] wbb_rt_q;
-  reg [LINE_W-1:0] wbb_line_q[0:WB_N-1];
-  reg [ARD_LADDR_W-1:0] wbb_eaddr_q[0:WB_N-1];
-  reg [LBITS-1:0] wbb_data_q[0:WB_N-1];
-  reg [LBYTES-1:0] wbb_mask_q[0:WB_N-1];
+  wire [WB_N-1:0] wbb_busy_q;
 
-  // Entry tables
-  reg [LINE_W-1:0] rq_line_q[0:ARD_RQ_N-1];
-  reg [OFS_W-1:0] rq_ofs_q[0:ARD_RQ_N-1];
-  reg [ARD_LADDR_W-1:0] rq_laddr_q[0:ARD_RQ_N-1];
-  reg [ARD_PORT_W-1:0] rq_port_q[0:ARD_RQ_N-1];
-  reg [ARD_RQ_N-1:0] rq_pin_q;
-  reg [ARD_RQ_N-1:0] rq_rt_q;
-  reg [LINE_W-1:0] wq_line_q[0:ARD_WQ_N-1];
-  reg [OFS_W-1:0] wq_ofs_q[0:ARD_WQ_N-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Grants are kept for the bound checker only.
-  reg [ARD_WQ_N-1:0] wq_gnt_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Issued writes waiting for their check bytes
-  reg [LINE_W-1:0] wrq_line_q[0:WRQ_N-1];
-  reg [OFS_W-1:0] wrq_ofs_q[0:WRQ_N-1];
-  reg [WRQ_W:0] wrq_wr_ptr_q;
-  reg [WRQ_W:0] wrq_rd_ptr_q;
+  // Entry lines and issued writes
+  wire rdi_pinned;
+  wire [LINE_W-1:0] rdi_line;
+  wire [OFS_W-1:0] rdi_ofs;
+  wire [ARD_LADDR_W-1:0] rdi_laddr;
+  wire [ARD_PORT_W-1:0] rdi_port;
   wire wrq_empty;
   wire [LINE_W-1:0] wrq_head_line;
   wire [OFS_W-1:0] wrq_head_ofs;
-
-  // Write issue, one cycle behind the slot
-  reg wri_valid_q;
-  reg [WB_W-1:0] wri_buf_q;
-  reg [ARD_WSRC_W-1:0] wri_src_q;
 
   // Stage one
   wire [TAG_W-1:0] req_tag;
@@ -265,7 +239,6 @@ module ard_ecc_cache (
 
   // Event decode
   wire rdi_valid;
-  wire wri_valid;
   wire wri_ecc_wb;
   wire [WB_W-1:0] wri_buf;
   wire [LINE_W-1:0] wri_wb_line;
@@ -278,8 +251,6 @@ module ard_ecc_cache (
   reg [LINES-1:0] fill_cand;
   reg [LINES-1:0] fill_cand_rt;
   reg fill_pick_any;
-  reg [WB_W-1:0] wb_pick;
-  reg wb_pick_any;
 
   // Next state
   reg [PIN_W-1:0] pin_gen_d[0:LINES-1];
@@ -288,7 +259,12 @@ module ard_ecc_cache (
   reg [LBYTES-1:0] cvalid_d[0:LINES-1];
   reg [LBITS-1:0] chk_d[0:LINES-1];
   reg [LINES-1:0] valid_d;
+  reg [LINES-1:0] wchk_line_hot;
+  reg [LINES-1:0] rdi_line_hot;
+  wire rdi_rt;
   reg [OFS_W-1:0] wchk_byte;
+  reg [OFS_W-1:0] wchk_byte_odd;
+  reg [LBYTES-1:0] wchk_mask;
   reg [OFS_W-1:0] fill_byte;
 
   integer i;
@@ -332,19 +308,15 @@ module ard_ecc_cache (
     end
   endfunction
 
-  // Rotate the candidates so the search starts at the victim pointer
+  // Find the first candidate at or after the victim pointer, wrapping around
+  // The candidates above the pointer are searched beside all of them, which avoids a rotate and an add.
   function automatic [LINE_W:0] first_from;
     input [LINES-1:0] cand;
     input [LINE_W-1:0] start;
-    reg [LINES-1:0] rot;
-    reg [LINE_W-1:0] from;
-    integer n;
+    reg [LINES-1:0] upper;
     begin
-      for (n = 0; n < LINES; n = n + 1) begin
-        from = n[LINE_W-1:0] + start;
-        rot[n] = cand[from];
-      end
-      first_from = {|rot, encode(lowest(rot)) + start};
+      upper = cand & ~((({{(LINES - 1) {1'b0}}, 1'b1}) << start) - 1'b1);
+      first_from = {|cand, encode(lowest((|upper) ? upper : cand))};
     end
   endfunction
 
@@ -481,25 +453,50 @@ module ard_ecc_cache (
   assign wb_line = (s1_valid && !s1_flush) ? s1_vic : s1_fl_line;
 
   // Decode issue and data-path events
-  assign rdi_valid = csr_ecc_en && bnk_col_issue_valid && !bnk_col_issue_wr;
-  assign wri_valid = csr_ecc_en && bnk_col_issue_valid && bnk_col_issue_wr && wri_valid_q;
-  assign wri_ecc_wb = wri_valid && (wri_src_q == ARD_WSRC_ECCWB);
-  assign wri_buf = wri_buf_q;
-  assign wri_wb_line = wbb_line_q[wri_buf];
-
-  assign wrq_empty = (wrq_wr_ptr_q == wrq_rd_ptr_q);
-  assign wrq_head_line = wrq_line_q[wrq_rd_ptr_q[WRQ_W-1:0]];
-  assign wrq_head_ofs = wrq_ofs_q[wrq_rd_ptr_q[WRQ_W-1:0]];
-  assign wchk_pop = csr_ecc_en && dp_wchk_valid && dp_wchk_last && !wrq_empty;
-
   assign fill_last = csr_ecc_en && dp_fill_valid && (dp_fill_beat == (csr_bl32 ? 2'd3 : 2'd1));
   assign fill_any_err = dp_fill_err || fill_err_q[dp_fill_line];
   assign wb_rd_last = csr_ecc_en && dp_ecc_wb_rd_en && (dp_ecc_wb_rd_beat == (csr_bl32 ? 2'd3 : 2'd1));
 
+  // Tell whether a pin count is zero after one optional pin and two optional unpins
+  function automatic zero_after;
+    input [PIN_W-1:0] count;
+    input pin;
+    input unpin_a;
+    input unpin_b;
+    reg both;
+    reg one;
+    reg none;
+    begin
+      both = unpin_a && unpin_b;
+      one = unpin_a ^ unpin_b;
+      none = !unpin_a && !unpin_b;
+      zero_after = ((count == {PIN_W{1'b0}}) && (pin ? one : none)) ||
+          ((count == {{(PIN_W - 1) {1'b0}}, 1'b1}) && (pin ? both : one)) ||
+          ((count == {{(PIN_W - 2) {1'b0}}, 2'd2}) && !pin && both);
+    end
+  endfunction
+
+  // Decode this cycle's write check bytes once for every line
+  // An access starts on an even check byte, so the second byte of a beat only sets bit 0.
+  always @(*) begin
+    wchk_byte = wrq_head_ofs + {3'b000, dp_wchk_beat, 1'b0};
+    wchk_byte_odd = {wchk_byte[OFS_W-1:1], 1'b1};
+    wchk_mask = {LBYTES{1'b0}};
+    wchk_mask[wchk_byte] = dp_wchk_en[0];
+    wchk_mask[wchk_byte_odd] = dp_wchk_en[1];
+  end
+
+  // Find the lines that this cycle's write check bytes and read issue touch
+  always @(*) begin
+    for (i = 0; i < LINES; i = i + 1) begin
+      wchk_line_hot[i] = csr_ecc_en && dp_wchk_valid && !wrq_empty && wrq_head_line == i[LINE_W-1:0];
+      rdi_line_hot[i] = rdi_valid && rdi_pinned && rdi_line == i[LINE_W-1:0];
+    end
+  end
+
   // Compute line next state
   always @(*) begin
     fill_byte = {OFS_W{1'b0}};
-    wchk_byte = {OFS_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
       pin_gen_d[i] = pin_gen_q[i];
       pin_rt_d[i] = pin_rt_q[i];
@@ -516,8 +513,8 @@ module ard_ecc_cache (
           pin_gen_d[i] = pin_gen_d[i] + 1'b1;
         end
       end
-      if (rdi_valid && rq_pin_q[bnk_col_issue_idx] && rq_line_q[bnk_col_issue_idx] == i[LINE_W-1:0]) begin
-        if (rq_rt_q[bnk_col_issue_idx]) begin
+      if (rdi_line_hot[i]) begin
+        if (rdi_rt) begin
           pin_rt_d[i] = pin_rt_d[i] - 1'b1;
         end else begin
           pin_gen_d[i] = pin_gen_d[i] - 1'b1;
@@ -554,20 +551,26 @@ module ard_ecc_cache (
       end
 
       // Write check bytes are valid and dirty
-      if (csr_ecc_en && dp_wchk_valid && !wrq_empty && wrq_head_line == i[LINE_W-1:0]) begin
-        for (k = 0; k < 2; k = k + 1) begin
-          wchk_byte = wrq_head_ofs + {3'b000, dp_wchk_beat, 1'b0} + k[OFS_W-1:0];
-          if (dp_wchk_en[k]) begin
-            chk_d[i][wchk_byte*8+:8] = dp_wchk_data[k*8+:8];
-            cvalid_d[i][wchk_byte] = 1'b1;
-            dirty_d[i][wchk_byte] = 1'b1;
-          end
+      if (wchk_line_hot[i]) begin
+        if (dp_wchk_en[0]) begin
+          chk_d[i][wchk_byte*8+:8] = dp_wchk_data[7:0];
         end
+        if (dp_wchk_en[1]) begin
+          chk_d[i][wchk_byte_odd*8+:8] = dp_wchk_data[15:8];
+        end
+        cvalid_d[i] = cvalid_d[i] | wchk_mask;
+        dirty_d[i] = dirty_d[i] | wchk_mask;
       end
 
       // Free a written-back line only if it is unpinned and still clean
-      if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && pin_gen_d[i] == {PIN_W{1'b0}} &&
-          pin_rt_d[i] == {PIN_W{1'b0}} && dirty_d[i] == {LBYTES{1'b0}}) begin
+      // The counts after this cycle are judged from the small registered values and this cycle's pins
+      // and unpins, which keeps the pin arithmetic off the valid path.
+      if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && !line_dirty_any[i] &&
+          !(wchk_line_hot[i] && (|wchk_mask)) &&
+          zero_after(pin_gen_q[i], op_pin && op_line == i[LINE_W-1:0] && !s1_rt,
+                     rdi_line_hot[i] && !rdi_rt, wchk_pop && wrq_head_line == i[LINE_W-1:0]) &&
+          zero_after(pin_rt_q[i], op_pin && op_line == i[LINE_W-1:0] && s1_rt,
+                     rdi_line_hot[i] && rdi_rt, 1'b0)) begin
         valid_d[i] = 1'b0;
       end
     end
@@ -579,61 +582,50 @@ module ard_ecc_cache (
     fill_cand_rt = fill_cand & fill_rt_q;
     fill_pick_any = |fill_cand;
     fill_pick = encode(lowest((|fill_cand_rt) ? fill_cand_rt : fill_cand));
-    wb_pick_any = |wbb_req_q;
-    wb_pick = wbb_req_q[0] ? 1'b0 : 1'b1;
   end
 
-  // Offer fills and write-backs
+  // Offer fills
   assign fill_req_valid = fill_pick_any;
-  assign wb_req_valid = wb_pick_any;
 
   always @(*) begin
     fill_req_line = fill_pick;
     fill_req_laddr = {line_tag_q[fill_pick], 3'b000};
     fill_req_rt = fill_rt_q[fill_pick];
-    wb_req_buf = wb_pick;
-    wb_req_laddr = wbb_eaddr_q[wb_pick];
-    wb_req_mask = wbb_mask_q[wb_pick];
-    wb_req_rt = wbb_rt_q[wb_pick];
   end
+
+  // Empty every line, at reset and while ECC is off
+  task clear_lines;
+    integer n;
+    begin
+      line_valid_q <= {LINES{1'b0}};
+      fill_pend_q <= {LINES{1'b0}};
+      fill_sent_q <= {LINES{1'b0}};
+      fill_rt_q <= {LINES{1'b0}};
+      fill_err_q <= {LINES{1'b0}};
+      wb_pend_q <= {LINES{1'b0}};
+      ecc_line_full <= {LINES{1'b0}};
+      touch_q <= {LINES{1'b0}};
+      alloc_q <= {LINES{1'b0}};
+      for (n = 0; n < LINES; n = n + 1) begin
+        line_cvalid_q[n] <= {LBYTES{1'b0}};
+        line_dirty_q[n] <= {LBYTES{1'b0}};
+        pin_gen_q[n] <= {PIN_W{1'b0}};
+        pin_rt_q[n] <= {PIN_W{1'b0}};
+      end
+    end
+  endtask
 
   // Update line state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_valid_q <= {LINES{1'b0}};
-      fill_pend_q <= {LINES{1'b0}};
-      fill_sent_q <= {LINES{1'b0}};
-      fill_rt_q <= {LINES{1'b0}};
-      fill_err_q <= {LINES{1'b0}};
-      wb_pend_q <= {LINES{1'b0}};
-      ecc_line_full <= {LINES{1'b0}};
+      clear_lines;
       vptr_q <= {LINE_W{1'b0}};
-      touch_q <= {LINES{1'b0}};
-      alloc_q <= {LINES{1'b0}};
       alloc_tag_q <= {TAG_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
         line_tag_q[i] <= {TAG_W{1'b0}};
-        line_cvalid_q[i] <= {LBYTES{1'b0}};
-        line_dirty_q[i] <= {LBYTES{1'b0}};
-        pin_gen_q[i] <= {PIN_W{1'b0}};
-        pin_rt_q[i] <= {PIN_W{1'b0}};
       end
     end else if (!csr_ecc_en) begin
-      line_valid_q <= {LINES{1'b0}};
-      fill_pend_q <= {LINES{1'b0}};
-      fill_sent_q <= {LINES{1'b0}};
-      fill_rt_q <= {LINES{1'b0}};
-      fill_err_q <= {LINES{1'b0}};
-      wb_pend_q <= {LINES{1'b0}};
-      ecc_line_full <= {LINES{1'b0}};
-      touch_q <= {LINES{1'b0}};
-      alloc_q <= {LINES{1'b0}};
-      for (i = 0; i < LINES; i = i + 1) begin
-        line_cvalid_q[i] <= {LBYTES{1'b0}};
-        line_dirty_q[i] <= {LBYTES{1'b0}};
-        pin_gen_q[i] <= {PIN_W{1'b0}};
-        pin_rt_q[i] <= {PIN_W{1'b0}};
-      end
+      clear_lines;
     end else begin
       line_valid_q <= valid_d;
       for (i = 0; i < LINES; i = i + 1) begin
@@ -717,86 +709,6 @@ module ard_ecc_cache (
     end
   end
 
-  // Keep each entry's line
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_pin_q <= {ARD_RQ_N{1'b0}};
-      rq_rt_q <= {ARD_RQ_N{1'b0}};
-      wq_gnt_q <= {ARD_WQ_N{1'b0}};
-      for (i = 0; i < ARD_RQ_N; i = i + 1) begin
-        rq_line_q[i] <= {LINE_W{1'b0}};
-        rq_ofs_q[i] <= {OFS_W{1'b0}};
-        rq_laddr_q[i] <= {ARD_LADDR_W{1'b0}};
-        rq_port_q[i] <= {ARD_PORT_W{1'b0}};
-      end
-      for (i = 0; i < ARD_WQ_N; i = i + 1) begin
-        wq_line_q[i] <= {LINE_W{1'b0}};
-        wq_ofs_q[i] <= {OFS_W{1'b0}};
-      end
-    end else if (!csr_ecc_en) begin
-      rq_pin_q <= {ARD_RQ_N{1'b0}};
-      wq_gnt_q <= {ARD_WQ_N{1'b0}};
-    end else begin
-      if (rdi_valid) begin
-        rq_pin_q[bnk_col_issue_idx] <= 1'b0;
-      end
-      if (wri_valid && !wri_ecc_wb) begin
-        wq_gnt_q[bnk_col_issue_idx[ARD_WQ_W-1:0]] <= 1'b0;
-      end
-      if (rsp_ok && !s1_wr) begin
-        rq_pin_q[s1_idx] <= 1'b1;
-        rq_rt_q[s1_idx] <= s1_rt;
-        rq_line_q[s1_idx] <= op_line;
-        rq_ofs_q[s1_idx] <= s2_ofs;
-        rq_laddr_q[s1_idx] <= s1_laddr;
-        rq_port_q[s1_idx] <= s1_port;
-      end
-      if (rsp_ok && s1_wr) begin
-        wq_gnt_q[s1_idx[ARD_WQ_W-1:0]] <= 1'b1;
-        wq_line_q[s1_idx[ARD_WQ_W-1:0]] <= op_line;
-        wq_ofs_q[s1_idx[ARD_WQ_W-1:0]] <= s2_ofs;
-      end
-    end
-  end
-
-  // Register the write issue beside its entry index
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wri_valid_q <= 1'b0;
-      wri_buf_q <= {WB_W{1'b0}};
-      wri_src_q <= {ARD_WSRC_W{1'b0}};
-    end else begin
-      wri_valid_q <= bnk_wr_issue_valid;
-      wri_buf_q <= bnk_wr_issue_wbl[WB_W-1:0];
-      wri_src_q <= col_wsrc;
-    end
-  end
-
-  // Queue issued writes for their check bytes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wrq_wr_ptr_q <= {(WRQ_W + 1) {1'b0}};
-      wrq_rd_ptr_q <= {(WRQ_W + 1) {1'b0}};
-    end else if (!csr_ecc_en) begin
-      wrq_wr_ptr_q <= {(WRQ_W + 1) {1'b0}};
-      wrq_rd_ptr_q <= {(WRQ_W + 1) {1'b0}};
-    end else begin
-      if (wri_valid && !wri_ecc_wb) begin
-        wrq_wr_ptr_q <= wrq_wr_ptr_q + 1'b1;
-      end
-      if (wchk_pop) begin
-        wrq_rd_ptr_q <= wrq_rd_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wri_valid && !wri_ecc_wb) begin
-      wrq_line_q[wrq_wr_ptr_q[WRQ_W-1:0]] <= wq_line_q[bnk_col_issue_idx[ARD_WQ_W-1:0]];
-      wrq_ofs_q[wrq_wr_ptr_q[WRQ_W-1:0]] <= wq_ofs_q[bnk_col_issue_idx[ARD_WQ_W-1:0]];
-    end
-  end
-
   // Capture a read's check bytes at its RD issue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -807,57 +719,76 @@ module ard_ecc_cache (
   end
 
   // Pad the line so the selection never runs past its end
-  assign rdi_line_chk = {{ARD_ECC_CHK_W{1'b0}}, line_chk_q[rq_line_q[bnk_col_issue_idx]]};
+  assign rdi_line_chk = {{ARD_ECC_CHK_W{1'b0}}, line_chk_q[rdi_line]};
 
   always @(posedge clk) begin
-    chk_push_data <= rdi_line_chk[{1'b0, rq_ofs_q[bnk_col_issue_idx], 3'b000}+:ARD_ECC_CHK_W];
-    chk_push_laddr <= rq_laddr_q[bnk_col_issue_idx];
-    chk_push_port <= rq_port_q[bnk_col_issue_idx];
+    chk_push_data <= rdi_line_chk[{1'b0, rdi_ofs, 3'b000}+:ARD_ECC_CHK_W];
+    chk_push_laddr <= rdi_laddr;
+    chk_push_port <= rdi_port;
   end
 
-  // Copy a line into a write-back buffer and hand it out
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wbb_busy_q <= {WB_N{1'b0}};
-      wbb_req_q <= {WB_N{1'b0}};
-      wbb_rt_q <= {WB_N{1'b0}};
-      for (i = 0; i < WB_N; i = i + 1) begin
-        wbb_line_q[i] <= {LINE_W{1'b0}};
-        wbb_eaddr_q[i] <= {ARD_LADDR_W{1'b0}};
-        wbb_mask_q[i] <= {LBYTES{1'b0}};
-      end
-    end else if (!csr_ecc_en) begin
-      wbb_busy_q <= {WB_N{1'b0}};
-      wbb_req_q <= {WB_N{1'b0}};
-    end else begin
-      for (i = 0; i < WB_N; i = i + 1) begin
-        if (op_wb && s2_wb_buf == i[WB_W-1:0]) begin
-          wbb_busy_q[i] <= 1'b1;
-          wbb_req_q[i] <= 1'b1;
-          wbb_rt_q[i] <= s1_rt;
-          wbb_line_q[i] <= wb_line;
-          wbb_eaddr_q[i] <= {line_tag_q[wb_line], 3'b000};
-          wbb_mask_q[i] <= line_dirty_q[wb_line];
-        end else begin
-          if (wb_req_valid && wb_req_ready && wb_pick == i[WB_W-1:0]) begin
-            wbb_req_q[i] <= 1'b0;
-          end
-          if (wb_rd_last && dp_ecc_wb_rd_buf == i[WB_W-1:0]) begin
-            wbb_busy_q[i] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  // Keep each entry's line and queue issued writes
+  ard_ecc_cache_ent u_ent (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_ecc_en         (csr_ecc_en),
+      .ent_grant          (rsp_ok),
+      .ent_wr             (s1_wr),
+      .ent_idx            (s1_idx),
+      .ent_line           (op_line),
+      .ent_ofs            (s2_ofs),
+      .ent_rt             (s1_rt),
+      .ent_laddr          (s1_laddr),
+      .ent_port           (s1_port),
+      .bnk_col_issue_valid(bnk_col_issue_valid),
+      .bnk_col_issue_wr   (bnk_col_issue_wr),
+      .bnk_col_issue_idx  (bnk_col_issue_idx),
+      .bnk_wr_issue_valid (bnk_wr_issue_valid),
+      .bnk_wr_issue_wbl   (bnk_wr_issue_wbl),
+      .col_wsrc           (col_wsrc),
+      .dp_wchk_valid      (dp_wchk_valid),
+      .dp_wchk_last       (dp_wchk_last),
+      .rdi_valid          (rdi_valid),
+      .rdi_pinned         (rdi_pinned),
+      .rdi_rt             (rdi_rt),
+      .rdi_line           (rdi_line),
+      .rdi_ofs            (rdi_ofs),
+      .rdi_laddr          (rdi_laddr),
+      .rdi_port           (rdi_port),
+      .wri_ecc_wb         (wri_ecc_wb),
+      .wri_buf            (wri_buf),
+      .wrq_empty          (wrq_empty),
+      .wrq_head_line      (wrq_head_line),
+      .wrq_head_ofs       (wrq_head_ofs),
+      .wchk_pop           (wchk_pop)
+  );
 
-  always @(posedge clk) begin
-    for (i = 0; i < WB_N; i = i + 1) begin
-      if (op_wb && s2_wb_buf == i[WB_W-1:0]) begin
-        wbb_data_q[i] <= line_chk_q[wb_line];
-      end
-    end
-    ecc_wb_rd_data <= wbb_data_q[dp_ecc_wb_rd_buf][dp_ecc_wb_rd_beat*ARD_DATA_W+:ARD_DATA_W];
-  end
+  // Copy lines into write-back buffers and hand them out
+  ard_ecc_cache_wbb u_wbb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_ecc_en       (csr_ecc_en),
+      .wb_copy          (op_wb),
+      .wb_copy_buf      (s2_wb_buf),
+      .wb_copy_rt       (s1_rt),
+      .wb_copy_line     (wb_line),
+      .wb_copy_laddr    ({line_tag_q[wb_line], 3'b000}),
+      .wb_copy_mask     (line_dirty_q[wb_line]),
+      .wb_copy_data     (line_chk_q[wb_line]),
+      .wbb_busy_q       (wbb_busy_q),
+      .wb_req_valid     (wb_req_valid),
+      .wb_req_buf       (wb_req_buf),
+      .wb_req_laddr     (wb_req_laddr),
+      .wb_req_mask      (wb_req_mask),
+      .wb_req_rt        (wb_req_rt),
+      .wb_req_ready     (wb_req_ready),
+      .wb_rd_last       (wb_rd_last),
+      .dp_ecc_wb_rd_buf (dp_ecc_wb_rd_buf),
+      .dp_ecc_wb_rd_beat(dp_ecc_wb_rd_beat),
+      .ecc_wb_rd_data   (ecc_wb_rd_data),
+      .wri_buf          (wri_buf),
+      .wri_wb_line      (wri_wb_line)
+  );
 
   // Flush every idle line
   // A flush takes every other lookup slot while requests keep coming, and refuses their lookups
