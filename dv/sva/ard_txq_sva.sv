@@ -140,7 +140,7 @@ module ard_txq_sva (
   // RMW fills and poison
   a_rmw_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && qos_wr_ins_rmw |-> !txq_rd_ins_ready);
+    qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |-> !txq_rd_ins_ready);
   a_rmw_fill_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |=>

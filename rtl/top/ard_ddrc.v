@@ -753,8 +753,7 @@ module ard_ddrc (
       .rst_n             (rst_core_n),
       .seq_running       (seq_running),
       .csr_ecc_en        (csr_ecc_en),
-      // The write-buffer merge port of ard_axi is not in this worktree, so RMW stays off
-      .dp_rmw_en         (1'b0),
+      .dp_rmw_en         (1'b1),
       .ecc_ird_valid     (ecc_ird_valid),
       .ecc_ird_tag       (ecc_ird_tag),
       .ecc_ird_class     (ecc_ird_class),

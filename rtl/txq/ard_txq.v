@@ -310,6 +310,7 @@ module ard_txq (
 
   // Read-modify-write
   wire rmw_block;
+  reg rmw_yield_q;
   wire rmw_take;
   wire rq_alloc;
   reg [WQ_N-1:0] wq_rmw_d;
@@ -616,13 +617,22 @@ module ard_txq (
   // A sub-word write takes the read free pointer for its fill, so it holds the read insert for a
   // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
   // write's insert decision off those paths. A pointer moved for a write that was held only skips a
-  // free entry.
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw;
+  // free entry. A held sub-word write gives every other cycle to the read insert, because the ECC
+  // fill that its own hold waits for comes in through that port.
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rmw_yield_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_yield_q <= 1'b0;
+    end else begin
+      rmw_yield_q <= rmw_block && !wr_take;
+    end
+  end
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || rq_next_valid_q);
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rmw_yield_q));
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
