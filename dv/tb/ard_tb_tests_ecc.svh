@@ -110,7 +110,7 @@
     if ($test$plusargs("ecc_bl16")) cfg_bl32 = 0;
     if ($value$plusargs("ecc_map=%d", value)) cfg_map = value;
     if ($value$plusargs("ecc_org=%d", value)) cfg_org = value;
-    ard_tb_ref_model::ecc_sub_word_poison = !$test$plusargs("ecc_rmw");
+    ard_tb_ref_model::ecc_sub_word_poison = 0;
     u_dram.zero_background = zero_background;
     ard_tb_ref_model::ecc_on = 1;
     ard_tb_ref_model::absent_zero = zero_background;
@@ -152,12 +152,10 @@
                               words));
   endtask
 
-  // With read-modify-write and no injected error, nothing may be logged
+  // Check that nothing was logged where no error was injected
   task automatic expect_no_errors(input string what);
-    if (!ard_tb_ref_model::ecc_sub_word_poison) begin
-      wait_quiet(20);
-      ecc_log_expect(what, 0, 0, 0, 0, 0, 0, 0);
-    end
+    wait_quiet(20);
+    ecc_log_expect(what, 0, 0, 0, 0, 0, 0, 0);
   endtask
 
   // Report a figure without holding it to a target
@@ -526,6 +524,101 @@
     expect_no_errors("byte writes with uncached ECC lines");
   endtask
 
+  // Errors in RMW fills. A single-bit error is corrected into the merged word. A double-bit error leaves
+  // the word poisoned in the DRAM (computed check byte XOR 0xFF), with B OKAY for the sub-word write,
+  // SLVERR on every later read, forwarded or not, until a full-word write clears it.
+  task automatic test_ecc_rmw_dbe();
+    localparam logic [7:0] POISON_PATTERN = 8'hFF;
+    ecc_bring_up();
+    for (int i = 0; i < 4; i++) begin
+      longint line = 64'hd00_0000 + i * 64'h1_0240;
+      longint word = line + 8 * ((i * 3 + 2) % 8);
+      longint other = line + 8 * ((i * 3 + 5) % 8);
+      logic [63:0] data_mask = 64'h0000_2000_0000_0040 << i;
+      logic [63:0] stored;
+      logic [7:0] check_byte;
+      ecc_log_clear();
+
+      // Preload the line so the fill carries known data, then break one word in the DRAM
+      if (i % 2 == 1) fill_lines(line, 1, "line preload");
+      wait_quiet(20);
+      flip_word(word, data_mask, 8'd0);
+      ard_tb_ref_model::ecc_set(word, ard_tb_ref_model::ECC_BAD);
+
+      // Sub-word writes to the broken word and to a clean word: B OKAY, and both fills log the word
+      $display("cycle %0d: sub-word writes over a double-bit error at 0x%0h", cycle, word);
+      post_write(2, word + 1 + i, 0, 1, ARD_AXI_INCR, 1, 0);
+      post_write(3, other + 4, 0, 0, ARD_AXI_INCR, 1, 0);
+      wait_idle(8000, "sub-word writes over a double-bit error");
+      wait_quiet(50);
+      ecc_log_expect("double-bit error in RMW fills", 0, 2, word >> 3,
+                     flip_syndrome(data_mask, 8'd0), 1, ERR_SOURCE_RMW, 0);
+
+      // Reads of the line: SLVERR on the poisoned word's beat, merged data elsewhere
+      ecc_log_clear();
+      for (int p = 0; p < NPORT; p++) allow_slverr[p] = 0;
+      ecc_slverr_beats[4] = 0;
+      post_read(4, line, 3, 4, ARD_AXI_INCR, 2);
+      wait_idle(5000, "read of the poisoned word");
+      wait_quiet(20);
+      check(ecc_slverr_beats[4] == 1, $sformatf("read of a poisoned word: %0d SLVERR beats, expected 1",
+                                                 ecc_slverr_beats[4]));
+      ecc_log_expect("read of a poisoned word", 0, 1, word >> 3, POISON_PATTERN, 1, ERR_SOURCE_PORT, 4);
+
+      // Read the line right behind another sub-word write to the poisoned word
+      post_write(5, word + 6, 0, 0, ARD_AXI_INCR, 2, 0);
+      for (int d = 0; d < 4; d++) post_read(6 + d % 2, line, 3, 4, ARD_AXI_INCR, d % 4);
+      wait_idle(8000, "reads behind a sub-word write to a poisoned word");
+
+      // Stored word carries the poison check byte once the cache is flushed, and reads from the
+      // device still fail after the ECC line has been written back
+      ecc_flush("poisoned word");
+      peek_word(word, stored, check_byte);
+      $display("cycle %0d: stored word 0x%016h check 0x%02h", cycle, stored, check_byte);
+      check(check_byte == (ecc_code(stored) ^ POISON_PATTERN), $sformatf(
+            "poisoned word 0x%0h: stored check 0x%02h, expected 0x%02h", word, check_byte,
+            ecc_code(stored) ^ POISON_PATTERN));
+      audit_check_bytes(line, line + 64, "merged words next to a poisoned word");
+      ecc_slverr_beats[1] = 0;
+      post_read(1, word, 0, 3, ARD_AXI_INCR, 3);
+      wait_idle(5000, "read of the poisoned word from the device");
+      check(ecc_slverr_beats[1] == 1, "read of a poisoned word from the device: SLVERR");
+
+      // A full-word write clears the poison
+      post_write(0, word, 0, 3, ARD_AXI_INCR, 1, 0);
+      wait_idle(5000, "full-word write");
+      check(ard_tb_ref_model::ecc_get(word) == ard_tb_ref_model::ECC_CLEAN, "model clears the poison");
+      ecc_slverr_beats[7] = 0;
+      post_read(7, line, 3, 4, ARD_AXI_INCR, 1);
+      wait_idle(5000, "read after the full-word write");
+      check(ecc_slverr_beats[7] == 0, "read after the full-word write: no SLVERR");
+      ecc_flush("full-word write");
+      audit_check_bytes(line, line + 64, "line after the full-word write");
+    end
+
+    // A single-bit error in an RMW fill is corrected into the merged word
+    for (int i = 0; i < 2; i++) begin
+      longint line = 64'hd80_0000 + i * 64'h1_0240;
+      longint word = line + 8 * (i + 3);
+      logic [63:0] data_mask = 64'd1 << (17 + i * 30);
+      ecc_log_clear();
+      fill_lines(line, 1, "line preload");
+      wait_quiet(20);
+      flip_word(word, data_mask, 8'd0);
+      post_write(2, word + 5, 0, 0, ARD_AXI_INCR, 1, 0);
+      wait_idle(8000, "sub-word write over a single-bit error");
+      wait_quiet(50);
+      ecc_log_expect("single-bit error in an RMW fill", 1, 0, word >> 3, flip_syndrome(data_mask, 8'd0),
+                     0, ERR_SOURCE_RMW, 0);
+      post_read(3, line, 3, 4, ARD_AXI_INCR, 1);
+      wait_idle(5000, "read after the corrected merge");
+      ecc_flush("corrected merge");
+      audit_check_bytes(line, line + 64, "line after a corrected merge");
+      ecc_log_expect("read after the corrected merge", 1, 0, word >> 3, flip_syndrome(data_mask, 8'd0),
+                     0, ERR_SOURCE_RMW, 0);
+    end
+  endtask
+
   // A word write to an uncached ECC line, a read of another word of the data line, eviction, re-read
   task automatic test_ecc_word_valid();
     ecc_bring_up();
@@ -840,6 +933,7 @@
       "ecc_evict_write": test_ecc_evict_write();
       "ecc_writeback_redirty": test_ecc_writeback_redirty();
       "ecc_reserve_rmw": test_ecc_reserve_rmw();
+      "ecc_rmw_dbe": test_ecc_rmw_dbe();
       "ecc_word_valid": test_ecc_word_valid();
       "ecc_evict_rt": test_ecc_evict_rt();
       "ecc_rt_reserve": test_ecc_rt_reserve();
