@@ -280,8 +280,8 @@ beat is read from the write buffer, the ECC write-back buffer in ``ard_ecc`` or 
 with one cycle of latency, or taken as zero for an init write. In the same cycle as the mask, the encoder
 forms the two check bytes of the beat and they leave on ``dp_wchk`` beside the data beat. Except for ECC
 write-backs, which are raw bytes, a word with any byte written is written whole. Its uncovered bytes are
-sent as zero, and a word that was only partly covered or is marked poisoned gets its check byte XORed with
-the poison pattern. A scrub write-back that starts its fetch while ``scrub_wb_stale`` is set goes out with
+sent as zero, and a word that is marked poisoned gets its check byte XORed with the poison pattern. A word
+that is only partly covered is treated the same way, although read-modify-write leaves none with ECC on. A scrub write-back that starts its fetch while ``scrub_wb_stale`` is set goes out with
 every byte masked.
 
 On the read side the check bytes are taken from the head of the check-byte FIFO with beat 0 of each burst
@@ -350,13 +350,13 @@ A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it onl
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
 into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
-the parent. The read insert is held for that cycle, because the fill uses the read free pointer. The
-parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which makes its mask full and
-sets the poison bits of words whose fill was uncorrectable and which the parent did not write whole. A
-later merge that covers a word clears its poison. An entry with a poisoned word is never a forward
-source, so a read of it waits for the WR and gets SLVERR from the DRAM copy. Until the write buffer has
-its merge port, ``dp_rmw_en`` is held low at the top, no write is flagged, and ``ard_dp`` applies the
-sub-word rule of this release.
+the parent. The read insert is held for that cycle, because the fill uses the read free pointer. A
+sub-word write that the same-line hold keeps in the insert register gives every other cycle to the read
+insert (``rmw_yield_q``). Without that, the ECC fill that the held write's own predecessors wait for could
+never be inserted. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
+makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent
+did not write whole. A later merge that covers a word clears its poison. An entry with a poisoned word is
+never a forward source, so a read of it waits for the WR and gets SLVERR from the DRAM copy.
 
 A port read that waits for its check bytes is not due, so it cannot hold its bank against the fill it
 needs. ``ard_qos`` reports such reads as late (``qos_rq_late``), and the queue makes the ECC fill of the
@@ -562,5 +562,4 @@ these terms changes the column path, and the idle page-hit read stays at 12 cycl
 Open points of the microarchitecture
 ------------------------------------
 
-Read-modify-write is built in ``ard_txq`` and ``ard_dp`` but stays off in this release, so sub-word writes
-with ECC on follow the rule of the specification. The README's known-issues list names each open point.
+The README's known-issues list names each open point of the microarchitecture.

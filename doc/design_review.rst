@@ -74,7 +74,7 @@ First review
      - Medium
      - Write entries carry a poison bit per word. Forwarded poisoned words return SLVERR, and the data path
        writes a poisoned check byte.
-     - ``top_ecc_poison_forward``
+     - ``top_ecc_rmw_dbe``, ``top_ecc_poison_forward``
    * - 9
      - With a PHY delay window of several cycles and reads four cycles apart, one dropped burst shifts every
        later burst onto the wrong tag with OKAY.
@@ -146,7 +146,7 @@ Second review
      - High
      - One read entry, one write entry and one write-buffer line are kept for ECC fills and write-backs of
        any class, besides the real-time reserve. RMW and scrub accesses cannot use them.
-     - ``top_ecc_write_sat``. The rule is in the specification.
+     - ``top_ecc_write_sat``, ``top_ecc_reserve_rmw``. The rule is in the specification.
    * - 18
      - A write hits an ECC line while the line's write-back waits. The write stores a new check byte, then the
        older write-back issues with the old byte and frees the line, so the DRAM keeps the old check byte.

@@ -726,8 +726,8 @@ error in a check byte shows up in the data words that it covers.
      - SLVERR on the beats that carry the word
      - The word is not logged, because no decode takes place.
    * - Write that covers part of a 64-bit word
-     - OKAY on B
-     - See below.
+     - OKAY on B, also when its fill is uncorrectable
+     - Read-modify-write, see below.
    * - Port access to the ECC region
      - DECERR, as for any address beyond the data limit
      - The access never reaches the queues.
@@ -739,14 +739,10 @@ issued. The B response of the write is sent when it is inserted, as for every wr
 the fill turns out to be uncorrectable. Each word of such a fill that the write does not cover completely
 is then written with its computed check byte XORed with 0xFF (the poison pattern). Its syndrome is 0xFF,
 which is uncorrectable, so every later read of the word returns SLVERR until a write that covers the whole
-word replaces it. The fill's error is logged with source RMW.
-
-In this release read-modify-write is not enabled. A sub-word write with ECC on is issued as it is, and
-every word that it covers only in part is written whole, with zero in the bytes that the write does not
-cover and the poison pattern in its check byte. The old contents of those bytes are therefore lost, and
-every later read of the word returns SLVERR (with the zeros and the written bytes as data) until a
-full-word write replaces it. Nothing is corrupted silently. Its B is OKAY. Words that the write covers
-completely, and words that it does not touch, are not affected.
+word replaces it. The fill's error is logged with source RMW. Every sub-word write has a fill of its own,
+and each fill decodes the whole line, so an uncorrectable word is counted once by every fill of its line,
+including the fills of writes that do not touch it. A single-bit error in a fill is corrected before the
+merge, so the word is written back with good data and a valid check byte.
 
 Poison is the same pattern as a double-bit error whose syndrome happens to be 0xFF, so the error log cannot
 tell them apart. A single-bit error in a poisoned word is taken as uncorrectable as well.

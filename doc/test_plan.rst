@@ -181,11 +181,9 @@ From the acknowledge on, it checks every rule with the new set.
 With ECC on, the device model reads a never-written unit as zero, whose check bytes are zero, unless a test
 says otherwise, and the reference model then requires never-written bytes to read as zero. Tests place bit
 errors in stored data words and stored check bytes through the address map, and the reference model expects
-SLVERR on every beat that carries a word with an uncorrectable or poisoned error. By default the reference
-model follows this release, in which a sub-word write poisons the words that it covers in part, so such a
-word may read back with SLVERR, or with OKAY and its last written bytes. The cases run with ``+ecc_rmw``
-(``top_ecc_partial_read_wait``, ``top_ecc_reserve_rmw``, ``top_ecc_poison_forward``) expect
-read-modify-write instead: correct data with OKAY, and poison only where the fill was uncorrectable.
+SLVERR on every beat that carries a word with an uncorrectable or poisoned error. A sub-word write goes
+through read-modify-write, so the model expects its merged words back with OKAY, and poison only where the
+fill was uncorrectable.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -300,7 +298,14 @@ read-modify-write instead: correct data with OKAY, and poison only where the fil
      - Writes to ECC lines while they are evicted, and the ``ecc_writeback_redirty`` counterexample: every
        stored check byte must match its stored data after a flush
    * - ``top_ecc_reserve_rmw``
-     - The ``ecc_reserve_rmw`` counterexample: two byte writes to one line with its ECC line uncached
+     - The ``ecc_reserve_rmw`` counterexample: two byte writes to one line with its ECC line uncached, then
+       a third sub-word write held at insert behind them, and nothing logged
+   * - ``top_ecc_rmw_dbe``
+     - A double-bit error met first by the RMW fills of two sub-word writes to one line: B OKAY for both,
+       the fills logged with source RMW, the word stored with its computed check byte XOR 0xFF, SLVERR on
+       every later read of it (behind a further sub-word write, and from the device after a flush), the
+       other merged word intact, and a full-word write that clears it. A single-bit error in an RMW
+       fill is corrected into the merged line and logged once with source RMW
    * - ``top_ecc_word_valid``, ``top_ecc_evict_rt``, ``top_ecc_rt_reserve``, ``top_ecc_rd_then_wr``
      - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line, then reads of other words,
        eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time

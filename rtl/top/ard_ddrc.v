@@ -1299,7 +1299,7 @@ module ard_ddrc (
   assign col_wsrc = txq_wq_src[sch_col_idx[ARD_WQ_W-1:0]*ARD_WSRC_W+:ARD_WSRC_W];
   assign col_poison = txq_wq_poison[sch_col_idx[ARD_WQ_W-1:0]*8+:8];
 
-  // Hold the RMW ports idle until the queues and the write buffer take them
+  // Mask stale scrub write-backs in the data path, never in the queue
   assign txq_scrub_wb_drop = 1'b0;
   // The write buffer takes every read-modify-write beat in its cycle
   assign axi_wb_wr_ready = 1'b1;

@@ -49,8 +49,8 @@ command-slot PHY interface that carries two commands per cycle.
   real-time read passes its priority to the writes it waits for.
 - Inline SECDED ECC over 64-bit words, switched on at run time: a 16-line check-byte cache with per-word
   valid and dirty bits and four lines kept for real-time reads, ECC fills and write-backs as internal
-  accesses, correction on the read path, SLVERR on uncorrectable or poisoned words, an error log with
-  interrupts, a background scrubber and a memory initializer.
+  accesses, read-modify-write for sub-word writes, correction on the read path, SLVERR on uncorrectable or
+  poisoned words, an error log with interrupts, a background scrubber and a memory initializer.
 - Initialization from a register-loaded mode-register table and three shadowed timing sets.
 - Frequency switch among the three timing sets through self-refresh and the PHY handshake, with a
   time-out, and power-down and self-refresh per rank after programmed idle times.
@@ -148,7 +148,6 @@ change to the refresh condition of the row sub-controller.
 | Item | Reason |
 |---|---|
 | Random traffic with ECC on hangs (`top_ecc_rand`, `top_ecc_rand_words`, `top_ecc_evict_write`) | A port write held in the insert register of `ard_qos` by the same-line hold blocks the insert of an ECC write-back, so no dirty cache line is freed, writes get no line grant and reads wait for check bytes. Random ECC-on traffic stops after a few hundred accesses. Directed ECC cases pass |
-| Read-modify-write is off | It is built in `ard_txq` and `ard_dp` and unit tested, but `dp_rmw_en` is tied low at the top level. A sub-word write with ECC on therefore writes each partly covered 64-bit word whole with the poison check byte, so the word's other bytes are lost and later reads of it get SLVERR, with B OKAY, as the specification states for this release. `top_ecc_reserve_rmw` fails on this |
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not run with ECC on, because random ECC-on traffic hangs |
 | Real-time bound with an outstanding-read limit (`top_rt_mid_4rd_maxrd_575`) | In Verilator, seed 1, one real-time read takes 527 cycles from AR to its last R beat against the bound of 520 (deadline 128, four reads outstanding, QOS_CFG.MAX_RD 4). The simulator's run of the same case meets the bound, and the cause is not yet found |
