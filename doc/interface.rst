@@ -740,8 +740,8 @@ the fill turns out to be uncorrectable. Each word of such a fill that the write 
 is then written with its computed check byte XORed with 0xFF (the poison pattern). Its syndrome is 0xFF,
 which is uncorrectable, so every later read of the word returns SLVERR until a write that covers the whole
 word replaces it. The fill's error is logged with source RMW. Every sub-word write has a fill of its own,
-and each fill decodes the whole line, so an uncorrectable word is counted once by every fill of its line,
-including the fills of writes that do not touch it. A single-bit error in a fill is corrected before the
+and each fill decodes its whole access (32 B or 64 B), so an uncorrectable word is counted once by every
+fill of its access, including the fills of writes that do not touch the word. A single-bit error in a fill is corrected before the
 merge, so the word is written back with good data and a valid check byte.
 
 Poison is the same pattern as a double-bit error whose syndrome happens to be 0xFF, so the error log cannot

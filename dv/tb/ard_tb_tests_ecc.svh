@@ -529,7 +529,9 @@
   // SLVERR on every later read, forwarded or not, until a full-word write clears it.
   task automatic test_ecc_rmw_dbe();
     localparam logic [7:0] POISON_PATTERN = 8'hFF;
+    longint access;
     ecc_bring_up();
+    access = cfg_bl32 ? 64 : 32;
     for (int i = 0; i < 4; i++) begin
       longint line = 64'hd00_0000 + i * 64'h1_0240;
       longint word = line + 8 * ((i * 3 + 2) % 8);
@@ -545,14 +547,15 @@
       flip_word(word, data_mask, 8'd0);
       ard_tb_ref_model::ecc_set(word, ard_tb_ref_model::ECC_BAD);
 
-      // Sub-word writes to the broken word and to a clean word: B OKAY, and both fills log the word
+      // Sub-word writes to the broken word and to a clean word: B OKAY, and every fill whose access
+      // holds the broken word logs it
       $display("cycle %0d: sub-word writes over a double-bit error at 0x%0h", cycle, word);
       post_write(2, word + 1 + i, 0, 1, ARD_AXI_INCR, 1, 0);
       post_write(3, other + 4, 0, 0, ARD_AXI_INCR, 1, 0);
       wait_idle(8000, "sub-word writes over a double-bit error");
       wait_quiet(50);
-      ecc_log_expect("double-bit error in RMW fills", 0, 2, word >> 3,
-                     flip_syndrome(data_mask, 8'd0), 1, ERR_SOURCE_RMW, 0);
+      ecc_log_expect("double-bit error in RMW fills", 0, (word / access == other / access) ? 2 : 1,
+                     word >> 3, flip_syndrome(data_mask, 8'd0), 1, ERR_SOURCE_RMW, 0);
 
       // Reads of the line: SLVERR on the poisoned word's beat, merged data elsewhere
       ecc_log_clear();
