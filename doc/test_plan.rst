@@ -302,11 +302,11 @@ fill was uncorrectable.
        a third sub-word write held at insert behind them, and nothing logged
    * - ``top_ecc_rmw_dbe``, ``top_ecc_rmw_dbe_bl16``
      - A double-bit error met first by the RMW fills of two sub-word writes to one line: B OKAY for both,
-       the fills logged with source RMW (once for each fill whose access holds the word), the word stored with its computed check byte XOR 0xFF, SLVERR on
-       every later read of it (behind a further sub-word write, and from the device after a flush), the
-       other merged word intact, and a full-word write that clears it. A single-bit error in an RMW
-       fill is corrected into the merged line and logged once with source RMW. The second case uses BL16 and
-       the continuous map
+       the fills logged with source RMW (once for each fill whose access holds the word), the word stored
+       with its computed check byte XOR 0xFF, SLVERR on every later read of it (behind a further sub-word
+       write, and from the device after a flush), the other merged word intact, and a full-word write that
+       clears it. A single-bit error in an RMW fill is corrected into the merged line and logged once with
+       source RMW. The second case uses BL16 and the continuous map
    * - ``top_ecc_word_valid``, ``top_ecc_evict_rt``, ``top_ecc_rt_reserve``, ``top_ecc_rd_then_wr``
      - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line, then reads of other words,
        eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time
