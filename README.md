@@ -149,6 +149,7 @@ change to the refresh condition of the row sub-controller.
 |---|---|
 | Random traffic with ECC on hangs (`top_ecc_rand`, `top_ecc_rand_words`, `top_ecc_evict_write`) | A port write held in the insert register of `ard_qos` by the same-line hold blocks the insert of an ECC write-back, so no dirty cache line is freed, writes get no line grant and reads wait for check bytes. Random ECC-on traffic stops after a few hundred accesses. Directed ECC cases pass |
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
+| Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. No case places a sub-word write ahead of a real-time read of its line |
 | ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not run with ECC on, because random ECC-on traffic hangs |
 | Real-time bound with an outstanding-read limit (`top_rt_mid_4rd_maxrd_575`) | In Verilator, seed 1, one real-time read takes 527 cycles from AR to its last R beat against the bound of 520 (deadline 128, four reads outstanding, QOS_CFG.MAX_RD 4). The simulator's run of the same case meets the bound, and the cause is not yet found |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues |
