@@ -101,7 +101,7 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 99.9% | `top_util_seq` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.5% (66.1% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 542 cycles (563 in Verilator) | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 552 cycles (599 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 45.3% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 40.6% (39.6% in Verilator) | `top_ecc_util_rand` |
