@@ -49,8 +49,8 @@ command-slot PHY interface that carries two commands per cycle.
   real-time read passes its priority to the writes it waits for.
 - Inline SECDED ECC over 64-bit words, switched on at run time: a 16-line check-byte cache with per-word
   valid and dirty bits and four lines kept for real-time reads, ECC fills and write-backs as internal
-  accesses, correction on the read path, SLVERR on uncorrectable or poisoned words, an error log with
-  interrupts, a background scrubber and a memory initializer.
+  accesses, read-modify-write for sub-word writes, correction on the read path, SLVERR on uncorrectable or
+  poisoned words, an error log with interrupts, a background scrubber and a memory initializer.
 - Initialization from a register-loaded mode-register table and three shadowed timing sets.
 - Frequency switch among the three timing sets through self-refresh and the PHY handshake, with a
   time-out, and power-down and self-refresh per rank after programmed idle times.
@@ -102,7 +102,7 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 99.9% | `top_util_seq` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.5% (66.1% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 542 cycles (563 in Verilator) | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 552 cycles (599 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 45.3% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 40.6% (39.6% in Verilator) | `top_ecc_util_rand` |
@@ -199,9 +199,9 @@ unknown values was run.
 
 | Item | Reason |
 |---|---|
-| Read-modify-write is off | It is built in `ard_txq` and `ard_dp` and unit tested, but `dp_rmw_en` is tied low at the top level. A sub-word write with ECC on therefore writes each partly covered 64-bit word whole with the poison check byte, so the word's other bytes are lost and later reads of it get SLVERR, with B OKAY, as the specification states for this release. `top_ecc_reserve_rmw` fails on this |
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not yet run with ECC on |
+| Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. No case places a sub-word write ahead of a real-time read of its line |
+| ECC-on real-time bound | The saturating `top_rt_ecc_*` cases run with ECC on and miss the ECC-on bound (see the known-issues list of the test cases) |
 | Real-time bound with an outstanding-read limit (`top_rt_mid_4rd_maxrd_575`) | In Verilator, seed 1, one real-time read takes 527 cycles from AR to its last R beat against the bound of 520 (deadline 128, four reads outstanding, QOS_CFG.MAX_RD 4). The simulator's run of the same case meets the bound, and the cause is not yet found |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
