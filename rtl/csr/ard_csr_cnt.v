@@ -60,6 +60,17 @@ module ard_csr_cnt (
   wire [15:0] t_rtw = csr_tim_act[ARD_T_RTW*ARD_TIM_W+:ARD_TIM_W];
   wire [15:0] t_wdlat = csr_tim_act[ARD_T_WDLAT*ARD_TIM_W+:ARD_TIM_W];
 
+  // Form the window ends and turnaround loads beside the command decode
+  wire        rfcab_set = (t_rfcab != 16'd0);
+  wire        rfcpb_set = (t_rfcpb != 16'd0);
+  wire        xsr_set = (t_xsr != 16'd0);
+  wire [15:0] rfcab_end = t_rfcab - 16'd1;
+  wire [15:0] rfcpb_end = t_rfcpb - 16'd1;
+  wire [15:0] xsr_end = t_xsr - 16'd1;
+  wire [15:0] turn_wr2 = t_wdlat + t_wtrl + 16'd1;
+  wire [15:0] turn_wr4 = t_wdlat + t_wtrl + 16'd3;
+  wire [15:0] turn_rd = t_rtw - 16'd1;
+
   // Stage 1: register every tap
   reg         s1_running_q;
   reg         s1_rq_empty_q;
@@ -120,9 +131,11 @@ module ard_csr_cnt (
   reg     [ 1:0] cmd_ref;
   reg     [ 3:0] cmd_sre;
   reg     [ 3:0] cmd_srx;
-  reg     [31:0] rf_load;
+  reg     [ 3:0] rf_hit;
+  reg     [31:0] rf_end;
   reg            col_bl32;
-  reg     [15:0] slot_load;
+  reg            slot_hit;
+  reg     [15:0] slot_end;
   integer        slot;
   integer        rank;
 
@@ -133,10 +146,12 @@ module ard_csr_cnt (
     cmd_ref  = 2'd0;
     cmd_sre  = 4'd0;
     cmd_srx  = 4'd0;
-    rf_load  = 32'd0;
+    rf_hit   = 4'd0;
+    rf_end   = 32'd0;
     col_bl32 = 1'b0;
     for (slot = 0; slot < 2; slot = slot + 1) begin
-      slot_load = 16'd0;
+      slot_hit = 1'b0;
+      slot_end = 16'd0;
       if (s1_cmd_valid_q[slot]) begin
         case (s1_cmd_code_q[slot*4+:4])
           ARD_CMD_RD: begin
@@ -150,25 +165,25 @@ module ard_csr_cnt (
           ARD_CMD_ACT: cmd_act[slot] = 1'b1;
           ARD_CMD_REFAB: begin
             cmd_ref[slot] = 1'b1;
-            slot_load = t_rfcab;
+            slot_hit = rfcab_set;
+            slot_end = rfcab_end;
           end
           ARD_CMD_REFPB: begin
             cmd_ref[slot] = 1'b1;
-            slot_load = t_rfcpb;
+            slot_hit = rfcpb_set;
+            slot_end = rfcpb_end;
           end
           ARD_CMD_SRE: cmd_sre[slot*2+s1_cmd_rank_q[slot]] = 1'b1;
           ARD_CMD_SRX: begin
             cmd_srx[slot*2+s1_cmd_rank_q[slot]] = 1'b1;
-            slot_load = t_xsr;
+            slot_hit = xsr_set;
+            slot_end = xsr_end;
           end
-          default: slot_load = 16'd0;
+          default: slot_hit = 1'b0;
         endcase
       end
-      for (rank = 0; rank < 2; rank = rank + 1) begin
-        if ((s1_cmd_rank_q[slot] == rank[0]) && (slot_load > rf_load[rank*16+:16])) begin
-          rf_load[rank*16+:16] = slot_load;
-        end
-      end
+      rf_hit[slot*2+s1_cmd_rank_q[slot]] = slot_hit;
+      rf_end[slot*16+:16] = slot_end;
     end
   end
 
@@ -183,6 +198,7 @@ module ard_csr_cnt (
   // Refresh windows per rank: from REFAB, REFPB or SRE to the end of RFCAB, RFCPB or SRX + XSR
   reg  [31:0] rf_left_q;
   reg  [ 1:0] sr_q;
+  reg  [ 3:0] rf_take;
   wire        rf_busy = (rf_left_q[15:0] != 16'd0) || (rf_left_q[31:16] != 16'd0) || (sr_q != 2'd0) ||
       (cmd_ref != 2'd0) || (cmd_sre != 4'd0) || (cmd_srx != 4'd0);
 
@@ -190,6 +206,19 @@ module ard_csr_cnt (
   reg  [15:0] turn_left_q;
   reg         last_wr_q;
   wire        turn_busy = (turn_left_q != 16'd0) && (last_wr_q ? !s1_rq_empty_q : !s1_wq_empty_q);
+
+  // Take the later window end of each rank. Both ends are compared with the count and with each
+  // other in parallel, with slot 0 winning a tie, to keep a single compare on the path.
+  wire end0_later = (rf_end[15:0] >= rf_end[31:16]);
+
+  always @(*) begin
+    for (rank = 0; rank < 2; rank = rank + 1) begin
+      rf_take[rank*2] = rf_hit[rank] && (rf_end[15:0] >= rf_left_q[rank*16+:16]) &&
+          (!rf_hit[2+rank] || end0_later);
+      rf_take[rank*2+1] = rf_hit[2+rank] && (rf_end[31:16] >= rf_left_q[rank*16+:16]) &&
+          (!rf_hit[rank] || !end0_later);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,9 +241,10 @@ module ard_csr_cnt (
       end
 
       for (rank = 0; rank < 2; rank = rank + 1) begin
-        if ((rf_load[rank*16+:16] != 16'd0) &&
-            (rf_load[rank*16+:16] - 16'd1 >= rf_left_q[rank*16+:16])) begin
-          rf_left_q[rank*16+:16] <= rf_load[rank*16+:16] - 16'd1;
+        if (rf_take[rank*2]) begin
+          rf_left_q[rank*16+:16] <= rf_end[15:0];
+        end else if (rf_take[rank*2+1]) begin
+          rf_left_q[rank*16+:16] <= rf_end[31:16];
         end else if (rf_left_q[rank*16+:16] != 16'd0) begin
           rf_left_q[rank*16+:16] <= rf_left_q[rank*16+:16] - 16'd1;
         end
@@ -226,10 +256,10 @@ module ard_csr_cnt (
       end
 
       if (cmd_wr != 2'd0) begin
-        turn_left_q <= t_wdlat + (col_bl32 ? 16'd4 : 16'd2) + t_wtrl - 16'd1;
+        turn_left_q <= col_bl32 ? turn_wr4 : turn_wr2;
         last_wr_q   <= 1'b1;
       end else if (cmd_rd != 2'd0) begin
-        turn_left_q <= t_rtw - 16'd1;
+        turn_left_q <= turn_rd;
         last_wr_q   <= 1'b0;
       end else if (turn_left_q != 16'd0) begin
         turn_left_q <= turn_left_q - 16'd1;
