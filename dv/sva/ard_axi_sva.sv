@@ -428,6 +428,13 @@ bind ard_axi_fifo ard_axi_fifo_sva u_sva (
     .full (full)
 );
 
+bind ard_axi_ring ard_axi_fifo_sva u_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full)
+);
+
 bind ard_axi_alloc ard_axi_alloc_sva #(
     .NLINE (NLINE),
     .LINE_W(LINE_W)

@@ -104,36 +104,32 @@ module ard_axi_rport (
   reg     [               6:0] re_line_q;
   reg                          re_line_valid_q;
 
-  // Slot ages, and the oldest slot still being split
-  reg     [         NSLOT-1:0] sl_live;
-  reg     [   NSLOT*SLOT_W-1:0] age_idx;
-  reg     [        SLOT_W-1:0] sl_tail;
-  reg     [        SLOT_W-1:0] sp_slot;
-  reg                          sp_found;
-  reg     [        SLOT_W-1:0] age_slot;
-  reg     [        SLOT_W-1:0] idx_i;
-  reg     [        SLOT_W-1:0] idx_k;
-  reg     [        SLOT_W-1:0] pick_idx;
-  integer                      sa;
-  integer                      age;
-  integer                      other;
-  integer                      pa;
+  // Slot ages as a matrix: bit i*NSLOT+k is set while slot k is older than slot i. It is written
+  // when slot i is filled, so the pick below needs no rotation by the head pointer.
+  reg [NSLOT-1:0] sl_live_q;
+  reg [NSLOT*NSLOT-1:0] sl_older_q;
+  wire [SLOT_W-1:0] sl_tail = sl_head_q + sl_count_q[SLOT_W-1:0];
+  wire sl_retire = (sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q];
+
+  // Oldest slot still being split
+  reg [SLOT_W-1:0] sp_slot;
+  reg [NSLOT-1:0] sp_open;
+  reg sp_blocked;
+  integer sa;
+  integer sb;
 
   always @(*) begin
-    sl_tail  = sl_head_q + sl_count_q[SLOT_W-1:0];
-    sl_live  = {NSLOT{1'b0}};
-    age_idx  = {NSLOT * SLOT_W{1'b0}};
-    sp_slot  = {SLOT_W{1'b0}};
-    sp_found = 1'b0;
+    sp_open = sl_live_q & ~sl_split_q;
+    sp_slot = {SLOT_W{1'b0}};
     for (sa = 0; sa < NSLOT; sa = sa + 1) begin
-      age_slot = sl_head_q + sa[SLOT_W-1:0];
-      age_idx[sa*SLOT_W+:SLOT_W] = age_slot;
-      if (sa[SLOT_W:0] < sl_count_q) begin
-        sl_live[age_slot] = 1'b1;
-        if (!sp_found && !sl_split_q[age_slot]) begin
-          sp_found = 1'b1;
-          sp_slot  = age_slot;
+      sp_blocked = 1'b0;
+      for (sb = 0; sb < NSLOT; sb = sb + 1) begin
+        if (sl_older_q[sa*NSLOT+sb] && sp_open[sb]) begin
+          sp_blocked = 1'b1;
         end
+      end
+      if (sp_open[sa] && !sp_blocked) begin
+        sp_slot = sa[SLOT_W-1:0];
       end
     end
   end
@@ -141,74 +137,85 @@ module ard_axi_rport (
   // A burst may start when no older burst of its ID is unfinished, and when it is fully split or is
   // the oldest unfinished burst. A younger burst still waiting for lines is never started, because it
   // could then hold the R channel while older bursts hold the lines it needs.
-  reg [NSLOT-1:0] blk_other;
-  reg [NSLOT-1:0] blk_cur;
+  reg [NSLOT-1:0] sl_cur;
+  reg [NSLOT-1:0] sl_open;
   reg [NSLOT-1:0] el_cur;
   reg [NSLOT-1:0] el_next;
-  reg             old_seen_cur;
-  reg             old_seen_next;
+  reg blk_other;
+  reg blk_cur;
+  reg old_seen_cur;
+  reg old_seen_next;
+  reg same_id;
+  integer age;
+  integer other;
 
   always @(*) begin
-    blk_other = {NSLOT{1'b0}};
-    blk_cur   = {NSLOT{1'b0}};
-    for (age = 1; age < NSLOT; age = age + 1) begin
-      for (other = 0; other < age; other = other + 1) begin
-        idx_i = age_idx[age*SLOT_W+:SLOT_W];
-        idx_k = age_idx[other*SLOT_W+:SLOT_W];
-        if (sl_live[idx_i] && !sl_done_q[idx_k] &&
-            (sl_info_q[idx_k*INFO_W+ID_LSB+:8] == sl_info_q[idx_i*INFO_W+ID_LSB+:8])) begin
-          if (re_active_q && (idx_k == re_slot_q)) begin
-            blk_cur[idx_i] = 1'b1;
+    for (age = 0; age < NSLOT; age = age + 1) begin
+      sl_cur[age]  = re_active_q && (re_slot_q == age[SLOT_W-1:0]);
+      sl_open[age] = sl_live_q[age] && !sl_done_q[age];
+    end
+    for (age = 0; age < NSLOT; age = age + 1) begin
+      blk_other     = 1'b0;
+      blk_cur       = 1'b0;
+      old_seen_cur  = 1'b0;
+      old_seen_next = 1'b0;
+      for (other = 0; other < NSLOT; other = other + 1) begin
+        same_id = (sl_info_q[other*INFO_W+ID_LSB+:8] == sl_info_q[age*INFO_W+ID_LSB+:8]);
+        if (sl_older_q[age*NSLOT+other] && sl_open[other]) begin
+          old_seen_cur = 1'b1;
+          if (sl_cur[other]) begin
+            blk_cur = blk_cur || same_id;
           end else begin
-            blk_other[idx_i] = 1'b1;
+            blk_other     = blk_other || same_id;
+            old_seen_next = 1'b1;
           end
         end
       end
-    end
-
-    el_cur        = {NSLOT{1'b0}};
-    el_next       = {NSLOT{1'b0}};
-    old_seen_cur  = 1'b0;
-    old_seen_next = 1'b0;
-    for (age = 0; age < NSLOT; age = age + 1) begin
-      idx_i = age_idx[age*SLOT_W+:SLOT_W];
-      if (sl_live[idx_i] && !sl_done_q[idx_i]) begin
-        if (!(re_active_q && (idx_i == re_slot_q))) begin
-          el_cur[idx_i] = !blk_other[idx_i] && !blk_cur[idx_i] &&
-              (sl_split_q[idx_i] || !old_seen_cur);
-          el_next[idx_i] = !blk_other[idx_i] && (sl_split_q[idx_i] || !old_seen_next);
-          old_seen_next = 1'b1;
-        end
-        old_seen_cur = 1'b1;
-      end
+      el_cur[age] = sl_open[age] && !sl_cur[age] && !blk_other && !blk_cur &&
+          (sl_split_q[age] || !old_seen_cur);
+      el_next[age] = sl_open[age] && !sl_cur[age] && !blk_other &&
+          (sl_split_q[age] || !old_seen_next);
     end
   end
 
   // Switch target: the oldest other burst whose first beat is in the buffer
+  wire [NSLOT-1:0] sw_set = el_cur & sl_rdy_q;
+  reg [NSLOT-1:0] pick_sw_hot;
   reg [SLOT_W-1:0] pick_sw;
-  reg              pick_sw_ok;
+  wire pick_sw_ok = (sw_set != {NSLOT{1'b0}});
 
   // Next burst: the oldest ready one, else the oldest one allowed
+  wire [NSLOT-1:0] ld_rdy_set = el_next & sl_rdy_q;
+  wire [NSLOT-1:0] ld_set = (ld_rdy_set != {NSLOT{1'b0}}) ? ld_rdy_set : el_next;
+  reg [NSLOT-1:0] pick_ld_hot;
   reg [SLOT_W-1:0] pick_ld;
-  reg              pick_ld_ok;
-  reg              pick_ld_rdy;
+  wire pick_ld_ok = (el_next != {NSLOT{1'b0}});
+  reg sw_younger;
+  reg ld_younger;
+  integer pa;
+  integer pb;
 
   always @(*) begin
-    pick_sw     = {SLOT_W{1'b0}};
-    pick_sw_ok  = 1'b0;
-    pick_ld     = {SLOT_W{1'b0}};
-    pick_ld_ok  = 1'b0;
-    pick_ld_rdy = 1'b0;
-    for (pa = NSLOT - 1; pa >= 0; pa = pa - 1) begin
-      pick_idx = age_idx[pa*SLOT_W+:SLOT_W];
-      if (el_cur[pick_idx] && sl_rdy_q[pick_idx]) begin
-        pick_sw_ok = 1'b1;
-        pick_sw    = pick_idx;
+    pick_sw = {SLOT_W{1'b0}};
+    pick_ld = {SLOT_W{1'b0}};
+    for (pa = 0; pa < NSLOT; pa = pa + 1) begin
+      sw_younger = 1'b0;
+      ld_younger = 1'b0;
+      for (pb = 0; pb < NSLOT; pb = pb + 1) begin
+        if (sl_older_q[pa*NSLOT+pb] && sw_set[pb]) begin
+          sw_younger = 1'b1;
+        end
+        if (sl_older_q[pa*NSLOT+pb] && ld_set[pb]) begin
+          ld_younger = 1'b1;
+        end
       end
-      if (el_next[pick_idx] && (sl_rdy_q[pick_idx] || !pick_ld_rdy)) begin
-        pick_ld_ok  = 1'b1;
-        pick_ld_rdy = sl_rdy_q[pick_idx];
-        pick_ld     = pick_idx;
+      pick_sw_hot[pa] = sw_set[pa] && !sw_younger;
+      pick_ld_hot[pa] = ld_set[pa] && !ld_younger;
+      if (pick_sw_hot[pa]) begin
+        pick_sw = pa[SLOT_W-1:0];
+      end
+      if (pick_ld_hot[pa]) begin
+        pick_ld = pa[SLOT_W-1:0];
       end
     end
   end
@@ -243,7 +250,7 @@ module ard_axi_rport (
   reg s1_last_q;
   reg [7:0] s1_id_q;
 
-  // Output FIFO, its head drives R
+  // Output FIFO, its head drives R. R ready moves only its read pointer.
   wire out_valid;
   wire [OUT_W-1:0] out_head;
   // Credits cover the request and read stages, so the FIFO never fills
@@ -316,11 +323,32 @@ module ard_axi_rport (
   wire ld_switch = re_active_q && !re_started_q && !beat_go && !sl_rdy_q[re_slot_q] && pick_sw_ok;
   wire ld = ld_next || ld_switch;
   wire [SLOT_W-1:0] ld_slot = ld_switch ? pick_sw : pick_ld;
-  wire [STAMP_LSB-1:0] info_ld = sl_info_q[pick_ld*INFO_W+:STAMP_LSB];
-  wire [STAMP_LSB-1:0] info_sw = sl_info_q[pick_sw*INFO_W+:STAMP_LSB];
-  wire [11:0] next_ld = step_addr(info_ld[25:14], info_ld[29:27], info_ld[26], info_ld[13:2]);
-  wire [11:0] next_sw = step_addr(info_sw[25:14], info_sw[29:27], info_sw[26], info_sw[13:2]);
-  wire [STAMP_LSB-1:0] info_sel = ld_switch ? info_sw : info_ld;
+  wire [NSLOT-1:0] ld_hot = ld_switch ? pick_sw_hot : pick_ld_hot;
+
+  // Form each slot's second beat address ahead of the pick
+  reg [NSLOT*12-1:0] sl_next;
+  integer sn;
+
+  always @(*) begin
+    for (sn = 0; sn < NSLOT; sn = sn + 1) begin
+      sl_next[sn*12+:12] = step_addr(sl_info_q[sn*INFO_W+14+:12], sl_info_q[sn*INFO_W+27+:3],
+                                     sl_info_q[sn*INFO_W+26], sl_info_q[sn*INFO_W+2+:12]);
+    end
+  end
+
+  // Select the loaded burst's fields with the one-hot pick
+  reg [STAMP_LSB-1:0] info_sel;
+  reg [11:0] next_sel;
+  integer si;
+
+  always @(*) begin
+    info_sel = {STAMP_LSB{1'b0}};
+    next_sel = 12'd0;
+    for (si = 0; si < NSLOT; si = si + 1) begin
+      info_sel = info_sel | ({STAMP_LSB{ld_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
+      next_sel = next_sel | ({12{ld_hot[si]}} & sl_next[si*12+:12]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,35 +381,64 @@ module ard_axi_rport (
     end
   end
 
-  // Line of the burst for the next cycle, taken from the ring or from this cycle's push
-  wire [SLOT_W-1:0] nx_slot = ld ? ld_slot : re_slot_q;
-  wire [LCNT_W-1:0] ld_nlines = sl_nlines_q[ld_slot*LCNT_W+:LCNT_W];
-  wire [RING_W-1:0] ld_start = (ld_nlines == {LCNT_W {1'b0}}) ? rg_tail_q[RING_W-1:0] :
-      sl_start_q[ld_slot*RING_W+:RING_W];
-  wire [RING_W-1:0] nx_pos = ld ? ld_start : (line_pop ? re_pos_q + 1'b1 : re_pos_q);
-  wire [LCNT_W-1:0] nx_lidx = ld ? {LCNT_W {1'b0}} : (line_pop ? re_lidx_q + 1'b1 : re_lidx_q);
-  wire [LCNT_W-1:0] nx_nlines = sl_nlines_q[nx_slot*LCNT_W+:LCNT_W] +
-      {{(LCNT_W - 1) {1'b0}}, rs_line_push && (sp_slot == nx_slot)};
-  wire nx_push_here = rs_line_push && (rg_tail_q[RING_W-1:0] == nx_pos);
+  // Line of the burst for the next cycle. The loaded slot's first line is kept beside the ring, and
+  // both ring positions that the running burst can move to are read before the beat is known.
+  wire [RING_W-1:0] rg_tail = rg_tail_q[RING_W-1:0];
+  wire [RING_W-1:0] pos_step = re_pos_q + 1'b1;
+  wire [LCNT_W-1:0] lidx_step = re_lidx_q + 1'b1;
+  wire sp_cur = rs_line_push && (sp_slot == re_slot_q);
+  wire [LCNT_W-1:0] cur_nlines = sl_nlines_q[re_slot_q*LCNT_W+:LCNT_W] +
+      {{(LCNT_W - 1) {1'b0}}, sp_cur};
+  wire [6:0] line_stay = (rs_line_push && (rg_tail == re_pos_q)) ? rs_line_data :
+      rg_line_q[re_pos_q*7+:7];
+  wire [6:0] line_step = (rs_line_push && (rg_tail == pos_step)) ? rs_line_data :
+      rg_line_q[pos_step*7+:7];
+  wire [6:0] line_tail = rs_line_push ? rs_line_data : rg_line_q[rg_tail*7+:7];
+  reg [RING_W-1:0] ld_start;
+  reg [6:0] ld_line;
+  reg ld_valid;
+  reg sl_empty;
+  integer sd;
+
+  always @(*) begin
+    ld_start = {RING_W{1'b0}};
+    ld_line  = 7'd0;
+    ld_valid = 1'b0;
+    for (sd = 0; sd < NSLOT; sd = sd + 1) begin
+      sl_empty = (sl_nlines_q[sd*LCNT_W+:LCNT_W] == {LCNT_W{1'b0}});
+      if (ld_hot[sd]) begin
+        ld_start = sl_empty ? rg_tail : sl_start_q[sd*RING_W+:RING_W];
+        ld_line  = sl_empty ? line_tail : sl_first_q[sd*7+:7];
+        ld_valid = !sl_empty || (rs_line_push && (sp_slot == sd[SLOT_W-1:0]));
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_pos_q        <= {RING_W{1'b0}};
       re_lidx_q       <= {LCNT_W {1'b0}};
       re_line_valid_q <= 1'b0;
+    end else if (ld) begin
+      re_pos_q        <= ld_start;
+      re_lidx_q       <= {LCNT_W {1'b0}};
+      re_line_valid_q <= ld_valid;
+    end else if (line_pop) begin
+      re_pos_q        <= pos_step;
+      re_lidx_q       <= lidx_step;
+      re_line_valid_q <= (lidx_step < cur_nlines);
     end else begin
-      re_pos_q        <= nx_pos;
-      re_lidx_q       <= nx_lidx;
-      re_line_valid_q <= (nx_lidx < nx_nlines);
+      re_line_valid_q <= (re_lidx_q < cur_nlines);
     end
   end
 
   always @(posedge clk) begin
-    re_line_q <= nx_push_here ? rs_line_data : rg_line_q[nx_pos*7+:7];
+    re_line_q <= ld ? ld_line : line_pop ? line_step : line_stay;
   end
 
   // Slot table
   integer slot;
+  integer sc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,17 +448,19 @@ module ard_axi_rport (
       sl_rdy_q    <= {NSLOT{1'b0}};
       sl_done_q   <= {NSLOT{1'b0}};
       sl_nlines_q <= {NSLOT * LCNT_W {1'b0}};
+      sl_live_q   <= {NSLOT{1'b0}};
+      sl_older_q  <= {NSLOT * NSLOT{1'b0}};
     end else begin
       // Retire the head once returned
-      if ((sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q]) begin
+      if (sl_retire) begin
         sl_head_q <= sl_head_q + 1'b1;
+        sl_live_q[sl_head_q] <= 1'b0;
       end
-      sl_count_q <= sl_count_q + {{SLOT_W{1'b0}}, rs_info_push} -
-          {{SLOT_W{1'b0}}, (sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q]};
+      sl_count_q <= sl_count_q + {{SLOT_W{1'b0}}, rs_info_push} - {{SLOT_W{1'b0}}, sl_retire};
 
       for (slot = 0; slot < NSLOT; slot = slot + 1) begin
         // First beat written
-        if (sl_live[slot] && !sl_rdy_q[slot] &&
+        if (sl_live_q[slot] && !sl_rdy_q[slot] &&
             (sl_nlines_q[slot*LCNT_W+:LCNT_W] != {LCNT_W {1'b0}}) &&
             ((dp_rb_wr_valid && (dp_rb_wr_line == sl_first_q[slot*7+:7]) &&
               (dp_rb_wr_beat == sl_fbeat_q[slot*2+:2])) ||
@@ -424,8 +483,18 @@ module ard_axi_rport (
         sl_done_q[re_slot_q] <= 1'b1;
       end
 
-      // New burst; one with an error response needs no lines
+      // New burst; one with an error response needs no lines. It is younger than every live slot.
       if (rs_info_push) begin
+        sl_live_q[sl_tail] <= 1'b1;
+        for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+          for (sc = 0; sc < NSLOT; sc = sc + 1) begin
+            if (sl_tail == slot[SLOT_W-1:0]) begin
+              sl_older_q[slot*NSLOT+sc] <= sl_live_q[sc];
+            end else if (sl_tail == sc[SLOT_W-1:0]) begin
+              sl_older_q[slot*NSLOT+sc] <= 1'b0;
+            end
+          end
+        end
         sl_split_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
         sl_rdy_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
         sl_done_q[sl_tail] <= 1'b0;
@@ -501,7 +570,7 @@ module ard_axi_rport (
       re_size_q  <= info_sel[29:27];
       re_wrap_q  <= info_sel[26];
       re_addr_q  <= info_sel[25:14];
-      re_next_q  <= ld_switch ? next_sw : next_ld;
+      re_next_q  <= next_sel;
       re_wmask_q <= info_sel[13:2];
       re_resp_q  <= info_sel[1:0];
     end else if (beat_go) begin
@@ -515,9 +584,10 @@ module ard_axi_rport (
     s1_id_q, s1_last_q, s1_resp_q, (s1_ram_q ? rb_rd_data[{s1_beat_q, 7'd0}+:128] : s1_data_q)
   };
 
-  ard_axi_fifo #(
+  ard_axi_ring #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_out_fifo (
       .clk       (clk),
@@ -541,9 +611,10 @@ module ard_axi_rport (
   reg         rlat_valid_q;
   reg  [15:0] rlat_q;
 
-  ard_axi_fifo #(
+  ard_axi_ring #(
       .WIDTH(16),
       .DEPTH(OUT_DEPTH),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_stamp_fifo (
       .clk       (clk),

@@ -1,4 +1,5 @@
 ard_axi_fifo.v
+ard_axi_ring.v
 ard_axi_alloc.v
 ard_axi_burst.v
 ard_axi_wport.v
