@@ -162,6 +162,24 @@ module ard_bnk_cnt_sva #(
 
 endmodule
 
+// Timer checker for a counter whose load compare is made outside
+module ard_bnk_tmr_sva #(
+    parameter W = 10
+) (
+    input         clk,
+    input         rst_n,
+    input         load,
+    input [W-1:0] load_val,
+    input         load_later,
+    input [W-1:0] cnt_q
+);
+
+  // The outside compare matches the load against the running count
+  a_later :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> load_later == (load_val >= cnt_q));
+
+endmodule
+
 bind ard_bnk ard_bnk_sva u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -200,5 +218,26 @@ bind ard_bnk_cnt ard_bnk_cnt_sva #(
     .rst_n(rst_n),
     .load(load),
     .load_val(load_val),
+    .cnt_q(cnt_q)
+);
+
+bind ard_bnk_tmr ard_bnk_cnt_sva #(
+    .W(W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(load),
+    .load_val(load_val),
+    .cnt_q(cnt_q)
+);
+
+bind ard_bnk_tmr ard_bnk_tmr_sva #(
+    .W(W)
+) u_tmr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(load),
+    .load_val(load_val),
+    .load_later(load_later),
     .cnt_q(cnt_q)
 );
