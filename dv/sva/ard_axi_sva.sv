@@ -199,6 +199,10 @@ module ard_axi_rport_sva (
     input         rs_line_push,
     input         rs_line_full,
     input  [ 5:0] rg_fill,
+    input  [ 5:0] rg_tail_q,
+    input  [ 5:0] rg_free_q,
+    input  [ 3:0] sl_live_q,
+    input  [15:0] sl_older_q,
     input         ld,
     input  [ 1:0] ld_slot,
     input         re_active_q,
@@ -224,6 +228,31 @@ module ard_axi_rport_sva (
 
   a_ring_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rg_fill <= 6'd32);
+
+  // The kept fill count and full flag match the ring pointers
+  a_ring_fill_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fill == 6'(rg_tail_q - rg_free_q));
+  a_ring_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_full == (rg_fill == 6'd32));
+
+  // The live bits and the age matrix match the head pointer and count
+  function automatic logic ages_ok(input logic [1:0] head, input logic [2:0] count,
+                                   input logic [3:0] live, input logic [15:0] older);
+    logic ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      logic [1:0] rel_i = 2'(i) - head;
+      if (live[i] != (3'(rel_i) < count)) ok = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        logic [1:0] rel_k = 2'(k) - head;
+        if (live[i] && live[k] && (older[i*4+k] != (rel_k < rel_i))) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  a_slot_ages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ages_ok(sl_head_q, sl_count_q, sl_live_q, sl_older_q));
 
   // A burst that has sent a beat is finished before another one starts
   a_no_switch_after_start :
@@ -280,7 +309,11 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .rs_info_full(rs_info_full),
     .rs_line_push(rs_line_push),
     .rs_line_full(rs_line_full),
-    .rg_fill     (rg_fill),
+    .rg_fill     (rg_fill_q),
+    .rg_tail_q   (rg_tail_q),
+    .rg_free_q   (rg_free_q),
+    .sl_live_q   (sl_live_q),
+    .sl_older_q  (sl_older_q),
     .ld          (ld),
     .ld_slot     (ld_slot),
     .re_active_q (re_active_q),

@@ -90,10 +90,11 @@ module ard_axi_rport (
   reg     [        RING_N-1:0] rg_used_q;
   reg     [          RING_W:0] rg_tail_q;
   reg     [          RING_W:0] rg_free_q;
-  wire    [          RING_W:0] rg_fill = rg_tail_q - rg_free_q;
+  reg     [          RING_W:0] rg_fill_q;
+  reg                          rg_full_q;
 
   assign rs_info_full = (sl_count_q == NSLOT[SLOT_W:0]);
-  assign rs_line_full = (rg_fill == RING_N[RING_W:0]);
+  assign rs_line_full = rg_full_q;
 
   // Burst being returned
   reg                          re_active_q;
@@ -113,6 +114,7 @@ module ard_axi_rport (
 
   // Oldest slot still being split
   reg [SLOT_W-1:0] sp_slot;
+  reg [NSLOT-1:0] sp_hot;
   reg [NSLOT-1:0] sp_open;
   reg sp_blocked;
   integer sa;
@@ -121,6 +123,7 @@ module ard_axi_rport (
   always @(*) begin
     sp_open = sl_live_q & ~sl_split_q;
     sp_slot = {SLOT_W{1'b0}};
+    sp_hot  = {NSLOT{1'b0}};
     for (sa = 0; sa < NSLOT; sa = sa + 1) begin
       sp_blocked = 1'b0;
       for (sb = 0; sb < NSLOT; sb = sb + 1) begin
@@ -128,7 +131,8 @@ module ard_axi_rport (
           sp_blocked = 1'b1;
         end
       end
-      if (sp_open[sa] && !sp_blocked) begin
+      sp_hot[sa] = sp_open[sa] && !sp_blocked;
+      if (sp_hot[sa]) begin
         sp_slot = sa[SLOT_W-1:0];
       end
     end
@@ -317,13 +321,18 @@ module ard_axi_rport (
   end
 
   // Load the next burst, also in the cycle the previous one ends, or switch from a burst that has
-  // sent nothing and waits to one whose data is in
+  // sent nothing and waits to one whose data is in. Each case is formed for a beat sent and for
+  // none, and the beat picks late in the cycle, since it waits on the return buffer's lookup.
   wire re_end = beat_go && beat_last;
-  wire ld_next = pick_ld_ok && (!re_active_q || re_end);
-  wire ld_switch = re_active_q && !re_started_q && !beat_go && !sl_rdy_q[re_slot_q] && pick_sw_ok;
-  wire ld = ld_next || ld_switch;
+  wire go_ld = pick_ld_ok && beat_last;
+  wire idle_ld = pick_ld_ok && !re_active_q;
+  wire wait_sw = re_active_q && !re_started_q && !sl_rdy_q[re_slot_q] && pick_sw_ok;
+  wire ld_switch = !beat_go && wait_sw;
+  // The bound checker reads the load and its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ld = beat_go ? go_ld : (wait_sw || idle_ld);
   wire [SLOT_W-1:0] ld_slot = ld_switch ? pick_sw : pick_ld;
-  wire [NSLOT-1:0] ld_hot = ld_switch ? pick_sw_hot : pick_ld_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Form each slot's second beat address ahead of the pick
   reg [NSLOT*12-1:0] sl_next;
@@ -336,17 +345,23 @@ module ard_axi_rport (
     end
   end
 
-  // Select the loaded burst's fields with the one-hot pick
-  reg [STAMP_LSB-1:0] info_sel;
-  reg [11:0] next_sel;
+  // Select the fields of both candidate bursts with the one-hot picks
+  reg [STAMP_LSB-1:0] info_ld;
+  reg [STAMP_LSB-1:0] info_sw;
+  reg [11:0] next_ld;
+  reg [11:0] next_sw;
   integer si;
 
   always @(*) begin
-    info_sel = {STAMP_LSB{1'b0}};
-    next_sel = 12'd0;
+    info_ld = {STAMP_LSB{1'b0}};
+    info_sw = {STAMP_LSB{1'b0}};
+    next_ld = 12'd0;
+    next_sw = 12'd0;
     for (si = 0; si < NSLOT; si = si + 1) begin
-      info_sel = info_sel | ({STAMP_LSB{ld_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
-      next_sel = next_sel | ({12{ld_hot[si]}} & sl_next[si*12+:12]);
+      info_ld = info_ld | ({STAMP_LSB{pick_ld_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
+      info_sw = info_sw | ({STAMP_LSB{pick_sw_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
+      next_ld = next_ld | ({12{pick_ld_hot[si]}} & sl_next[si*12+:12]);
+      next_sw = next_sw | ({12{pick_sw_hot[si]}} & sl_next[si*12+:12]);
     end
   end
 
@@ -359,17 +374,23 @@ module ard_axi_rport (
       s1_valid_q   <= 1'b0;
       out_credit_q <= 3'd0;
     end else begin
-      if (ld) begin
-        re_active_q  <= 1'b1;
-        re_started_q <= 1'b0;
-        re_slot_q    <= ld_slot;
-      end else begin
-        if (re_end) begin
-          re_active_q <= 1'b0;
-        end
-        if (beat_go) begin
+      if (beat_go) begin
+        if (go_ld) begin
+          re_active_q  <= 1'b1;
+          re_started_q <= 1'b0;
+          re_slot_q    <= pick_ld;
+        end else begin
+          re_active_q  <= !beat_last;
           re_started_q <= 1'b1;
         end
+      end else if (wait_sw) begin
+        re_active_q  <= 1'b1;
+        re_started_q <= 1'b0;
+        re_slot_q    <= pick_sw;
+      end else if (idle_ld) begin
+        re_active_q  <= 1'b1;
+        re_started_q <= 1'b0;
+        re_slot_q    <= pick_ld;
       end
       if (beat_go && beat_ram) begin
         req_valid_q <= 1'b1;
@@ -394,51 +415,72 @@ module ard_axi_rport (
   wire [6:0] line_step = (rs_line_push && (rg_tail == pos_step)) ? rs_line_data :
       rg_line_q[pos_step*7+:7];
   wire [6:0] line_tail = rs_line_push ? rs_line_data : rg_line_q[rg_tail*7+:7];
-  reg [RING_W-1:0] ld_start;
-  reg [6:0] ld_line;
-  reg ld_valid;
+  reg [NSLOT*RING_W-1:0] sl_ld_start;
+  reg [NSLOT*7-1:0] sl_ld_line;
+  reg [NSLOT-1:0] sl_ld_valid;
   reg sl_empty;
   integer sd;
 
   always @(*) begin
-    ld_start = {RING_W{1'b0}};
-    ld_line  = 7'd0;
-    ld_valid = 1'b0;
     for (sd = 0; sd < NSLOT; sd = sd + 1) begin
       sl_empty = (sl_nlines_q[sd*LCNT_W+:LCNT_W] == {LCNT_W{1'b0}});
-      if (ld_hot[sd]) begin
-        ld_start = sl_empty ? rg_tail : sl_start_q[sd*RING_W+:RING_W];
-        ld_line  = sl_empty ? line_tail : sl_first_q[sd*7+:7];
-        ld_valid = !sl_empty || (rs_line_push && (sp_slot == sd[SLOT_W-1:0]));
-      end
+      sl_ld_start[sd*RING_W+:RING_W] = sl_empty ? rg_tail : sl_start_q[sd*RING_W+:RING_W];
+      sl_ld_line[sd*7+:7] = sl_empty ? line_tail : sl_first_q[sd*7+:7];
+      sl_ld_valid[sd] = !sl_empty || (rs_line_push && sp_hot[sd]);
     end
   end
+
+  wire [RING_W-1:0] start_ld = sl_ld_start[pick_ld*RING_W+:RING_W];
+  wire [RING_W-1:0] start_sw = sl_ld_start[pick_sw*RING_W+:RING_W];
+  wire [6:0] first_ld = sl_ld_line[pick_ld*7+:7];
+  wire [6:0] first_sw = sl_ld_line[pick_sw*7+:7];
+  wire valid_ld = sl_ld_valid[pick_ld];
+  wire valid_sw = sl_ld_valid[pick_sw];
+  wire valid_stay = (re_lidx_q < cur_nlines);
+  wire valid_step = (lidx_step < cur_nlines);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_pos_q        <= {RING_W{1'b0}};
       re_lidx_q       <= {LCNT_W {1'b0}};
       re_line_valid_q <= 1'b0;
-    end else if (ld) begin
-      re_pos_q        <= ld_start;
+    end else if (beat_go) begin
+      if (go_ld) begin
+        re_pos_q        <= start_ld;
+        re_lidx_q       <= {LCNT_W {1'b0}};
+        re_line_valid_q <= valid_ld;
+      end else if (beat_pops) begin
+        re_pos_q        <= pos_step;
+        re_lidx_q       <= lidx_step;
+        re_line_valid_q <= valid_step;
+      end else begin
+        re_line_valid_q <= valid_stay;
+      end
+    end else if (wait_sw) begin
+      re_pos_q        <= start_sw;
       re_lidx_q       <= {LCNT_W {1'b0}};
-      re_line_valid_q <= ld_valid;
-    end else if (line_pop) begin
-      re_pos_q        <= pos_step;
-      re_lidx_q       <= lidx_step;
-      re_line_valid_q <= (lidx_step < cur_nlines);
+      re_line_valid_q <= valid_sw;
+    end else if (idle_ld) begin
+      re_pos_q        <= start_ld;
+      re_lidx_q       <= {LCNT_W {1'b0}};
+      re_line_valid_q <= valid_ld;
     end else begin
-      re_line_valid_q <= (re_lidx_q < cur_nlines);
+      re_line_valid_q <= valid_stay;
     end
   end
 
+  // Pick the line for a beat sent and for none, then select by the beat
+  wire [6:0] line_go = go_ld ? first_ld : beat_pops ? line_step : line_stay;
+  wire [6:0] line_wait = wait_sw ? first_sw : idle_ld ? first_ld : line_stay;
+
   always @(posedge clk) begin
-    re_line_q <= ld ? ld_line : line_pop ? line_step : line_stay;
+    re_line_q <= beat_go ? line_go : line_wait;
   end
 
   // Slot table
   integer slot;
   integer sc;
+  integer sf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,11 +513,12 @@ module ard_axi_rport (
       end
 
       // Count lines as they are split
-      if (rs_line_push) begin
-        sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] <=
-            sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] + 1'b1;
-        if (rs_line_last) begin
-          sl_split_q[sp_slot] <= 1'b1;
+      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+        if (rs_line_push && sp_hot[slot]) begin
+          sl_nlines_q[slot*LCNT_W+:LCNT_W] <= sl_nlines_q[slot*LCNT_W+:LCNT_W] + 1'b1;
+          if (rs_line_last) begin
+            sl_split_q[slot] <= 1'b1;
+          end
         end
       end
 
@@ -508,9 +551,11 @@ module ard_axi_rport (
       sl_info_q[sl_tail*INFO_W+:INFO_W] <= rs_info_data;
       sl_fbeat_q[sl_tail*2+:2] <= csr_bl32 ? rs_info_data[19:18] : {1'b0, rs_info_data[18]};
     end
-    if (rs_line_push && (sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] == {LCNT_W {1'b0}})) begin
-      sl_start_q[sp_slot*RING_W+:RING_W] <= rg_tail_q[RING_W-1:0];
-      sl_first_q[sp_slot*7+:7] <= rs_line_data;
+    for (sf = 0; sf < NSLOT; sf = sf + 1) begin
+      if (rs_line_push && sp_hot[sf] && (sl_nlines_q[sf*LCNT_W+:LCNT_W] == {LCNT_W {1'b0}})) begin
+        sl_start_q[sf*RING_W+:RING_W] <= rg_tail_q[RING_W-1:0];
+        sl_first_q[sf*7+:7] <= rs_line_data;
+      end
     end
     if (rs_line_push) begin
       rg_line_q[rg_tail_q[RING_W-1:0]*7+:7] <= rs_line_data;
@@ -520,12 +565,21 @@ module ard_axi_rport (
   // Ring positions: mark returned lines, reclaim in order
   wire rg_reclaim = (rg_free_q != rg_tail_q) && rg_used_q[rg_free_q[RING_W-1:0]];
 
+  // Keep the fill count and the full flag in registers, because the split unit's line push
+  // depends on the flag in the same cycle
+  wire [RING_W:0] rg_fill_next = rg_fill_q + {{RING_W{1'b0}}, rs_line_push} -
+      {{RING_W{1'b0}}, rg_reclaim};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_used_q <= {RING_N{1'b0}};
       rg_tail_q <= {(RING_W + 1) {1'b0}};
       rg_free_q <= {(RING_W + 1) {1'b0}};
+      rg_fill_q <= {(RING_W + 1) {1'b0}};
+      rg_full_q <= 1'b0;
     end else begin
+      rg_fill_q <= rg_fill_next;
+      rg_full_q <= (rg_fill_next == RING_N[RING_W:0]);
       if (line_pop) begin
         rg_used_q[re_pos_q] <= 1'b1;
       end
@@ -563,20 +617,36 @@ module ard_axi_rport (
     end
   end
 
+  // Load the burst fields, or step them with each beat
+  wire [STAMP_LSB-1:0] info_wait = wait_sw ? info_sw : info_ld;
+  wire [11:0] next_wait = wait_sw ? next_sw : next_ld;
+  wire [11:0] next_step = step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q);
+
   always @(posedge clk) begin
-    if (ld) begin
-      re_id_q    <= info_sel[45:38];
-      re_left_q  <= info_sel[37:30];
-      re_size_q  <= info_sel[29:27];
-      re_wrap_q  <= info_sel[26];
-      re_addr_q  <= info_sel[25:14];
-      re_next_q  <= next_sel;
-      re_wmask_q <= info_sel[13:2];
-      re_resp_q  <= info_sel[1:0];
-    end else if (beat_go) begin
-      re_addr_q <= re_next_q;
-      re_next_q <= step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q);
-      re_left_q <= re_left_q - 8'd1;
+    if (beat_go) begin
+      if (go_ld) begin
+        re_id_q    <= info_ld[45:38];
+        re_left_q  <= info_ld[37:30];
+        re_size_q  <= info_ld[29:27];
+        re_wrap_q  <= info_ld[26];
+        re_addr_q  <= info_ld[25:14];
+        re_next_q  <= next_ld;
+        re_wmask_q <= info_ld[13:2];
+        re_resp_q  <= info_ld[1:0];
+      end else begin
+        re_addr_q <= re_next_q;
+        re_next_q <= next_step;
+        re_left_q <= re_left_q - 8'd1;
+      end
+    end else if (wait_sw || idle_ld) begin
+      re_id_q    <= info_wait[45:38];
+      re_left_q  <= info_wait[37:30];
+      re_size_q  <= info_wait[29:27];
+      re_wrap_q  <= info_wait[26];
+      re_addr_q  <= info_wait[25:14];
+      re_next_q  <= next_wait;
+      re_wmask_q <= info_wait[13:2];
+      re_resp_q  <= info_wait[1:0];
     end
   end
 
