@@ -326,7 +326,7 @@ module ard_axi_rport (
   wire re_end = beat_go && beat_last;
   wire go_ld = pick_ld_ok && beat_last;
   wire idle_ld = pick_ld_ok && !re_active_q;
-  wire wait_sw = re_active_q && !re_started_q && !sl_rdy_q[re_slot_q] && pick_sw_ok;
+  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy_q & sl_cur)) && pick_sw_ok;
   wire ld_switch = !beat_go && wait_sw;
   // The bound checker reads the load and its slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,12 +430,28 @@ module ard_axi_rport (
     end
   end
 
-  wire [RING_W-1:0] start_ld = sl_ld_start[pick_ld*RING_W+:RING_W];
-  wire [RING_W-1:0] start_sw = sl_ld_start[pick_sw*RING_W+:RING_W];
-  wire [6:0] first_ld = sl_ld_line[pick_ld*7+:7];
-  wire [6:0] first_sw = sl_ld_line[pick_sw*7+:7];
-  wire valid_ld = sl_ld_valid[pick_ld];
-  wire valid_sw = sl_ld_valid[pick_sw];
+  // Select with the one-hot picks, which come before their encoded form
+  reg [RING_W-1:0] start_ld;
+  reg [RING_W-1:0] start_sw;
+  reg [6:0] first_ld;
+  reg [6:0] first_sw;
+  integer sh;
+
+  always @(*) begin
+    start_ld = {RING_W{1'b0}};
+    start_sw = {RING_W{1'b0}};
+    first_ld = 7'd0;
+    first_sw = 7'd0;
+    for (sh = 0; sh < NSLOT; sh = sh + 1) begin
+      start_ld = start_ld | ({RING_W{pick_ld_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
+      start_sw = start_sw | ({RING_W{pick_sw_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
+      first_ld = first_ld | ({7{pick_ld_hot[sh]}} & sl_ld_line[sh*7+:7]);
+      first_sw = first_sw | ({7{pick_sw_hot[sh]}} & sl_ld_line[sh*7+:7]);
+    end
+  end
+
+  wire valid_ld = |(pick_ld_hot & sl_ld_valid);
+  wire valid_sw = |(pick_sw_hot & sl_ld_valid);
   wire valid_stay = (re_lidx_q < cur_nlines);
   wire valid_step = (lidx_step < cur_nlines);
 
