@@ -176,41 +176,43 @@ module ard_bnk (
   wire [CNT_W-1:0] ld_sr;
   wire [CNT_W-1:0] ld_rdap;
   wire [CNT_W-1:0] ld_wrap;
+  wire [CNT_W:0] ap_rppb_dec;
 
   ard_bnk_load u_load (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk        (clk),
+      .rst_n      (rst_n),
       .csr_tim_act(csr_tim_act),
-      .csr_bl32(csr_bl32),
-      .ld_rcd  (ld_rcd),
-      .ld_rppb (ld_rppb),
-      .ld_rpab (ld_rpab),
-      .ld_ras  (ld_ras),
-      .ld_rc   (ld_rc),
-      .ld_rrdl (ld_rrdl),
-      .ld_rrds (ld_rrds),
-      .ld_faw  (ld_faw),
-      .ld_ccdl (ld_ccdl),
-      .ld_ccds (ld_ccds),
-      .ld_wtrl (ld_wtrl),
-      .ld_wtrs (ld_wtrs),
-      .ld_rtw  (ld_rtw),
-      .ld_rdpre(ld_rdpre),
-      .ld_wrpre(ld_wrpre),
-      .ld_ccdmw(ld_ccdmw),
-      .ld_rkrd (ld_rkrd),
-      .ld_rkwr (ld_rkwr),
-      .ld_rfcab(ld_rfcab),
-      .ld_rfcpb(ld_rfcpb),
-      .ld_pbr  (ld_pbr),
-      .ld_rdlat(ld_rdlat),
-      .ld_wrdat(ld_wrdat),
-      .ap_rppb (ap_rppb),
-      .ld_xp   (ld_xp),
-      .ld_xsr  (ld_xsr),
-      .ld_sr   (ld_sr),
-      .ld_rdap (ld_rdap),
-      .ld_wrap (ld_wrap)
+      .csr_bl32   (csr_bl32),
+      .ld_rcd     (ld_rcd),
+      .ld_rppb    (ld_rppb),
+      .ld_rpab    (ld_rpab),
+      .ld_ras     (ld_ras),
+      .ld_rc      (ld_rc),
+      .ld_rrdl    (ld_rrdl),
+      .ld_rrds    (ld_rrds),
+      .ld_faw     (ld_faw),
+      .ld_ccdl    (ld_ccdl),
+      .ld_ccds    (ld_ccds),
+      .ld_wtrl    (ld_wtrl),
+      .ld_wtrs    (ld_wtrs),
+      .ld_rtw     (ld_rtw),
+      .ld_rdpre   (ld_rdpre),
+      .ld_wrpre   (ld_wrpre),
+      .ld_ccdmw   (ld_ccdmw),
+      .ld_rkrd    (ld_rkrd),
+      .ld_rkwr    (ld_rkwr),
+      .ld_rfcab   (ld_rfcab),
+      .ld_rfcpb   (ld_rfcpb),
+      .ld_pbr     (ld_pbr),
+      .ld_rdlat   (ld_rdlat),
+      .ld_wrdat   (ld_wrdat),
+      .ap_rppb    (ap_rppb),
+      .ld_xp      (ld_xp),
+      .ld_xsr     (ld_xsr),
+      .ld_sr      (ld_sr),
+      .ld_rdap    (ld_rdap),
+      .ld_wrap    (ld_wrap),
+      .ap_rppb_dec(ap_rppb_dec)
   );
 
   // Bank state and per-bank counters
@@ -356,14 +358,14 @@ module ard_bnk (
   generate
     for (gb = 0; gb < NRB; gb = gb + 1) begin : g_bank
       wire [CNT_W-1:0] act_cnt;
-      wire [CNT_W-1:0] pre_dec = pre_zero[gb] ? {CNT_W{1'b0}} : pre_cnt[gb*CNT_W+:CNT_W] - 1'b1;
       wire [CNT_W-1:0] col_pre = sch_col_wr ? ld_wrpre : ld_rdpre;
 
       // An auto-precharge closes the bank when the precharge counter expires, so the next
       // activate may follow tRPpb after that. Both sums are formed from registers only, and the
       // column direction picks one late in the cycle.
-      wire [CNT_W:0] pre_ap_sum = {1'b0, pre_dec} + {1'b0, ap_rppb};
-      wire [CNT_W-1:0] pre_ap = pre_ap_sum[CNT_W] ? {CNT_W{1'b1}} : pre_ap_sum[CNT_W-1:0];
+      wire [CNT_W:0] pre_ap_sum = {1'b0, pre_cnt[gb*CNT_W+:CNT_W]} + ap_rppb_dec;
+      wire [CNT_W-1:0] pre_ap = pre_zero[gb] ? ap_rppb :
+          pre_ap_sum[CNT_W] ? {CNT_W{1'b1}} : pre_ap_sum[CNT_W-1:0];
       wire wr_first = (ld_wrpre >= pre_cnt[gb*CNT_W+:CNT_W]);
       wire rd_first = (ld_rdpre >= pre_cnt[gb*CNT_W+:CNT_W]);
       wire [CNT_W-1:0] ap_act = sch_col_wr ? (wr_first ? ld_wrap : pre_ap) :

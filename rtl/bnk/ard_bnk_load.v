@@ -33,7 +33,8 @@ module ard_bnk_load (
     ld_xsr,
     ld_sr,
     ld_rdap,
-    ld_wrap
+    ld_wrap,
+    ap_rppb_dec
 );
 
   // Shared definitions, of which each unit uses a part
@@ -81,6 +82,7 @@ module ard_bnk_load (
   output reg [CNT_W-1:0] ld_sr;
   output reg [CNT_W-1:0] ld_rdap;
   output reg [CNT_W-1:0] ld_wrap;
+  output reg [CNT_W:0] ap_rppb_dec;
 
   // Convert a gap in cycles to a counter load
   function [CNT_W-1:0] gap_load;
@@ -121,7 +123,8 @@ module ard_bnk_load (
   wire [CNT_W-1:0] rppb_ap = gap_load(field(csr_tim_act, ARD_T_RPPB) + 18'd1);
 
   // Register the loads. The auto-precharge sums (column-to-precharge plus tRPpb) are kept here,
-  // so that the bank timers only select them.
+  // so that the bank timers only select them. The tRPpb load less one is kept in two's complement
+  // on one more bit, so that a bank timer adds it to a running count without a decrement.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ld_rcd   <= {CNT_W{1'b0}};
@@ -153,6 +156,7 @@ module ard_bnk_load (
       ld_sr    <= {CNT_W{1'b0}};
       ld_rdap  <= {CNT_W{1'b0}};
       ld_wrap  <= {CNT_W{1'b0}};
+      ap_rppb_dec <= {(CNT_W + 1) {1'b0}};
     end else begin
       ld_rcd   <= gap_load(field(csr_tim_act, ARD_T_RCD));
       ld_rppb  <= gap_load(field(csr_tim_act, ARD_T_RPPB));
@@ -183,6 +187,7 @@ module ard_bnk_load (
       ld_sr    <= gap_load(field(csr_tim_act, ARD_T_SR));
       ld_rdap  <= sum_load(rdpre, rppb_ap);
       ld_wrap  <= sum_load(wrpre, rppb_ap);
+      ap_rppb_dec <= {1'b0, rppb_ap} - 1'b1;
     end
   end
 
