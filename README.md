@@ -131,17 +131,26 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below were measured on the design with inline ECC, before the last
-change to the refresh condition of the row sub-controller.
+describes the reports. The figures below are those of the last run on the current design.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +26 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -130.7 ps (four units below zero, see known issues) |
-| Cells, of which registers | 453,748, of which 76,081 |
-| Cell area, macros included | 67,920 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +63 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -150.5 ps (see known issues) |
+| Cells, of which registers | 457,977, of which 76,392 |
+| Cell area, macros included | 68,606 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 3.3 minutes on four threads |
+| Run time | 7.7 minutes on two threads |
+
+The worst slack with an ideal clock of a unit can change by more than 100 ps between runs in which its
+RTL is the same, because the buffers that synthesis gives to wide select nets differ between runs. The table gives
+the worst path that ends in each reworked unit, in ps, before the rework and in the four runs after it.
+
+| Endpoints | Before | After |
+|---|---|---|
+| `ard_axi_rport` (R burst load, line and slot registers) | -161.1 | -45.9, -4.3, -11.9, -150.5 (the last two on the current RTL) |
+| `ard_csr_cnt` (refresh windows of the counters) | -1.1 | +88.4, +81.4, +38.0, +58.5 |
+| `ard_bnk` (activate timers) | -65.4 | +8.2, +11.1, -23.6, +31.1 (the last on the current RTL) |
 
 ## Known issues
 
@@ -156,7 +165,7 @@ change to the refresh condition of the row sub-controller.
 | Per-bank refresh at 200 MHz on two ranks (`top_rand_modes_s4`) | The device model starts its refresh count at the PHY init handshake, 74 cycles before the controller starts at RUNNING, and checks each bank pair against tREFI while the rotation takes 8 x tREFIpb. The specification must fix one start point and one per-pair window |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out four units miss: the R burst address and line registers of `ard_axi_rport` behind the return-buffer grant (-130.7 ps, after two attempts that reached -71.2 ps before the counters' latency stamps were added), the counter pipeline of `ard_csr_cnt` (-35.3 ps), the line-valid update of `ard_ecc_cache` (-19.4 ps) and the activate timers of `ard_bnk` (-15.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the R burst load of `ard_axi_rport` still misses: its best run reached -4.3 ps, and the last run on the current RTL -150.5 ps, where the one-hot burst pick drives select nets of 61 and 35 loads through single small cells. The counters of `ard_csr_cnt` meet in every run, and the activate timers of `ard_bnk` in the last run (+31.1 ps). Paths outside these units also miss in some runs: the APB read of `prdata` (-139.1 to +88.6 ps), the write port into the write buffer's byte masks (-80.3 to +52.2 ps), the ECC cache (-31.5 to +20.8 ps) and the column picker of `ard_sch` (-49.2 to +21.1 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | Not run. No routed netlist, router DRC count, fast-corner hold figure, equivalence proof or gate-level test exists yet |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
@@ -167,4 +176,4 @@ change to the refresh condition of the row sub-controller.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| File size | `ard_txq.v`, `ard_ecc_cache.v` and `ard_bnk.v` hold more than 600 lines of logic each and are not yet split |
+| File size | `ard_txq.v` and `ard_ecc_cache.v` hold more than 600 lines of logic each and are not yet split |
