@@ -142,8 +142,9 @@ describes the reports. The figures below are those of the last run on the curren
 | Register-file macros | 16 (4,403 um2) |
 | Run time | 7.7 minutes on two threads |
 
-The worst slack with an ideal clock of a unit can change by more than 100 ps between runs in which its
-RTL is the same, because the buffers that synthesis gives to wide select nets differ between runs. The table gives
+A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
+can change by more than 100 ps when only other units change, because the buffers that synthesis gives
+to wide select nets differ. The table gives
 the worst path that ends in each reworked unit, in ps, before the rework and in the four runs after it.
 
 | Endpoints | Before | After |
