@@ -90,10 +90,11 @@ module ard_axi_rport (
   reg     [        RING_N-1:0] rg_used_q;
   reg     [          RING_W:0] rg_tail_q;
   reg     [          RING_W:0] rg_free_q;
-  wire    [          RING_W:0] rg_fill = rg_tail_q - rg_free_q;
+  reg     [          RING_W:0] rg_fill_q;
+  reg                          rg_full_q;
 
   assign rs_info_full = (sl_count_q == NSLOT[SLOT_W:0]);
-  assign rs_line_full = (rg_fill == RING_N[RING_W:0]);
+  assign rs_line_full = rg_full_q;
 
   // Burst being returned
   reg                          re_active_q;
@@ -104,36 +105,35 @@ module ard_axi_rport (
   reg     [               6:0] re_line_q;
   reg                          re_line_valid_q;
 
-  // Slot ages, and the oldest slot still being split
-  reg     [         NSLOT-1:0] sl_live;
-  reg     [   NSLOT*SLOT_W-1:0] age_idx;
-  reg     [        SLOT_W-1:0] sl_tail;
-  reg     [        SLOT_W-1:0] sp_slot;
-  reg                          sp_found;
-  reg     [        SLOT_W-1:0] age_slot;
-  reg     [        SLOT_W-1:0] idx_i;
-  reg     [        SLOT_W-1:0] idx_k;
-  reg     [        SLOT_W-1:0] pick_idx;
-  integer                      sa;
-  integer                      age;
-  integer                      other;
-  integer                      pa;
+  // Slot ages as a matrix: bit i*NSLOT+k is set while slot k is older than slot i. It is written
+  // when slot i is filled, so the pick below needs no rotation by the head pointer.
+  reg [NSLOT-1:0] sl_live_q;
+  reg [NSLOT*NSLOT-1:0] sl_older_q;
+  wire [SLOT_W-1:0] sl_tail = sl_head_q + sl_count_q[SLOT_W-1:0];
+  wire sl_retire = (sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q];
+
+  // Oldest slot still being split
+  reg [SLOT_W-1:0] sp_slot;
+  reg [NSLOT-1:0] sp_hot;
+  reg [NSLOT-1:0] sp_open;
+  reg sp_blocked;
+  integer sa;
+  integer sb;
 
   always @(*) begin
-    sl_tail  = sl_head_q + sl_count_q[SLOT_W-1:0];
-    sl_live  = {NSLOT{1'b0}};
-    age_idx  = {NSLOT * SLOT_W{1'b0}};
-    sp_slot  = {SLOT_W{1'b0}};
-    sp_found = 1'b0;
+    sp_open = sl_live_q & ~sl_split_q;
+    sp_slot = {SLOT_W{1'b0}};
+    sp_hot  = {NSLOT{1'b0}};
     for (sa = 0; sa < NSLOT; sa = sa + 1) begin
-      age_slot = sl_head_q + sa[SLOT_W-1:0];
-      age_idx[sa*SLOT_W+:SLOT_W] = age_slot;
-      if (sa[SLOT_W:0] < sl_count_q) begin
-        sl_live[age_slot] = 1'b1;
-        if (!sp_found && !sl_split_q[age_slot]) begin
-          sp_found = 1'b1;
-          sp_slot  = age_slot;
+      sp_blocked = 1'b0;
+      for (sb = 0; sb < NSLOT; sb = sb + 1) begin
+        if (sl_older_q[sa*NSLOT+sb] && sp_open[sb]) begin
+          sp_blocked = 1'b1;
         end
+      end
+      sp_hot[sa] = sp_open[sa] && !sp_blocked;
+      if (sp_hot[sa]) begin
+        sp_slot = sa[SLOT_W-1:0];
       end
     end
   end
@@ -141,74 +141,85 @@ module ard_axi_rport (
   // A burst may start when no older burst of its ID is unfinished, and when it is fully split or is
   // the oldest unfinished burst. A younger burst still waiting for lines is never started, because it
   // could then hold the R channel while older bursts hold the lines it needs.
-  reg [NSLOT-1:0] blk_other;
-  reg [NSLOT-1:0] blk_cur;
+  reg [NSLOT-1:0] sl_cur;
+  reg [NSLOT-1:0] sl_open;
   reg [NSLOT-1:0] el_cur;
   reg [NSLOT-1:0] el_next;
-  reg             old_seen_cur;
-  reg             old_seen_next;
+  reg blk_other;
+  reg blk_cur;
+  reg old_seen_cur;
+  reg old_seen_next;
+  reg same_id;
+  integer age;
+  integer other;
 
   always @(*) begin
-    blk_other = {NSLOT{1'b0}};
-    blk_cur   = {NSLOT{1'b0}};
-    for (age = 1; age < NSLOT; age = age + 1) begin
-      for (other = 0; other < age; other = other + 1) begin
-        idx_i = age_idx[age*SLOT_W+:SLOT_W];
-        idx_k = age_idx[other*SLOT_W+:SLOT_W];
-        if (sl_live[idx_i] && !sl_done_q[idx_k] &&
-            (sl_info_q[idx_k*INFO_W+ID_LSB+:8] == sl_info_q[idx_i*INFO_W+ID_LSB+:8])) begin
-          if (re_active_q && (idx_k == re_slot_q)) begin
-            blk_cur[idx_i] = 1'b1;
+    for (age = 0; age < NSLOT; age = age + 1) begin
+      sl_cur[age]  = re_active_q && (re_slot_q == age[SLOT_W-1:0]);
+      sl_open[age] = sl_live_q[age] && !sl_done_q[age];
+    end
+    for (age = 0; age < NSLOT; age = age + 1) begin
+      blk_other     = 1'b0;
+      blk_cur       = 1'b0;
+      old_seen_cur  = 1'b0;
+      old_seen_next = 1'b0;
+      for (other = 0; other < NSLOT; other = other + 1) begin
+        same_id = (sl_info_q[other*INFO_W+ID_LSB+:8] == sl_info_q[age*INFO_W+ID_LSB+:8]);
+        if (sl_older_q[age*NSLOT+other] && sl_open[other]) begin
+          old_seen_cur = 1'b1;
+          if (sl_cur[other]) begin
+            blk_cur = blk_cur || same_id;
           end else begin
-            blk_other[idx_i] = 1'b1;
+            blk_other     = blk_other || same_id;
+            old_seen_next = 1'b1;
           end
         end
       end
-    end
-
-    el_cur        = {NSLOT{1'b0}};
-    el_next       = {NSLOT{1'b0}};
-    old_seen_cur  = 1'b0;
-    old_seen_next = 1'b0;
-    for (age = 0; age < NSLOT; age = age + 1) begin
-      idx_i = age_idx[age*SLOT_W+:SLOT_W];
-      if (sl_live[idx_i] && !sl_done_q[idx_i]) begin
-        if (!(re_active_q && (idx_i == re_slot_q))) begin
-          el_cur[idx_i] = !blk_other[idx_i] && !blk_cur[idx_i] &&
-              (sl_split_q[idx_i] || !old_seen_cur);
-          el_next[idx_i] = !blk_other[idx_i] && (sl_split_q[idx_i] || !old_seen_next);
-          old_seen_next = 1'b1;
-        end
-        old_seen_cur = 1'b1;
-      end
+      el_cur[age] = sl_open[age] && !sl_cur[age] && !blk_other && !blk_cur &&
+          (sl_split_q[age] || !old_seen_cur);
+      el_next[age] = sl_open[age] && !sl_cur[age] && !blk_other &&
+          (sl_split_q[age] || !old_seen_next);
     end
   end
 
   // Switch target: the oldest other burst whose first beat is in the buffer
+  wire [NSLOT-1:0] sw_set = el_cur & sl_rdy_q;
+  reg [NSLOT-1:0] pick_sw_hot;
   reg [SLOT_W-1:0] pick_sw;
-  reg              pick_sw_ok;
+  wire pick_sw_ok = (sw_set != {NSLOT{1'b0}});
 
   // Next burst: the oldest ready one, else the oldest one allowed
+  wire [NSLOT-1:0] ld_rdy_set = el_next & sl_rdy_q;
+  wire [NSLOT-1:0] ld_set = (ld_rdy_set != {NSLOT{1'b0}}) ? ld_rdy_set : el_next;
+  reg [NSLOT-1:0] pick_ld_hot;
   reg [SLOT_W-1:0] pick_ld;
-  reg              pick_ld_ok;
-  reg              pick_ld_rdy;
+  wire pick_ld_ok = (el_next != {NSLOT{1'b0}});
+  reg sw_younger;
+  reg ld_younger;
+  integer pa;
+  integer pb;
 
   always @(*) begin
-    pick_sw     = {SLOT_W{1'b0}};
-    pick_sw_ok  = 1'b0;
-    pick_ld     = {SLOT_W{1'b0}};
-    pick_ld_ok  = 1'b0;
-    pick_ld_rdy = 1'b0;
-    for (pa = NSLOT - 1; pa >= 0; pa = pa - 1) begin
-      pick_idx = age_idx[pa*SLOT_W+:SLOT_W];
-      if (el_cur[pick_idx] && sl_rdy_q[pick_idx]) begin
-        pick_sw_ok = 1'b1;
-        pick_sw    = pick_idx;
+    pick_sw = {SLOT_W{1'b0}};
+    pick_ld = {SLOT_W{1'b0}};
+    for (pa = 0; pa < NSLOT; pa = pa + 1) begin
+      sw_younger = 1'b0;
+      ld_younger = 1'b0;
+      for (pb = 0; pb < NSLOT; pb = pb + 1) begin
+        if (sl_older_q[pa*NSLOT+pb] && sw_set[pb]) begin
+          sw_younger = 1'b1;
+        end
+        if (sl_older_q[pa*NSLOT+pb] && ld_set[pb]) begin
+          ld_younger = 1'b1;
+        end
       end
-      if (el_next[pick_idx] && (sl_rdy_q[pick_idx] || !pick_ld_rdy)) begin
-        pick_ld_ok  = 1'b1;
-        pick_ld_rdy = sl_rdy_q[pick_idx];
-        pick_ld     = pick_idx;
+      pick_sw_hot[pa] = sw_set[pa] && !sw_younger;
+      pick_ld_hot[pa] = ld_set[pa] && !ld_younger;
+      if (pick_sw_hot[pa]) begin
+        pick_sw = pa[SLOT_W-1:0];
+      end
+      if (pick_ld_hot[pa]) begin
+        pick_ld = pa[SLOT_W-1:0];
       end
     end
   end
@@ -243,7 +254,7 @@ module ard_axi_rport (
   reg s1_last_q;
   reg [7:0] s1_id_q;
 
-  // Output FIFO, its head drives R
+  // Output FIFO, its head drives R. R ready moves only its read pointer.
   wire out_valid;
   wire [OUT_W-1:0] out_head;
   // Credits cover the request and read stages, so the FIFO never fills
@@ -310,17 +321,49 @@ module ard_axi_rport (
   end
 
   // Load the next burst, also in the cycle the previous one ends, or switch from a burst that has
-  // sent nothing and waits to one whose data is in
+  // sent nothing and waits to one whose data is in. Each case is formed for a beat sent and for
+  // none, and the beat picks late in the cycle, since it waits on the return buffer's lookup.
   wire re_end = beat_go && beat_last;
-  wire ld_next = pick_ld_ok && (!re_active_q || re_end);
-  wire ld_switch = re_active_q && !re_started_q && !beat_go && !sl_rdy_q[re_slot_q] && pick_sw_ok;
-  wire ld = ld_next || ld_switch;
+  wire go_ld = pick_ld_ok && beat_last;
+  wire idle_ld = pick_ld_ok && !re_active_q;
+  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy_q & sl_cur)) && pick_sw_ok;
+  wire ld_switch = !beat_go && wait_sw;
+  // The bound checker reads the load and its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ld = beat_go ? go_ld : (wait_sw || idle_ld);
   wire [SLOT_W-1:0] ld_slot = ld_switch ? pick_sw : pick_ld;
-  wire [STAMP_LSB-1:0] info_ld = sl_info_q[pick_ld*INFO_W+:STAMP_LSB];
-  wire [STAMP_LSB-1:0] info_sw = sl_info_q[pick_sw*INFO_W+:STAMP_LSB];
-  wire [11:0] next_ld = step_addr(info_ld[25:14], info_ld[29:27], info_ld[26], info_ld[13:2]);
-  wire [11:0] next_sw = step_addr(info_sw[25:14], info_sw[29:27], info_sw[26], info_sw[13:2]);
-  wire [STAMP_LSB-1:0] info_sel = ld_switch ? info_sw : info_ld;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Form each slot's second beat address ahead of the pick
+  reg [NSLOT*12-1:0] sl_next;
+  integer sn;
+
+  always @(*) begin
+    for (sn = 0; sn < NSLOT; sn = sn + 1) begin
+      sl_next[sn*12+:12] = step_addr(sl_info_q[sn*INFO_W+14+:12], sl_info_q[sn*INFO_W+27+:3],
+                                     sl_info_q[sn*INFO_W+26], sl_info_q[sn*INFO_W+2+:12]);
+    end
+  end
+
+  // Select the fields of both candidate bursts with the one-hot picks
+  reg [STAMP_LSB-1:0] info_ld;
+  reg [STAMP_LSB-1:0] info_sw;
+  reg [11:0] next_ld;
+  reg [11:0] next_sw;
+  integer si;
+
+  always @(*) begin
+    info_ld = {STAMP_LSB{1'b0}};
+    info_sw = {STAMP_LSB{1'b0}};
+    next_ld = 12'd0;
+    next_sw = 12'd0;
+    for (si = 0; si < NSLOT; si = si + 1) begin
+      info_ld = info_ld | ({STAMP_LSB{pick_ld_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
+      info_sw = info_sw | ({STAMP_LSB{pick_sw_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
+      next_ld = next_ld | ({12{pick_ld_hot[si]}} & sl_next[si*12+:12]);
+      next_sw = next_sw | ({12{pick_sw_hot[si]}} & sl_next[si*12+:12]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,17 +374,23 @@ module ard_axi_rport (
       s1_valid_q   <= 1'b0;
       out_credit_q <= 3'd0;
     end else begin
-      if (ld) begin
-        re_active_q  <= 1'b1;
-        re_started_q <= 1'b0;
-        re_slot_q    <= ld_slot;
-      end else begin
-        if (re_end) begin
-          re_active_q <= 1'b0;
-        end
-        if (beat_go) begin
+      if (beat_go) begin
+        if (go_ld) begin
+          re_active_q  <= 1'b1;
+          re_started_q <= 1'b0;
+          re_slot_q    <= pick_ld;
+        end else begin
+          re_active_q  <= !beat_last;
           re_started_q <= 1'b1;
         end
+      end else if (wait_sw) begin
+        re_active_q  <= 1'b1;
+        re_started_q <= 1'b0;
+        re_slot_q    <= pick_sw;
+      end else if (idle_ld) begin
+        re_active_q  <= 1'b1;
+        re_started_q <= 1'b0;
+        re_slot_q    <= pick_ld;
       end
       if (beat_go && beat_ram) begin
         req_valid_q <= 1'b1;
@@ -353,35 +402,101 @@ module ard_axi_rport (
     end
   end
 
-  // Line of the burst for the next cycle, taken from the ring or from this cycle's push
-  wire [SLOT_W-1:0] nx_slot = ld ? ld_slot : re_slot_q;
-  wire [LCNT_W-1:0] ld_nlines = sl_nlines_q[ld_slot*LCNT_W+:LCNT_W];
-  wire [RING_W-1:0] ld_start = (ld_nlines == {LCNT_W {1'b0}}) ? rg_tail_q[RING_W-1:0] :
-      sl_start_q[ld_slot*RING_W+:RING_W];
-  wire [RING_W-1:0] nx_pos = ld ? ld_start : (line_pop ? re_pos_q + 1'b1 : re_pos_q);
-  wire [LCNT_W-1:0] nx_lidx = ld ? {LCNT_W {1'b0}} : (line_pop ? re_lidx_q + 1'b1 : re_lidx_q);
-  wire [LCNT_W-1:0] nx_nlines = sl_nlines_q[nx_slot*LCNT_W+:LCNT_W] +
-      {{(LCNT_W - 1) {1'b0}}, rs_line_push && (sp_slot == nx_slot)};
-  wire nx_push_here = rs_line_push && (rg_tail_q[RING_W-1:0] == nx_pos);
+  // Line of the burst for the next cycle. The loaded slot's first line is kept beside the ring, and
+  // both ring positions that the running burst can move to are read before the beat is known.
+  wire [RING_W-1:0] rg_tail = rg_tail_q[RING_W-1:0];
+  wire [RING_W-1:0] pos_step = re_pos_q + 1'b1;
+  wire [LCNT_W-1:0] lidx_step = re_lidx_q + 1'b1;
+  wire sp_cur = rs_line_push && (sp_slot == re_slot_q);
+  wire [LCNT_W-1:0] cur_nlines = sl_nlines_q[re_slot_q*LCNT_W+:LCNT_W] +
+      {{(LCNT_W - 1) {1'b0}}, sp_cur};
+  wire [6:0] line_stay = (rs_line_push && (rg_tail == re_pos_q)) ? rs_line_data :
+      rg_line_q[re_pos_q*7+:7];
+  wire [6:0] line_step = (rs_line_push && (rg_tail == pos_step)) ? rs_line_data :
+      rg_line_q[pos_step*7+:7];
+  wire [6:0] line_tail = rs_line_push ? rs_line_data : rg_line_q[rg_tail*7+:7];
+  reg [NSLOT*RING_W-1:0] sl_ld_start;
+  reg [NSLOT*7-1:0] sl_ld_line;
+  reg [NSLOT-1:0] sl_ld_valid;
+  reg sl_empty;
+  integer sd;
+
+  always @(*) begin
+    for (sd = 0; sd < NSLOT; sd = sd + 1) begin
+      sl_empty = (sl_nlines_q[sd*LCNT_W+:LCNT_W] == {LCNT_W{1'b0}});
+      sl_ld_start[sd*RING_W+:RING_W] = sl_empty ? rg_tail : sl_start_q[sd*RING_W+:RING_W];
+      sl_ld_line[sd*7+:7] = sl_empty ? line_tail : sl_first_q[sd*7+:7];
+      sl_ld_valid[sd] = !sl_empty || (rs_line_push && sp_hot[sd]);
+    end
+  end
+
+  // Select with the one-hot picks, which come before their encoded form
+  reg [RING_W-1:0] start_ld;
+  reg [RING_W-1:0] start_sw;
+  reg [6:0] first_ld;
+  reg [6:0] first_sw;
+  integer sh;
+
+  always @(*) begin
+    start_ld = {RING_W{1'b0}};
+    start_sw = {RING_W{1'b0}};
+    first_ld = 7'd0;
+    first_sw = 7'd0;
+    for (sh = 0; sh < NSLOT; sh = sh + 1) begin
+      start_ld = start_ld | ({RING_W{pick_ld_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
+      start_sw = start_sw | ({RING_W{pick_sw_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
+      first_ld = first_ld | ({7{pick_ld_hot[sh]}} & sl_ld_line[sh*7+:7]);
+      first_sw = first_sw | ({7{pick_sw_hot[sh]}} & sl_ld_line[sh*7+:7]);
+    end
+  end
+
+  wire valid_ld = |(pick_ld_hot & sl_ld_valid);
+  wire valid_sw = |(pick_sw_hot & sl_ld_valid);
+  wire valid_stay = (re_lidx_q < cur_nlines);
+  wire valid_step = (lidx_step < cur_nlines);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_pos_q        <= {RING_W{1'b0}};
       re_lidx_q       <= {LCNT_W {1'b0}};
       re_line_valid_q <= 1'b0;
+    end else if (beat_go) begin
+      if (go_ld) begin
+        re_pos_q        <= start_ld;
+        re_lidx_q       <= {LCNT_W {1'b0}};
+        re_line_valid_q <= valid_ld;
+      end else if (beat_pops) begin
+        re_pos_q        <= pos_step;
+        re_lidx_q       <= lidx_step;
+        re_line_valid_q <= valid_step;
+      end else begin
+        re_line_valid_q <= valid_stay;
+      end
+    end else if (wait_sw) begin
+      re_pos_q        <= start_sw;
+      re_lidx_q       <= {LCNT_W {1'b0}};
+      re_line_valid_q <= valid_sw;
+    end else if (idle_ld) begin
+      re_pos_q        <= start_ld;
+      re_lidx_q       <= {LCNT_W {1'b0}};
+      re_line_valid_q <= valid_ld;
     end else begin
-      re_pos_q        <= nx_pos;
-      re_lidx_q       <= nx_lidx;
-      re_line_valid_q <= (nx_lidx < nx_nlines);
+      re_line_valid_q <= valid_stay;
     end
   end
 
+  // Pick the line for a beat sent and for none, then select by the beat
+  wire [6:0] line_go = go_ld ? first_ld : beat_pops ? line_step : line_stay;
+  wire [6:0] line_wait = wait_sw ? first_sw : idle_ld ? first_ld : line_stay;
+
   always @(posedge clk) begin
-    re_line_q <= nx_push_here ? rs_line_data : rg_line_q[nx_pos*7+:7];
+    re_line_q <= beat_go ? line_go : line_wait;
   end
 
   // Slot table
   integer slot;
+  integer sc;
+  integer sf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,17 +506,19 @@ module ard_axi_rport (
       sl_rdy_q    <= {NSLOT{1'b0}};
       sl_done_q   <= {NSLOT{1'b0}};
       sl_nlines_q <= {NSLOT * LCNT_W {1'b0}};
+      sl_live_q   <= {NSLOT{1'b0}};
+      sl_older_q  <= {NSLOT * NSLOT{1'b0}};
     end else begin
       // Retire the head once returned
-      if ((sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q]) begin
+      if (sl_retire) begin
         sl_head_q <= sl_head_q + 1'b1;
+        sl_live_q[sl_head_q] <= 1'b0;
       end
-      sl_count_q <= sl_count_q + {{SLOT_W{1'b0}}, rs_info_push} -
-          {{SLOT_W{1'b0}}, (sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q]};
+      sl_count_q <= sl_count_q + {{SLOT_W{1'b0}}, rs_info_push} - {{SLOT_W{1'b0}}, sl_retire};
 
       for (slot = 0; slot < NSLOT; slot = slot + 1) begin
         // First beat written
-        if (sl_live[slot] && !sl_rdy_q[slot] &&
+        if (sl_live_q[slot] && !sl_rdy_q[slot] &&
             (sl_nlines_q[slot*LCNT_W+:LCNT_W] != {LCNT_W {1'b0}}) &&
             ((dp_rb_wr_valid && (dp_rb_wr_line == sl_first_q[slot*7+:7]) &&
               (dp_rb_wr_beat == sl_fbeat_q[slot*2+:2])) ||
@@ -412,11 +529,12 @@ module ard_axi_rport (
       end
 
       // Count lines as they are split
-      if (rs_line_push) begin
-        sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] <=
-            sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] + 1'b1;
-        if (rs_line_last) begin
-          sl_split_q[sp_slot] <= 1'b1;
+      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+        if (rs_line_push && sp_hot[slot]) begin
+          sl_nlines_q[slot*LCNT_W+:LCNT_W] <= sl_nlines_q[slot*LCNT_W+:LCNT_W] + 1'b1;
+          if (rs_line_last) begin
+            sl_split_q[slot] <= 1'b1;
+          end
         end
       end
 
@@ -424,8 +542,18 @@ module ard_axi_rport (
         sl_done_q[re_slot_q] <= 1'b1;
       end
 
-      // New burst; one with an error response needs no lines
+      // New burst; one with an error response needs no lines. It is younger than every live slot.
       if (rs_info_push) begin
+        sl_live_q[sl_tail] <= 1'b1;
+        for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+          for (sc = 0; sc < NSLOT; sc = sc + 1) begin
+            if (sl_tail == slot[SLOT_W-1:0]) begin
+              sl_older_q[slot*NSLOT+sc] <= sl_live_q[sc];
+            end else if (sl_tail == sc[SLOT_W-1:0]) begin
+              sl_older_q[slot*NSLOT+sc] <= 1'b0;
+            end
+          end
+        end
         sl_split_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
         sl_rdy_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
         sl_done_q[sl_tail] <= 1'b0;
@@ -439,9 +567,11 @@ module ard_axi_rport (
       sl_info_q[sl_tail*INFO_W+:INFO_W] <= rs_info_data;
       sl_fbeat_q[sl_tail*2+:2] <= csr_bl32 ? rs_info_data[19:18] : {1'b0, rs_info_data[18]};
     end
-    if (rs_line_push && (sl_nlines_q[sp_slot*LCNT_W+:LCNT_W] == {LCNT_W {1'b0}})) begin
-      sl_start_q[sp_slot*RING_W+:RING_W] <= rg_tail_q[RING_W-1:0];
-      sl_first_q[sp_slot*7+:7] <= rs_line_data;
+    for (sf = 0; sf < NSLOT; sf = sf + 1) begin
+      if (rs_line_push && sp_hot[sf] && (sl_nlines_q[sf*LCNT_W+:LCNT_W] == {LCNT_W {1'b0}})) begin
+        sl_start_q[sf*RING_W+:RING_W] <= rg_tail_q[RING_W-1:0];
+        sl_first_q[sf*7+:7] <= rs_line_data;
+      end
     end
     if (rs_line_push) begin
       rg_line_q[rg_tail_q[RING_W-1:0]*7+:7] <= rs_line_data;
@@ -451,12 +581,21 @@ module ard_axi_rport (
   // Ring positions: mark returned lines, reclaim in order
   wire rg_reclaim = (rg_free_q != rg_tail_q) && rg_used_q[rg_free_q[RING_W-1:0]];
 
+  // Keep the fill count and the full flag in registers, because the split unit's line push
+  // depends on the flag in the same cycle
+  wire [RING_W:0] rg_fill_next = rg_fill_q + {{RING_W{1'b0}}, rs_line_push} -
+      {{RING_W{1'b0}}, rg_reclaim};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_used_q <= {RING_N{1'b0}};
       rg_tail_q <= {(RING_W + 1) {1'b0}};
       rg_free_q <= {(RING_W + 1) {1'b0}};
+      rg_fill_q <= {(RING_W + 1) {1'b0}};
+      rg_full_q <= 1'b0;
     end else begin
+      rg_fill_q <= rg_fill_next;
+      rg_full_q <= (rg_fill_next == RING_N[RING_W:0]);
       if (line_pop) begin
         rg_used_q[re_pos_q] <= 1'b1;
       end
@@ -494,20 +633,36 @@ module ard_axi_rport (
     end
   end
 
+  // Load the burst fields, or step them with each beat
+  wire [STAMP_LSB-1:0] info_wait = wait_sw ? info_sw : info_ld;
+  wire [11:0] next_wait = wait_sw ? next_sw : next_ld;
+  wire [11:0] next_step = step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q);
+
   always @(posedge clk) begin
-    if (ld) begin
-      re_id_q    <= info_sel[45:38];
-      re_left_q  <= info_sel[37:30];
-      re_size_q  <= info_sel[29:27];
-      re_wrap_q  <= info_sel[26];
-      re_addr_q  <= info_sel[25:14];
-      re_next_q  <= ld_switch ? next_sw : next_ld;
-      re_wmask_q <= info_sel[13:2];
-      re_resp_q  <= info_sel[1:0];
-    end else if (beat_go) begin
-      re_addr_q <= re_next_q;
-      re_next_q <= step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q);
-      re_left_q <= re_left_q - 8'd1;
+    if (beat_go) begin
+      if (go_ld) begin
+        re_id_q    <= info_ld[45:38];
+        re_left_q  <= info_ld[37:30];
+        re_size_q  <= info_ld[29:27];
+        re_wrap_q  <= info_ld[26];
+        re_addr_q  <= info_ld[25:14];
+        re_next_q  <= next_ld;
+        re_wmask_q <= info_ld[13:2];
+        re_resp_q  <= info_ld[1:0];
+      end else begin
+        re_addr_q <= re_next_q;
+        re_next_q <= next_step;
+        re_left_q <= re_left_q - 8'd1;
+      end
+    end else if (wait_sw || idle_ld) begin
+      re_id_q    <= info_wait[45:38];
+      re_left_q  <= info_wait[37:30];
+      re_size_q  <= info_wait[29:27];
+      re_wrap_q  <= info_wait[26];
+      re_addr_q  <= info_wait[25:14];
+      re_next_q  <= next_wait;
+      re_wmask_q <= info_wait[13:2];
+      re_resp_q  <= info_wait[1:0];
     end
   end
 
@@ -515,9 +670,10 @@ module ard_axi_rport (
     s1_id_q, s1_last_q, s1_resp_q, (s1_ram_q ? rb_rd_data[{s1_beat_q, 7'd0}+:128] : s1_data_q)
   };
 
-  ard_axi_fifo #(
+  ard_axi_ring #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_out_fifo (
       .clk       (clk),
@@ -541,9 +697,10 @@ module ard_axi_rport (
   reg         rlat_valid_q;
   reg  [15:0] rlat_q;
 
-  ard_axi_fifo #(
+  ard_axi_ring #(
       .WIDTH(16),
       .DEPTH(OUT_DEPTH),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_stamp_fifo (
       .clk       (clk),
