@@ -227,4 +227,4 @@ unknown values was run.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| File size | `ard_txq.v` holds more than 600 lines of logic and is not yet split |
+| File size | `ard_txq.v` (913 lines without blanks and comments) and `ard_ecc_cache.v` (694) hold more than 600 lines of logic and are not yet split further |
