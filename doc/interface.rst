@@ -1550,7 +1550,8 @@ counted as busy. A cycle that is not busy is idle, and its cause is the first th
 #. Turnaround, in the WDLAT + B + WTRL cycles from the last column command when it was a WR or MWR and a
    read is queued, and in the RTW cycles from the last column command when it was a RD and a write is
    queued.
-#. Bank conflict, while no queued entry has its row open.
+#. Bank conflict, while no queued entry has its row open. The first cycle after both queues were empty
+   is not counted here but as command bus, because the row state of a new entry is known a cycle later.
 #. Command bus, otherwise: an entry with an open row waits for the pick pipeline, a column-to-column gap,
    a rank switch or a power-down exit.
 

@@ -76,6 +76,7 @@ module ard_csr_cnt (
   reg         s1_rq_empty_q;
   reg         s1_wq_empty_q;
   reg         s1_hit_q;
+  reg         s1_was_empty_q;
   reg [  1:0] s1_cmd_valid_q;
   reg [  7:0] s1_cmd_code_q;
   reg [  1:0] s1_cmd_rank_q;
@@ -95,6 +96,7 @@ module ard_csr_cnt (
       s1_rq_empty_q    <= 1'b1;
       s1_wq_empty_q    <= 1'b1;
       s1_hit_q         <= 1'b0;
+      s1_was_empty_q   <= 1'b1;
       s1_cmd_valid_q   <= 2'd0;
       s1_wr_valid_q    <= 1'b0;
       s1_waste_valid_q <= 8'd0;
@@ -106,6 +108,7 @@ module ard_csr_cnt (
       s1_rq_empty_q    <= txq_rq_empty;
       s1_wq_empty_q    <= txq_wq_empty;
       s1_hit_q         <= sch_row_hit_any;
+      s1_was_empty_q   <= s1_rq_empty_q && s1_wq_empty_q;
       s1_cmd_valid_q   <= phy_cmd_valid;
       s1_wr_valid_q    <= phy_wr_valid;
       s1_waste_valid_q <= axi_rd_waste_valid;
@@ -285,7 +288,9 @@ module ard_csr_cnt (
       cat[CAT_REF] = 1'b1;
     end else if (turn_busy) begin
       cat[CAT_TURN] = 1'b1;
-    end else if (!s1_hit_q) begin
+    end else if (!s1_hit_q && !s1_was_empty_q) begin
+      // The row-hit tap lags the queue state by a cycle, so the first cycle after the queues
+      // stop being empty counts as the pick pipeline
       cat[CAT_BANK] = 1'b1;
     end else begin
       cat[CAT_CMD] = 1'b1;
