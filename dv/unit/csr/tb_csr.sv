@@ -825,6 +825,7 @@ module tb_csr;
   int m_rd_busy = 0, m_wr_busy = 0, m_rf[2] = '{0, 0}, m_turn = 0;
   bit m_sr[2] = '{0, 0};
   bit m_last_wr = 0;
+  bit m_was_empty = 1;
 
   function automatic int tim(input int f);
     return int'(csr_tim_act[f*16+:16]);
@@ -833,6 +834,7 @@ module tb_csr;
   always @(posedge clk) begin
     if (!rst_n) begin
       m_rd_busy = 0;
+      m_was_empty = 1;
       m_wr_busy = 0;
       m_rf = '{0, 0};
       m_sr = '{0, 0};
@@ -883,8 +885,9 @@ module tb_csr;
       else if (txq_rq_empty && txq_wq_empty) m_cat[c] = 6;
       else if (ref_cmd || m_rf[0] > 0 || m_rf[1] > 0 || m_sr[0] || m_sr[1]) m_cat[c] = 2;
       else if (m_turn > 0 && (m_last_wr ? !txq_rq_empty : !txq_wq_empty)) m_cat[c] = 3;
-      else if (!sch_row_hit_any) m_cat[c] = 4;
+      else if (!sch_row_hit_any && !m_was_empty) m_cat[c] = 4;
       else m_cat[c] = 5;
+      m_was_empty = txq_rq_empty && txq_wq_empty;
       // Events and bytes of this cycle
       for (int b = 0; b < 16; b++) if (phy_wr_valid && phy_wr_mask[b]) wsum++;
       for (int p = 0; p < 8; p++) if (axi_rd_waste_valid[p]) rsum += axi_rd_waste[p*7+:7];
