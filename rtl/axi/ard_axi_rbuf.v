@@ -96,14 +96,14 @@ module ard_axi_rbuf (
 
   assign rp_free_ready = rb_complete;
 
-  // Per-slice read arbiters. Each slice takes the first requesting port after its last grant,
-  // found as the lowest request above that port, else the lowest request.
+  // Per-slice read arbiters. Each slice takes the first requesting port after its last grant.
+  `include "ard_rr_pick.vh"
+
   reg [ 7:0] rd_gnt;
   reg [ 3:0] rd_found;
-  reg [11:0] rd_rr_q;
+  reg [11:0] rd_start_q;
   reg [11:0] rd_pick;
   reg [ 7:0] rd_req;
-  reg [ 7:0] rd_above;
   reg [ 7:0] rd_first;
 
   always @(*) begin
@@ -113,10 +113,8 @@ module ard_axi_rbuf (
     for (slice = 0; slice < 4; slice = slice + 1) begin
       for (port = 0; port < 8; port = port + 1) begin
         rd_req[port] = rp_rb_valid[port] && (rp_rb_beat[port*2+:2] == slice[1:0]);
-        rd_above[port] = rd_req[port] && (port[2:0] > rd_rr_q[slice*3+:3]);
       end
-      rd_first = (|rd_above) ? rd_above : rd_req;
-      rd_first = rd_first & ~(rd_first - 8'd1);
+      rd_first = ard_rr_pick(rd_req, rd_start_q[slice*3+:3]);
       rd_found[slice] = |rd_req;
       rd_gnt = rd_gnt | rd_first;
       for (port = 0; port < 8; port = port + 1) begin
@@ -129,11 +127,11 @@ module ard_axi_rbuf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_rr_q <= 12'd0;
+      rd_start_q <= {4{3'd1}};
     end else begin
       for (slice = 0; slice < 4; slice = slice + 1) begin
         if (rd_found[slice]) begin
-          rd_rr_q[slice*3+:3] <= rd_pick[slice*3+:3];
+          rd_start_q[slice*3+:3] <= rd_pick[slice*3+:3] + 3'd1;
         end
       end
     end

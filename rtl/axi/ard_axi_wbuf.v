@@ -221,17 +221,17 @@ module ard_axi_wbuf (
   assign axi_wb_rd_data = wb_rd_data[{dp_beat_q, 7'd0}+:128];
 
   // Per-slice W beat arbiters, after read-modify-write and merge writes. Each slice takes the first
-  // requesting port after its last grant, found as the lowest request above that port, else the
-  // lowest request, and steers its RAM write by the one-hot grant.
+  // requesting port after its last grant and steers its RAM write by the one-hot grant.
+  `include "ard_rr_pick.vh"
+
   wire    [ 3:0] wb_taken;
   reg     [ 3:0] wb_want;
   reg     [ 7:0] wb_gnt;
   reg     [ 3:0] wb_found;
-  reg     [11:0] wb_rr_q;
+  reg     [11:0] wb_start_q;
   reg     [11:0] wb_pick;
   reg     [31:0] wb_hot;
   reg     [ 7:0] wb_req;
-  reg     [ 7:0] wb_above;
   reg     [ 7:0] wb_first;
   integer        slice;
   integer        req_port;
@@ -248,10 +248,8 @@ module ard_axi_wbuf (
             (wp_wb_valid[req_port] && (wp_wb_beat[req_port*2+:2] == slice[1:0]));
         wb_req[req_port] = wp_wb_valid[req_port] && (wp_wb_beat[req_port*2+:2] == slice[1:0]) &&
             !wb_taken[slice];
-        wb_above[req_port] = wb_req[req_port] && (req_port[2:0] > wb_rr_q[slice*3+:3]);
       end
-      wb_first = (|wb_above) ? wb_above : wb_req;
-      wb_first = wb_first & ~(wb_first - 8'd1);
+      wb_first = ard_rr_pick(wb_req, wb_start_q[slice*3+:3]);
       wb_found[slice] = |wb_req;
       wb_hot[slice*8+:8] = wb_first;
       wb_gnt = wb_gnt | wb_first;
@@ -265,13 +263,13 @@ module ard_axi_wbuf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_rr_q   <= 12'd0;
-      wb_owed_q <= 4'd0;
+      wb_start_q <= {4{3'd1}};
+      wb_owed_q  <= 4'd0;
     end else begin
       wb_owed_q <= wb_want & wb_taken;
       for (slice = 0; slice < 4; slice = slice + 1) begin
         if (wb_found[slice]) begin
-          wb_rr_q[slice*3+:3] <= wb_pick[slice*3+:3];
+          wb_start_q[slice*3+:3] <= wb_pick[slice*3+:3] + 3'd1;
         end
       end
     end

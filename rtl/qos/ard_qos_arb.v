@@ -24,18 +24,7 @@ module ard_qos_arb (
 
   integer port;
 
-  // Pick the first request at or after the pointer
-  function [ARD_NPORT-1:0] rr_pick;
-    input [ARD_NPORT-1:0] req;
-    input [ARD_PORT_W-1:0] start;
-    reg [ARD_NPORT-1:0] upper;
-    reg [ARD_NPORT-1:0] pool;
-    begin
-      upper   = req & ~((8'd1 << start) - 8'd1);
-      pool    = (|upper) ? upper : req;
-      rr_pick = pool & (~pool + 8'd1);
-    end
-  endfunction
+  `include "ard_rr_pick.vh"
 
   // Split requests by class
   always @(*) begin
@@ -51,11 +40,11 @@ module ard_qos_arb (
   reg [ARD_NPORT-1:0] pick;
   always @(*) begin
     if (|rt_req) begin
-      pick = rr_pick(rt_req, rt_next_q);
+      pick = ard_rr_pick(rt_req, rt_next_q);
     end else if (|ll_req) begin
-      pick = rr_pick(ll_req, ll_next_q);
+      pick = ard_rr_pick(ll_req, ll_next_q);
     end else begin
-      pick = rr_pick(be_req, be_next_q);
+      pick = ard_rr_pick(be_req, be_next_q);
     end
     arb_grant = pick & {ARD_NPORT{arb_take}};
   end
