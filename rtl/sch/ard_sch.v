@@ -208,24 +208,9 @@ module ard_sch (
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
   // Hold column commands to the banks of a refresh at its postponement limit. Each column command
   // restarts the bank's precharge timers, so a stream of row hits would otherwise keep the refresh
-  // waiting past the next interval.
-  reg [NRB-1:0] ref_hold;
+  // waiting past the next interval. Each rank's row sub-controller names the banks its refresh needs.
+  wire [NRB-1:0] ref_hold;
   reg [NRB-1:0] ref_hold_q;
-  reg [ARD_BANK_W-1:0] ref_hold_bank;
-  integer hr;
-  integer hb;
-  always @* begin
-    ref_hold = {NRB{1'b0}};
-    for (hr = 0; hr < ARD_NRANK; hr = hr + 1) begin
-      ref_hold_bank = ref_bank[hr*ARD_BANK_W+:ARD_BANK_W];
-      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
-        if (ref_req[hr] && ref_urgent[hr] && (!ref_pb || (hb[ARD_BANK_W-1:0] == ref_hold_bank) ||
-            ((csr_bank_org != ARD_ORG_8B) && (hb[ARD_BANK_W-1:0] == (ref_hold_bank ^ 4'd8))))) begin
-          ref_hold[hr*ARD_NBANK+hb] = 1'b1;
-        end
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -551,7 +536,8 @@ module ard_sch (
           .row_row(sch_row_row[g*ARD_ROW_W+:ARD_ROW_W]),
           .row_urgent(sch_row_urgent[g]),
           .row_own(row_own[g]),
-          .row_entry(row_entry[g*ENT_W+:ENT_W])
+          .row_entry(row_entry[g*ENT_W+:ENT_W]),
+          .row_ref_hold(ref_hold[g*ARD_NBANK+:ARD_NBANK])
       );
     end
   endgenerate

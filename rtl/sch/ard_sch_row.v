@@ -52,7 +52,8 @@ module ard_sch_row (
     row_row,
     row_urgent,
     row_own,
-    row_entry
+    row_entry,
+    row_ref_hold
 );
 
   // Shared definitions, of which each unit uses a part
@@ -128,6 +129,8 @@ module ard_sch_row (
   // Entry whose activate is the candidate
   output reg row_own;
   output reg [ENT_W-1:0] row_entry;
+  // Banks held from column commands for an urgent refresh
+  output [ARD_NBANK-1:0] row_ref_hold;
 
   integer e;
   integer k;
@@ -149,6 +152,8 @@ module ard_sch_row (
       if (pair_org) ref_need[pair_bank] = 1'b1;
     end
   end
+
+  assign row_ref_hold = {ARD_NBANK{ref_req && ref_urgent}} & ref_need;
 
   // Flatten both queues into one entry list
   reg [ENT_N-1:0] ent_valid;
