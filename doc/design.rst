@@ -450,10 +450,16 @@ The precharge-activate term takes the write recovery (WDLAT + B + WR), which exc
 every operating point, then RPPB, a full FAW wait and RCD.
 
 The front-end term holds while the port has at most four real-time reads outstanding, because four read
-entries are kept for real-time reads and each port has a quota of four return-buffer lines. A refresh at the
-postponement limit can close a row that was just opened for the due read. The read then pays the remaining
-RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers, because the first
-activate of that row is not counted anywhere else.
+entries are kept for real-time reads and each port has a quota of four return-buffer lines. It also needs a
+free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
+with at most four unfinished bursts. The table currently retires its slots in AR order, so a burst that
+finishes ahead of an older burst of another ID keeps its slot until the older one finishes, and a new AR
+waits in the AR FIFO for the oldest burst of the port. No term of the bound covers that wait (README,
+section Known issues).
+
+A refresh at the postponement limit can close a row that was just opened for the due read. The read then
+pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,
+because the first activate of that row is not counted anywhere else.
 
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
 writes that write waits for. No other write counts as due, so a write that blocks some other read never holds
