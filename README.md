@@ -151,7 +151,7 @@ change to the refresh condition of the row sub-controller.
 | Read-modify-write is off | It is built in `ard_txq` and `ard_dp` and unit tested, but `dp_rmw_en` is tied low at the top level. A sub-word write with ECC on therefore writes each partly covered 64-bit word whole with the poison check byte, so the word's other bytes are lost and later reads of it get SLVERR, with B OKAY, as the specification states for this release. `top_ecc_reserve_rmw` fails on this |
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC-on real-time bound | Checked only by `top_ecc_rt_reserve` (one rank, all-bank refresh). The saturating `top_rt_*` cases are not run with ECC on, because random ECC-on traffic hangs |
-| Real-time bound behind a finished burst (`top_rt_mid_4rd_maxrd_575`) | The R channel of `ard_axi_rport` retires its four burst slots in AR order, while the interface specification counts only unfinished bursts. A burst that finishes ahead of an older burst of another ID keeps its slot until the older one finishes, and a new AR waits in the AR FIFO for the oldest burst of the port, which no term of the real-time bound covers. In Verilator, seed 1, a real-time read of ID 2 waited there 321 cycles with three reads unfinished (so QOS_CFG.MAX_RD 4 did not hold it) and took 527 cycles to its last R beat against the bound of 520, of which 204 from its insert. The bound is kept, and the slot table must free any finished slot |
+| Real-time bound behind a finished burst (`top_rt_mid_4rd_maxrd_575`) | The R channel of `ard_axi_rport` retires its four burst slots in AR order, while the interface specification counts only unfinished bursts. A burst that finishes ahead of an older burst of another ID keeps its slot until the older one finishes, and a new AR waits in the AR FIFO for the oldest burst of the port, which no term of the real-time bound covers. In Verilator, seed 1, a real-time read of ID 2 waited there 319 cycles with three reads unfinished (so QOS_CFG.MAX_RD 4 did not hold it) and took 527 cycles to its last R beat against the bound of 520, of which 204 from its insert. The bound is kept, and the slot table must free any finished slot |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues |
 | Per-bank refresh at 200 MHz on two ranks (`top_rand_modes_s4`) | The device model starts its refresh count at the PHY init handshake, 74 cycles before the controller starts at RUNNING, and checks each bank pair against tREFI while the rotation takes 8 x tREFIpb. The specification must fix one start point and one per-pair window |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
