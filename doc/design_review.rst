@@ -174,4 +174,5 @@ Second review
      - High
      - A new write is held at insert while a read of its line waits for a write, so at most one write is ahead
        of the real-time read, and the bound counts it.
-     - ``unit_txq`` (hold rule). The bound itself has no case yet.
+     - ``unit_txq`` (hold rule), and the ``top_rt_*`` cases, whose saturating ports alternate partial writes
+       and reads on shared lines that the real-time port also reads.
