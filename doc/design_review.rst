@@ -174,6 +174,5 @@ Second review
      - High
      - A new write is held at insert while a read of its line waits for a write, so at most one write is ahead
        of the real-time read, and the bound counts it.
-     - ``unit_txq`` (hold rule), and ``top_rt_mid_2r_ab_575`` and ``top_rt_d0_2rd_2r_ab_400``, whose saturating
-       ports alternate partial writes
-       and reads on lines that the real-time port also reads.
+     - ``unit_txq`` (hold rule), and ``top_rt_mid_2r_ab_575`` and ``top_rt_d0_2rd_2r_ab_400``, whose
+       saturating ports alternate partial writes and reads on lines that the real-time port also reads.
