@@ -4,7 +4,8 @@
 Lists the RTL lines of each unit that a fault operator applies to, splits them into control and data
 lines, draws lines with shuf from a fixed random source, picks each line's fault from a fixed list of
 operators, and appends the new rows to the mutant table. Rows already in the table are kept; a line that
-is already in the table is not drawn again.
+is already in the table is not drawn again. With --region, one line is drawn from each given line range
+instead, to aim rows at logic that the earlier draws left without a mutant.
 """
 
 import argparse
@@ -87,6 +88,8 @@ def main():
     parser.add_argument("--tests", required=True, help="unit=test pairs, comma-separated")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="ardara-mutants")
+    parser.add_argument("--region", action="append", default=[],
+                        help="unit:path:first-last; draws one row from those lines (repeatable)")
     args = parser.parse_args()
 
     units = args.units.split(",")
@@ -99,11 +102,24 @@ def main():
     taken = {(row[2], int(row[3])) for row in existing}
 
     pool = [row for row in candidates(units) if (row[1], row[2]) not in taken]
-    control = [row for row in pool if row[3] == "control"]
-    data = [row for row in pool if row[3] == "data"]
-    half = args.count // 2
-    drawn = shuf_pick(control, half, args.seed + "-control") + shuf_pick(data, args.count - half, args.seed + "-data")
-    print(f"{len(control)} control and {len(data)} data lines; drew {len(drawn)}")
+    if args.region:
+        drawn = []
+        for region in args.region:
+            unit, path, span = region.split(":")
+            first, last = (int(word) for word in span.split("-"))
+            lines = [row for row in pool if row[0] == unit and row[1] == path and first <= row[2] <= last]
+            if not lines:
+                sys.exit(f"no line of {path}:{first}-{last} takes an operator")
+            pick = shuf_pick(lines, 1, f"{args.seed}-{path}:{span}")
+            print(f"{path}:{span}: {len(lines)} lines; drew line {pick[0][2]}")
+            drawn += pick
+    else:
+        control = [row for row in pool if row[3] == "control"]
+        data = [row for row in pool if row[3] == "data"]
+        half = args.count // 2
+        drawn = (shuf_pick(control, half, args.seed + "-control") +
+                 shuf_pick(data, args.count - half, args.seed + "-data"))
+        print(f"{len(control)} control and {len(data)} data lines; drew {len(drawn)}")
 
     next_id = max([int(row[0][1:]) for row in existing] + [0]) + 1
     with open(args.table, "w") as handle:
