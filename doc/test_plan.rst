@@ -591,14 +591,19 @@ has not arrived or the queue locks it).
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults drawn once with ``shuf`` from a
-fixed random source over the RTL of every unit, 15 from lines that the drawing script classes as control and
-15 from the rest. Each fault comes from a fixed list of operators (comparison, logic and arithmetic operator
-swaps, inverted constants and removed negations). ``make mutants`` applies each fault to a copy of the tree
-and runs the unit test named in its row in the simulator. A fault is killed when that test fails on a check,
-an assertion or its cycle watchdog. A build failure or a wall-clock time-out is not a kill. Six rows of the
-first draw left the table because later fixes changed their lines, and a second draw with another fixed
-source added six rows in their place, three control and three data.
+``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, each a one-line fault from a fixed list of
+operators (comparison, logic and arithmetic operator swaps, inverted constants and removed negations). Thirty
+rows were drawn once with ``shuf`` from a fixed random source over the RTL of every unit, 15 from lines that
+the drawing script classes as control and 15 from the rest. Six rows of that first draw left the table because
+later fixes changed their lines, and a second draw with another fixed source added six rows in their place.
+Eleven more rows are aimed at logic that was added after those draws. For each, the script is given a short
+line range and draws one line of it with ``shuf`` (``--region``), so the fault still comes from the operator
+list.
+
+``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
+of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion
+or its cycle watchdog. A build failure or a wall-clock time-out is not a kill. A row whose test already fails
+without the fault is reported as not run, because that test cannot kill it.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -606,11 +611,69 @@ source added six rows in their place, three control and three data.
    * - Result
      - Rows
    * - Killed
-     - 26
+     - M02 to M05, M08, M10, M11, M14, M16 to M18, M22 to M24, M27, M30 to M32, M35, M36, M38, M43, M45 to
+       M48 (26 rows)
    * - Waived as equivalent (at most two), reason in the table
      - M20, M25
    * - Surviving, listed as known issues in the table and the README
-     - M09, M34
+     - M09, M37, M44
+   * - Not run, because ``unit_csr``, ``unit_ref`` or ``unit_txq`` fails without the fault
+     - M06, M12, M19, M28, M33, M34, M39 to M42
+
+The rows aimed at the added logic are listed below with the test that runs each.
+
+.. list-table:: Rows on the added logic
+   :header-rows: 1
+
+   * - Row
+     - Logic
+     - Test
+     - Result
+   * - M38
+     - Park register of the QoS insert stage (``ard_qos_ins``)
+     - ``unit_qos``
+     - Killed
+   * - M39
+     - ECC fill ahead of a held sub-word write (``rd_ins_fill``)
+     - ``unit_txq``
+     - Not run
+   * - M40
+     - Read yield of a held sub-word write (``rmw_yield_q``)
+     - ``unit_txq``
+     - Not run
+   * - M41
+     - No idle pull-in of refresh under power-down, except ahead of self-refresh
+     - ``unit_ref``
+     - Not run
+   * - M42
+     - First cycle after empty queues counted as command bus (``s1_was_empty_q``)
+     - ``unit_csr``
+     - Not run
+   * - M43
+     - Poison of a merged word in the read-modify-write merge (``ard_dp_rmw``)
+     - ``unit_dp``
+     - Killed
+   * - M44
+     - Merge port enable of the top level (``dp_rmw_en``)
+     - ``top_ecc_partial_read_wait``
+     - Survived
+   * - M45
+     - Write-back buffer release of the ECC cache (``ard_ecc_cache_wbb``)
+     - ``unit_ecc_cache``
+     - Killed
+   * - M46
+     - Load condition of the bank timer (``ard_bnk_tmr``)
+     - ``unit_schbnk``
+     - Killed
+   * - M47
+     - Sum of two timing parameters (``ard_bnk_load``)
+     - ``unit_schbnk``
+     - Killed
+   * - M48
+     - Head valid of the pointer FIFO (``ard_axi_ring``)
+     - ``unit_axi``
+     - Killed
 
 A known row is still applied and run on every ``make mutants`` and reported without failing the target. A
-waived row is listed with its reason and not run. The script fails on any other survivor.
+waived row is listed with its reason and not run. The script fails on any other survivor and on any row that
+is not run.
