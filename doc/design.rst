@@ -359,10 +359,9 @@ A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it onl
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
 into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
-the parent. The read insert is held for that cycle, because the fill uses the read free pointer. A
-sub-word write that the same-line hold keeps in the insert register gives every other cycle to the read
-insert (``rmw_yield_q``). Without that, the ECC fill that the held write's own predecessors wait for could
-never be inserted. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
+the parent. The read insert is held for that cycle, because the fill uses the read free pointer. An ECC
+fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
+held by the same-line rule behind a write whose ECC line needs that fill. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
 makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent
 did not write whole. A later merge that covers a word clears its poison. An entry with a poisoned word is
 never a forward source, so a read of it waits for the WR and gets SLVERR from the DRAM copy.

@@ -637,10 +637,6 @@ The rows aimed at the added logic are listed below with the test that runs each.
      - ECC fill ahead of a held sub-word write (``rd_ins_fill``)
      - ``unit_txq``
      - Not run
-   * - M40
-     - Read yield of a held sub-word write (``rmw_yield_q``)
-     - ``unit_txq``
-     - Not run
    * - M41
      - No idle pull-in of refresh under power-down, except ahead of self-refresh
      - ``unit_ref``

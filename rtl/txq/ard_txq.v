@@ -311,7 +311,6 @@ module ard_txq (
   // Read-modify-write
   wire rmw_block;
   wire rd_ins_fill;
-  reg rmw_yield_q;
   wire rmw_take;
   wire rq_alloc;
   reg [WQ_N-1:0] wq_rmw_d;
@@ -619,23 +618,14 @@ module ard_txq (
   // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
   // write's insert decision off those paths. A pointer moved for a write that was held only skips a
   // free entry. An ECC fill waiting at the read insert goes first, because the sub-word write may be
-  // held behind a write that needs that fill's line. A held sub-word write also gives every other
-  // cycle to the read insert, so reads are not starved while it waits.
+  // held behind a write that needs that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !rmw_yield_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_yield_q <= 1'b0;
-    end else begin
-      rmw_yield_q <= rmw_block && !wr_take;
-    end
-  end
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill && !rmw_yield_q));
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;

@@ -195,7 +195,8 @@ module tb_ref;
       if (mdl_credit[r] > max_credit[r]) max_credit[r] = mdl_credit[r];
       if (mdl_credit[r] < min_credit[r]) min_credit[r] = mdl_credit[r];
       mdl_req[r] = mdl_started && csr_ref_en && present && mdl_pwr[r] == 0 &&
-          (mdl_credit[r] > 0 || (!txq_rank_pending[r] && mdl_credit[r] > -lim));
+          (mdl_credit[r] > 0 || (!txq_rank_pending[r] && mdl_credit[r] > -lim &&
+                                 (csr_pd_idle == 0 || (csr_sr_idle != 0 && mdl_idle[r] >= int'(csr_sr_idle)))));
       mdl_urgent[r] = mdl_started && csr_ref_en && present && mdl_pwr[r] == 0 &&
           mdl_credit[r] > 0 && mdl_credit[r] >= lim;
 
