@@ -611,16 +611,15 @@ without the fault is reported as not run, because that test cannot kill it.
    * - Result
      - Rows
    * - Killed
-     - M02 to M05, M08, M10, M11, M14, M16 to M18, M22 to M24, M27, M30 to M32, M35, M36, M38, M43, M45 to
-       M48 (26 rows)
+     - M02 to M06, M08, M10 to M12, M14, M16 to M19, M22 to M24, M27, M28, M30 to M33, M35, M36, M38, M39,
+       M41 to M48 (35 rows)
    * - Waived as equivalent (at most two), reason in the table
      - M20, M25
    * - Surviving, listed as known issues in the table and the README
-     - M09, M37, M44
-   * - Not run, because ``unit_csr``, ``unit_ref`` or ``unit_txq`` fails without the fault
-     - M06, M12, M19, M28, M33, M34, M39 to M42
+     - M09, M34, M37
 
-The rows aimed at the added logic are listed below with the test that runs each.
+The rows aimed at the added logic are listed below with the test that runs each. M40 was drawn on a read
+yield of a held sub-word write that was later removed from the design, so its row was taken out with it.
 
 .. list-table:: Rows on the added logic
    :header-rows: 1
@@ -636,23 +635,23 @@ The rows aimed at the added logic are listed below with the test that runs each.
    * - M39
      - ECC fill ahead of a held sub-word write (``rd_ins_fill``)
      - ``unit_txq``
-     - Not run
+     - Killed
    * - M41
      - No idle pull-in of refresh under power-down, except ahead of self-refresh
      - ``unit_ref``
-     - Not run
+     - Killed
    * - M42
      - First cycle after empty queues counted as command bus (``s1_was_empty_q``)
      - ``unit_csr``
-     - Not run
+     - Killed
    * - M43
      - Poison of a merged word in the read-modify-write merge (``ard_dp_rmw``)
      - ``unit_dp``
      - Killed
    * - M44
      - Merge port enable of the top level (``dp_rmw_en``)
-     - ``top_ecc_partial_read_wait``
-     - Survived
+     - ``top_ecc_rmw_dbe``
+     - Killed
    * - M45
      - Write-back buffer release of the ECC cache (``ard_ecc_cache_wbb``)
      - ``unit_ecc_cache``
