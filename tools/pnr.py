@@ -36,11 +36,41 @@ def read_text(path):
         return handle.read()
 
 
-def synthesize(args, unit, module, unit_dir):
+def parse_unit(unit):
+    """Split a unit name into its module, parameter settings and black boxes.
+
+    ard_sch_row:RANK=1 sets a parameter, and ard_sch:-ard_sch_col keeps that submodule out, so that
+    only the parent's own logic is synthesized and counted.
+    """
+    name, _, settings = unit.partition(":")
+    module = "ard_" + name[2:] if name.startswith("u_") else name
+    params = []
+    boxes = []
+    for item in [item for item in settings.split(",") if item]:
+        if re.fullmatch(r"-[A-Za-z_]\w*", item):
+            boxes.append(item[1:])
+        elif re.fullmatch(r"[A-Za-z_]\w*=[\w']+", item):
+            params.append(item)
+        else:
+            raise StepError(f"setting {item} of {unit} is neither NAME=VALUE nor -MODULE")
+    folder = module + "".join("." + item.replace("=", "") for item in params) + (".own" if boxes else "")
+    return module, params, boxes, folder
+
+
+def parameter_options(params):
+    options = []
+    for item in params:
+        options += ["-G", item]
+    return options
+
+
+def synthesize(args, unit, module, params, boxes, unit_dir):
     netlist = os.path.join(unit_dir, module + ".v")
     stages = os.path.join(unit_dir, "stages")
     command = ["gatesyn", "--top", module, "--threads", str(args.threads), "--same-polarity",
-               "--stages", stages, "-o", netlist]
+               "--stages", stages, "-o", netlist] + parameter_options(params)
+    for box in boxes:
+        command += ["--blackbox", box]
     for lib in args.libs_wc:
         command += ["--lib", lib]
     for lef in args.lefs:
@@ -103,7 +133,7 @@ def report_figures(args, results, unit_dir):
     return figures
 
 
-def check_equivalence(args, module, results, stages, unit_dir):
+def check_equivalence(args, module, params, results, stages, unit_dir):
     eq_dir = os.path.join(unit_dir, "eq")
     shutil.rmtree(eq_dir, ignore_errors=True)
     in_dir = os.path.join(eq_dir, "in")
@@ -111,7 +141,7 @@ def check_equivalence(args, module, results, stages, unit_dir):
 
     # Write the reference from the RTL
     command = ["gatesyn", "ref", "--top", module, "-o", os.path.join(in_dir, "ref.v"),
-               "--findings", os.path.join(in_dir, "ref.found")]
+               "--findings", os.path.join(in_dir, "ref.found")] + parameter_options(params)
     for lib in args.libs_wc:
         command += ["--lib", lib]
     command += ["-F", args.files]
@@ -154,16 +184,19 @@ def check_equivalence(args, module, results, stages, unit_dir):
 
 
 def run_unit(args, unit):
-    module = "ard_" + unit[2:] if unit.startswith("u_") else unit
-    unit_dir = os.path.abspath(os.path.join(args.out, unit))
-    os.makedirs(unit_dir, exist_ok=True)
     row = {"unit": unit, "cells": "-", "routed": "not run", "drc": "-", "setup": "-", "tns": "-",
            "hold": "-", "eq": "not run", "minutes": 0.0, "pass": False, "note": ""}
     began = time.time()
     try:
+        module, params, boxes, folder = parse_unit(unit)
+        unit_dir = os.path.abspath(os.path.join(args.out, folder))
+        os.makedirs(unit_dir, exist_ok=True)
         print(f"pnr: {unit}: synthesis", flush=True)
-        netlist, stages, cells = synthesize(args, unit, module, unit_dir)
+        netlist, stages, cells = synthesize(args, unit, module, params, boxes, unit_dir)
         row["cells"] = str(cells)
+        if boxes:
+            row["note"] = f"own logic only, not laid out: {cells} cells without {', '.join(boxes)}"
+            return row
         if cells > args.cell_limit:
             row["note"] = f"not laid out: {cells} cells, past the limit of {args.cell_limit}"
             return row
@@ -181,7 +214,7 @@ def run_unit(args, unit):
         row["hold"] = f"{figures['hold_wns_BC']:.1f}"
         other = min(figures["hold_wns_WC"], figures["setup_wns_BC"])
         print(f"pnr: {unit}: equivalence", flush=True)
-        row["eq"] = check_equivalence(args, module, results, stages, unit_dir)
+        row["eq"] = check_equivalence(args, module, params, results, stages, unit_dir)
         timing_met = min(figures["setup_wns_WC"], figures["hold_wns_BC"], other) >= 0
         row["pass"] = unrouted == 0 and drc == 0 and timing_met and row["eq"] == "pass"
         if other < 0:
@@ -233,10 +266,10 @@ def main():
     rows = [run_unit(args, unit) for unit in args.units]
 
     # Print the summary
-    lines = [f"{'unit':<12} {'cells syn/placed':>17} {'routed':>8} {'DRC':>5} {'WNS WC':>8} {'TNS WC':>9} "
+    lines = [f"{'unit':<22} {'cells syn/placed':>17} {'routed':>8} {'DRC':>5} {'WNS WC':>8} {'TNS WC':>9} "
              f"{'hold BC':>8} {'equivalence':<22} {'min':>5}  result"]
     for row in rows:
-        lines.append(f"{row['unit']:<12} {row['cells']:>17} {row['routed']:>8} {row['drc']:>5} {row['setup']:>8} "
+        lines.append(f"{row['unit']:<22} {row['cells']:>17} {row['routed']:>8} {row['drc']:>5} {row['setup']:>8} "
                      f"{row['tns']:>9} {row['hold']:>8} {row['eq']:<22} {row['minutes']:5.1f}  "
                      f"{'pass' if row['pass'] else 'FAIL'} {row['note']}".rstrip())
     passed = sum(1 for row in rows if row["pass"])
