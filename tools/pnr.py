@@ -157,6 +157,10 @@ def check_equivalence(args, module, params, results, stages, unit_dir):
     shutil.copy(os.path.join(results, "6_final.v"), os.path.join(in_dir, "net.v"))
     shutil.copytree(stages, os.path.join(in_dir, "st"))
     libs = ", ".join(f"'{lib}'" for lib in args.libs_wc)
+    # List the clock only where the unit has one, since a unit of logic alone has no clk pin
+    header = read_text(os.path.join(in_dir, "net.v"))
+    header = header[header.index("module "):]
+    has_clock = re.search(r"\bclk\b", header[:header.index(";")]) is not None
     with open(os.path.join(eq_dir, "job.yaml"), "w") as job:
         job.write("input_paths:\n")
         job.write("  - ['in/ref.v', 'in/ref.v.boxes']\n")
@@ -167,7 +171,8 @@ def check_equivalence(args, module, params, results, stages, unit_dir):
         job.write("mode: replace\n")
         job.write("golden_x: free\n")
         job.write("coarse_cells: true\n")
-        job.write("clock: ['clk']\n")
+        if has_clock:
+            job.write("clock: ['clk']\n")
         job.write("hints: ['in/st']\n")
         job.write("report_json: 'report.json'\n")
         job.write("log_file: 'eq.log'\n")
