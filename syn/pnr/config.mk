@@ -19,6 +19,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+ifeq ($(DESIGN_NAME),ard_sch_col)
+# Spread the column picker and the line request unit of the queues, because their pins (7,332 and
+# about 3,600) do not fit around the die of a 45% core
+export CORE_UTILIZATION ?= 24
+else ifeq ($(DESIGN_NAME),ard_txq_ecc)
+export CORE_UTILIZATION ?= 35
+else ifneq ($(filter $(DESIGN_NAME),ard_axi_wbuf ard_axi_rbuf),)
+# Keep cell rows back from the M4 pins of the register-file macros in the AXI buffers. With rows
+# 2 um from the macro edge the router left hundreds of M4 spacing faults at those pins, also at a
+# 30% core and a 6 um macro halo.
+export CORE_UTILIZATION ?= 30
+export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 4
+endif
 ifneq ($(DESIGN_NAME),ard_rst_sync)
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
@@ -34,7 +48,7 @@ export PLACE_DENSITY ?= 0.60
 # Put pins on every track, because a unit cut from the top has many pins for its area (the address
 # map has 1,212 on a die sized for 1,000 cells)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
