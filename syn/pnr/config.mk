@@ -26,9 +26,9 @@ export CORE_UTILIZATION ?= 24
 else ifeq ($(DESIGN_NAME),ard_txq_ecc)
 export CORE_UTILIZATION ?= 35
 else ifneq ($(filter $(DESIGN_NAME),ard_axi_wbuf ard_axi_rbuf),)
-# Keep cell rows back from the M4 pins of the register-file macros in the AXI buffers. With rows
-# 2 um from the macro edge the router left hundreds of M4 spacing faults at those pins, also at a
-# 30% core and a 6 um macro halo.
+# Give the register-file macros of the AXI buffers room and keep cell rows back from their M4 pins.
+# The router still leaves M4 spacing faults at those pins with these settings, as it did at a 45%
+# core with a 2 um halo and at a 30% core with a 6 um halo.
 export CORE_UTILIZATION ?= 30
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 4

@@ -157,28 +157,46 @@ the worst path that ends in each reworked unit, in ps, before the rework and in 
 ## Layout and equivalence
 
 The full block is about 450,000 cells, which is past the 40,000-cell limit of the specification for one layout, so
-`make pnr` takes it unit by unit. Each unit instance of `ard_ddrc` is synthesized alone from
-`rtl/ard_ddrc_syn.f`, laid out and routed by the stock OpenROAD-flow-scripts for ASAP7 with
-`syn/pnr/config.mk` and `syn/pnr/ard_unit.sdc`, and its routed netlist is then proved equal to the unit's
-RTL. Every unit shares the one config and SDC. The SDC puts the 1.739 ns clock on `clk` with 50 ps of
-setup and 20 ps of hold uncertainty. Every other port gets a maximum delay of 500 ps for the logic of the
-neighbouring unit, a little under a third of the period, and a minimum delay of 30 ps on inputs and 10 ps
-on outputs for a register at the pin. Port delays count from the clock at one register of the unit,
-because the neighbouring units hang on the same clock tree. Setup and hold are both timed at the slow
+`make pnr` takes it unit by unit. Each unit is synthesized alone from `rtl/ard_ddrc_syn.f`, laid out and routed
+by the stock OpenROAD-flow-scripts for ASAP7 with `syn/pnr/config.mk` and `syn/pnr/ard_unit.sdc`, and its
+routed netlist is then proved equal to the unit's RTL. Every unit shares the one config and SDC. The SDC puts
+the 1.739 ns clock on `clk` with 50 ps of setup and 20 ps of hold uncertainty, and a unit without a clock pin
+is timed from a virtual clock of the same period. Every other port gets a maximum delay of 500 ps for the
+logic of the neighbouring unit, a little under a third of the period, and a minimum delay of 30 ps on inputs
+and 10 ps on outputs for a register at the pin. Port delays count from the clock at one register of the
+unit, because the neighbouring units hang on the same clock tree. Setup and hold are both timed at the slow
 corner (WC, SS libraries) and the fast corner (BC, FF libraries), and the figures below are read from the
 routed design with extracted wires. A unit passes when every signal net is routed, the router reports no
 DRC violation, no setup or hold slack is negative at either corner and the equivalence proof holds.
 
-`PNR_UNITS` chooses the units, smallest first by default, and only one layout runs at a time on
-`PNR_CORES` cores (2). The units above 40,000 cells (`u_txq`, `u_sch`, `u_ecc` and `u_axi`) are
-synthesized and counted but are not laid out, so they are reported as not run. The run prints one line per
-unit and ends with `N passed, N failed`. The logs stay in `build/pnr/<unit>`, and `tools/README.rst`
-describes the steps.
+`PNR_UNITS` chooses the units, and only one layout runs at a time on `PNR_CORES` cores (2). The nine unit
+instances below 40,000 cells are laid out whole. `u_axi`, `u_txq`, `u_sch` and `u_ecc` are past the limit,
+so they are taken by their submodules, each laid out alone. A submodule that its parent instantiates with
+parameters is synthesized with the same values (`ard_sch_row:RANK=1`), and one layout stands for every
+instance with those values, such as the eight port slices of `u_axi`. The logic of a parent outside its
+submodules is synthesized with the submodules as black boxes (`ard_sch:-ard_sch_col,...`) and counted, but
+it is not laid out, so its row always fails. The run prints one line per unit and ends with
+`N passed, N failed`. The logs stay in `build/pnr/<unit>`, and `tools/README.rst` describes the steps.
 
-The figures below come from one run of `make pnr` with the default units, two cores and the stock flow.
+| Unit | Cells | Laid out as | Left out |
+|---|---|---|---|
+| `u_axi` | 130,119 | `ard_axi_wport`, `ard_axi_rsplit` and `ard_axi_rport` (eight instances each), `ard_axi_wbuf`, `ard_axi_rbuf` | own logic, 87 cells |
+| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc` | own logic, 67,149 cells |
+| `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic, 20,958 cells |
+| `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_ent`, `ard_ecc_cache_wbb` | own logic of `ard_ecc_cache`, 57,235 cells, and of `ard_ecc`, 554 cells |
+
+The own logic of `ard_txq` (its read and write entries, insert compare and hazard state) and of
+`ard_ecc_cache` (the line state and the 16 lines of stored check bytes) is past 40,000 cells by itself, and
+neither module has a parameter that shrinks it. Either needs an RTL split into submodules below the limit,
+or its stored lines moved behind the RAM wrapper, before it can be laid out. The own logic of `ard_sch`
+is below the limit but is not laid out either, because its black boxes have no layout view and `make pnr`
+does not cut them out of the netlist.
+
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
-checked and are positive for every unit that was laid out.
+checked and are positive for every unit that was laid out. The nine whole units come from an earlier run of
+`make pnr` with the units of that time, which was not repeated with the present list. The submodules come from
+runs of `make pnr` with `PNR_UNITS` set to them, two cores and the stock flow, on the present RTL.
 
 | Unit | Cells (synthesis / placed) | Routed | Router DRC | WNS setup, WC | TNS setup, WC | Worst hold, BC | Equivalence | Run time |
 |---|---|---|---|---|---|---|---|---|
@@ -191,19 +209,30 @@ checked and are positive for every unit that was laid out.
 | `u_bnk` | 19,704 / 22,846 | yes | 0 | 50.3 | 0.0 | 11.2 | pass | 5.1 min |
 | `u_qos` | 21,857 / 27,422 | yes | 0 | 64.2 | 0.0 | 12.9 | pass | 4.2 min |
 | `u_csr` | 22,003 / 25,620 | yes | 0 | 210.0 | 0.0 | 10.6 | pass | 4.3 min |
-| `u_txq` | 69,703 / - | not run | - | - | - | - | not run | - |
-| `u_sch` | 77,839 / - | not run | - | - | - | - | not run | - |
-| `u_ecc` | 81,982 / - | not run | - | - | - | - | not run | - |
-| `u_axi` | 130,119 / - | not run | - | - | - | - | not run | - |
+| `ard_axi_rsplit` | 1,692 / 1,984 | yes | 0 | 53.9 | 0.0 | 14.1 | pass | 1.3 min |
+| `ard_axi_wport` | 3,705 / 4,358 | yes | 0 | 160.0 | 0.0 | 14.1 | pass | 1.5 min |
+| `ard_axi_rport` | 7,079 / 8,476 | yes | 0 | 272.0 | 0.0 | 10.2 | pass | 1.8 min |
+| `ard_axi_wbuf` | 8,539 / - | no | 1,238 | - | - | - | not run | 6.4 min |
+| `ard_axi_rbuf` | 13,709 / - | no | 658 | - | - | - | not run | 4.8 min |
+| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 1.0 min |
+| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 1.0 min |
+| `ard_txq_ecc` | 8,363 / 12,691 | yes | 0 | 128.6 | 0.0 | 10.7 | pass | 2.2 min |
+| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 1.1 min |
+| `ard_sch_col` | 16,943 / 25,218 | yes | 0 | 111.1 | 0.0 | 11.7 | pass | 3.2 min |
+| `ard_sch_row` | 21,998 / 27,516 | yes | 0 | 130.9 | 0.0 | 11.8 | pass | 4.2 min |
+| `ard_sch_row:RANK=1` | 21,998 / 27,475 | yes | 0 | 132.1 | 0.0 | 11.8 | pass | 4.1 min |
+| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 1.1 min |
+| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 1.8 min |
+| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.4 min |
+| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 2.2 min |
 
-Nine of the thirteen units pass, and the run ends with `9 passed, 4 failed` because the four largest units
-were not laid out. The column picker of the scheduler (`ard_sch_col`, instance `u_sch.u_col`) was then laid
-out alone with `make pnr PNR_UNITS=ard_sch_col` and `CORE_UTILIZATION=24` in the environment, because its
-7,332 pins do not fit around the die of the default 45% utilization. It passes with 16,943 / 25,218 cells,
-every net routed, 0 DRC violations, a WC setup WNS of 111.1 ps (TNS 0), a BC worst hold of 11.7 ps and a
-passing equivalence proof, in 3.8 minutes. The rest of `u_sch` was not laid out. The whole run took 27 minutes. The top level itself, which holds only the unit
-instances and their wiring, was not laid out, and neither the gate-level top-level test nor the start from
-unknown values was run.
+Of the 25 rows laid out, 23 pass. The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only
+units with register-file macros, eight each, and the router leaves M4 spacing faults at the macro pins. Their
+flow then stops before the final report, so they have no timing or equivalence figures. The table gives the
+present settings (a 30% core, a 10 um macro halo and cell rows 4 um from the macro edge). A 45% core with a
+2 um halo left 1,150 faults in `ard_axi_wbuf`, and a 30% core with a 6 um halo left 766 in `ard_axi_rbuf`.
+The whole `make pnr` run with the present unit list, the layout of the top level itself, the gate-level
+top-level test and the start from unknown values have not been run.
 
 ## Known issues
 
@@ -217,7 +246,7 @@ unknown values was run.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the R burst load of `ard_axi_rport` still misses: its best run reached -4.3 ps, and the last run on the current RTL -150.5 ps, where the one-hot burst pick drives select nets of 61 and 35 loads through single small cells. The counters of `ard_csr_cnt` meet in every run, and the activate timers of `ard_bnk` in the last run (+31.1 ps). Paths outside these units also miss in some runs: the APB read of `prdata` (-139.1 to +88.6 ps), the write port into the write buffer's byte masks (-80.3 to +52.2 ps), the ECC cache (-31.5 to +20.8 ps) and the column picker of `ard_sch` (-49.2 to +21.1 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | Nine units are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `u_txq`, `u_sch`, `u_ecc` and `u_axi` are past the 40,000-cell limit of the specification for one layout and are not laid out, so they have no routed figures or equivalence proof, and `make pnr` fails on them. They need to be taken by their own submodules or at reduced queue and port counts, and so far only the column picker of `u_sch` has been laid out that way. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
+| Layout and equivalence (`make pnr`) | The nine small units and 14 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `ard_axi_wbuf` and `ard_axi_rbuf` fail with router DRC faults at the pins of their register-file macros. The own logic of `ard_txq` (67,149 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
