@@ -231,6 +231,8 @@ units with register-file macros, eight each, and the router leaves M4 spacing fa
 flow then stops before the final report, so they have no timing or equivalence figures. The table gives the
 present settings (a 30% core, a 10 um macro halo and cell rows 4 um from the macro edge). A 45% core with a
 2 um halo left 1,150 faults in `ard_axi_wbuf`, and a 30% core with a 6 um halo left 766 in `ard_axi_rbuf`.
+The faults lie in the 0.1 um strip along the pin edge of each macro, where its M4 pins are 0.144 um apart,
+so more room around the macros does not remove them.
 The whole `make pnr` run with the present unit list, the layout of the top level itself, the gate-level
 top-level test and the start from unknown values have not been run.
 
