@@ -107,15 +107,16 @@ picker chooses among the ready entries whose row is open, and ``ard_bnk`` checks
 timer and places it in a slot. Read data comes back on its exact cycle, is matched to its tag by ``ard_phy``,
 passes the decoder in ``ard_dp`` and is written into its return-buffer line.
 
-Each port's R channel keeps its accepted bursts in a four-slot table in AR order and their return-buffer
-lines in a 32-position ring in split order. A slot records where its lines start in the ring, how many have
-been split, whether the split is complete, and whether its first beat has been written, which it learns by
+Each port's R channel keeps its accepted bursts in a four-slot table and their return-buffer lines in a
+32-position line table. An age matrix holds the AR order of the slots, so a slot is freed in the cycle its
+last beat is sent, whatever its age. A slot records where its first line is held, how many lines have been
+split, whether the split is complete, and whether its first beat has been written, which it learns by
 comparing every return-buffer write with its first line and beat. The return engine takes one burst at a
 time. It loads the burst the interface specification's rule chooses as soon as the previous one ends, so an
 idle port has its only burst loaded before the data arrives and the bypass from the return-buffer write to
-the R register keeps the 5-cycle return path. A ring position is reused only after every older position was
-returned, so a younger burst returned early holds its positions until the older ones finish. Only fully
-split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
+the R register keeps the 5-cycle return path. A new line takes the lowest free position, and each position
+links to the next line of its burst. A position is freed as soon as its line has been returned, so a
+burst that stalls holds only its own positions. Only fully split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
 burst holds, and reservations stay in AR order, which keeps the per-port quota free of deadlock.
 
 Write path
@@ -461,10 +462,8 @@ every operating point, then RPPB, a full FAW wait and RCD.
 The front-end term holds while the port has at most four real-time reads outstanding, because four read
 entries are kept for real-time reads and each port has a quota of four return-buffer lines. It also needs a
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
-with at most four unfinished bursts. The table currently retires its slots in AR order, so a burst that
-finishes ahead of an older burst of another ID keeps its slot until the older one finishes, and a new AR
-waits in the AR FIFO for the oldest burst of the port. No term of the bound covers that wait (README,
-section Known issues).
+with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
+finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
 
 A refresh at the postponement limit can close a row that was just opened for the due read. The read then
 pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,

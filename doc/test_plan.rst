@@ -271,6 +271,11 @@ fill was uncorrectable.
    * - ``top_id_return``
      - A row-hit read with ID 2 returns ahead of an older row-missing read with ID 1 on one port, a later
        ID 1 hit still returns after the older ID 1 read, and no R burst is interleaved
+   * - ``top_id_slot_free``
+     - Port 0 reads back to back with eight IDs, as a real-time port, while the other seven ports
+       saturate. An AR that waits while fewer than four bursts of the port are unfinished reaches the
+       split within 3 cycles (the front-end term of the bound), and at least 20 bursts are split while a
+       finished burst is younger than an unfinished one
    * - ``top_freq_multi``, ``top_freq_multi_2r``
      - Six switches among the three sets under random traffic on all eight ports, one and two ranks.
        STATUS, INT_STATUS.FREQ_DONE and the device's set follow each switch, and nothing is lost or
@@ -396,7 +401,9 @@ fill was uncorrectable.
      - ard_axi against a split model and a shadow memory: all burst kinds on eight ports, errors, merges,
        forwards, buffer quotas and pools, reset and admission control. A directed case holds the data of an
        ID 1 read and expects a later ID 2 read (two accesses) and an ID 3 read to finish first, with a second
-       ID 1 read after the first, and an error burst to pass a held read. Read-modify-write fill beats enter
+       ID 1 read after the first, and an error burst to pass a held read. Another holds an ID 1 read while 40
+       single-line reads of eight other IDs finish, more than the burst slots and line positions of the port,
+       and expects the held read to finish last. Read-modify-write fill beats enter
        the write buffer during random traffic with merges and W beats, at 64 B and 32 B. Every burst's read
        latency and wasted read bytes are checked against the testbench's own count from the port pins
    * - ``unit_txq``

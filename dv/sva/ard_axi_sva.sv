@@ -192,86 +192,102 @@ bind ard_axi_wbuf ard_axi_wbuf_sva u_sva (
 
 // Read port checker
 module ard_axi_rport_sva (
-    input         clk,
-    input         rst_n,
-    input         rs_info_push,
-    input         rs_info_full,
-    input         rs_line_push,
-    input         rs_line_full,
-    input  [ 5:0] rg_fill,
-    input  [ 5:0] rg_tail_q,
-    input  [ 5:0] rg_free_q,
-    input  [ 3:0] sl_live_q,
-    input  [15:0] sl_older_q,
-    input         ld,
-    input  [ 1:0] ld_slot,
-    input         re_active_q,
-    input         re_started_q,
-    input         re_end,
-    input  [ 1:0] re_slot_q,
-    input  [ 1:0] sl_head_q,
-    input  [ 2:0] sl_count_q,
-    input  [ 3:0] sl_split_q,
-    input  [ 3:0] sl_done_q,
+    input          clk,
+    input          rst_n,
+    input          rs_info_push,
+    input          rs_info_full,
+    input          rs_line_push,
+    input          rs_line_full,
+    input  [  5:0] rg_fill,
+    input  [ 31:0] rg_held_q,
+    input  [  4:0] rg_alloc,
+    input  [  1:0] sl_tail,
+    input  [  3:0] sl_live_q,
+    input  [ 15:0] sl_older_q,
+    input          ld,
+    input  [  1:0] ld_slot,
+    input          re_active_q,
+    input          re_started_q,
+    input          re_end,
+    input  [  1:0] re_slot_q,
+    input  [  3:0] sl_split_q,
     input  [247:0] sl_info_q,
-    input         s_rvalid,
-    input         s_rready,
-    input  [ 7:0] s_rid,
-    input         s_rlast
+    input          s_rvalid,
+    input          s_rready,
+    input  [  7:0] s_rid,
+    input          s_rlast
 );
+
+  // Shadow of the unfinished bursts, each with its AR sequence number
+  logic [3:0] open_q;
+  int unsigned seq_q[4];
+  int unsigned seq_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q     <= 4'd0;
+      seq_next_q <= 0;
+    end else begin
+      if (re_end) open_q[re_slot_q] <= 1'b0;
+      if (rs_info_push) begin
+        open_q[sl_tail] <= 1'b1;
+        seq_q[sl_tail]  <= seq_next_q;
+        seq_next_q      <= seq_next_q + 1;
+      end
+    end
+  end
 
   a_slot_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !rs_info_full);
 
+  // A new burst takes a free slot, and the table is full only with four unfinished bursts
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !open_q[sl_tail]);
+  a_slot_full_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_info_full == (open_q == 4'hf));
+
   a_ring_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rs_line_full);
 
-  a_ring_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_fill <= 6'd32);
+  a_ring_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rg_held_q[rg_alloc]);
 
-  // The kept fill count and full flag match the ring pointers
+  // The kept fill count and full flag match the held positions
   a_ring_fill_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_fill == 6'(rg_tail_q - rg_free_q));
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fill == 6'($countones(rg_held_q)));
   a_ring_full_flag :
   assert property (@(posedge clk) disable iff (!rst_n) rs_line_full == (rg_fill == 6'd32));
 
-  // The live bits and the age matrix match the head pointer and count
-  function automatic logic ages_ok(input logic [1:0] head, input logic [2:0] count,
+  // The live bits and the age matrix match the shadow
+  function automatic logic ages_ok(input logic [3:0] open, input int unsigned seq[4],
                                    input logic [3:0] live, input logic [15:0] older);
-    logic ok = 1'b1;
+    logic ok = (live == open);
     for (int i = 0; i < 4; i++) begin
-      logic [1:0] rel_i = 2'(i) - head;
-      if (live[i] != (3'(rel_i) < count)) ok = 1'b0;
       for (int k = 0; k < 4; k++) begin
-        logic [1:0] rel_k = 2'(k) - head;
-        if (live[i] && live[k] && (older[i*4+k] != (rel_k < rel_i))) ok = 1'b0;
+        if (open[i] && open[k] && (older[i*4+k] != (seq[k] < seq[i]))) ok = 1'b0;
       end
     end
     return ok;
   endfunction
 
   a_slot_ages :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ages_ok(sl_head_q, sl_count_q, sl_live_q, sl_older_q));
+  assert property (@(posedge clk) disable iff (!rst_n) ages_ok(open_q, seq_q, sl_live_q, sl_older_q));
 
   // A burst that has sent a beat is finished before another one starts
   a_no_switch_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) ld && re_active_q && re_started_q |-> re_end);
 
-  // The slot started is live and unfinished, no older live slot of its ID is unfinished, and every
-  // older slot is fully split unless it is the oldest unfinished one. A burst ending this cycle counts
-  // as finished.
-  function automatic logic start_ok(input logic [1:0] slot, input logic [1:0] head,
-                                    input logic [2:0] count, input logic [3:0] split,
-                                    input logic [3:0] done, input logic [247:0] info,
-                                    input logic ending, input logic [1:0] ending_slot);
-    logic [1:0] rel = slot - head;
-    logic ok = (rel < count[1:0] || count == 3'd4) && !done[slot];
+  // The slot started is unfinished, no older unfinished slot has its ID, and every older slot is
+  // fully split unless it is the oldest unfinished one. A burst ending this cycle counts as finished.
+  function automatic logic start_ok(input logic [1:0] slot, input logic [3:0] open,
+                                    input int unsigned seq[4], input logic [3:0] split,
+                                    input logic [247:0] info, input logic ending,
+                                    input logic [1:0] ending_slot);
+    logic ok = open[slot] && !(ending && slot == ending_slot);
     logic older_open = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      logic [1:0] idx = head + 2'(k);
-      if (k < rel && !done[idx] && !(ending && idx == ending_slot)) begin
-        if (info[idx*62+38+:8] == info[slot*62+38+:8]) ok = 1'b0;
+      if (open[k] && seq[k] < seq[slot] && !(ending && 2'(k) == ending_slot)) begin
+        if (info[k*62+38+:8] == info[slot*62+38+:8]) ok = 1'b0;
         older_open = 1'b1;
       end
     end
@@ -281,7 +297,7 @@ module ard_axi_rport_sva (
 
   a_start_order :
   assert property (@(posedge clk) disable iff (!rst_n) ld |-> start_ok(
-      ld_slot, sl_head_q, sl_count_q, sl_split_q, sl_done_q, sl_info_q, re_end, re_slot_q
+      ld_slot, open_q, seq_q, sl_split_q, sl_info_q, re_end, re_slot_q
   ));
 
   // R bursts never interleave
@@ -310,8 +326,9 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .rs_line_push(rs_line_push),
     .rs_line_full(rs_line_full),
     .rg_fill     (rg_fill_q),
-    .rg_tail_q   (rg_tail_q),
-    .rg_free_q   (rg_free_q),
+    .rg_held_q   (rg_held_q),
+    .rg_alloc    (rg_alloc),
+    .sl_tail     (sl_tail),
     .sl_live_q   (sl_live_q),
     .sl_older_q  (sl_older_q),
     .ld          (ld),
@@ -320,10 +337,7 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .re_started_q(re_started_q),
     .re_end      (re_end),
     .re_slot_q   (re_slot_q),
-    .sl_head_q   (sl_head_q),
-    .sl_count_q  (sl_count_q),
     .sl_split_q  (sl_split_q),
-    .sl_done_q   (sl_done_q),
     .sl_info_q   (sl_info_q),
     .s_rvalid    (s_rvalid),
     .s_rready    (s_rready),

@@ -935,6 +935,7 @@ module tb;
   `include "ard_tb_tests_ecc.svh"
   `include "ard_tb_tests_ecc_rt.svh"
   `include "ard_tb_tests_cnt.svh"
+  `include "ard_tb_tests_axi.svh"
 
   // Select and run the test
   initial begin
@@ -973,6 +974,7 @@ module tb;
       "qos_max_rd": test_qos_max_rd();
       "qos_ll_latency": test_qos_ll_latency();
       "id_return": test_id_return();
+      "slot_free": test_slot_free();
       "freq_multi": test_freq_multi();
       "freq_ref_rt": test_freq_ref_rt();
       "freq_reset": test_freq_reset();

@@ -73,27 +73,23 @@ module ard_axi_rport (
     end
   endfunction
 
-  // Burst slots in AR order, retired from the head once returned
-  reg     [        SLOT_W-1:0] sl_head_q;
-  reg     [          SLOT_W:0] sl_count_q;
+  // Burst slots, each freed as soon as its last beat is sent
   reg     [         NSLOT-1:0] sl_split_q;
   reg     [         NSLOT-1:0] sl_rdy_q;
-  reg     [         NSLOT-1:0] sl_done_q;
   reg     [  NSLOT*INFO_W-1:0] sl_info_q;
   reg     [  NSLOT*RING_W-1:0] sl_start_q;
   reg     [  NSLOT*LCNT_W-1:0] sl_nlines_q;
   reg     [       NSLOT*7-1:0] sl_first_q;
   reg     [       NSLOT*2-1:0] sl_fbeat_q;
 
-  // Reserved lines in split order. A position is reused only once every older one was returned.
+  // Reserved lines. Each position links to the next line of its burst and is freed once returned.
   reg     [      RING_N*7-1:0] rg_line_q;
-  reg     [        RING_N-1:0] rg_used_q;
-  reg     [          RING_W:0] rg_tail_q;
-  reg     [          RING_W:0] rg_free_q;
+  reg     [ RING_N*RING_W-1:0] rg_link_q;
+  reg     [        RING_N-1:0] rg_held_q;
+  reg     [        RING_W-1:0] rg_prev_q;
   reg     [          RING_W:0] rg_fill_q;
   reg                          rg_full_q;
 
-  assign rs_info_full = (sl_count_q == NSLOT[SLOT_W:0]);
   assign rs_line_full = rg_full_q;
 
   // Burst being returned
@@ -106,11 +102,36 @@ module ard_axi_rport (
   reg                          re_line_valid_q;
 
   // Slot ages as a matrix: bit i*NSLOT+k is set while slot k is older than slot i. It is written
-  // when slot i is filled, so the pick below needs no rotation by the head pointer.
+  // when slot i is filled, and keeps the AR order while slots are freed out of order.
   reg [NSLOT-1:0] sl_live_q;
   reg [NSLOT*NSLOT-1:0] sl_older_q;
-  wire [SLOT_W-1:0] sl_tail = sl_head_q + sl_count_q[SLOT_W-1:0];
-  wire sl_retire = (sl_count_q != {(SLOT_W + 1) {1'b0}}) && sl_done_q[sl_head_q];
+  reg [SLOT_W-1:0] sl_tail;
+  integer sv;
+
+  // Fill the lowest free slot
+  always @(*) begin
+    sl_tail = {SLOT_W{1'b0}};
+    for (sv = NSLOT - 1; sv >= 0; sv = sv - 1) begin
+      if (!sl_live_q[sv]) begin
+        sl_tail = sv[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign rs_info_full = &sl_live_q;
+
+  // Fill the lowest free ring position
+  reg [RING_W-1:0] rg_alloc;
+  integer rv;
+
+  always @(*) begin
+    rg_alloc = {RING_W{1'b0}};
+    for (rv = RING_N - 1; rv >= 0; rv = rv - 1) begin
+      if (!rg_held_q[rv]) begin
+        rg_alloc = rv[RING_W-1:0];
+      end
+    end
+  end
 
   // Oldest slot still being split
   reg [SLOT_W-1:0] sp_slot;
@@ -156,7 +177,7 @@ module ard_axi_rport (
   always @(*) begin
     for (age = 0; age < NSLOT; age = age + 1) begin
       sl_cur[age]  = re_active_q && (re_slot_q == age[SLOT_W-1:0]);
-      sl_open[age] = sl_live_q[age] && !sl_done_q[age];
+      sl_open[age] = sl_live_q[age];
     end
     for (age = 0; age < NSLOT; age = age + 1) begin
       blk_other     = 1'b0;
@@ -403,18 +424,21 @@ module ard_axi_rport (
   end
 
   // Line of the burst for the next cycle. The loaded slot's first line is kept beside the ring, and
-  // both ring positions that the running burst can move to are read before the beat is known.
-  wire [RING_W-1:0] rg_tail = rg_tail_q[RING_W-1:0];
-  wire [RING_W-1:0] pos_step = re_pos_q + 1'b1;
+  // both ring positions that the running burst can move to are read before the beat is known. A line
+  // not yet split lands in the free position that the ring offers in that cycle, which can change
+  // while the burst waits, so the wait follows it.
   wire [LCNT_W-1:0] lidx_step = re_lidx_q + 1'b1;
+  wire [LCNT_W-1:0] cur_split = sl_nlines_q[re_slot_q*LCNT_W+:LCNT_W];
   wire sp_cur = rs_line_push && (sp_slot == re_slot_q);
-  wire [LCNT_W-1:0] cur_nlines = sl_nlines_q[re_slot_q*LCNT_W+:LCNT_W] +
-      {{(LCNT_W - 1) {1'b0}}, sp_cur};
-  wire [6:0] line_stay = (rs_line_push && (rg_tail == re_pos_q)) ? rs_line_data :
-      rg_line_q[re_pos_q*7+:7];
-  wire [6:0] line_step = (rs_line_push && (rg_tail == pos_step)) ? rs_line_data :
-      rg_line_q[pos_step*7+:7];
-  wire [6:0] line_tail = rs_line_push ? rs_line_data : rg_line_q[rg_tail*7+:7];
+  wire [LCNT_W-1:0] cur_nlines = cur_split + {{(LCNT_W - 1) {1'b0}}, sp_cur};
+  wire stay_new = (re_lidx_q == cur_split);
+  wire step_new = (lidx_step == cur_split);
+  wire [RING_W-1:0] pos_link = rg_link_q[re_pos_q*RING_W+:RING_W];
+  wire [RING_W-1:0] pos_stay = stay_new ? rg_alloc : re_pos_q;
+  wire [RING_W-1:0] pos_step = step_new ? rg_alloc : pos_link;
+  wire [6:0] line_stay = stay_new ? rs_line_data : rg_line_q[re_pos_q*7+:7];
+  wire [6:0] line_step = step_new ? rs_line_data : rg_line_q[pos_link*7+:7];
+  wire [6:0] line_tail = rs_line_data;
   reg [NSLOT*RING_W-1:0] sl_ld_start;
   reg [NSLOT*7-1:0] sl_ld_line;
   reg [NSLOT-1:0] sl_ld_valid;
@@ -424,7 +448,7 @@ module ard_axi_rport (
   always @(*) begin
     for (sd = 0; sd < NSLOT; sd = sd + 1) begin
       sl_empty = (sl_nlines_q[sd*LCNT_W+:LCNT_W] == {LCNT_W{1'b0}});
-      sl_ld_start[sd*RING_W+:RING_W] = sl_empty ? rg_tail : sl_start_q[sd*RING_W+:RING_W];
+      sl_ld_start[sd*RING_W+:RING_W] = sl_empty ? rg_alloc : sl_start_q[sd*RING_W+:RING_W];
       sl_ld_line[sd*7+:7] = sl_empty ? line_tail : sl_first_q[sd*7+:7];
       sl_ld_valid[sd] = !sl_empty || (rs_line_push && sp_hot[sd]);
     end
@@ -470,6 +494,7 @@ module ard_axi_rport (
         re_lidx_q       <= lidx_step;
         re_line_valid_q <= valid_step;
       end else begin
+        re_pos_q        <= pos_stay;
         re_line_valid_q <= valid_stay;
       end
     end else if (wait_sw) begin
@@ -481,6 +506,7 @@ module ard_axi_rport (
       re_lidx_q       <= {LCNT_W {1'b0}};
       re_line_valid_q <= valid_ld;
     end else begin
+      re_pos_q        <= pos_stay;
       re_line_valid_q <= valid_stay;
     end
   end
@@ -500,22 +526,12 @@ module ard_axi_rport (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sl_head_q   <= {SLOT_W{1'b0}};
-      sl_count_q  <= {(SLOT_W + 1) {1'b0}};
       sl_split_q  <= {NSLOT{1'b0}};
       sl_rdy_q    <= {NSLOT{1'b0}};
-      sl_done_q   <= {NSLOT{1'b0}};
       sl_nlines_q <= {NSLOT * LCNT_W {1'b0}};
       sl_live_q   <= {NSLOT{1'b0}};
       sl_older_q  <= {NSLOT * NSLOT{1'b0}};
     end else begin
-      // Retire the head once returned
-      if (sl_retire) begin
-        sl_head_q <= sl_head_q + 1'b1;
-        sl_live_q[sl_head_q] <= 1'b0;
-      end
-      sl_count_q <= sl_count_q + {{SLOT_W{1'b0}}, rs_info_push} - {{SLOT_W{1'b0}}, sl_retire};
-
       for (slot = 0; slot < NSLOT; slot = slot + 1) begin
         // First beat written
         if (sl_live_q[slot] && !sl_rdy_q[slot] &&
@@ -538,8 +554,9 @@ module ard_axi_rport (
         end
       end
 
+      // Free the slot with its last beat
       if (re_end) begin
-        sl_done_q[re_slot_q] <= 1'b1;
+        sl_live_q[re_slot_q] <= 1'b0;
       end
 
       // New burst; one with an error response needs no lines. It is younger than every live slot.
@@ -556,7 +573,6 @@ module ard_axi_rport (
         end
         sl_split_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
         sl_rdy_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
-        sl_done_q[sl_tail] <= 1'b0;
         sl_nlines_q[sl_tail*LCNT_W+:LCNT_W] <= {LCNT_W {1'b0}};
       end
     end
@@ -569,42 +585,36 @@ module ard_axi_rport (
     end
     for (sf = 0; sf < NSLOT; sf = sf + 1) begin
       if (rs_line_push && sp_hot[sf] && (sl_nlines_q[sf*LCNT_W+:LCNT_W] == {LCNT_W {1'b0}})) begin
-        sl_start_q[sf*RING_W+:RING_W] <= rg_tail_q[RING_W-1:0];
+        sl_start_q[sf*RING_W+:RING_W] <= rg_alloc;
         sl_first_q[sf*7+:7] <= rs_line_data;
       end
     end
     if (rs_line_push) begin
-      rg_line_q[rg_tail_q[RING_W-1:0]*7+:7] <= rs_line_data;
+      rg_line_q[rg_alloc*7+:7] <= rs_line_data;
+      rg_link_q[rg_prev_q*RING_W+:RING_W] <= rg_alloc;
     end
   end
 
-  // Ring positions: mark returned lines, reclaim in order
-  wire rg_reclaim = (rg_free_q != rg_tail_q) && rg_used_q[rg_free_q[RING_W-1:0]];
-
-  // Keep the fill count and the full flag in registers, because the split unit's line push
-  // depends on the flag in the same cycle
-  wire [RING_W:0] rg_fill_next = rg_fill_q + {{RING_W{1'b0}}, rs_line_push} -
-      {{RING_W{1'b0}}, rg_reclaim};
+  // Ring positions: hold on split, free once returned. The fill count and the full flag are kept in
+  // registers, because the split unit's line push depends on the flag in the same cycle.
+  wire [RING_W:0] rg_fill_push = rg_fill_q + {{RING_W{1'b0}}, rs_line_push};
+  wire [RING_W:0] rg_fill_next = line_pop ? rg_fill_push - 1'b1 : rg_fill_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_used_q <= {RING_N{1'b0}};
-      rg_tail_q <= {(RING_W + 1) {1'b0}};
-      rg_free_q <= {(RING_W + 1) {1'b0}};
+      rg_held_q <= {RING_N{1'b0}};
+      rg_prev_q <= {RING_W{1'b0}};
       rg_fill_q <= {(RING_W + 1) {1'b0}};
       rg_full_q <= 1'b0;
     end else begin
       rg_fill_q <= rg_fill_next;
-      rg_full_q <= (rg_fill_next == RING_N[RING_W:0]);
-      if (line_pop) begin
-        rg_used_q[re_pos_q] <= 1'b1;
-      end
-      if (rg_reclaim) begin
-        rg_used_q[rg_free_q[RING_W-1:0]] <= 1'b0;
-        rg_free_q <= rg_free_q + 1'b1;
-      end
+      rg_full_q <= !line_pop && (rg_fill_push == RING_N[RING_W:0]);
       if (rs_line_push) begin
-        rg_tail_q <= rg_tail_q + 1'b1;
+        rg_held_q[rg_alloc] <= 1'b1;
+        rg_prev_q <= rg_alloc;
+      end
+      if (line_pop) begin
+        rg_held_q[re_pos_q] <= 1'b0;
       end
     end
   end

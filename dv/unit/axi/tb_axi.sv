@@ -1638,6 +1638,45 @@ module tb_axi;
     fast = 0;
   endtask
 
+  // Younger reads of other IDs keep passing a held read, more of them than the burst slots and the
+  // ring positions, so both must be freed out of AR order
+  task automatic directed_held_oldest();
+    int n_young = 40;
+    int waited = 0;
+    bit held_done = 0;
+    fast = 1;
+    $display("[%0d] directed: %0d reads pass a held older read", cyc, n_young);
+    r_done_ids[0].delete();
+    hold_lo = 32'h800;
+    hold_hi = 32'h800 + acc_bytes;
+    hold_on = 1;
+    queue_read(0, 8'h01, 32'h800, 3);
+    for (int k = 0; k < n_young; k++) begin
+      queue_read(0, 8'(8'h02 + k % 8), 32'h1000 + k * 64, 3);
+    end
+    while (r_done_ids[0].size() < n_young && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    foreach (r_done_ids[0][i]) if (r_done_ids[0][i] == 8'h01) held_done = 1;
+    if (r_done_ids[0].size() != n_young || held_done)
+      fail($sformatf("held oldest read: %0d of %0d younger reads completed in %0d cycles",
+                     r_done_ids[0].size(), n_young, waited));
+    else begin
+      n_pass++;
+      $display("[%0d] held oldest read: %0d younger reads completed in %0d cycles", cyc, n_young,
+               waited);
+    end
+
+    // Release the held read, which must complete last
+    hold_on = 0;
+    drain("held oldest read", 3000);
+    if (r_done_ids[0].size() != n_young + 1 || r_done_ids[0][n_young] != 8'h01)
+      fail("released oldest read did not complete last");
+    else n_pass++;
+    fast = 0;
+  endtask
+
   initial begin
     automatic int seed = 1;
     automatic int nops = 120;
@@ -1664,6 +1703,7 @@ module tb_axi;
     random_phase("phase 1", nops, 3);
     directed_perf();
     directed_per_id();
+    directed_held_oldest();
     check_lines("phase 1");
 
     $display("[%0d] phase 2: 32 B accesses", cyc);
