@@ -108,15 +108,15 @@ timer and places it in a slot. Read data comes back on its exact cycle, is match
 passes the decoder in ``ard_dp`` and is written into its return-buffer line.
 
 Each port's R channel keeps its accepted bursts in a four-slot table and their return-buffer lines in a
-32-position line table. An age matrix holds the AR order of the slots, so a slot is freed in the cycle its
-last beat is sent, whatever its age. A slot records where its first line is held, how many lines have been
+32-position line table. An age matrix holds the AR order of the slots, so a slot is freed in the cycle after
+its last beat is sent, whatever its age. A slot records where its first line is held, how many lines have been
 split, whether the split is complete, and whether its first beat has been written, which it learns by
 comparing every return-buffer write with its first line and beat. The return engine takes one burst at a
 time. It loads the burst the interface specification's rule chooses as soon as the previous one ends, so an
 idle port has its only burst loaded before the data arrives and the bypass from the return-buffer write to
 the R register keeps the 5-cycle return path. A new line takes the lowest free position, and each position
-links to the next line of its burst. A position is freed as soon as its line has been returned, so a
-burst that stalls holds only its own positions. Only fully split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
+links to the next line of its burst. A position is freed in the cycle after its line has been
+returned, so a burst that stalls holds only its own positions. Only fully split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
 burst holds, and reservations stay in AR order, which keeps the per-port quota free of deadlock.
 
 Write path

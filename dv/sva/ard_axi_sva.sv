@@ -211,6 +211,7 @@ module ard_axi_rport_sva (
     input          re_end,
     input  [  1:0] re_slot_q,
     input  [  3:0] sl_split_q,
+    input  [  3:0] sl_done_q,
     input  [247:0] sl_info_q,
     input          s_rvalid,
     input          s_rready,
@@ -240,11 +241,12 @@ module ard_axi_rport_sva (
   a_slot_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !rs_info_full);
 
-  // A new burst takes a free slot, and the table is full only with four unfinished bursts
+  // A new burst takes a free slot, and the table is full only with four unfinished bursts or a
+  // burst that finished in the previous cycle
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !open_q[sl_tail]);
   a_slot_full_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_info_full == (open_q == 4'hf));
+  assert property (@(posedge clk) disable iff (!rst_n) rs_info_full == ((open_q | sl_done_q) == 4'hf));
 
   a_ring_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rs_line_full);
@@ -260,8 +262,9 @@ module ard_axi_rport_sva (
 
   // The live bits and the age matrix match the shadow
   function automatic logic ages_ok(input logic [3:0] open, input int unsigned seq[4],
-                                   input logic [3:0] live, input logic [15:0] older);
-    logic ok = (live == open);
+                                   input logic [3:0] live, input logic [3:0] done,
+                                   input logic [15:0] older);
+    logic ok = ((live & ~done) == open) && ((done & ~live) == 4'd0);
     for (int i = 0; i < 4; i++) begin
       for (int k = 0; k < 4; k++) begin
         if (open[i] && open[k] && (older[i*4+k] != (seq[k] < seq[i]))) ok = 1'b0;
@@ -271,7 +274,7 @@ module ard_axi_rport_sva (
   endfunction
 
   a_slot_ages :
-  assert property (@(posedge clk) disable iff (!rst_n) ages_ok(open_q, seq_q, sl_live_q, sl_older_q));
+  assert property (@(posedge clk) disable iff (!rst_n) ages_ok(open_q, seq_q, sl_live_q, sl_done_q, sl_older_q));
 
   // A burst that has sent a beat is finished before another one starts
   a_no_switch_after_start :
@@ -338,6 +341,7 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .re_end      (re_end),
     .re_slot_q   (re_slot_q),
     .sl_split_q  (sl_split_q),
+    .sl_done_q   (sl_done_q),
     .sl_info_q   (sl_info_q),
     .s_rvalid    (s_rvalid),
     .s_rready    (s_rready),

@@ -73,9 +73,10 @@ module ard_axi_rport (
     end
   endfunction
 
-  // Burst slots, each freed as soon as its last beat is sent
+  // Burst slots, each freed in the cycle after its last beat is sent
   reg     [         NSLOT-1:0] sl_split_q;
   reg     [         NSLOT-1:0] sl_rdy_q;
+  reg     [         NSLOT-1:0] sl_done_q;
   reg     [  NSLOT*INFO_W-1:0] sl_info_q;
   reg     [  NSLOT*RING_W-1:0] sl_start_q;
   reg     [  NSLOT*LCNT_W-1:0] sl_nlines_q;
@@ -87,6 +88,8 @@ module ard_axi_rport (
   reg     [ RING_N*RING_W-1:0] rg_link_q;
   reg     [        RING_N-1:0] rg_held_q;
   reg     [        RING_W-1:0] rg_prev_q;
+  reg                          rg_ret_q;
+  reg     [        RING_W-1:0] rg_ret_pos_q;
   reg     [          RING_W:0] rg_fill_q;
   reg                          rg_full_q;
 
@@ -177,7 +180,7 @@ module ard_axi_rport (
   always @(*) begin
     for (age = 0; age < NSLOT; age = age + 1) begin
       sl_cur[age]  = re_active_q && (re_slot_q == age[SLOT_W-1:0]);
-      sl_open[age] = sl_live_q[age];
+      sl_open[age] = sl_live_q[age] && !sl_done_q[age];
     end
     for (age = 0; age < NSLOT; age = age + 1) begin
       blk_other     = 1'b0;
@@ -528,6 +531,7 @@ module ard_axi_rport (
     if (!rst_n) begin
       sl_split_q  <= {NSLOT{1'b0}};
       sl_rdy_q    <= {NSLOT{1'b0}};
+      sl_done_q   <= {NSLOT{1'b0}};
       sl_nlines_q <= {NSLOT * LCNT_W {1'b0}};
       sl_live_q   <= {NSLOT{1'b0}};
       sl_older_q  <= {NSLOT * NSLOT{1'b0}};
@@ -554,9 +558,15 @@ module ard_axi_rport (
         end
       end
 
-      // Free the slot with its last beat
+      // Mark the slot with its last beat, free it in the next cycle
+      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+        if (sl_done_q[slot]) begin
+          sl_live_q[slot] <= 1'b0;
+          sl_done_q[slot] <= 1'b0;
+        end
+      end
       if (re_end) begin
-        sl_live_q[re_slot_q] <= 1'b0;
+        sl_done_q[re_slot_q] <= 1'b1;
       end
 
       // New burst; one with an error response needs no lines. It is younger than every live slot.
@@ -595,26 +605,33 @@ module ard_axi_rport (
     end
   end
 
-  // Ring positions: hold on split, free once returned. The fill count and the full flag are kept in
-  // registers, because the split unit's line push depends on the flag in the same cycle.
-  wire [RING_W:0] rg_fill_push = rg_fill_q + {{RING_W{1'b0}}, rs_line_push};
-  wire [RING_W:0] rg_fill_next = line_pop ? rg_fill_push - 1'b1 : rg_fill_push;
+  // Ring positions: hold on split, free in the cycle after the line was returned, which keeps the
+  // late beat decision off the full flag. The fill count and the full flag are kept in registers,
+  // because the split unit's line push depends on the flag in the same cycle.
+  wire [RING_W:0] rg_fill_next = rg_fill_q + {{RING_W{1'b0}}, rs_line_push} -
+      {{RING_W{1'b0}}, rg_ret_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_held_q <= {RING_N{1'b0}};
-      rg_prev_q <= {RING_W{1'b0}};
-      rg_fill_q <= {(RING_W + 1) {1'b0}};
-      rg_full_q <= 1'b0;
+      rg_held_q    <= {RING_N{1'b0}};
+      rg_prev_q    <= {RING_W{1'b0}};
+      rg_ret_q     <= 1'b0;
+      rg_ret_pos_q <= {RING_W{1'b0}};
+      rg_fill_q    <= {(RING_W + 1) {1'b0}};
+      rg_full_q    <= 1'b0;
     end else begin
       rg_fill_q <= rg_fill_next;
-      rg_full_q <= !line_pop && (rg_fill_push == RING_N[RING_W:0]);
+      rg_full_q <= (rg_fill_next == RING_N[RING_W:0]);
+      rg_ret_q  <= line_pop;
+      if (line_pop) begin
+        rg_ret_pos_q <= re_pos_q;
+      end
       if (rs_line_push) begin
         rg_held_q[rg_alloc] <= 1'b1;
         rg_prev_q <= rg_alloc;
       end
-      if (line_pop) begin
-        rg_held_q[re_pos_q] <= 1'b0;
+      if (rg_ret_q) begin
+        rg_held_q[rg_ret_pos_q] <= 1'b0;
       end
     end
   end

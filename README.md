@@ -212,7 +212,6 @@ unknown values was run.
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. No case places a sub-word write ahead of a real-time read of its line |
 | ECC-on real-time bound | The saturating `top_rt_ecc_*` cases run with ECC on and miss the ECC-on bound (see the known-issues list of the test cases) |
-| Real-time bound behind a finished burst (`top_rt_mid_4rd_maxrd_575`) | The R channel of `ard_axi_rport` retires its four burst slots in AR order, while the interface specification counts only unfinished bursts. A burst that finishes ahead of an older burst of another ID keeps its slot until the older one finishes, and a new AR waits in the AR FIFO for the oldest burst of the port, which no term of the real-time bound covers. In Verilator, seed 1, a real-time read of ID 2 waited there 319 cycles with three reads unfinished (so QOS_CFG.MAX_RD 4 did not hold it) and took 527 cycles to its last R beat against the bound of 520, of which 204 from its insert. The bound is kept, and the slot table must free any finished slot |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
