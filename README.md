@@ -99,8 +99,8 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Target | Limit | Measured | Case |
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
-| Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 99.9% | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.5% (66.1% in Verilator) | `top_util_rand` |
+| Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.1% (66.3% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
 | Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 552 cycles (599 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
@@ -114,14 +114,14 @@ the worst latency from the AR handshake to the last R beat, seeds 1 and 2, in th
 
 | Case | Settings | Bound (cycles) | Worst, simulator | Worst, Verilator |
 |---|---|---|---|---|
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 252 | 199 / 184 | 211 / 179 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 201 / 201 | 217 / 215 |
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 240 / 268 | 256 / 262 |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 256 / 262 | 266 / 258 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 435 | 324 / 378 | 409 / 410 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 314 / 315 | 307 / 360 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 459 | 527 (known issue) |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 236 / 248 | 246 / 250 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 252 | 201 / 204 | 191 / 183 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 188 / 202 | 196 / 212 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 276 / 247 | 250 / 255 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 242 / 258 | 259 / 281 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 435 | 359 / 300 | 319 / 333 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 258 / 262 | 258 / 266 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 360 / 405 | 393 / 356 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 242 / 257 | 243 / 255 |
 
 ## Synthesis
 
