@@ -246,6 +246,8 @@ top-level test and the start from unknown values have not been run.
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the R burst load of `ard_axi_rport` still misses: its best run reached -4.3 ps, and the last run on the current RTL -6.6 ps, from the running burst's slot number to the wrap mask of the next burst. The counters of `ard_csr_cnt` meet in every run, and the activate timers of `ard_bnk` in the last three runs (+3.4 to +31.1 ps). Paths outside these units also miss in some runs: the APB read of `prdata` (-139.1 to +88.6 ps), the write port into the write buffer's byte masks (-80.3 to +52.2 ps), the ECC cache (-31.5 to +20.8 ps) and the column picker of `ard_sch` (-49.2 to +51.4 ps, -10.7 ps in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Layout and equivalence (`make pnr`) | The nine small units and 14 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `ard_axi_wbuf` and `ard_axi_rbuf` fail with router DRC faults at the pins of their register-file macros. The own logic of `ard_txq` (67,149 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
