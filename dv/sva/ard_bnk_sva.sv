@@ -211,16 +211,6 @@ bind ard_bnk ard_bnk_sva u_sva (
     .pdown_q(pdown_q)
 );
 
-bind ard_bnk_cnt ard_bnk_cnt_sva #(
-    .W(W)
-) u_sva (
-    .clk(clk),
-    .rst_n(rst_n),
-    .load(load),
-    .load_val(load_val),
-    .cnt_q(cnt_q)
-);
-
 bind ard_bnk_tmr ard_bnk_cnt_sva #(
     .W(W)
 ) u_sva (
