@@ -53,7 +53,8 @@ First review
        ECC fill needs.
      - High
      - The due read's blockers are exempt from the bans and inherit its priority. The bound includes them.
-     - ``unit_schbnk`` for the write blocker. No case yet for the ECC fill.
+     - ``unit_schbnk`` for the write blocker. For the ECC fill, the ``top_rt_ecc_*`` cases, which still miss
+       the ECC-on bound and are listed as known issues.
    * - 6
      - An evicted dirty ECC line's write-back waits below the high watermark. A real-time read misses on that
        line and its fill waits for the write-back, which nothing promotes.
