@@ -17,6 +17,8 @@ module ard_ecc_cache_sva (
     input  [15:0] fill_sent_q,
     input  [15:0] wb_pend_q,
     input  [ 1:0] wbb_busy_q,
+    input  [15:0] line_taken,
+    input  [ 4:0] taken_count_q,
     input  [ 7:0] wbb_line_flat,
     input         op_alloc,
     input         op_wb,
@@ -42,7 +44,7 @@ module ard_ecc_cache_sva (
 );
 
   localparam LINES = 16;
-  localparam GEN_LINES = 12;
+  localparam TAKE_LINES = 12;
   localparam PIN_MAX = 7'd96;
 
   wire [3:0] wrq_count = wrq_wr_ptr_q - wrq_rd_ptr_q;
@@ -51,7 +53,7 @@ module ard_ecc_cache_sva (
   wire [6:0] op_pin_gen = pin_gen_flat[op_line*7+:7];
   wire [6:0] op_pin_rt = pin_rt_flat[op_line*7+:7];
 
-  logic [4:0] gen_lines;
+  logic [4:0] taken_lines;
   logic tags_unique;
   logic pins_bounded;
   logic wrq_clash;
@@ -60,11 +62,11 @@ module ard_ecc_cache_sva (
 
   // Summarize the lines
   always_comb begin
-    gen_lines = 5'd0;
+    taken_lines = 5'd0;
     tags_unique = 1'b1;
     pins_bounded = 1'b1;
     for (i = 0; i < LINES; i++) begin
-      if (pin_gen_flat[i*7+:7] != 7'd0) gen_lines++;
+      if (pin_gen_flat[i*7+:7] != 7'd0 || line_dirty_flat[i*64+:64] != 64'd0 || wb_pend_q[i]) taken_lines++;
       if (pin_gen_flat[i*7+:7] > PIN_MAX || pin_rt_flat[i*7+:7] > PIN_MAX) pins_bounded = 1'b0;
       for (j = i + 1; j < LINES; j++) begin
         if (line_valid_q[i] && line_valid_q[j] && line_tag_flat[i*25+:25] == line_tag_flat[j*25+:25]) begin
@@ -99,9 +101,12 @@ module ard_ecc_cache_sva (
   a_pins_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) pins_bounded);
 
-  // Four lines stay free of general pins
-  a_rt_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_lines <= GEN_LINES);
+  // At most 12 lines are taken, so four stay clean and free of general pins
+  a_taken_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_lines <= TAKE_LINES);
+
+  a_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> taken_count_q == $past(taken_lines));
 
   // A victim or flushed line is idle
   a_victim_idle :
@@ -124,6 +129,17 @@ module ard_ecc_cache_sva (
       line_valid_q[line] ##1 (!line_valid_q[line] && csr_ecc_en) |->
         pin_gen_flat[line*7+:7] == 7'd0 && pin_rt_flat[line*7+:7] == 7'd0 &&
         line_dirty_flat[line*64+:64] == 64'd0 && !fill_pend_q[line]);
+
+    a_untaken_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !line_taken[line] |->
+        line_dirty_flat[line*64+:64] == 64'd0 && pin_gen_flat[line*7+:7] == 7'd0 && !wb_pend_q[line]);
+
+    // Check bytes turn dirty only under a general pin
+    a_dirty_needs_pin :
+    assert property (@(posedge clk) disable iff (!rst_n || !csr_ecc_en)
+      line_dirty_flat[line*64+:64] == 64'd0 && pin_gen_flat[line*7+:7] == 7'd0 |=>
+        line_dirty_flat[line*64+:64] == 64'd0);
 
     a_fill_implies_valid :
     assert property (@(posedge clk) disable iff (!rst_n) fill_pend_q[line] |-> line_valid_q[line]);
@@ -235,6 +251,8 @@ bind ard_ecc_cache ard_ecc_cache_sva u_sva (
     .fill_sent_q(fill_sent_q),
     .wb_pend_q(wb_pend_q),
     .wbb_busy_q(wbb_busy_q),
+    .line_taken(line_taken),
+    .taken_count_q(u_look.taken_count_q),
     .wbb_line_flat({u_wbb.wbb_line_q[1], u_wbb.wbb_line_q[0]}),
     .op_alloc(op_alloc),
     .op_wb(op_wb),

@@ -71,8 +71,6 @@ module ard_ecc_cache (
   localparam IDX_W = ARD_ECC_REQ_IDX_W;
   localparam WB_N = ARD_ECC_WB_N;
   localparam WB_W = ARD_ECC_WB_W;
-  localparam GEN_LINES = ARD_ECC_LINES - ARD_ECC_RT_LINES;
-  localparam CNT_W = LINE_W + 1;
   localparam BEAT_BYTES = ARD_DATA_W / 8;
 
   input clk;
@@ -88,12 +86,12 @@ module ard_ecc_cache (
   input [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
   input txq_ecc_req_rt;
   input [ARD_PORT_W-1:0] txq_ecc_req_port;
-  output reg ecc_rsp_valid;
-  output reg ecc_rsp_wr;
-  output reg [IDX_W-1:0] ecc_rsp_idx;
-  output reg ecc_rsp_ok;
-  output reg ecc_rsp_ready;
-  output reg [LINE_W-1:0] ecc_rsp_line;
+  output ecc_rsp_valid;
+  output ecc_rsp_wr;
+  output [IDX_W-1:0] ecc_rsp_idx;
+  output ecc_rsp_ok;
+  output ecc_rsp_ready;
+  output [LINE_W-1:0] ecc_rsp_line;
   output reg [LINES-1:0] ecc_line_full;
 
   // Column issue
@@ -178,64 +176,35 @@ module ard_ecc_cache (
   wire [LINE_W-1:0] wrq_head_line;
   wire [OFS_W-1:0] wrq_head_ofs;
 
-  // Stage one
-  wire [TAG_W-1:0] req_tag;
-  reg [LINES-1:0] req_hit_vec;
+  // Line summary
   reg [LINES-1:0] line_gen;
   reg [LINES-1:0] line_pinned;
   reg [LINES-1:0] line_dirty_any;
+  reg [LINES-1:0] line_taken;
   reg [LINES-1:0] line_idle;
-  reg [LINES-1:0] cand_inv;
-  reg [LINES-1:0] cand_clean;
-  reg [LINES-1:0] cand_dirty;
-  reg [LINE_W-1:0] pick_inv;
-  reg [LINE_W-1:0] pick_clean;
-  reg [LINE_W-1:0] pick_dirty;
-  reg pick_inv_any;
-  reg pick_clean_any;
-  reg pick_dirty_any;
-  reg s1_valid;
-  reg s1_flush;
-  reg s1_wr;
-  reg [IDX_W-1:0] s1_idx;
-  reg [ARD_LADDR_W-1:0] s1_laddr;
-  reg s1_rt;
-  reg [ARD_PORT_W-1:0] s1_port;
-  reg [TAG_W-1:0] s1_tag;
-  reg [LINES-1:0] s1_hit_vec;
-  reg s1_vic_any;
-  reg [LINE_W-1:0] s1_vic;
-  reg s1_fl_any;
-  reg [LINE_W-1:0] s1_fl_line;
+  reg [LINES*TAG_W-1:0] line_tag_flat;
+  reg [LINES*LBYTES-1:0] line_cvalid_flat;
 
-  // Stage two
+  // Lookup
   reg [LINES-1:0] touch_q;
   reg [LINES-1:0] alloc_q;
   reg [TAG_W-1:0] alloc_tag_q;
-  reg [LINES-1:0] s2_hit_vec;
-  reg s2_hit;
-  reg [LINE_W-1:0] s2_hit_line;
-  reg [CNT_W-1:0] gen_count;
-  reg [OFS_W-1:0] s2_ofs;
-  reg [LBYTES-1:0] s2_acc_mask;
-  reg s2_group_valid;
-  reg s2_hit_gen;
-  reg s2_hit_fill;
-  reg s2_hit_full;
-  reg [LINES-1:0] line_group_valid;
+  wire s1_wr;
+  wire [IDX_W-1:0] s1_idx;
+  wire [ARD_LADDR_W-1:0] s1_laddr;
+  wire s1_rt;
+  wire [ARD_PORT_W-1:0] s1_port;
+  wire [TAG_W-1:0] s1_tag;
+  wire [OFS_W-1:0] s2_ofs;
   wire [LINE_W-1:0] wb_line;
-  reg s2_allowed;
-  reg s2_vic_ok;
-  reg s2_wb_free;
-  reg [WB_W-1:0] s2_wb_buf;
-  reg op_pin;
-  reg op_alloc;
-  reg op_wb;
-  reg op_inval;
-  reg op_fill;
-  reg [LINE_W-1:0] op_line;
-  reg rsp_ok;
-  reg rsp_ready;
+  wire [WB_W-1:0] wb_buf;
+  wire op_pin;
+  wire op_alloc;
+  wire op_wb;
+  wire op_inval;
+  wire op_fill;
+  wire [LINE_W-1:0] op_line;
+  wire rsp_ok;
 
   // Event decode
   wire rdi_valid;
@@ -270,23 +239,6 @@ module ard_ecc_cache (
   integer i;
   integer k;
 
-  // Place an access in its ECC line
-  function automatic [TAG_W-1:0] tag_of;
-    input [ARD_LADDR_W-1:3] laddr_high;
-    input bl32;
-    begin
-      tag_of = {laddr_high[ARD_LADDR_W-1:4], laddr_high[3] & ~bl32};
-    end
-  endfunction
-
-  function automatic [OFS_W-1:0] ofs_of;
-    input [3:0] laddr_low;
-    input bl32;
-    begin
-      ofs_of = bl32 ? {laddr_low[3:1], 3'b000} : {1'b0, laddr_low[2:0], 2'b00};
-    end
-  endfunction
-
   function automatic [LINE_W-1:0] encode;
     input [LINES-1:0] onehot;
     integer n;
@@ -308,149 +260,68 @@ module ard_ecc_cache (
     end
   endfunction
 
-  // Find the first candidate at or after the victim pointer, wrapping around
-  // The candidates above the pointer are searched beside all of them, which avoids a rotate and an add.
-  function automatic [LINE_W:0] first_from;
-    input [LINES-1:0] cand;
-    input [LINE_W-1:0] start;
-    reg [LINES-1:0] upper;
-    begin
-      upper = cand & ~((({{(LINES - 1) {1'b0}}, 1'b1}) << start) - 1'b1);
-      first_from = {|cand, encode(lowest((|upper) ? upper : cand))};
-    end
-  endfunction
-
-  assign req_tag = tag_of(txq_ecc_req_laddr[ARD_LADDR_W-1:3], csr_bl32);
-
   // Summarize line state
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
-      req_hit_vec[i] = line_valid_q[i] && line_tag_q[i] == req_tag;
       line_gen[i] = |pin_gen_q[i];
       line_pinned[i] = line_gen[i] || (|pin_rt_q[i]);
       line_dirty_any[i] = |line_dirty_q[i];
+      line_taken[i] = line_gen[i] || line_dirty_any[i] || wb_pend_q[i];
       line_idle[i] = !line_pinned[i] && !fill_pend_q[i] && !wb_pend_q[i];
-      cand_inv[i] = !line_valid_q[i] && line_idle[i];
-      cand_clean[i] = line_valid_q[i] && line_idle[i] && !line_dirty_any[i];
-      cand_dirty[i] = line_valid_q[i] && line_idle[i] && line_dirty_any[i];
-    end
-    {pick_inv_any, pick_inv} = first_from(cand_inv, vptr_q);
-    {pick_clean_any, pick_clean} = first_from(cand_clean, vptr_q);
-    {pick_dirty_any, pick_dirty} = first_from(cand_dirty, vptr_q);
-  end
-
-  // Stage one: compare tags and choose a victim
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_flush <= 1'b0;
-      s1_wr <= 1'b0;
-      s1_idx <= {IDX_W{1'b0}};
-      s1_laddr <= {ARD_LADDR_W{1'b0}};
-      s1_rt <= 1'b0;
-      s1_port <= {ARD_PORT_W{1'b0}};
-      s1_tag <= {TAG_W{1'b0}};
-      s1_hit_vec <= {LINES{1'b0}};
-      s1_vic_any <= 1'b0;
-      s1_vic <= {LINE_W{1'b0}};
-      s1_fl_any <= 1'b0;
-      s1_fl_line <= {LINE_W{1'b0}};
-    end else begin
-      s1_valid <= csr_ecc_en && txq_ecc_req_valid;
-      s1_flush <= csr_ecc_en && flush_q && (!txq_ecc_req_valid || flush_turn_q);
-      s1_wr <= txq_ecc_req_wr;
-      s1_idx <= txq_ecc_req_idx;
-      s1_laddr <= txq_ecc_req_laddr;
-      s1_rt <= txq_ecc_req_rt && !txq_ecc_req_wr;
-      s1_port <= txq_ecc_req_port;
-      s1_tag <= req_tag;
-      s1_hit_vec <= req_hit_vec;
-      s1_vic_any <= pick_inv_any || pick_clean_any || pick_dirty_any;
-      s1_vic <= pick_inv_any ? pick_inv : (pick_clean_any ? pick_clean : pick_dirty);
-      s1_fl_any <= pick_dirty_any || pick_clean_any;
-      s1_fl_line <= pick_dirty_any ? pick_dirty : pick_clean;
+      line_tag_flat[i*TAG_W+:TAG_W] = line_tag_q[i];
+      line_cvalid_flat[i*LBYTES+:LBYTES] = line_cvalid_q[i];
     end
   end
 
-  // Stage two: resolve against the line touched in the previous cycle
-  always @(*) begin
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (alloc_q[i]) begin
-        s2_hit_vec[i] = line_valid_q[i] && alloc_tag_q == s1_tag;
-      end else begin
-        s2_hit_vec[i] = s1_hit_vec[i] && line_valid_q[i];
-      end
-    end
-    s2_hit = |s2_hit_vec;
-    s2_hit_line = encode(s2_hit_vec);
-
-    gen_count = {CNT_W{1'b0}};
-    for (i = 0; i < LINES; i = i + 1) begin
-      gen_count = gen_count + {{(CNT_W - 1) {1'b0}}, line_gen[i]};
-    end
-
-    s2_ofs = ofs_of(s1_laddr[3:0], csr_bl32);
-    s2_acc_mask = (csr_bl32 ? {{(LBYTES - 8) {1'b0}}, 8'hFF} : {{(LBYTES - 8) {1'b0}}, 8'h0F}) << s2_ofs;
-
-    // Select the hit line's state with the one-hot vector, which is earlier than its index
-    for (i = 0; i < LINES; i = i + 1) begin
-      line_group_valid[i] = &(line_cvalid_q[i] | ~s2_acc_mask);
-    end
-    s2_group_valid = |(s2_hit_vec & line_group_valid);
-    s2_hit_gen = |(s2_hit_vec & line_gen);
-    s2_hit_fill = |(s2_hit_vec & fill_pend_q);
-    s2_hit_full = 1'b0;
-    for (i = 0; i < LINES; i = i + 1) begin
-      s2_hit_full = s2_hit_full || (s2_hit_vec[i] && (&line_cvalid_q[i]));
-    end
-
-    // A non-RT pin of a line without one needs a free general line
-    s2_allowed = s1_rt || s2_hit_gen || (gen_count < GEN_LINES[CNT_W-1:0]);
-
-    // The victim chosen in stage one must still be idle and untouched
-    s2_vic_ok = s1_vic_any && !touch_q[s1_vic] && line_idle[s1_vic];
-    s2_wb_free = !(&wbb_busy_q);
-    s2_wb_buf = wbb_busy_q[0] ? 1'b1 : 1'b0;
-
-    op_pin = 1'b0;
-    op_alloc = 1'b0;
-    op_wb = 1'b0;
-    op_inval = 1'b0;
-    op_fill = 1'b0;
-    op_line = s2_hit_line;
-    rsp_ok = 1'b0;
-    rsp_ready = 1'b0;
-    if (s1_valid && !s1_flush) begin
-      if (s2_hit) begin
-        if (s2_allowed) begin
-          op_pin = 1'b1;
-          rsp_ok = 1'b1;
-          rsp_ready = !s1_wr && s2_group_valid;
-          op_fill = !s1_wr && !s2_group_valid && !s2_hit_fill && !s2_hit_full;
-        end
-      end else if (s2_vic_ok && s2_allowed) begin
-        op_line = s1_vic;
-        if (line_valid_q[s1_vic] && line_dirty_any[s1_vic]) begin
-          op_wb = s2_wb_free;
-        end else begin
-          op_alloc = 1'b1;
-          op_pin = 1'b1;
-          op_fill = !s1_wr;
-          rsp_ok = 1'b1;
-        end
-      end
-    end else if (s1_flush && s1_fl_any && !touch_q[s1_fl_line] && line_idle[s1_fl_line]) begin
-      op_line = s1_fl_line;
-      if (line_dirty_any[s1_fl_line]) begin
-        op_wb = s2_wb_free;
-      end else begin
-        op_inval = 1'b1;
-      end
-    end
-  end
-
-  // A write-back always copies the stage-one victim or flush line, known a cycle early
-  assign wb_line = (s1_valid && !s1_flush) ? s1_vic : s1_fl_line;
+  // Look up lines in two stages
+  ard_ecc_cache_look u_look (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_ecc_en       (csr_ecc_en),
+      .csr_bl32         (csr_bl32),
+      .txq_ecc_req_valid(txq_ecc_req_valid),
+      .txq_ecc_req_wr   (txq_ecc_req_wr),
+      .txq_ecc_req_idx  (txq_ecc_req_idx),
+      .txq_ecc_req_laddr(txq_ecc_req_laddr),
+      .txq_ecc_req_rt   (txq_ecc_req_rt),
+      .txq_ecc_req_port (txq_ecc_req_port),
+      .flush_q          (flush_q),
+      .flush_turn_q     (flush_turn_q),
+      .line_valid_q     (line_valid_q),
+      .line_tag_flat    (line_tag_flat),
+      .line_cvalid_flat (line_cvalid_flat),
+      .line_dirty_any   (line_dirty_any),
+      .line_idle        (line_idle),
+      .line_taken       (line_taken),
+      .fill_pend_q      (fill_pend_q),
+      .vptr_q           (vptr_q),
+      .touch_q          (touch_q),
+      .alloc_q          (alloc_q),
+      .alloc_tag_q      (alloc_tag_q),
+      .wbb_busy_q       (wbb_busy_q),
+      .s1_wr            (s1_wr),
+      .s1_idx           (s1_idx),
+      .s1_laddr         (s1_laddr),
+      .s1_rt            (s1_rt),
+      .s1_port          (s1_port),
+      .s1_tag           (s1_tag),
+      .s2_ofs           (s2_ofs),
+      .wb_line          (wb_line),
+      .wb_buf           (wb_buf),
+      .op_pin           (op_pin),
+      .op_alloc         (op_alloc),
+      .op_wb            (op_wb),
+      .op_inval         (op_inval),
+      .op_fill          (op_fill),
+      .op_line          (op_line),
+      .rsp_ok           (rsp_ok),
+      .ecc_rsp_valid    (ecc_rsp_valid),
+      .ecc_rsp_wr       (ecc_rsp_wr),
+      .ecc_rsp_idx      (ecc_rsp_idx),
+      .ecc_rsp_ok       (ecc_rsp_ok),
+      .ecc_rsp_ready    (ecc_rsp_ready),
+      .ecc_rsp_line     (ecc_rsp_line)
+  );
 
   // Decode issue and data-path events
   assign fill_last = csr_ecc_en && dp_fill_valid && (dp_fill_beat == (csr_bl32 ? 2'd3 : 2'd1));
@@ -690,25 +561,6 @@ module ard_ecc_cache (
     end
   end
 
-  // Answer the lookup
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_rsp_valid <= 1'b0;
-      ecc_rsp_wr <= 1'b0;
-      ecc_rsp_idx <= {IDX_W{1'b0}};
-      ecc_rsp_ok <= 1'b0;
-      ecc_rsp_ready <= 1'b0;
-      ecc_rsp_line <= {LINE_W{1'b0}};
-    end else begin
-      ecc_rsp_valid <= s1_valid && csr_ecc_en;
-      ecc_rsp_wr <= s1_wr;
-      ecc_rsp_idx <= s1_idx;
-      ecc_rsp_ok <= rsp_ok;
-      ecc_rsp_ready <= rsp_ready;
-      ecc_rsp_line <= op_line;
-    end
-  end
-
   // Capture a read's check bytes at its RD issue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -769,7 +621,7 @@ module ard_ecc_cache (
       .rst_n            (rst_n),
       .csr_ecc_en       (csr_ecc_en),
       .wb_copy          (op_wb),
-      .wb_copy_buf      (s2_wb_buf),
+      .wb_copy_buf      (wb_buf),
       .wb_copy_rt       (s1_rt),
       .wb_copy_line     (wb_line),
       .wb_copy_laddr    ({line_tag_q[wb_line], 3'b000}),
