@@ -225,16 +225,31 @@ ECC cache
 dirty bits, tags and pin counts are kept in flops, because every port of the cache (fill beats, write
 check bytes, the RD capture and the write-back copy) touches a different part of a line in the same cycle.
 The line and offset of every queue entry, with the FIFO of issued writes that wait for their check bytes,
-are kept in ``ard_ecc_cache_ent``, and the two write-back buffers in ``ard_ecc_cache_wbb``.
+are kept in ``ard_ecc_cache_ent``, the two lookup stages in ``ard_ecc_cache_look``, and the two write-back
+buffers in ``ard_ecc_cache_wbb``.
 
-A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag
-with all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean
-line, else an idle dirty line, each searched from a pointer that moves past every victim taken. Stage two
-corrects the hit for the line allocated in the previous cycle, checks that the victim is still idle,
-applies the real-time reserve (a count of lines with non-real-time pins, at most 12), and updates the line.
-The answer is registered, so it reaches ``ard_txq`` two cycles after the request. A refused request keeps
-no state and is simply asked again. A read is not asked for while it waits for an older write, and a write
-only once it is otherwise eligible, so no pinned line ever waits for an unpinned entry.
+A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag with
+all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean line, else an
+idle dirty line, each searched from a pointer that moves past every victim taken. Stage two corrects the hit
+for the line allocated in the previous cycle, checks that the victim is still idle, applies the limit of 12
+taken lines, and updates the line. The answer is registered, so it reaches ``ard_txq`` two cycles after the
+request. A refused request keeps no state and is simply asked again. A read is not asked for while it waits
+for an older write, and a write only once it is otherwise eligible, so no pinned line ever waits for an
+unpinned entry.
+
+A line is taken while a best-effort, low-latency or internal read or a write pins it, while it holds a dirty
+check byte, or while its write-back is outstanding. The count of taken lines is registered from the line
+state, so stage two sees it one cycle late and adds the line that the previous cycle's operation took. Only a
+stage-two grant can take a line that was not taken, because check bytes become dirty only under the pin of
+their write, whose last check byte unpins the line in the same cycle as it sets the dirty bit, and a
+write-back starts only on a dirty line. The count therefore never exceeds 12, and the other four lines stay
+clean. A general request that finds 12 lines taken is refused. If stage one found an idle dirty line and a
+write-back buffer is free, the write-back of that line starts in the same slot, so the refused request frees a
+line for its retry once the WR issues. When no write-back starts, every taken line is pinned or already being
+written back, or both write-back buffers wait for their WR. Pinned lines are released by their own RD or check
+bytes and written-back lines by their WR, none of which needs a new line, so refusal cannot deadlock. The
+write-back leaves through the write queue, which the scheduler drains when no read is eligible (design review
+row 4).
 
 .. list-table:: Cache events
    :header-rows: 1
@@ -249,6 +264,8 @@ only once it is otherwise eligible, so no pinned line ever waits for an unpinned
    * - Miss, only a dirty victim
      - Copy the line and its dirty bits into a free write-back buffer, clear the dirty bits, queue the
        masked write. The request is refused and asked again.
+   * - General request that would take a 13th line
+     - Refuse it. Start the write-back of an idle dirty line, as for a dirty victim, if one is found.
    * - RD issue (``bnk_col_issue``)
      - Read the access's 8 check bytes into the check-byte FIFO, unpin.
    * - Write data encoded (``dp_wchk``)
@@ -507,8 +524,11 @@ Further terms are added for the cases below.
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
 write, the full flag and the ready flag of the read) and the 4 cycles of the fill's own pick and slot.
-Four lines are kept for real-time reads, so a real-time read always finds a line that is idle or whose
-write-back is already queued. It therefore waits for at most one write-back, which inherits its priority.
+At most 12 lines are taken, and the other four are clean and pinned only by real-time reads. A real-time
+read therefore finds its line cached or a clean line that it can allocate, and its lookup never waits for
+a write-back to free a line. Its fill can still wait for the write-back of its own line, when the line is
+cached with only part of its check bytes valid while that write-back is outstanding. The read waits for
+at most that one write-back, which inherits its priority and is counted in the write-back term.
 
 A new write to a line is held at insert while a read of that line waits for a write. A same-line
 dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term

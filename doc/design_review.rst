@@ -93,9 +93,11 @@ First review
      - ECC on, best-effort writes pin the ECC lines that real-time reads need, so a real-time read cannot get
        a line and its deadline never starts.
      - High
-     - Four lines are pinnable only by real-time reads, writes pin only from their pick, and one read entry,
-       one write entry and one buffer line are kept for a real-time read's fills and write-backs.
-     - ``top_ecc_rt_reserve``, ``unit_ecc_cache`` (reserve pressure)
+     - At most 12 lines are taken (pinned by a read that is not real-time or by a write, dirty, or being
+       written back), so four lines stay clean for real-time reads. A refused request starts the write-back
+       of an idle dirty line. Writes pin only from their pick, and one read entry, one write entry and one
+       buffer line are kept for a real-time read's fills and write-backs.
+     - ``top_ecc_rt_reserve``, ``unit_ecc_cache`` (reserve pressure), the ``top_rt_ecc_*`` cases
    * - 12
      - In 16-bank and BG organizations, per-bank refresh rotating over 16 single banks at REFIPB refreshes
        each bank only every second REFI.

@@ -552,8 +552,15 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   access uses it and no check byte has become dirty again. Otherwise it stays cached.
 * A line in use by a queued access (pinned) is never reused. A read pins its line from its insert, or from
   when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
-  can be picked, until its check bytes are written. At most 12 lines are pinned by best-effort and
-  low-latency reads and by writes together, so four lines always remain for real-time reads.
+  can be picked, until its check bytes are written.
+* A line is taken while a best-effort or low-latency read or any write pins it, while any of its check
+  bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken. A best-effort or
+  low-latency read, an internal read (RMW fill, scrub) or a write that would take one more line (a miss
+  that allocates, or a hit on a line that is not taken) is refused while 12 lines are taken, and is
+  retried. If a taken line is then idle and dirty, its write-back is started, so that a line is freed
+  when that write-back's WR issues. The other four lines are clean and pinned, if at all, only by
+  real-time reads, so a real-time read finds its line cached or a clean line that is idle or pinned by
+  another real-time read, and never waits for a write-back to free a line.
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
