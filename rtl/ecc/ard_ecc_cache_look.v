@@ -328,17 +328,17 @@ module ard_ecc_cache_look (
         rsp_ready = !s1_wr && s2_group_valid;
         op_fill = !s1_wr && !s2_group_valid && !s2_hit_fill && !s2_hit_full;
       end else if (!s2_hit && s2_allowed && s2_vic_ok && s2_vic_clean) begin
-        op_line = s1_vic;
+        op_line  = s1_vic;
         op_alloc = 1'b1;
-        op_pin = 1'b1;
-        op_fill = !s1_wr;
-        rsp_ok = 1'b1;
+        op_pin   = 1'b1;
+        op_fill  = !s1_wr;
+        rsp_ok   = 1'b1;
       end else if (!s2_allowed || s2_vic_ok) begin
         // Write back an idle dirty line, so a line is freed at its WR
         // A dirty victim is the dirty line of stage one, because a dirty line is chosen only when no
         // invalid or clean line is idle.
         op_line = s1_fl_line;
-        op_wb = s2_fl_ok && s2_fl_dirty && s2_wb_free;
+        op_wb   = s2_fl_ok && s2_fl_dirty && s2_wb_free;
       end
     end else if (s1_flush && s2_fl_ok) begin
       op_line = s1_fl_line;
@@ -351,7 +351,7 @@ module ard_ecc_cache_look (
 
   // Copy the stage-one dirty line, known a cycle early, into the lower free buffer
   assign wb_line = s1_fl_line;
-  assign wb_buf = wbb_busy_q[0] ? 1'b1 : 1'b0;
+  assign wb_buf  = wbb_busy_q[0] ? 1'b1 : 1'b0;
 
   // Answer the lookup
   always @(posedge clk or negedge rst_n) begin
