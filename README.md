@@ -102,10 +102,10 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.1% (66.3% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 521 cycles (533 in Verilator) | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 425 cycles (517 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.1% | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 40.7% (39.1% in Verilator) | `top_ecc_util_rand` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 45.8% (46.3% in Verilator) | `top_ecc_util_rand` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
 with row-missing reads, full and partial writes and same-line chains. The testbench computes the bound of
@@ -242,8 +242,8 @@ top-level test and the start from unknown values have not been run.
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. No case places a sub-word write ahead of a real-time read of its line |
-| ECC-on real-time bound (`top_rt_ecc_*`) | Five of the seven ECC-on real-time cases miss the ECC-on bound of `doc/design.rst` in both simulators; only `top_rt_ecc_d0_rdbg_575` (read-only background) passes, and `top_rt_ecc_modes` passes on seeds 2 and 4. The worst reads take from about 1.2 to 10 times the bound (for example 893 cycles against 468 in `top_rt_ecc_d0_ab_575`, seed 2, in `make test`). Every error is a bound miss; the runs end with a clean scoreboard and no hang. A trace of the worst read of `top_rt_ecc_d0_ab_575` shows it refused a cache line for about 620 cycles, because every idle line was dirty, both write-back buffers were held by best-effort write-backs below the write watermark, and the read's own victim write-back then had best-effort priority. With chain lines a real-time read that waits for a sub-word write has not asked for its check bytes, so it never becomes due. A write-back buffer kept for real-time victims, a due write-back and the deadline passed to the blocking write's fills brought four cases within the bound in a trial, but it broke the ECC cache's unit model and made a chain-line case worse, so it is not in the design |
-| ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
+| ECC-on real-time bound (`top_rt_ecc_*`) | Four of the seven ECC-on real-time cases still miss the ECC-on bound of `doc/design.rst` in at least one run: `top_rt_ecc_d0_ab_575` (up to 615 cycles against 468), `top_rt_ecc_mid_4rd_2r_pb_400` (seed 2, up to 662 against 501) and the chain-line cases `top_rt_ecc_d0_2rd_2r_ab_400` (up to 2,045 against 392) and `top_rt_ecc_mid_2r_ab_575` (up to 3,768 against 619). `top_rt_ecc_modes` misses only on seed 1 in the simulator (592 against 387). Every error is a bound miss, and the runs end with a clean scoreboard and no hang. With at most 12 ECC cache lines taken, every real-time lookup in the traced runs gets its line at once, and the remaining delay is ahead of the cache. A sub-word write held at the write insert by the same-line rule holds the read insert, so a real-time read waits at its port for up to about 430 cycles behind a best-effort read in the insert register. In `top_rt_ecc_modes` seed 1 the read queue keeps at most four free entries for about 470 cycles, because RMW fills and ECC fills take the entries kept for real-time reads. With chain lines a real-time read that waits for a sub-word write has not asked for its check bytes, so it never becomes due |
+| ECC cache write-backs | A dirty line is written back when it is chosen as a victim, when a best-effort, low-latency or internal request is refused because 12 lines are taken, or when it is flushed. A refused request retries until a write-back's WR frees a line, and the write-back waits below the write watermark while other reads go. Under random ECC-on traffic single reads then take up to 63,802 cycles from AR to first beat (`top_ecc_rand`, seed 1, port 4, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the R burst load of `ard_axi_rport` still misses: its best run reached -4.3 ps, and the last run on the current RTL -6.6 ps, from the running burst's slot number to the wrap mask of the next burst. The counters of `ard_csr_cnt` meet in every run, and the activate timers of `ard_bnk` in the last three runs (+3.4 to +31.1 ps). Paths outside these units also miss in some runs: the APB read of `prdata` (-139.1 to +88.6 ps), the write port into the write buffer's byte masks (-80.3 to +52.2 ps), the ECC cache (-31.5 to +20.8 ps) and the column picker of `ard_sch` (-49.2 to +51.4 ps, -10.7 ps in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
@@ -257,4 +257,4 @@ top-level test and the start from unknown values have not been run.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| File size | `ard_txq.v` (913 lines without blanks and comments) and `ard_ecc_cache.v` (694) hold more than 600 lines of logic and are not yet split further |
+| File size | `ard_txq.v` (913 lines without blanks and comments) holds more than 600 lines of logic and is not yet split further |
