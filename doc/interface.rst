@@ -553,8 +553,8 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
 * A line in use by a queued access (pinned) is never reused. A read pins its line from its insert, or from
   when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
   can be picked, until its check bytes are written.
-* A line is taken while a best-effort or low-latency read or any write pins it, while any of its check
-  bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken. A best-effort or
+* A line is taken while a best-effort or low-latency read, an internal read or any write pins it, while
+  any of its check bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken. A best-effort or
   low-latency read, an internal read (RMW fill, scrub) or a write that would take one more line (a miss
   that allocates, or a hit on a line that is not taken) is refused while 12 lines are taken, and is
   retried. If a taken line is then idle and dirty, its write-back is started, so that a line is freed
