@@ -434,10 +434,25 @@ fill was uncorrectable.
        taps in three windows, the categories' sum, clear and a category wrap; the C header against the
        register map
    * - ``unit_ecc_cache``
-     - ard_ecc against an independent model of the ECC cache: hits, misses, victim order, per-byte valid and
-       dirty bits, fills that write only invalid bytes, pins, the real-time reserve, write-backs that clear
-       dirty bits at the copy, re-dirtied lines kept at the write-back's WR, flush, fills with errors,
-       random traffic, and every written check byte in the DRAM copy after a flush, with BL32 and BL16
+     - ard_ecc against an independent model of the ECC cache: hits, misses, per-byte valid and dirty bits,
+       fills that write only invalid bytes, pins, write-backs that clear dirty bits at the copy, re-dirtied
+       lines kept at the write-back's WR, flush, fills with errors, random traffic, and every written check
+       byte in the DRAM copy after a flush, with BL32 and BL16. The model counts taken lines after every
+       cycle and fails when more than 12 are taken. Where the specification leaves a choice open, it takes
+       the design's answer if it is legal: the victim of a miss (any idle line that is invalid or clean),
+       which idle dirty line a refused request writes back (its mask must be the line's dirty bytes at a
+       refusal), and a grant or refusal in a cycle where the count reaches or leaves 12 (a write-back's WR
+       can free its line at T or at T+1)
+   * - ``unit_ecc_cache`` (taken limit)
+     - Directed at BL32: twelve lines made dirty by writes, then a real-time read of a new line, which must
+       be granted at its first lookup with no write-back. A write that hits the line this read still pins, and
+       later a write that hits a clean idle line that only a finished real-time read used, must be refused
+       and then granted after a write-back's WR. A best-effort read miss must be refused, start a write-back
+       and be granted after its WR. With eight lines taken, a write that hits a real-time read's line is
+       granted at once and the count rises to nine. A write-heavy random phase over 40 ECC lines must reach
+       12 taken lines, refuse requests there and grant real-time reads there. While 12 lines are taken and
+       requests are refused, an idle dirty line and a free write-back buffer must not wait 64 cycles for a
+       write-back
    * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
      - The RAM wrapper's behavioral and tiled versions, and the synchronizers
 
@@ -445,8 +460,9 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in a checker bound to ``ard_ddrc``
-(``dv/sva/ard_ddrc_cover.sv``). ``make coverage`` fails when one of them is never hit over the whole
-regression.
+(``dv/sva/ard_ddrc_cover.sv``), except ``c_ecc_taken_refusal``, which the ECC cache testbench declares because
+it needs the testbench's count of taken lines. ``make coverage`` fails when one of them is never hit over the
+whole regression.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +487,8 @@ regression.
      - ``c_phy_fault``, ``c_r_slverr``, ``c_r_decerr``
    * - A request presented while the block is in reset
      - ``c_request_in_reset``
+   * - An ECC cache request refused while 12 lines are taken
+     - ``c_ecc_taken_refusal``
 
 SRE, SRX, PDE and PDX have no cover point of their own. The ``top_pwr_*`` and ``top_freq_*`` cases check
 that every rank enters and leaves each state, and the device model checks their timing. The unit

@@ -204,11 +204,13 @@ module tb_ecc_cache;
   byte unsigned m_chk[LINES][LINE_BYTES];
   bit m_bval[LINES][LINE_BYTES];
   bit m_dirty[LINES][LINE_BYTES];
+  longint m_dirty_at[LINES][LINE_BYTES];
   int m_pin[LINES];
   int m_gpin[LINES];
   bit m_fill[LINES];
   bit m_fill_class_rt[LINES];
   bit m_wbp[LINES];
+  bit m_wbwr[LINES];
   int m_vptr;
   bit m_buf_busy[WB_BUFS];
   byte unsigned m_buf_data[WB_BUFS][LINE_BYTES];
@@ -224,12 +226,48 @@ module tb_ecc_cache;
     bit rt;
     int port;
   } req_t;
+
+  // Idle dirty lines that a refused request may write back, as they stood at its second stage
+  typedef struct {
+    longint at;
+    bit lines[LINES];
+    longint tag[LINES];
+    byte unsigned chk[LINES][LINE_BYTES];
+    bit dirty[LINES][LINE_BYTES];
+  } wb_offer_t;
+
+  // One line of the model, kept so that a tentative grant can be taken back
+  typedef struct {
+    bit valid;
+    longint tag;
+    byte unsigned chk[LINE_BYTES];
+    bit bval[LINE_BYTES];
+    bit dirty[LINE_BYTES];
+    int pin;
+    int gpin;
+    bit fill;
+    bit fill_class_rt;
+  } line_save_t;
+
+  // The model's answer. Where the rule leaves the choice open, ok is only the model's guess, and the
+  // design's answer is taken as long as must_grant and must_refuse allow it.
   typedef struct {
     bit ok;
     bit ready;
     bit hit;
     int line;
-    int wb_line;
+    bit must_grant;
+    bit must_refuse;
+    bit takes;
+    bit wb_hit;
+    bit full;
+    int taken;
+    bit cands[LINES];
+    bit offer[LINES];
+    longint at;
+    line_save_t save;
+    bit fill_pushed;
+    int vptr_before;
   } rsp_t;
   req_t stage1_q[$];
   req_t stage2_q[$];
@@ -237,6 +275,7 @@ module tb_ecc_cache;
   req_t rsp_req[$];
   int fill_expect[$];
   int wb_expect[$];
+  wb_offer_t wb_offers[$];
 
   // Counters of what the run exercised
   int n_hit;
@@ -252,6 +291,13 @@ module tb_ecc_cache;
   int n_fill_err;
   int n_rd;
   int n_wr;
+  int n_full_cycles;
+  int n_taken_max;
+  int n_alloc_moved;
+  int n_open_refusal;
+  int stall_cycles;
+  longint last_full_refusal = -1000;
+  bit rsp_at_limit;
 
   // Access geometry: BL32 lines of 64 check bytes with 8 per access, BL16 lines of 32 with 4
   bit bl32 = 1;
@@ -292,6 +338,7 @@ module tb_ecc_cache;
     int gpin[LINES];
     bit fill[LINES];
     bit wbp[LINES];
+    bit wbwr[LINES];
     int vptr;
     bit buf_busy[WB_BUFS];
   } view_t;
@@ -307,6 +354,7 @@ module tb_ecc_cache;
       v.gpin[i] = m_gpin[i];
       v.fill[i] = m_fill[i];
       v.wbp[i] = m_wbp[i];
+      v.wbwr[i] = m_wbwr[i];
     end
     v.vptr = m_vptr;
     for (int b = 0; b < WB_BUFS; b++) v.buf_busy[b] = m_buf_busy[b];
@@ -316,17 +364,28 @@ module tb_ecc_cache;
   view_t view_last;
   view_t view_stale;
 
-  // Find the victim of a class: 0 invalid, 1 clean, 2 dirty; -1 if none
-  function automatic int find_victim(input view_t v, input int kind);
-    for (int k = 0; k < LINES; k++) begin
-      int i = (v.vptr + k) % LINES;
-      bit idle = v.pin[i] == 0 && !v.fill[i] && !v.wbp[i];
-      if (!idle) continue;
-      if (kind == 0 && !v.valid[i]) return i;
-      if (kind == 1 && v.valid[i] && !v.dirty[i]) return i;
-      if (kind == 2 && v.valid[i] && v.dirty[i]) return i;
-    end
-    return -1;
+  // A line is taken while a general request pins it, a check byte is dirty or its write-back is
+  // outstanding. The write-back ends at its WR, which reaches the unit at T and at T+1, so the low
+  // count drops the line from T and the high count from T+1.
+  function automatic bit taken_in(input view_t v, input int i, input bit low);
+    if (!v.valid[i]) return 0;
+    if (v.gpin[i] > 0 || v.dirty[i]) return 1;
+    return v.wbp[i] && !(low && v.wbwr[i]);
+  endfunction
+
+  function automatic int taken_count(input view_t v, input bit low);
+    int n = 0;
+    for (int i = 0; i < LINES; i++) if (taken_in(v, i, low)) n++;
+    return n;
+  endfunction
+
+  function automatic bit idle_in(input view_t v, input int i);
+    return v.pin[i] == 0 && !v.fill[i] && !v.wbp[i];
+  endfunction
+
+  // A line that a miss may allocate: idle, and invalid or clean
+  function automatic bit free_in(input view_t v, input int i);
+    return idle_in(v, i) && (!v.valid[i] || !v.dirty[i]);
   endfunction
 
   function automatic int free_buf();
@@ -334,10 +393,208 @@ module tb_ecc_cache;
     return -1;
   endfunction
 
-  function automatic int general_pinned(input view_t v);
-    int n = 0;
-    for (int i = 0; i < LINES; i++) if (v.gpin[i] > 0) n++;
-    return n;
+  // The model's guess of the victim: an invalid line, else a clean one, each from the pointer
+  function automatic int guess_victim(input rsp_t rsp, input int vptr, input view_t v);
+    for (int kind = 0; kind < 2; kind++)
+    for (int k = 0; k < LINES; k++) begin
+      int i = (vptr + k) % LINES;
+      if (rsp.cands[i] && (kind == 0) == !v.valid[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Decide one lookup. Early is the state at the end of the cycle before the request, which the first
+  // stage may pick its victim from, and late the state at the end of the request cycle. A choice is
+  // forced only where both states force it: a general request that would take a thirteenth line is
+  // refused, and a request is granted where a line is free in both states and the previous lookup took
+  // no line that the first stage could have picked.
+  function automatic rsp_t lookup(input req_t r, input view_t early, input view_t late,
+                                  input int prev_line);
+    rsp_t rsp;
+    int hit = -1;
+    longint tag = tag_of(r.laddr);
+    bit general = r.wr || !r.rt;
+    bit full_sure;
+    bit room_sure;
+    bit stable = 0;
+    bit any_cand = 0;
+    bit prev_conflict;
+    rsp = '{default: 0};
+    rsp.line = -1;
+    rsp.taken = taken_count(late, 1);
+    full_sure = taken_count(early, 1) >= LINES - RT_LINES && rsp.taken >= LINES - RT_LINES;
+    room_sure = taken_count(early, 0) < LINES - RT_LINES && taken_count(late, 0) < LINES - RT_LINES;
+    rsp.full = rsp.taken >= LINES - RT_LINES;
+    for (int i = 0; i < LINES; i++) if (late.valid[i] && late.tag[i] == tag) hit = i;
+
+    // Lines a refusal may write back
+    rsp.at = cycle;
+    for (int i = 0; i < LINES; i++) rsp.offer[i] = late.valid[i] && late.dirty[i] && idle_in(late, i);
+
+    if (hit >= 0) begin
+      rsp.hit = 1;
+      rsp.line = hit;
+      rsp.wb_hit = late.wbp[hit];
+      rsp.takes = general && !taken_in(late, hit, 0);
+      if (!general || taken_in(late, hit, 1)) rsp.must_grant = 1;
+      else if (rsp.takes && full_sure) rsp.must_refuse = 1;
+      else if (room_sure) rsp.must_grant = 1;
+      rsp.ok = rsp.must_grant || (!rsp.must_refuse && !rsp.full);
+      if (!r.wr) begin
+        rsp.ready = 1;
+        for (int w = 0; w < acc_words; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
+      end
+      return rsp;
+    end
+
+    rsp.takes = general;
+    for (int i = 0; i < LINES; i++) begin
+      rsp.cands[i] = free_in(late, i);
+      if (rsp.cands[i]) any_cand = 1;
+      if (rsp.cands[i] && free_in(early, i) && i != prev_line) stable = 1;
+    end
+    prev_conflict = prev_line >= 0 && free_in(early, prev_line);
+    if (general && full_sure) rsp.must_refuse = 1;
+    else if (!any_cand) rsp.must_refuse = 1;
+    else if (stable && !prev_conflict && (!general || room_sure)) rsp.must_grant = 1;
+    rsp.ok = rsp.must_grant || (!rsp.must_refuse && !(general && rsp.full));
+    if (rsp.ok) rsp.line = guess_victim(rsp, early.vptr, late);
+    return rsp;
+  endfunction
+
+  function automatic line_save_t save_line(input int i);
+    line_save_t s;
+    s.valid = m_valid[i];
+    s.tag = m_tag[i];
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      s.chk[k] = m_chk[i][k];
+      s.bval[k] = m_bval[i][k];
+      s.dirty[k] = m_dirty[i][k];
+    end
+    s.pin = m_pin[i];
+    s.gpin = m_gpin[i];
+    s.fill = m_fill[i];
+    s.fill_class_rt = m_fill_class_rt[i];
+    return s;
+  endfunction
+
+  function automatic void restore_line(input int i, input line_save_t s);
+    m_valid[i] = s.valid;
+    m_tag[i] = s.tag;
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      m_chk[i][k] = s.chk[k];
+      m_bval[i][k] = s.bval[k];
+      m_dirty[i][k] = s.dirty[k];
+    end
+    m_pin[i] = s.pin;
+    m_gpin[i] = s.gpin;
+    m_fill[i] = s.fill;
+    m_fill_class_rt[i] = s.fill_class_rt;
+  endfunction
+
+  // Grant a lookup on its line: allocate on a miss, pin, and ask for a fill where a read needs one
+  function automatic void apply_lookup(input req_t r, inout rsp_t rsp);
+    bit general = r.wr || !r.rt;
+    int i = rsp.line;
+    rsp.save = save_line(i);
+    rsp.vptr_before = m_vptr;
+    rsp.fill_pushed = 0;
+    if (!rsp.hit) begin
+      m_valid[i] = 1;
+      m_tag[i] = tag_of(r.laddr);
+      for (int k = 0; k < LINE_BYTES; k++) begin
+        m_bval[i][k]  = 0;
+        m_dirty[i][k] = 0;
+      end
+      m_vptr = (i + 1) % LINES;
+      last_alloc = cycle;
+    end
+    m_pin[i]++;
+    if (general) m_gpin[i]++;
+    if (!r.wr && !m_fill[i] && !line_full(i)) begin
+      bit need = 0;
+      for (int w = 0; w < acc_words; w++) if (!m_bval[i][ofs_of(r.laddr)+w]) need = 1;
+      if (need) begin
+        m_fill[i] = 1;
+        m_fill_class_rt[i] = r.rt;
+        fill_expect.push_back(i);
+        rsp.fill_pushed = 1;
+      end
+    end
+  endfunction
+
+  // Record the lines that a refusal offers for write-back. An idle line cannot change before the answer
+  // arrives, so its bytes are copied then.
+  function automatic void record_offer(input rsp_t rsp);
+    wb_offer_t o;
+    bit any = 0;
+    for (int i = 0; i < LINES; i++) if (rsp.offer[i]) any = 1;
+    if (!any) return;
+    o.at = rsp.at;
+    for (int i = 0; i < LINES; i++) begin
+      o.lines[i] = rsp.offer[i];
+      o.tag[i] = m_tag[i];
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        o.chk[i][b] = m_chk[i][b];
+        o.dirty[i][b] = m_dirty[i][b];
+      end
+    end
+    wb_offers.push_back(o);
+  endfunction
+
+  // Take back a tentative grant that the design did not make
+  function automatic void undo_lookup(input rsp_t rsp);
+    restore_line(rsp.line, rsp.save);
+    m_vptr = rsp.vptr_before;
+    if (rsp.fill_pushed)
+      foreach (fill_expect[q])
+        if (fill_expect[q] == rsp.line) begin
+          fill_expect.delete(q);
+          break;
+        end
+  endfunction
+
+  // Start the write-back that the design reports from buffer b, matched to the latest refusal that
+  // offered the line with the same dirty bytes
+  function automatic void adopt_refusal_wb(input logic [27:0] laddr, input int b, input logic [63:0] mask);
+    int line = -1;
+    int pick = -1;
+    int any = -1;
+    for (int i = 0; i < LINES; i++) if (m_valid[i] && m_tag[i] == tag_of(laddr)) line = i;
+    if (line < 0) begin
+      check(0, $sformatf("write-back of ECC line 0x%0h, which the model does not hold", laddr));
+      return;
+    end
+    for (int s = wb_offers.size() - 1; s >= 0 && pick < 0; s--)
+    if (wb_offers[s].lines[line] && wb_offers[s].tag[line] == m_tag[line]) begin
+      bit same = 1;
+      if (any < 0) any = s;
+      for (int k = 0; k < LINE_BYTES; k++) if (wb_offers[s].dirty[line][k] != mask[k]) same = 0;
+      if (same) pick = s;
+    end
+    check(any >= 0, $sformatf(
+          "write-back of line %0d (ECC line 0x%0h) that no refused request in the last 256 cycles offered",
+          line, laddr));
+    check(any < 0 || pick >= 0, $sformatf(
+          "write-back of line %0d carries mask 0x%016h, not the dirty bytes of the line at a refusal", line,
+          mask));
+    if (pick < 0) pick = any;
+    m_buf_busy[b] = 1;
+    m_buf_line[b] = line;
+    m_buf_ecc_line[b] = m_tag[line];
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      m_buf_data[b][k] = pick >= 0 ? wb_offers[pick].chk[line][k] : m_chk[line][k];
+      m_buf_mask[b][k] = pick >= 0 ? wb_offers[pick].dirty[line][k] : m_dirty[line][k];
+      if (m_buf_mask[b][k] && (pick < 0 || m_dirty_at[line][k] <= wb_offers[pick].at)) m_dirty[line][k] = 0;
+    end
+    if (pick >= 0) wb_offers.delete(pick);
+    m_wbp[line] = 1;
+    m_vptr = (line + 1) % LINES;
+    wb_expect.push_back(b);
+    n_wb++;
+    n_dirty_victim++;
+    stall_cycles = 0;
+    if (trace) $display("cycle %0d: write-back of line %0d from buffer %0d", cycle, line, b);
   endfunction
 
   // Start a write-back of line i into buffer b: copy, clear dirty bits, expect an ECCWB write
@@ -353,101 +610,6 @@ module tb_ecc_cache;
     m_wbp[i] = 1;
     wb_expect.push_back(b);
     n_wb++;
-  endfunction
-
-  // Decide one lookup. Stage one compares tags and picks the victim on the state at the end of the cycle
-  // before its request cycle (early); stage two sees the line that the previous lookup allocated, refuses a
-  // victim that the previous lookup took, and checks pins, the reserve and buffers on the state at the
-  // end of the request cycle (late).
-  function automatic rsp_t lookup(input req_t r, input view_t early, input view_t late,
-                                  input int prev_line, input bit prev_alloc);
-    rsp_t rsp;
-    int hit = -1;
-    int victim;
-    bit dirty_victim;
-    longint tag = tag_of(r.laddr);
-    bit general = r.wr || !r.rt;
-    bit free_wb = 0;
-    rsp.ok = 0;
-    rsp.ready = 0;
-    rsp.hit = 0;
-    rsp.line = 0;
-    rsp.wb_line = -1;
-    for (int b = 0; b < WB_BUFS; b++) if (!late.buf_busy[b]) free_wb = 1;
-    for (int i = 0; i < LINES; i++) if (late.valid[i] && late.tag[i] == tag) hit = i;
-    if (!general && general_pinned(late) >= LINES - RT_LINES) n_rt_reserve_use++;
-    if (hit >= 0) begin
-      if (general && late.gpin[hit] == 0 && general_pinned(late) >= LINES - RT_LINES) begin
-        n_reserve_refusal++;
-        return rsp;
-      end
-      rsp.ok = 1;
-      rsp.hit = 1;
-      rsp.line = hit;
-      n_hit++;
-      if (late.wbp[hit]) n_wb_hit++;
-      if (!r.wr) begin
-        rsp.ready = 1;
-        for (int w = 0; w < acc_words; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
-      end
-      return rsp;
-    end
-    if (general && general_pinned(late) >= LINES - RT_LINES) begin
-      n_reserve_refusal++;
-      return rsp;
-    end
-    victim = find_victim(early, 0);
-    if (victim < 0) victim = find_victim(early, 1);
-    dirty_victim = 0;
-    if (victim < 0) begin
-      victim = find_victim(early, 2);
-      dirty_victim = victim >= 0;
-    end
-    if (victim < 0 || victim == prev_line) begin
-      n_refused++;
-      return rsp;
-    end
-    if (!dirty_victim) begin
-      rsp.ok = 1;
-      rsp.line = victim;
-      n_miss_alloc++;
-      return rsp;
-    end
-    if (free_wb) begin
-      rsp.wb_line = victim;
-      n_dirty_victim++;
-    end else n_refused++;
-    return rsp;
-  endfunction
-
-  // Apply a decided lookup at the end of its second stage
-  function automatic void apply_lookup(input req_t r, inout rsp_t rsp);
-    bit general = r.wr || !r.rt;
-    int i = rsp.line;
-    if (!rsp.ok) begin
-      if (rsp.wb_line >= 0) begin
-        start_wb(rsp.wb_line, free_buf());
-        m_vptr = (rsp.wb_line + 1) % LINES;
-      end
-      return;
-    end
-    if (!rsp.hit) begin
-      m_valid[i] = 1;
-      m_tag[i] = tag_of(r.laddr);
-      for (int k = 0; k < LINE_BYTES; k++) begin
-        m_bval[i][k]  = 0;
-        m_dirty[i][k] = 0;
-      end
-      m_vptr = (i + 1) % LINES;
-      last_alloc = cycle;
-    end
-    m_pin[i]++;
-    if (general) m_gpin[i]++;
-    if (!r.wr && !rsp.ready && !m_fill[i] && !line_full(i)) begin
-      m_fill[i] = 1;
-      m_fill_class_rt[i] = r.rt;
-      fill_expect.push_back(i);
-    end
   endfunction
 
   //------------------------------------------------------------------
@@ -472,6 +634,14 @@ module tb_ecc_cache;
   longint wq_laddr[WQ_N];
   int wq_line[WQ_N];
   int wq_wait[WQ_N];
+
+  // Directed phases hold chosen entries from issue and read their lookup history
+  bit rq_hold[RQ_N];
+  int rq_refusals[RQ_N];
+  longint rq_granted_at[RQ_N];
+  bit wq_hold[WQ_N];
+  int wq_refusals[WQ_N];
+  longint wq_granted_at[WQ_N];
 
   // Check bytes the last write gave each data word, and the DRAM copy of the ECC region
   byte unsigned golden[longint];
@@ -527,6 +697,10 @@ module tb_ecc_cache;
   int fill_err_pct;
   int wb_delay_max;
   bit stop_requests;
+  bit ticking;
+  event ticked;
+  bit wchk_full;
+  longint wb_wr_log[$];
 
   function automatic byte unsigned dram_byte(input longint a);
     if (dram.exists(a)) return dram[a];
@@ -572,38 +746,6 @@ module tb_ecc_cache;
 
   bit flushing;
   int buf_free_next = -1;
-
-  // The order in which a flush invalidates lines is not specified, so the first allocation after a flush
-  // sets the model's victim pointer
-  bit vptr_adopt;
-
-  function automatic bit m_valid_before_alloc(input int i);
-    return m_valid[i] || m_pin[i] != 0;
-  endfunction
-
-  function automatic void move_allocation(input int from, input int to);
-    m_valid[to] = m_valid[from];
-    m_tag[to] = m_tag[from];
-    m_pin[to] = m_pin[from];
-    m_gpin[to] = m_gpin[from];
-    m_fill[to] = m_fill[from];
-    m_fill_class_rt[to] = m_fill_class_rt[from];
-    for (int k = 0; k < LINE_BYTES; k++) begin
-      m_bval[to][k]  = m_bval[from][k];
-      m_dirty[to][k] = m_dirty[from][k];
-      m_chk[to][k]   = m_chk[from][k];
-    end
-    m_valid[from] = 0;
-    m_pin[from] = 0;
-    m_gpin[from] = 0;
-    m_fill[from] = 0;
-    foreach (fill_expect[q]) if (fill_expect[q] == from) fill_expect[q] = to;
-    m_vptr = (to + 1) % LINES;
-    if (prev_op_line == from) prev_op_line = to;
-    view_last = take_view();
-    view_stale.vptr = to;
-    $display("cycle %0d: first allocation after the flush took line %0d", cycle, to);
-  endfunction
 
   // A write-back that the flush started: find its line by ECC address and copy it as the model would
   function automatic void adopt_flush_wb(input logic [27:0] laddr, input int b);
@@ -664,52 +806,92 @@ module tb_ecc_cache;
     view_stale = view_last;
     view_last = take_view();
 
-    // Check the response of the lookup decided in the previous cycle
+    // Check the response of the lookup decided in the previous cycle, and settle an open choice on the
+    // design's answer
+    rsp_at_limit = 0;
     if (ecc_rsp_valid) begin
       if (pending_rsp.size() == 0) check(0, "response without a request");
       else begin
         rsp_t e = pending_rsp.pop_front();
         req_t r = pending_req.pop_front();
+        string what = $sformatf("%s idx %0d laddr 0x%0h rt %0d (%s, %0d lines taken)",
+                                r.wr ? "write" : "read", r.idx, r.laddr, r.rt,
+                                e.hit ? (e.takes ? "hit on an untaken line" : "hit") : "miss", e.taken);
         check(ecc_rsp_wr == r.wr && ecc_rsp_idx == 6'(r.idx), $sformatf(
               "response echoes wr %0d idx %0d, expected %0d %0d", ecc_rsp_wr, ecc_rsp_idx, r.wr, r.idx));
-        check(ecc_rsp_ok == e.ok, $sformatf("%s idx %0d laddr 0x%0h: ok %0d, model %0d",
-                                            r.wr ? "write" : "read", r.idx, r.laddr, ecc_rsp_ok, e.ok));
-        if (vptr_adopt && ecc_rsp_ok && e.ok && !e.hit && ecc_rsp_line != 4'(e.line) &&
-            !m_valid_before_alloc(ecc_rsp_line)) begin
-          move_allocation(e.line, ecc_rsp_line);
-          e.line = ecc_rsp_line;
-        end
-        if (ecc_rsp_ok && e.ok && !e.hit) vptr_adopt = 0;
-        if (ecc_rsp_ok && e.ok) begin
-          check(ecc_rsp_line == 4'(e.line), $sformatf("idx %0d laddr 0x%0h: line %0d, model %0d", r.idx,
-                                                      r.laddr, ecc_rsp_line, e.line));
+        if (ecc_rsp_ok) begin
+          check(!e.must_refuse, $sformatf("%s: granted, the model must refuse it", what));
+          if (e.hit)
+            check(ecc_rsp_line == 4'(e.line), $sformatf("%s: line %0d, model hit line %0d", what,
+                                                        ecc_rsp_line, e.line));
+          else
+            check(e.cands[ecc_rsp_line], $sformatf("%s: allocated line %0d, which is not idle and clean",
+                                                   what, ecc_rsp_line));
+          if (e.ok && !e.hit && ecc_rsp_line != 4'(e.line)) begin
+            undo_lookup(e);
+            e.ok = 0;
+            n_alloc_moved++;
+          end
+          if (!e.ok) begin
+            if (!e.hit) e.line = ecc_rsp_line;
+            apply_lookup(r, e);
+            e.ok = 1;
+            view_last = take_view();
+          end
           if (!r.wr)
-            check(ecc_rsp_ready == e.ready, $sformatf(
-                  "read idx %0d laddr 0x%0h: ready %0d, model %0d", r.idx, r.laddr, ecc_rsp_ready,
-                  e.ready));
+            check(ecc_rsp_ready == e.ready, $sformatf("%s: ready %0d, model %0d", what, ecc_rsp_ready,
+                                                      e.ready));
+          if (e.full && !r.wr && r.rt) n_rt_reserve_use++;
+          if (e.hit) n_hit++;
+          if (e.wb_hit) n_wb_hit++;
+          else n_miss_alloc++;
+        end else begin
+          check(!e.must_grant, $sformatf("%s: refused, the model must grant it", what));
+          if (e.ok) begin
+            undo_lookup(e);
+            e.ok = 0;
+            view_last = take_view();
+          end
+          if (e.takes && e.full) begin
+            rsp_at_limit = 1;
+            n_reserve_refusal++;
+            last_full_refusal = cycle;
+          end else n_refused++;
+          if (!e.must_refuse) n_open_refusal++;
+          record_offer(e);
         end
         if (r.wr) begin
           if (e.ok) begin
             wq_state[r.idx] = E_PINNED;
             wq_line[r.idx] = e.line;
             wq_wait[r.idx] = $urandom_range(6);
-          end else wq_state[r.idx] = E_WANT;
+            wq_granted_at[r.idx] = cycle;
+          end else begin
+            wq_state[r.idx] = E_WANT;
+            wq_refusals[r.idx]++;
+          end
         end else begin
           if (e.ok) begin
             rq_state[r.idx] = E_PINNED;
             rq_line[r.idx] = e.line;
             rq_ready[r.idx] = e.ready;
             rq_wait[r.idx] = $urandom_range(6);
-          end else rq_state[r.idx] = E_WANT;
+            rq_granted_at[r.idx] = cycle;
+          end else begin
+            rq_state[r.idx] = E_WANT;
+            rq_refusals[r.idx]++;
+          end
         end
       end
     end else begin
       check(pending_rsp.size() == 0, "response missing two cycles after a request");
       if (pending_rsp.size() != 0) begin
-        void'(pending_rsp.pop_front());
+        rsp_t e = pending_rsp.pop_front();
+        if (e.ok) undo_lookup(e);
         void'(pending_req.pop_front());
       end
     end
+    while (wb_offers.size() > 0 && wb_offers[0].at < cycle - 256) void'(wb_offers.pop_front());
 
     // Check the full flags against the state at the end of the previous cycle; a flush invalidates
     // lines at times the model does not follow
@@ -735,14 +917,14 @@ module tb_ecc_cache;
       for (int k = 0; k < RQ_N + WQ_N && !rd_issue && !wr_issue; k++) begin
         int e = (start + k) % (RQ_N + WQ_N);
         if (e < RQ_N) begin
-          if (rq_state[e] == E_PINNED && rq_ready[e] && !write_pending(rq_laddr[e])) begin
+          if (rq_state[e] == E_PINNED && rq_ready[e] && !rq_hold[e] && !write_pending(rq_laddr[e])) begin
             if (rq_wait[e] > 0) rq_wait[e]--;
             else begin
               rd_issue = 1;
               rd_issue_idx = e;
             end
           end
-        end else if (wq_state[e-RQ_N] == E_PINNED && wr_fifo.size() < 8) begin
+        end else if (wq_state[e-RQ_N] == E_PINNED && !wq_hold[e-RQ_N] && wr_fifo.size() < 8) begin
           if (wq_wait[e-RQ_N] > 0) wq_wait[e-RQ_N]--;
           else begin
             wr_issue = 1;
@@ -806,6 +988,7 @@ module tb_ecc_cache;
     end
     if (wb_issue) begin
       wb_rec_t w = wb_wait.pop_front();
+      m_wbwr[m_buf_line[w.buf_index]] = 1;
       w.start = cycle + WDLAT - 3;
       wb_read.push_back(w);
     end
@@ -836,7 +1019,7 @@ module tb_ecc_cache;
       wchk_now = 1;
       wchk_beat_no = wchk_beat;
       wchk_en = 2'($urandom_range(3));
-      if ($urandom_range(3) == 0) wchk_en = 2'b11;
+      if ($urandom_range(3) == 0 || wchk_full) wchk_en = 2'b11;
       wchk_bytes = 16'($urandom);
       dp_wchk_valid = 1;
       dp_wchk_beat = 2'(wchk_beat_no);
@@ -918,9 +1101,13 @@ module tb_ecc_cache;
         n_fill++;
       end
     end
+    // Take a new write-back when it is first offered: the design chooses its line
+    if (ecc_iwr_valid && ecc_iwr_buf < WB_BUFS && !m_buf_busy[ecc_iwr_buf]) begin
+      if (flushing) adopt_flush_wb(ecc_iwr_laddr, ecc_iwr_buf);
+      else adopt_refusal_wb(ecc_iwr_laddr, ecc_iwr_buf, ecc_iwr_mask);
+    end
     if (ecc_iwr_valid && qos_iwr_ready) begin
       int pos = -1;
-      if (flushing && ecc_iwr_buf < WB_BUFS && !m_buf_busy[ecc_iwr_buf]) adopt_flush_wb(ecc_iwr_laddr, ecc_iwr_buf);
       foreach (wb_expect[q]) if (pos < 0 && wb_expect[q] == int'(ecc_iwr_buf)) pos = q;
       if (pos < 0) check(0, $sformatf("write-back request from buffer %0d not expected", ecc_iwr_buf));
       else begin
@@ -981,13 +1168,13 @@ module tb_ecc_cache;
     // Decide the lookup that reaches its second stage in this cycle, against the state before this cycle
     if (stage1_q.size() > 0) begin
       decided_req = stage1_q.pop_front();
-      decided_rsp = lookup(decided_req, view_stale, take_view(), prev_op_line, 0);
+      decided_rsp = lookup(decided_req, view_stale, take_view(), prev_op_line);
       have_decision = 1;
       if (trace)
-        $display("cycle %0d: lookup %s idx %0d laddr 0x%0h rt %0d: ok %0d hit %0d ready %0d line %0d wb %0d vptr %0d",
+        $display("cycle %0d: lookup %s idx %0d laddr 0x%0h rt %0d: ok %0d hit %0d ready %0d line %0d taken %0d must grant %0d refuse %0d",
                  cycle, decided_req.wr ? "write" : "read", decided_req.idx, decided_req.laddr,
                  decided_req.rt, decided_rsp.ok, decided_rsp.hit, decided_rsp.ready, decided_rsp.line,
-                 decided_rsp.wb_line, m_vptr);
+                 decided_rsp.taken, decided_rsp.must_grant, decided_rsp.must_refuse);
     end
     if (have_req) stage1_q.push_back(new_req);
 
@@ -1018,6 +1205,7 @@ module tb_ecc_cache;
         m_chk[line][b] = wchk_bytes[k*8+:8];
         m_bval[line][b] = 1;
         m_dirty[line][b] = 1;
+        m_dirty_at[line][b] = cycle;
         golden[word_index(w.laddr, wchk_beat_no * 2 + k)] = wchk_bytes[k*8+:8];
       end
       if (wchk_beat_no == beats - 1) begin
@@ -1046,11 +1234,10 @@ module tb_ecc_cache;
     // Apply the decided lookup
     prev_op_line = -1;
     if (have_decision) begin
-      apply_lookup(decided_req, decided_rsp);
+      if (decided_rsp.ok) apply_lookup(decided_req, decided_rsp);
       pending_rsp.push_back(decided_rsp);
       pending_req.push_back(decided_req);
       if (decided_rsp.ok) prev_op_line = decided_rsp.line;
-      if (decided_rsp.wb_line >= 0) prev_op_line = decided_rsp.wb_line;
     end
 
     // End a write-back at its WR's T+1: free the line only if unpinned and clean after this cycle
@@ -1060,6 +1247,9 @@ module tb_ecc_cache;
       for (int k = 0; k < LINE_BYTES; k++)
       if (m_buf_mask[b][k]) dram[ecc_line_from_tag(m_buf_ecc_line[b]) * 32 + k] = m_buf_data[b][k];
       m_wbp[line] = 0;
+      m_wbwr[line] = 0;
+      wb_wr_log.push_back(cycle);
+      if (wb_wr_log.size() > 64) void'(wb_wr_log.pop_front());
       if (m_pin[line] == 0 && !line_dirty(line)) begin
         m_valid[line] = 0;
         last_free = cycle;
@@ -1069,6 +1259,28 @@ module tb_ecc_cache;
                  cycle, line, b, m_pin[line], line_dirty(line), m_valid[line] ? "kept" : "freed");
     end
     col_issue_wb = wb_issue ? wb_issue_buf : -1;
+
+    // Count the taken lines after every update of this cycle
+    begin
+      view_t now = take_view();
+      int taken = taken_count(now, 1);
+      bit idle_dirty = 0;
+      check(taken <= LINES - RT_LINES, $sformatf("%0d lines taken, more than %0d", taken,
+                                                 LINES - RT_LINES));
+      if (taken > n_taken_max) n_taken_max = taken;
+      if (taken >= LINES - RT_LINES) n_full_cycles++;
+
+      // A refusal at twelve taken lines must lead to a write-back while an idle dirty line and a buffer
+      // are free
+      for (int i = 0; i < LINES; i++) if (now.valid[i] && now.dirty[i] && idle_in(now, i)) idle_dirty = 1;
+      if (taken >= LINES - RT_LINES && idle_dirty && free_buf() >= 0 && cycle - last_full_refusal < 16)
+        stall_cycles++;
+      else stall_cycles = 0;
+      check(stall_cycles < 64, $sformatf(
+            "twelve lines taken, requests refused and an idle dirty line, but no write-back for %0d cycles",
+            stall_cycles));
+      if (stall_cycles >= 64) stall_cycles = 0;
+    end
   endtask
 
 
@@ -1108,9 +1320,8 @@ module tb_ecc_cache;
     $display("cycle %0d: phase %s: %0d cycles, %0d ECC lines in use", cycle, name, cycles, n_tags);
     stop_requests = 0;
     for (int c = 0; c < cycles; c++) begin
-      @(negedge clk);
       if (c % 4 == 0) refill_entries(reads, writes);
-      tick();
+      @(ticked);
     end
     drain(name);
   endtask
@@ -1118,12 +1329,11 @@ module tb_ecc_cache;
   task automatic drain(input string name);
     int c = 0;
     while (!all_idle() && c < 20000) begin
-      @(negedge clk);
-      tick();
+      @(ticked);
       c++;
     end
     check(all_idle(), $sformatf("%s drains within 20000 cycles", name));
-    $display("cycle %0d: %s drained: %0d hits (%0d during write-back), %0d allocations, %0d dirty victims, %0d refusals, %0d reserve refusals, %0d fills (%0d with errors), %0d write-backs, %0d re-dirtied bytes, %0d RD, %0d WR; %0d passed, %0d failed",
+    $display("cycle %0d: %s drained: %0d hits (%0d during write-back), %0d allocations, %0d write-backs on refusals, %0d other refusals, %0d refusals at twelve taken lines, %0d fills (%0d with errors), %0d write-backs, %0d re-dirtied bytes, %0d RD, %0d WR; %0d passed, %0d failed",
              cycle, name, n_hit, n_wb_hit, n_miss_alloc, n_dirty_victim, n_refused, n_reserve_refusal,
              n_fill, n_fill_err, n_wb, n_redirty, n_rd, n_wr, passed, failed);
   endtask
@@ -1132,22 +1342,17 @@ module tb_ecc_cache;
   task automatic flush_and_audit(input string name);
     int c = 0;
     int bad = 0;
-    @(negedge clk);
     flushing = 1;
     csr_ecc_flush = 1;
-    tick();
-    @(negedge clk);
+    @(ticked);
     csr_ecc_flush = 0;
-    tick();
+    @(ticked);
     while ((ecc_flush_busy || !all_idle()) && c < 20000) begin
-      @(negedge clk);
-      if (!ecc_flush_busy && all_idle()) break;
-      tick();
+      @(ticked);
       c++;
     end
     check(!ecc_flush_busy, $sformatf("%s: flush ends", name));
     flushing = 0;
-    vptr_adopt = 1;
     for (int i = 0; i < LINES; i++)
     if (m_valid[i] && m_pin[i] == 0 && !m_wbp[i] && !line_dirty(i)) m_valid[i] = 0;
     foreach (golden[w]) begin
@@ -1165,6 +1370,7 @@ module tb_ecc_cache;
 
   // Reset the unit and the model, and select the burst length
   task automatic restart(input bit use_bl32);
+    ticking = 0;
     @(negedge clk);
     rst_n = 0;
     bl32 = use_bl32;
@@ -1178,12 +1384,14 @@ module tb_ecc_cache;
       m_gpin[i] = 0;
       m_fill[i] = 0;
       m_wbp[i] = 0;
+      m_wbwr[i] = 0;
       for (int k = 0; k < LINE_BYTES; k++) begin
         m_bval[i][k]  = 0;
         m_dirty[i][k] = 0;
       end
     end
     for (int b = 0; b < WB_BUFS; b++) m_buf_busy[b] = 0;
+    wb_offers.delete();
     m_vptr = 0;
     col_issue_wb = -1;
     col_next_valid = 0;
@@ -1198,7 +1406,176 @@ module tb_ecc_cache;
     repeat (3) @(negedge clk);
     rst_n = 1;
     repeat (3) @(negedge clk);
+    @(posedge clk);
+    ticking = 1;
     $display("cycle %0d: restarted with %s", cycle, use_bl32 ? "BL32" : "BL16");
+  endtask
+
+  // Directed helpers
+  task automatic step(input int n);
+    repeat (n) @(ticked);
+  endtask
+
+  function automatic int model_taken();
+    return taken_count(take_view(), 1);
+  endfunction
+
+  function automatic int model_dirty_lines();
+    int n = 0;
+    for (int i = 0; i < LINES; i++) if (m_valid[i] && line_dirty(i)) n++;
+    return n;
+  endfunction
+
+  function automatic void want_read(input int k, input longint laddr, input bit rt, input bit hold);
+    rq_state[k] = E_WANT;
+    rq_laddr[k] = laddr;
+    rq_rt[k] = rt;
+    rq_port[k] = k % 8;
+    rq_hold[k] = hold;
+    rq_refusals[k] = 0;
+    rq_granted_at[k] = -1;
+  endfunction
+
+  function automatic void want_write(input int k, input longint laddr, input bit hold);
+    wq_state[k] = E_WANT;
+    wq_laddr[k] = laddr;
+    wq_hold[k] = hold;
+    wq_refusals[k] = 0;
+    wq_granted_at[k] = -1;
+  endfunction
+
+  // Write-back WRs seen after a cycle and no later than another
+  function automatic bit wb_wr_between(input longint after, input longint upto);
+    foreach (wb_wr_log[q]) if (wb_wr_log[q] > after && wb_wr_log[q] <= upto) return 1;
+    return 0;
+  endfunction
+
+  // Wait for an entry's first answer, then for its grant
+  task automatic wait_answer(input bit wr, input int k, input int limit, input bit grant, input string what);
+    int c = 0;
+    while (c < limit) begin
+      if (wr && (wq_granted_at[k] >= 0 || (!grant && wq_refusals[k] > 0))) break;
+      if (!wr && (rq_granted_at[k] >= 0 || (!grant && rq_refusals[k] > 0))) break;
+      step(1);
+      c++;
+    end
+    check(c < limit, $sformatf("%s: %s within %0d cycles", what, grant ? "granted" : "answered", limit));
+  endtask
+
+  task automatic wait_idle(input string what);
+    int c = 0;
+    while (!all_idle() && c < 5000) begin
+      step(1);
+      c++;
+    end
+    check(all_idle(), $sformatf("%s: entries finish within 5000 cycles", what));
+  endtask
+
+  // Write new ECC lines one at a time until the model counts the given number of taken lines
+  task automatic make_taken(input int target, inout int next_tag);
+    int c = 0;
+    while (model_taken() < target && c < 20) begin
+      want_write(0, line_laddr(next_tag, 0), 0);
+      next_tag++;
+      wait_idle("write of a new line");
+      c++;
+    end
+    check(model_taken() == target, $sformatf("%0d lines taken, %0d wanted", model_taken(), target));
+  endtask
+
+  // Directed: the limit of twelve taken lines
+  task automatic directed_taken_limit();
+    int next_tag = 200;
+    int rt_tag;
+    int wb_before;
+    longint refused_at;
+    $display("cycle %0d: directed ecc_taken_limit", cycle);
+    req_pct = 100;
+    issue_pct = 100;
+    rt_pct = 0;
+    fill_err_pct = 0;
+    wb_delay_max = 12;
+    wchk_full = 1;
+
+    // Make twelve lines dirty
+    make_taken(LINES - RT_LINES, next_tag);
+    check(model_dirty_lines() == LINES - RT_LINES, $sformatf("%0d dirty lines after twelve writes",
+                                                             model_dirty_lines()));
+
+    // Grant a real-time read at once, with no write-back
+    $display("cycle %0d: real-time read with twelve dirty lines", cycle);
+    wb_before = n_wb;
+    rt_tag = next_tag++;
+    want_read(0, line_laddr(rt_tag, 0), 1, 1);
+    wait_answer(0, 0, 200, 0, "real-time read at twelve taken lines");
+    check(rq_granted_at[0] >= 0 && rq_refusals[0] == 0, $sformatf(
+          "real-time read at twelve taken lines granted at its first lookup (%0d refusals)", rq_refusals[0]));
+    step(40);
+    check(n_wb == wb_before, "no write-back started for the real-time read");
+    check(model_taken() == LINES - RT_LINES, "the real-time read takes no line");
+
+    // Refuse a write hit on the line that the held real-time read pins
+    $display("cycle %0d: write hit on a line pinned by a real-time read, twelve lines taken", cycle);
+    want_write(1, line_laddr(rt_tag, 4), 0);
+    wait_answer(1, 1, 200, 0, "write hit on the real-time line");
+    check(wq_refusals[1] > 0 && wq_granted_at[1] < 0, "write hit on the real-time line refused at twelve taken lines");
+    refused_at = cycle;
+    wait_answer(1, 1, 3000, 1, "write hit on the real-time line");
+    check(n_wb > wb_before, "a write-back started for the refused write");
+    check(wb_wr_between(refused_at - 3, wq_granted_at[1]), "the write was granted after a write-back's WR");
+    check(wq_line[1] == rq_line[0], $sformatf("the write hit line %0d of the real-time read (line %0d)",
+                                             wq_line[1], rq_line[0]));
+    rq_hold[0] = 0;
+    wait_idle("write hit on the real-time line");
+
+    // Refuse a write hit on a clean idle line that no general request pins
+    make_taken(LINES - RT_LINES, next_tag);
+    $display("cycle %0d: write hit on a clean untaken line, twelve lines taken", cycle);
+    rt_tag = next_tag++;
+    want_read(2, line_laddr(rt_tag, 0), 1, 0);
+    wait_idle("real-time read of a new line");
+    check(model_taken() == LINES - RT_LINES, "the finished real-time read leaves twelve lines taken");
+    wb_before = n_wb;
+    want_write(2, line_laddr(rt_tag, 6), 0);
+    wait_answer(1, 2, 200, 0, "write hit on a clean untaken line");
+    check(wq_refusals[2] > 0 && wq_granted_at[2] < 0, "write hit on a clean untaken line refused at twelve taken lines");
+    refused_at = cycle;
+    wait_answer(1, 2, 3000, 1, "write hit on a clean untaken line");
+    check(n_wb > wb_before && wb_wr_between(refused_at - 3, wq_granted_at[2]),
+          "the write was granted after a write-back's WR");
+    wait_idle("write hit on a clean untaken line");
+
+    // Refuse a best-effort read miss, write a line back and grant the read after its WR
+    make_taken(LINES - RT_LINES, next_tag);
+    $display("cycle %0d: best-effort read miss, twelve lines dirty", cycle);
+    wb_before = n_wb;
+    want_read(3, line_laddr(next_tag++, 0), 0, 0);
+    wait_answer(0, 3, 200, 0, "best-effort read miss");
+    check(rq_refusals[3] > 0 && rq_granted_at[3] < 0, "best-effort read miss refused at twelve taken lines");
+    refused_at = cycle;
+    wait_answer(0, 3, 3000, 1, "best-effort read miss");
+    check(n_wb > wb_before, "a write-back started for the refused read");
+    check(wb_wr_between(refused_at - 3, rq_granted_at[3]), "the read was granted after a write-back's WR");
+    wait_idle("best-effort read miss");
+    flush_and_audit("taken limit");
+
+    // Grant a write hit on a real-time read's line below the limit, which then takes the line
+    make_taken(8, next_tag);
+    $display("cycle %0d: write hit on a real-time read's line, eight lines taken", cycle);
+    rt_tag = next_tag++;
+    want_read(4, line_laddr(rt_tag, 0), 1, 1);
+    wait_answer(0, 4, 200, 1, "real-time read of a new line");
+    check(model_taken() == 8, "the real-time read takes no line");
+    want_write(3, line_laddr(rt_tag, 2), 1);
+    wait_answer(1, 3, 200, 0, "write hit on the real-time line below the limit");
+    check(wq_granted_at[3] >= 0 && wq_refusals[3] == 0 && wq_line[3] == rq_line[4],
+          "write hit on the real-time line granted at its first lookup below the limit");
+    check(model_taken() == 9, $sformatf("the write takes the real-time line (%0d lines taken)", model_taken()));
+    rq_hold[4] = 0;
+    wq_hold[3] = 0;
+    wait_idle("write hit on the real-time line below the limit");
+    wchk_full = 0;
+    wb_delay_max = 30;
   endtask
 
   // Directed: write-back copy clears dirty bits; a write during the write-back keeps the line
@@ -1215,13 +1592,12 @@ module tb_ecc_cache;
         wq_laddr[k] = line_laddr(k, round);
       end
       for (int c = 0; c < 400; c++) begin
-        @(negedge clk);
         if (c == 60 + round * 7)
           for (int k = 17; k < 20; k++) begin
             wq_state[k] = E_WANT;
             wq_laddr[k] = line_laddr(k - 17, round + 4);
           end
-        tick();
+        @(ticked);
       end
       drain($sformatf("re-dirty round %0d", round));
     end
@@ -1233,6 +1609,18 @@ module tb_ecc_cache;
   //------------------------------------------------------------------
   // Main
   //------------------------------------------------------------------
+
+  // Run one testbench cycle at every falling edge. The sequences wait on ticked, so that tick has one
+  // caller and is built once.
+  always @(negedge clk)
+    if (ticking) begin
+      tick();
+      ->ticked;
+    end
+
+  // Cover a request refused while twelve lines are taken
+  c_ecc_taken_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_rsp_valid && !ecc_rsp_ok && rsp_at_limit);
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1301,10 +1689,14 @@ module tb_ecc_cache;
     repeat (3) @(negedge clk);
     rst_n = 1;
     repeat (3) @(negedge clk);
+    @(posedge clk);
+    ticking = 1;
 
     // Directed cases first, then random traffic over few and many ECC lines
     directed_redirty();
     flush_and_audit("re-dirty");
+    directed_taken_limit();
+    flush_and_audit("taken limit, below the limit");
 
     fill_err_pct = 0;
     n_tags = 8;
@@ -1325,6 +1717,23 @@ module tb_ecc_cache;
     run_phase("pins held long, reserve pressure", 5000, 20, 10);
     flush_and_audit("reserve pressure");
 
+    // Write-heavy traffic that keeps twelve lines taken; every cycle checks the count
+    begin
+      int full_before = n_full_cycles;
+      int refusals_before = n_reserve_refusal;
+      int rt_before = n_rt_reserve_use;
+      n_tags = 40;
+      req_pct = 80;
+      issue_pct = 40;
+      rt_pct = 25;
+      fill_err_pct = 0;
+      run_phase("write-heavy traffic at the taken limit", 6000, 6, 12);
+      check(n_full_cycles > full_before && n_reserve_refusal > refusals_before && n_rt_reserve_use > rt_before,
+            $sformatf("twelve lines taken for %0d cycles, %0d refusals at the limit, %0d real-time grants at the limit",
+                      n_full_cycles - full_before, n_reserve_refusal - refusals_before, n_rt_reserve_use - rt_before));
+      flush_and_audit("taken limit traffic");
+    end
+
     // The same with 32-byte accesses
     restart(0);
     directed_redirty();
@@ -1337,9 +1746,11 @@ module tb_ecc_cache;
 
     // Check that the run reached every case it is meant to cover
     check(n_wb_hit > 0 && n_redirty > 0, "hits and writes during write-backs covered");
-    check(n_reserve_refusal > 0 && n_rt_reserve_use > 0, $sformatf(
-          "reserve refusals (%0d) and real-time pins beyond twelve general lines (%0d) covered",
-          n_reserve_refusal, n_rt_reserve_use));
+    check(n_reserve_refusal > 0 && n_rt_reserve_use > 0 && n_taken_max == LINES - RT_LINES, $sformatf(
+          "refusals at twelve taken lines (%0d), real-time grants at the limit (%0d) and a maximum of %0d taken lines covered",
+          n_reserve_refusal, n_rt_reserve_use, n_taken_max));
+    $display("cycle %0d: %0d cycles at twelve taken lines, %0d refusals left open by the rule, %0d allocations on a line other than the model's guess",
+             cycle, n_full_cycles, n_open_refusal, n_alloc_moved);
     check(n_fill_err > 0 && n_dirty_victim > 0 && n_refused > 0, "fill errors, dirty victims and refusals covered");
 
     $display("%0d passed, %0d failed", passed, failed);
