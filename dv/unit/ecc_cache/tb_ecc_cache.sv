@@ -814,9 +814,12 @@ module tb_ecc_cache;
       else begin
         rsp_t e = pending_rsp.pop_front();
         req_t r = pending_req.pop_front();
-        string what = $sformatf("%s idx %0d laddr 0x%0h rt %0d (%s, %0d lines taken)",
-                                r.wr ? "write" : "read", r.idx, r.laddr, r.rt,
-                                e.hit ? (e.takes ? "hit on an untaken line" : "hit") : "miss", e.taken);
+        string kind = "miss";
+        string what;
+        if (e.hit && e.takes) kind = "hit on an untaken line";
+        else if (e.hit) kind = "hit";
+        what = $sformatf("%s idx %0d laddr 0x%0h rt %0d (%s, %0d lines taken)", r.wr ? "write" : "read",
+                         r.idx, r.laddr, r.rt, kind, e.taken);
         check(ecc_rsp_wr == r.wr && ecc_rsp_idx == 6'(r.idx), $sformatf(
               "response echoes wr %0d idx %0d, expected %0d %0d", ecc_rsp_wr, ecc_rsp_idx, r.wr, r.idx));
         if (ecc_rsp_ok) begin
