@@ -542,9 +542,17 @@ module tb_ecc_cache;
     wb_offers.push_back(o);
   endfunction
 
-  // Take back a tentative grant that the design did not make
-  function automatic void undo_lookup(input rsp_t rsp);
-    restore_line(rsp.line, rsp.save);
+  // Take back a tentative grant that the design did not make. A hit line may have taken check bytes,
+  // fill beats or an RD since the grant, so only its pin and fill request are taken back.
+  function automatic void undo_lookup(input req_t r, input rsp_t rsp);
+    if (rsp.hit) begin
+      m_pin[rsp.line]--;
+      if (r.wr || !r.rt) m_gpin[rsp.line]--;
+      if (rsp.fill_pushed) begin
+        m_fill[rsp.line] = rsp.save.fill;
+        m_fill_class_rt[rsp.line] = rsp.save.fill_class_rt;
+      end
+    end else restore_line(rsp.line, rsp.save);
     m_vptr = rsp.vptr_before;
     if (rsp.fill_pushed)
       foreach (fill_expect[q])
@@ -831,7 +839,7 @@ module tb_ecc_cache;
             check(e.cands[ecc_rsp_line], $sformatf("%s: allocated line %0d, which is not idle and clean",
                                                    what, ecc_rsp_line));
           if (e.ok && !e.hit && ecc_rsp_line != 4'(e.line)) begin
-            undo_lookup(e);
+            undo_lookup(r, e);
             e.ok = 0;
             n_alloc_moved++;
           end
@@ -851,7 +859,7 @@ module tb_ecc_cache;
         end else begin
           check(!e.must_grant, $sformatf("%s: refused, the model must grant it", what));
           if (e.ok) begin
-            undo_lookup(e);
+            undo_lookup(r, e);
             e.ok = 0;
             view_last = take_view();
           end
@@ -890,8 +898,8 @@ module tb_ecc_cache;
       check(pending_rsp.size() == 0, "response missing two cycles after a request");
       if (pending_rsp.size() != 0) begin
         rsp_t e = pending_rsp.pop_front();
-        if (e.ok) undo_lookup(e);
-        void'(pending_req.pop_front());
+        req_t r = pending_req.pop_front();
+        if (e.ok) undo_lookup(r, e);
       end
     end
     while (wb_offers.size() > 0 && wb_offers[0].at < cycle - 256) void'(wb_offers.pop_front());
