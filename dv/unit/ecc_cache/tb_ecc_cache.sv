@@ -583,9 +583,13 @@ module tb_ecc_cache;
     check(any >= 0, $sformatf(
           "write-back of line %0d (ECC line 0x%0h) that no refused request in the last 256 cycles offered",
           line, laddr));
-    check(any < 0 || pick >= 0, $sformatf(
-          "write-back of line %0d carries mask 0x%016h, not the dirty bytes of the line at a refusal", line,
-          mask));
+    if (any >= 0 && pick < 0) begin
+      logic [63:0] offered = '0;
+      for (int k = 0; k < LINE_BYTES; k++) offered[k] = wb_offers[any].dirty[line][k];
+      check(0, $sformatf(
+            "write-back of line %0d carries mask 0x%016h, not the dirty bytes of the line at a refusal (0x%016h at cycle %0d)",
+            line, mask, offered, wb_offers[any].at));
+    end
     if (pick < 0) pick = any;
     m_buf_busy[b] = 1;
     m_buf_line[b] = line;
