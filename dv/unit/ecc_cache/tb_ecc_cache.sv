@@ -407,7 +407,8 @@ module tb_ecc_cache;
   // stage may pick its victim from, and late the state at the end of the request cycle. A choice is
   // forced only where both states force it: a general request that would take a thirteenth line is
   // refused, and a request is granted where a line is free in both states and the previous lookup took
-  // no line that the first stage could have picked.
+  // no line that the first stage could have picked. A count taken from the early state plus the line of
+  // the previous grant is also accepted, so a line freed in the request cycle may still be counted.
   function automatic rsp_t lookup(input req_t r, input view_t early, input view_t late,
                                   input int prev_line);
     rsp_t rsp;
@@ -419,11 +420,13 @@ module tb_ecc_cache;
     bit stable = 0;
     bit any_cand = 0;
     bit prev_conflict;
+    int prev_took;
     rsp = '{default: 0};
+    prev_took = prev_line >= 0 && taken_in(late, prev_line, 0) && !taken_in(early, prev_line, 0);
     rsp.line = -1;
     rsp.taken = taken_count(late, 1);
     full_sure = taken_count(early, 1) >= LINES - RT_LINES && rsp.taken >= LINES - RT_LINES;
-    room_sure = taken_count(early, 0) < LINES - RT_LINES && taken_count(late, 0) < LINES - RT_LINES;
+    room_sure = taken_count(early, 0) + prev_took < LINES - RT_LINES && taken_count(late, 0) < LINES - RT_LINES;
     rsp.full = rsp.taken >= LINES - RT_LINES;
     for (int i = 0; i < LINES; i++) if (late.valid[i] && late.tag[i] == tag) hit = i;
 
@@ -439,7 +442,7 @@ module tb_ecc_cache;
       if (!general || taken_in(late, hit, 1)) rsp.must_grant = 1;
       else if (rsp.takes && full_sure) rsp.must_refuse = 1;
       else if (room_sure) rsp.must_grant = 1;
-      rsp.ok = rsp.must_grant || (!rsp.must_refuse && !rsp.full);
+      rsp.ok = !rsp.must_refuse && !(general && rsp.full && !taken_in(late, hit, 1));
       if (!r.wr) begin
         rsp.ready = 1;
         for (int w = 0; w < acc_words; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
@@ -543,7 +546,8 @@ module tb_ecc_cache;
   endfunction
 
   // Take back a tentative grant that the design did not make. A hit line may have taken check bytes,
-  // fill beats or an RD since the grant, so only its pin and fill request are taken back.
+  // fill beats or an RD since the grant, so only its pin and fill request are taken back. A line whose
+  // write-back WR came in the meantime is then freed, as it would have been without the pin.
   function automatic void undo_lookup(input req_t r, input rsp_t rsp);
     if (rsp.hit) begin
       m_pin[rsp.line]--;
@@ -552,6 +556,9 @@ module tb_ecc_cache;
         m_fill[rsp.line] = rsp.save.fill;
         m_fill_class_rt[rsp.line] = rsp.save.fill_class_rt;
       end
+      if (rsp.wb_hit && !m_wbp[rsp.line] && m_pin[rsp.line] == 0 && !m_fill[rsp.line] &&
+          !line_dirty(rsp.line))
+        m_valid[rsp.line] = 0;
     end else restore_line(rsp.line, rsp.save);
     m_vptr = rsp.vptr_before;
     if (rsp.fill_pushed)
@@ -849,6 +856,9 @@ module tb_ecc_cache;
           end
           if (!e.ok) begin
             if (!e.hit) e.line = ecc_rsp_line;
+
+            // A hit that the model guessed refused keeps its line through a write-back WR of that cycle
+            if (e.hit && !m_valid[e.line] && m_pin[e.line] == 0) m_valid[e.line] = 1;
             apply_lookup(r, e);
             e.ok = 1;
             view_last = take_view();
