@@ -442,7 +442,7 @@ fill was uncorrectable.
        the design's answer if it is legal: the victim of a miss (any idle line that is invalid or clean),
        which idle dirty line a refused request writes back (its mask must be the line's dirty bytes at a
        refusal), and a grant or refusal in a cycle where the count reaches or leaves 12 (a write-back's WR
-       can free its line at T or at T+1)
+       can free its line at T or at T+1, and a line freed in the request cycle may still be counted)
    * - ``unit_ecc_cache`` (taken limit)
      - Directed at BL32: twelve lines made dirty by writes, then a real-time read of a new line, which must
        be granted at its first lookup with no write-back. A write that hits the line this read still pins, and
