@@ -26,12 +26,13 @@ export CORE_UTILIZATION ?= 24
 else ifeq ($(DESIGN_NAME),ard_txq_ecc)
 export CORE_UTILIZATION ?= 35
 else ifneq ($(filter $(DESIGN_NAME),ard_axi_wbuf ard_axi_rbuf),)
-# Give the register-file macros of the AXI buffers room and keep cell rows back from their M4 pins.
-# The router still leaves M4 spacing faults at those pins with these settings, as it did at a 45%
-# core with a 2 um halo and at a 30% core with a 6 um halo.
+# Give the register-file macros of the AXI buffers room and keep cell rows back from their M4 pins
 export CORE_UTILIZATION ?= 30
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 4
+
+# Keep M5 off the macro pin columns, so the pins are reached along M4 from outside the macro
+export POST_PDN_TCL = $(UNIT_CONFIG_DIR)macro_pin_access.tcl
 endif
 ifneq ($(DESIGN_NAME),ard_rst_sync)
 export CORE_UTILIZATION ?= 45
