@@ -181,8 +181,8 @@ it is not laid out, so its row always fails. The run prints one line per unit an
 | Unit | Cells | Laid out as | Left out |
 |---|---|---|---|
 | `u_axi` | 130,119 | `ard_axi_wport`, `ard_axi_rsplit` and `ard_axi_rport` (eight instances each), `ard_axi_wbuf`, `ard_axi_rbuf` | own logic, 87 cells |
-| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc` | own logic, 67,149 cells |
-| `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic, 20,958 cells |
+| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc` | own logic, 66,846 cells |
+| `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic, 20,822 cells |
 | `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_ent`, `ard_ecc_cache_wbb` | own logic of `ard_ecc_cache`, 57,235 cells, and of `ard_ecc`, 554 cells |
 
 The own logic of `ard_txq` (its read and write entries, insert compare and hazard state) and of
@@ -194,46 +194,54 @@ does not cut them out of the netlist.
 
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
-checked and are positive for every unit that was laid out. The nine whole units come from an earlier run of
-`make pnr` with the units of that time, which was not repeated with the present list. The submodules come from
-runs of `make pnr` with `PNR_UNITS` set to them, two cores and the stock flow, on the present RTL.
+checked and are positive for every unit that was laid out. Every row comes from `make pnr` on the present
+RTL with two cores and the stock flow, run in four parts with `PNR_UNITS` set to the nine whole units, the
+two AXI buffers, the other submodules and the five parents' own logic. The run times include synthesis and
+the equivalence proof, on a machine shared with other jobs.
 
 | Unit | Cells (synthesis / placed) | Routed | Router DRC | WNS setup, WC | TNS setup, WC | Worst hold, BC | Equivalence | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 1.5 min |
+| `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 1.4 min |
 | `u_seq` | 660 / 867 | yes | 0 | 276.6 | 0.0 | 12.3 | pass | 1.6 min |
-| `u_ref` | 670 / 824 | yes | 0 | 136.4 | 0.0 | 13.5 | pass | 1.5 min |
-| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 1.5 min |
-| `u_phy` | 2,517 / 3,706 | yes | 0 | 604.6 | 0.0 | 10.2 | pass | 1.7 min |
-| `u_dp` | 12,627 / 14,675 | yes | 0 | 189.2 | 0.0 | 10.0 | pass | 2.4 min |
-| `u_bnk` | 19,704 / 22,846 | yes | 0 | 50.3 | 0.0 | 11.2 | pass | 5.1 min |
-| `u_qos` | 21,857 / 27,422 | yes | 0 | 64.2 | 0.0 | 12.9 | pass | 4.2 min |
-| `u_csr` | 22,003 / 25,620 | yes | 0 | 210.0 | 0.0 | 10.6 | pass | 4.3 min |
-| `ard_axi_rsplit` | 1,692 / 1,984 | yes | 0 | 53.9 | 0.0 | 14.1 | pass | 1.3 min |
-| `ard_axi_wport` | 3,705 / 4,358 | yes | 0 | 160.0 | 0.0 | 14.1 | pass | 1.5 min |
-| `ard_axi_rport` | 7,079 / 8,476 | yes | 0 | 272.0 | 0.0 | 10.2 | pass | 1.8 min |
-| `ard_axi_wbuf` | 8,539 / - | no | 1,238 | - | - | - | not run | 6.4 min |
-| `ard_axi_rbuf` | 13,709 / - | no | 658 | - | - | - | not run | 4.8 min |
-| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 1.0 min |
-| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 1.0 min |
-| `ard_txq_ecc` | 8,363 / 12,691 | yes | 0 | 128.6 | 0.0 | 10.7 | pass | 2.2 min |
-| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 1.1 min |
-| `ard_sch_col` | 16,943 / 25,218 | yes | 0 | 111.1 | 0.0 | 11.7 | pass | 3.2 min |
-| `ard_sch_row` | 21,998 / 27,516 | yes | 0 | 130.9 | 0.0 | 11.8 | pass | 4.2 min |
-| `ard_sch_row:RANK=1` | 21,998 / 27,475 | yes | 0 | 132.1 | 0.0 | 11.8 | pass | 4.1 min |
-| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 1.1 min |
-| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 1.8 min |
-| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.4 min |
-| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 2.2 min |
+| `u_ref` | 665 / 820 | yes | 0 | 172.2 | 0.0 | 13.8 | pass | 1.9 min |
+| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 2.1 min |
+| `u_phy` | 2,517 / 3,706 | yes | 0 | 604.6 | 0.0 | 10.2 | pass | 2.1 min |
+| `u_dp` | 12,627 / 14,675 | yes | 0 | 189.2 | 0.0 | 10.0 | pass | 3.1 min |
+| `u_bnk` | 22,245 / 25,553 | yes | 0 | 43.0 | 0.0 | 10.5 | pass | 6.4 min |
+| `u_qos` | 22,812 / 28,320 | yes | 0 | 53.0 | 0.0 | 16.8 | pass | 5.5 min |
+| `u_csr` | 21,987 / 25,531 | yes | 0 | 220.1 | 0.0 | 9.5 | pass | 4.5 min |
+| `ard_axi_rsplit` | 1,692 / 1,984 | yes | 0 | 53.9 | 0.0 | 14.1 | pass | 2.1 min |
+| `ard_axi_wport` | 3,705 / 4,358 | yes | 0 | 160.0 | 0.0 | 14.1 | pass | 2.5 min |
+| `ard_axi_rport` | 7,611 / 9,022 | yes | 0 | 319.1 | 0.0 | 11.3 | pass | 2.8 min |
+| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 4.5 min |
+| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 7.4 min |
+| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 1.6 min |
+| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 1.2 min |
+| `ard_txq_ecc` | 8,363 / 12,691 | yes | 0 | 128.6 | 0.0 | 10.7 | pass | 2.8 min |
+| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 1.4 min |
+| `ard_sch_col` | 16,943 / 25,218 | yes | 0 | 111.1 | 0.0 | 11.7 | pass | 4.0 min |
+| `ard_sch_row` | 22,059 / 27,687 | yes | 0 | 152.0 | 0.0 | 14.3 | pass | 6.0 min |
+| `ard_sch_row:RANK=1` | 21,967 / 27,573 | yes | 0 | 130.7 | 0.0 | 13.0 | pass | 7.0 min |
+| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 1.4 min |
+| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 2.2 min |
+| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.8 min |
+| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 2.7 min |
 
-Of the 25 rows laid out, 23 pass. The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only
-units with register-file macros, eight each, and the router leaves M4 spacing faults at the macro pins. Their
-flow then stops before the final report, so they have no timing or equivalence figures. The table gives the
-present settings (a 30% core, a 10 um macro halo and cell rows 4 um from the macro edge). A 45% core with a
-2 um halo left 1,150 faults in `ard_axi_wbuf`, and a 30% core with a 6 um halo left 766 in `ard_axi_rbuf`.
-The faults lie in the 0.1 um strip along the pin edge of each macro, where its M4 pins are 0.144 um apart,
-so more room around the macros does not remove them.
-The whole `make pnr` run with the present unit list, the layout of the top level itself, the gate-level
+All 25 rows that are laid out pass. The five rows of own logic are only synthesized, so they fail.
+
+The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only units with register-file macros,
+eight each. The M4 pins of the macro lie along one edge, 24 nm from the macro's own M4 supply straps, and
+its M4 obstruction begins 0.1 um in from that edge. Where a vertical M5 track crossed a pin, the router
+entered the pin with a via from M5. The M4 pad of that via is wider than the pin, so it reached the
+straps and the obstruction and left spacing, end-of-line and short faults there (1,120 in `ard_axi_rbuf`
+on the present RTL, at four of its eight macros). Whether a macro was hit depended on where its pin
+edge fell against the 48 nm grid of M5 tracks. For these two units `syn/pnr/config.mk` therefore runs
+`syn/pnr/macro_pin_access.tcl` after the power grid. It puts an M5 routing obstruction over the pin
+column of every macro, from 60 nm outside the pins to 100 nm inside the macro, so that every pin is
+reached along M4 from outside the macro. With it both units route with no DRC violation. The 30% core,
+10 um macro halo and cell rows 4 um from the macro edge are kept from earlier runs.
+
+A single `make pnr` call over the whole unit list, the layout of the top level itself, the gate-level
 top-level test and the start from unknown values have not been run.
 
 ## Known issues
@@ -247,7 +255,7 @@ top-level test and the start from unknown values have not been run.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the R burst load of `ard_axi_rport` still misses: its best run reached -4.3 ps, and the last run on the current RTL -6.6 ps, from the running burst's slot number to the wrap mask of the next burst. The counters of `ard_csr_cnt` meet in every run, and the activate timers of `ard_bnk` in the last three runs (+3.4 to +31.1 ps). Paths outside these units also miss in some runs: the APB read of `prdata` (-139.1 to +88.6 ps), the write port into the write buffer's byte masks (-80.3 to +52.2 ps), the ECC cache (-31.5 to +20.8 ps) and the column picker of `ard_sch` (-49.2 to +51.4 ps, -10.7 ps in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | The nine small units and 14 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `ard_axi_wbuf` and `ard_axi_rbuf` fail with router DRC faults at the pins of their register-file macros. The own logic of `ard_txq` (67,149 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
+| Layout and equivalence (`make pnr`) | The nine small units and 16 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_txq` (66,846 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
