@@ -10,7 +10,7 @@ module ard_csr (
     input      [ 11:0] paddr,
     input      [ 31:0] pwdata,
     input      [  3:0] pstrb,
-    output reg [ 31:0] prdata,
+    output     [ 31:0] prdata,
     output             pready,
     output reg         pslverr,
     output             irq,
@@ -116,6 +116,16 @@ module ard_csr (
   localparam [4:0] GRP_CNT = 5'h0C;
   localparam [4:0] GRP_CNT2 = 5'h0D;
 
+  // Read sources, one bit each in the registered group choice
+  localparam RD_SRC_N = 7;
+  localparam RD_SRC_MAIN = 0;
+  localparam RD_SRC_QOS = 1;
+  localparam RD_SRC_TSET = 2;
+  localparam RD_SRC_MRW = 3;
+  localparam RD_SRC_ECC = 4;
+  localparam RD_SRC_CNT = 5;
+  localparam RD_SRC_CNT_CTRL = 6;
+
   // Word counts of the sparse groups
   localparam [4:0] MAIN_WORDS = 5'd16;
   localparam [4:0] ECC_WORDS = 5'd8;
@@ -146,7 +156,6 @@ module ard_csr (
   wire [31:0] apb_bits;
   reg apb_defined;
   reg apb_static;
-  reg [31:0] apb_rd_word;
 
   // Register state without a port of its own
   reg status_phy_fault_q;
@@ -263,60 +272,93 @@ module ard_csr (
     end
   end
 
-  // Read multiplexer
+  // Select a word within each register group
+  reg [31:0] main_rd_word;
   always @(*) begin
-    apb_rd_word = 32'd0;
-    case (apb_group)
-      GRP_MAIN: begin
-        case (apb_word_addr)
-          ARD_REG_ID: apb_rd_word = ARD_ID_VALUE;
-          ARD_REG_VERSION: apb_rd_word = ARD_VERSION_VALUE;
-          ARD_REG_CTRL: apb_rd_word = reg_ctrl;
-          ARD_REG_STATUS: apb_rd_word = reg_status;
-          ARD_REG_CFG: apb_rd_word = reg_cfg;
-          ARD_REG_ECC_BASE: apb_rd_word = reg_ecc_base;
-          ARD_REG_PAGE: apb_rd_word = reg_page;
-          ARD_REG_SCHED: apb_rd_word = reg_sched;
-          ARD_REG_REF: apb_rd_word = reg_ref;
-          ARD_REG_PWR: apb_rd_word = reg_pwr;
-          ARD_REG_AGE: apb_rd_word = reg_age;
-          ARD_REG_SEQ: apb_rd_word = reg_seq;
-          ARD_REG_INT_STATUS: apb_rd_word = int_status_q;
-          ARD_REG_INT_ENABLE: apb_rd_word = int_enable_q;
-          ARD_REG_MRR_DATA: apb_rd_word = reg_mrr;
-          ARD_REG_FREQ: apb_rd_word = {16'd0, csr_freq_timeout};
-          default: apb_rd_word = 32'd0;
-        endcase
-      end
-      GRP_QOS: apb_rd_word = reg_qos;
-      GRP_TSET0, GRP_TSET1, GRP_TSET2: apb_rd_word = {16'd0, tset_rd_data};
-      GRP_MRW: apb_rd_word = mrw_rd_data;
-      GRP_ECC: apb_rd_word = ecc_rd_data;
-      GRP_CNT: begin
-        if (apb_word_addr == ARD_REG_CNT_CTRL) begin
-          apb_rd_word = {30'd0, cnt_freeze_q, 1'b0};
-        end else begin
-          apb_rd_word = cnt_rd_word;
-        end
-      end
-      GRP_CNT2: apb_rd_word = cnt_rd_word;
-      default: apb_rd_word = 32'd0;
+    case (apb_word_addr)
+      ARD_REG_ID: main_rd_word = ARD_ID_VALUE;
+      ARD_REG_VERSION: main_rd_word = ARD_VERSION_VALUE;
+      ARD_REG_CTRL: main_rd_word = reg_ctrl;
+      ARD_REG_STATUS: main_rd_word = reg_status;
+      ARD_REG_CFG: main_rd_word = reg_cfg;
+      ARD_REG_ECC_BASE: main_rd_word = reg_ecc_base;
+      ARD_REG_PAGE: main_rd_word = reg_page;
+      ARD_REG_SCHED: main_rd_word = reg_sched;
+      ARD_REG_REF: main_rd_word = reg_ref;
+      ARD_REG_PWR: main_rd_word = reg_pwr;
+      ARD_REG_AGE: main_rd_word = reg_age;
+      ARD_REG_SEQ: main_rd_word = reg_seq;
+      ARD_REG_INT_STATUS: main_rd_word = int_status_q;
+      ARD_REG_INT_ENABLE: main_rd_word = int_enable_q;
+      ARD_REG_MRR_DATA: main_rd_word = reg_mrr;
+      ARD_REG_FREQ: main_rd_word = {16'd0, csr_freq_timeout};
+      default: main_rd_word = 32'd0;
     endcase
   end
 
-  // Answer in the access phase from registers loaded in the setup phase
+  // Choose the group of a defined read in its setup phase
+  wire apb_read = apb_setup && !pwrite && apb_defined;
+  wire apb_cnt_ctrl = (apb_word_addr == ARD_REG_CNT_CTRL);
+  reg [RD_SRC_N-1:0] apb_rd_src;
+  always @(*) begin
+    apb_rd_src = {RD_SRC_N{1'b0}};
+    case (apb_group)
+      GRP_MAIN: apb_rd_src[RD_SRC_MAIN] = apb_read;
+      GRP_QOS: apb_rd_src[RD_SRC_QOS] = apb_read;
+      GRP_TSET0, GRP_TSET1, GRP_TSET2: apb_rd_src[RD_SRC_TSET] = apb_read;
+      GRP_MRW: apb_rd_src[RD_SRC_MRW] = apb_read;
+      GRP_ECC: apb_rd_src[RD_SRC_ECC] = apb_read;
+      GRP_CNT: begin
+        apb_rd_src[RD_SRC_CNT_CTRL] = apb_read && apb_cnt_ctrl;
+        apb_rd_src[RD_SRC_CNT] = apb_read && !apb_cnt_ctrl;
+      end
+      GRP_CNT2: apb_rd_src[RD_SRC_CNT] = apb_read;
+      default: ;
+    endcase
+  end
+
+  // Answer in the access phase from registers loaded in the setup phase. Each group's word and
+  // the one-hot group choice are registered apart, so the address only reaches the group
+  // multiplexers before the edge and PRDATA is an AND-OR of registers after it.
   reg apb_ready_q;
+  reg [RD_SRC_N-1:0] rd_src_q;
+  reg [31:0] rd_main_q;
+  reg [31:0] rd_qos_q;
+  reg [15:0] rd_tset_q;
+  reg [31:0] rd_mrw_q;
+  reg [31:0] rd_ecc_q;
+  reg [31:0] rd_cnt_q;
+  reg rd_freeze_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_ready_q <= 1'b0;
       pslverr <= 1'b0;
-      prdata  <= 32'd0;
+      rd_src_q <= {RD_SRC_N{1'b0}};
     end else begin
       apb_ready_q <= 1'b1;
       pslverr <= apb_setup && (!apb_defined || (pwrite && apb_static && seq_running));
-      prdata  <= (apb_setup && !pwrite && apb_defined) ? apb_rd_word : 32'd0;
+      rd_src_q <= apb_rd_src;
     end
   end
+
+  always @(posedge clk) begin
+    rd_main_q   <= main_rd_word;
+    rd_qos_q    <= reg_qos;
+    rd_tset_q   <= tset_rd_data;
+    rd_mrw_q    <= mrw_rd_data;
+    rd_ecc_q    <= ecc_rd_data;
+    rd_cnt_q    <= cnt_rd_word;
+    rd_freeze_q <= cnt_freeze_q;
+  end
+
+  assign prdata = ({32{rd_src_q[RD_SRC_MAIN]}} & rd_main_q) |
+      ({32{rd_src_q[RD_SRC_QOS]}} & rd_qos_q) |
+      ({32{rd_src_q[RD_SRC_TSET]}} & {16'd0, rd_tset_q}) |
+      ({32{rd_src_q[RD_SRC_MRW]}} & rd_mrw_q) |
+      ({32{rd_src_q[RD_SRC_ECC]}} & rd_ecc_q) |
+      ({32{rd_src_q[RD_SRC_CNT]}} & rd_cnt_q) |
+      ({32{rd_src_q[RD_SRC_CNT_CTRL]}} & {30'd0, rd_freeze_q, 1'b0});
 
   // Hold PREADY low on the reset level itself, also before the first clock edge of a reset
   assign pready = apb_ready_q && rst_n;

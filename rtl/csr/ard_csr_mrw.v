@@ -37,8 +37,14 @@ module ard_csr_mrw (
       for (entry_idx = 0; entry_idx < ARD_MRW_N; entry_idx = entry_idx + 1) begin
         mrw_table_q[entry_idx] <= {ENTRY_W{1'b0}};
       end
-    end else if (mrw_wr_en) begin
-      mrw_table_q[mrw_wr_idx] <= (mrw_table_q[mrw_wr_idx] & ~mrw_wr_bits) | (mrw_wr_data & mrw_wr_bits);
+    end else begin
+      // Decode the index per entry, so the merge reads no table word through the address
+      for (entry_idx = 0; entry_idx < ARD_MRW_N; entry_idx = entry_idx + 1) begin
+        if (mrw_wr_en && (mrw_wr_idx == entry_idx[4:0])) begin
+          mrw_table_q[entry_idx] <= (mrw_table_q[entry_idx] & ~mrw_wr_bits) |
+              (mrw_wr_data & mrw_wr_bits);
+        end
+      end
     end
   end
 

@@ -130,6 +130,7 @@ module ard_csr_tset (
   reg [ARD_TIM_BUS_W-1:0] tset2_q;
   reg [ARD_TIM_BUS_W-1:0] tset_rd_word;
   wire [ARD_TIM_W-1:0] tset_wr_bits;
+  integer field_idx;
 
   assign tset_wr_bits = {{8{tset_wr_strb[1]}}, {8{tset_wr_strb[0]}}};
 
@@ -139,28 +140,30 @@ module ard_csr_tset (
       tset0_q <= TSET0_RESET;
       tset1_q <= TSET1_RESET;
       tset2_q <= TSET2_RESET;
-    end else if (tset_wr_en) begin
-      case (tset_wr_set)
-        2'd0: begin
-          tset0_q[{
-            tset_wr_field, 4'b0000
-          }+:ARD_TIM_W] <= (tset0_q[{tset_wr_field, 4'b0000}+:ARD_TIM_W] & ~tset_wr_bits) |
-              (tset_wr_data & tset_wr_bits);
+    end else begin
+      // Decode the field per register, so the merge reads no field through the address
+      for (field_idx = 0; field_idx < ARD_TIM_N; field_idx = field_idx + 1) begin
+        if (tset_wr_en && (tset_wr_field == field_idx[4:0])) begin
+          case (tset_wr_set)
+            2'd0: begin
+              tset0_q[field_idx*ARD_TIM_W+:ARD_TIM_W] <=
+                  (tset0_q[field_idx*ARD_TIM_W+:ARD_TIM_W] & ~tset_wr_bits) |
+                  (tset_wr_data & tset_wr_bits);
+            end
+            2'd1: begin
+              tset1_q[field_idx*ARD_TIM_W+:ARD_TIM_W] <=
+                  (tset1_q[field_idx*ARD_TIM_W+:ARD_TIM_W] & ~tset_wr_bits) |
+                  (tset_wr_data & tset_wr_bits);
+            end
+            2'd2: begin
+              tset2_q[field_idx*ARD_TIM_W+:ARD_TIM_W] <=
+                  (tset2_q[field_idx*ARD_TIM_W+:ARD_TIM_W] & ~tset_wr_bits) |
+                  (tset_wr_data & tset_wr_bits);
+            end
+            default: ;
+          endcase
         end
-        2'd1: begin
-          tset1_q[{
-            tset_wr_field, 4'b0000
-          }+:ARD_TIM_W] <= (tset1_q[{tset_wr_field, 4'b0000}+:ARD_TIM_W] & ~tset_wr_bits) |
-              (tset_wr_data & tset_wr_bits);
-        end
-        2'd2: begin
-          tset2_q[{
-            tset_wr_field, 4'b0000
-          }+:ARD_TIM_W] <= (tset2_q[{tset_wr_field, 4'b0000}+:ARD_TIM_W] & ~tset_wr_bits) |
-              (tset_wr_data & tset_wr_bits);
-        end
-        default: ;
-      endcase
+      end
     end
   end
 
