@@ -351,6 +351,7 @@ module ard_sch_col (
   // Recheck group winners against the current entry state. The look-ahead bits include the
   // column command that was in the slots when stage one ran, so a winner that would reach the
   // slots inside its spacing is held back here instead of being dropped by the bank unit.
+  // Each group winner's fields are read here too, beside the final pick.
   reg [RQ_GRPS-1:0] s2_rq_valid;
   reg [WQ_GRPS-1:0] s2_wq_valid;
   reg [ARD_RQ_W-1:0] s2_rq_entry;
@@ -358,16 +359,37 @@ module ard_sch_col (
   reg [RQ_GRPS-1:0] s2_rq_keep_open;
   reg [WQ_GRPS-1:0] s2_wq_keep_open;
   reg [RB_W-1:0] s2_group_rb;
+  reg [RQ_GRPS*ARD_RQ_W-1:0] s2_rq_grp_idx;
+  reg [RQ_GRPS*RB_W-1:0] s2_rq_grp_rb;
+  reg [RQ_GRPS*ARD_ROW_W-1:0] s2_rq_grp_row;
+  reg [RQ_GRPS*ARD_COL_W-1:0] s2_rq_grp_col;
+  reg [RQ_GRPS*ARD_RBL_W-1:0] s2_rq_grp_rbl;
+  reg [ARD_RQ_N-1:0] s2_rq_grp_hot;
+  reg [WQ_GRPS*ARD_WQ_W-1:0] s2_wq_grp_idx;
+  reg [WQ_GRPS*RB_W-1:0] s2_wq_grp_rb;
+  reg [WQ_GRPS*ARD_ROW_W-1:0] s2_wq_grp_row;
+  reg [WQ_GRPS*ARD_COL_W-1:0] s2_wq_grp_col;
+  reg [WQ_GRPS*ARD_WBL_W-1:0] s2_wq_grp_wbl;
+  reg [WQ_GRPS*ARD_MASK_W-1:0] s2_wq_grp_mask;
+  reg [ARD_WQ_N-1:0] s2_wq_grp_hot;
   always @* begin
     for (k = 0; k < RQ_GRPS; k = k + 1) begin
       s2_rq_entry = {k[GRP_W-1:0], s1_rq_idx_q[k*GRP_W+:GRP_W]};
-      // Decide auto-precharge for every group winner ahead of the final pick
       s2_group_rb = {txq_rq_rank[s2_rq_entry], txq_rq_bank[s2_rq_entry*ARD_BANK_W+:ARD_BANK_W]};
+      // Decide auto-precharge for every group winner ahead of the final pick
       s2_rq_keep_open[k] = sch_hit_multi[s2_group_rb] || sch_bank_fresh[s2_group_rb];
       s2_rq_valid[k] = s1_rq_valid_q[k] && !s1_wr_q && txq_rq_valid[s2_rq_entry] &&
           txq_rq_ready[s2_rq_entry] && txq_rq_hit[s2_rq_entry] && !rq_sel_busy_q[s2_rq_entry] &&
           bnk_rd_soon[s1_rq_rb_q[k*RB_W+:RB_W]] &&
           !(due_hold && s1_rq_key_q[k*KEY_W+:KEY_W] < col_key_q);
+      s2_rq_grp_idx[k*ARD_RQ_W+:ARD_RQ_W] = s2_rq_entry;
+      s2_rq_grp_rb[k*RB_W+:RB_W] = s2_group_rb;
+      s2_rq_grp_row[k*ARD_ROW_W+:ARD_ROW_W] = txq_rq_row[s2_rq_entry*ARD_ROW_W+:ARD_ROW_W];
+      s2_rq_grp_col[k*ARD_COL_W+:ARD_COL_W] = txq_rq_col[s2_rq_entry*ARD_COL_W+:ARD_COL_W];
+      s2_rq_grp_rbl[k*ARD_RBL_W+:ARD_RBL_W] = txq_rq_rbl[s2_rq_entry*ARD_RBL_W+:ARD_RBL_W];
+      for (e = 0; e < GRP_N; e = e + 1) begin
+        s2_rq_grp_hot[k*GRP_N+e] = (s1_rq_idx_q[k*GRP_W+:GRP_W] == e[GRP_W-1:0]);
+      end
     end
     for (k = 0; k < WQ_GRPS; k = k + 1) begin
       s2_wq_entry = {k[GRP_W-2:0], s1_wq_idx_q[k*GRP_W+:GRP_W]};
@@ -376,53 +398,117 @@ module ard_sch_col (
       s2_wq_valid[k] = s1_wq_valid_q[k] && s1_wr_q && txq_wq_valid[s2_wq_entry] &&
           txq_wq_ready[s2_wq_entry] && txq_wq_hit[s2_wq_entry] && !wq_sel_busy_q[s2_wq_entry] &&
           bnk_wr_soon[s1_wq_rb_q[k*RB_W+:RB_W]];
+      s2_wq_grp_idx[k*ARD_WQ_W+:ARD_WQ_W] = s2_wq_entry;
+      s2_wq_grp_rb[k*RB_W+:RB_W] = s2_group_rb;
+      s2_wq_grp_row[k*ARD_ROW_W+:ARD_ROW_W] = txq_wq_row[s2_wq_entry*ARD_ROW_W+:ARD_ROW_W];
+      s2_wq_grp_col[k*ARD_COL_W+:ARD_COL_W] = txq_wq_col[s2_wq_entry*ARD_COL_W+:ARD_COL_W];
+      s2_wq_grp_wbl[k*ARD_WBL_W+:ARD_WBL_W] = txq_wq_wbl[s2_wq_entry*ARD_WBL_W+:ARD_WBL_W];
+      s2_wq_grp_mask[k*ARD_MASK_W+:ARD_MASK_W] = txq_wq_mask[s2_wq_entry*ARD_MASK_W+:ARD_MASK_W];
+      for (e = 0; e < GRP_N; e = e + 1) begin
+        s2_wq_grp_hot[k*GRP_N+e] = (s1_wq_idx_q[k*GRP_W+:GRP_W] == e[GRP_W-1:0]);
+      end
     end
   end
 
-  // Pick among the group winners
-  wire s2_rq_pick_valid;
-  wire [GRP_W-1:0] s2_rq_pick_grp;
-  wire [KEY_W-1:0] s2_rq_pick_key;
-  wire s2_wq_pick_valid;
-  wire [GRP_W-2:0] s2_wq_pick_grp;
+  // Pick among the group winners as a one-hot, with the rule of the group pick: the larger key
+  // wins and a tie goes to the lower group. The pairwise compares need only stage one registers,
+  // so the late valid bits pass through one AND tree.
+  wire [RQ_GRPS-1:0] s2_rq_win;
+  wire [WQ_GRPS-1:0] s2_wq_win;
+  genvar h;
+  generate
+    for (g = 0; g < RQ_GRPS; g = g + 1) begin : g_rq_final
+      wire [RQ_GRPS-1:0] beats;
+      for (h = 0; h < RQ_GRPS; h = h + 1) begin : g_other
+        if (h < g) begin : g_lower
+          assign beats[h] = !s2_rq_valid[h] ||
+              (s1_rq_key_q[g*KEY_W+:KEY_W] > s1_rq_key_q[h*KEY_W+:KEY_W]);
+        end else if (h > g) begin : g_higher
+          assign beats[h] = !s2_rq_valid[h] ||
+              (s1_rq_key_q[g*KEY_W+:KEY_W] >= s1_rq_key_q[h*KEY_W+:KEY_W]);
+        end else begin : g_self
+          assign beats[h] = 1'b1;
+        end
+      end
+      assign s2_rq_win[g] = s2_rq_valid[g] && (&beats);
+    end
+    for (g = 0; g < WQ_GRPS; g = g + 1) begin : g_wq_final
+      wire [WQ_GRPS-1:0] beats;
+      for (h = 0; h < WQ_GRPS; h = h + 1) begin : g_other
+        if (h < g) begin : g_lower
+          assign beats[h] = !s2_wq_valid[h] ||
+              (s1_wq_key_q[g*KEY_W+:KEY_W] > s1_wq_key_q[h*KEY_W+:KEY_W]);
+        end else if (h > g) begin : g_higher
+          assign beats[h] = !s2_wq_valid[h] ||
+              (s1_wq_key_q[g*KEY_W+:KEY_W] >= s1_wq_key_q[h*KEY_W+:KEY_W]);
+        end else begin : g_self
+          assign beats[h] = 1'b1;
+        end
+      end
+      assign s2_wq_win[g] = s2_wq_valid[g] && (&beats);
+    end
+  endgenerate
 
-  ard_sch_pick #(
-      .N(RQ_GRPS),
-      .IDX_W(GRP_W),
-      .KEY_W(KEY_W)
-  ) u_rq_final (
-      .req_valid(s2_rq_valid),
-      .req_key(s1_rq_key_q),
-      .pick_valid(s2_rq_pick_valid),
-      .pick_idx(s2_rq_pick_grp),
-      .pick_key(s2_rq_pick_key)
-  );
-
-  ard_sch_pick #(
-      .N(WQ_GRPS),
-      .IDX_W(GRP_W - 1),
-      .KEY_W(KEY_W)
-  ) u_wq_final (
-      .req_valid(s2_wq_valid),
-      .req_key(s1_wq_key_q),
-      .pick_valid(s2_wq_pick_valid),
-      .pick_idx(s2_wq_pick_grp),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pick_key()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Select the winning entry and its fields
+  // Select the winning entry and its fields. With no winner, group 0 is selected, as an encoded
+  // pick would select it.
+  wire s2_rq_pick_valid = |s2_rq_valid;
+  wire s2_wq_pick_valid = |s2_wq_valid;
+  wire [RQ_GRPS-1:0] s2_rq_sel = s2_rq_win | {{(RQ_GRPS - 1) {1'b0}}, !s2_rq_pick_valid};
+  wire [WQ_GRPS-1:0] s2_wq_sel = s2_wq_win | {{(WQ_GRPS - 1) {1'b0}}, !s2_wq_pick_valid};
   wire s2_go = (hold_q == {HOLD_W{1'b0}}) && (s1_wr_q ? s2_wq_pick_valid : s2_rq_pick_valid);
-  wire [ARD_RQ_W-1:0] s2_rq_idx = {s2_rq_pick_grp, s1_rq_idx_q[s2_rq_pick_grp*GRP_W+:GRP_W]};
-  wire [ARD_WQ_W-1:0] s2_wq_idx = {s2_wq_pick_grp, s1_wq_idx_q[s2_wq_pick_grp*GRP_W+:GRP_W]};
-  wire [ARD_RANK_W-1:0] s2_rank = s1_wr_q ? txq_wq_rank[s2_wq_idx] : txq_rq_rank[s2_rq_idx];
-  wire [ARD_BANK_W-1:0] s2_bank = s1_wr_q ? txq_wq_bank[s2_wq_idx*ARD_BANK_W+:ARD_BANK_W] :
-      txq_rq_bank[s2_rq_idx*ARD_BANK_W+:ARD_BANK_W];
-  wire [ARD_ROW_W-1:0] s2_row = s1_wr_q ? txq_wq_row[s2_wq_idx*ARD_ROW_W+:ARD_ROW_W] :
-      txq_rq_row[s2_rq_idx*ARD_ROW_W+:ARD_ROW_W];
-  wire [ARD_COL_W-1:0] s2_col = s1_wr_q ? txq_wq_col[s2_wq_idx*ARD_COL_W+:ARD_COL_W] :
-      txq_rq_col[s2_rq_idx*ARD_COL_W+:ARD_COL_W];
+  reg [KEY_W-1:0] s2_rq_pick_key;
+  reg [ARD_RQ_W-1:0] s2_rq_idx;
+  reg [RB_W-1:0] s2_rq_rb;
+  reg [ARD_ROW_W-1:0] s2_rq_row;
+  reg [ARD_COL_W-1:0] s2_rq_col;
+  reg [ARD_RBL_W-1:0] s2_rq_rbl;
+  reg [ARD_RQ_N-1:0] s2_rq_set;
+  reg [ARD_WQ_W-1:0] s2_wq_idx;
+  reg [RB_W-1:0] s2_wq_rb;
+  reg [ARD_ROW_W-1:0] s2_wq_row;
+  reg [ARD_COL_W-1:0] s2_wq_col;
+  reg [ARD_WBL_W-1:0] s2_wq_wbl;
+  reg [ARD_MASK_W-1:0] s2_wq_mask;
+  reg [ARD_WQ_N-1:0] s2_wq_set;
+  always @* begin
+    s2_rq_pick_key = {KEY_W{1'b0}};
+    s2_rq_idx = {ARD_RQ_W{1'b0}};
+    s2_rq_rb = {RB_W{1'b0}};
+    s2_rq_row = {ARD_ROW_W{1'b0}};
+    s2_rq_col = {ARD_COL_W{1'b0}};
+    s2_rq_rbl = {ARD_RBL_W{1'b0}};
+    for (k = 0; k < RQ_GRPS; k = k + 1) begin
+      s2_rq_pick_key = s2_rq_pick_key | ({KEY_W{s2_rq_win[k]}} & s1_rq_key_q[k*KEY_W+:KEY_W]);
+      s2_rq_idx = s2_rq_idx | ({ARD_RQ_W{s2_rq_sel[k]}} & s2_rq_grp_idx[k*ARD_RQ_W+:ARD_RQ_W]);
+      s2_rq_rb = s2_rq_rb | ({RB_W{s2_rq_sel[k]}} & s2_rq_grp_rb[k*RB_W+:RB_W]);
+      s2_rq_row = s2_rq_row | ({ARD_ROW_W{s2_rq_sel[k]}} & s2_rq_grp_row[k*ARD_ROW_W+:ARD_ROW_W]);
+      s2_rq_col = s2_rq_col | ({ARD_COL_W{s2_rq_sel[k]}} & s2_rq_grp_col[k*ARD_COL_W+:ARD_COL_W]);
+      s2_rq_rbl = s2_rq_rbl | ({ARD_RBL_W{s2_rq_sel[k]}} & s2_rq_grp_rbl[k*ARD_RBL_W+:ARD_RBL_W]);
+      s2_rq_set[k*GRP_N+:GRP_N] = {GRP_N{s2_rq_win[k]}} & s2_rq_grp_hot[k*GRP_N+:GRP_N];
+    end
+    s2_wq_idx = {ARD_WQ_W{1'b0}};
+    s2_wq_rb = {RB_W{1'b0}};
+    s2_wq_row = {ARD_ROW_W{1'b0}};
+    s2_wq_col = {ARD_COL_W{1'b0}};
+    s2_wq_wbl = {ARD_WBL_W{1'b0}};
+    s2_wq_mask = {ARD_MASK_W{1'b0}};
+    for (k = 0; k < WQ_GRPS; k = k + 1) begin
+      s2_wq_idx = s2_wq_idx | ({ARD_WQ_W{s2_wq_sel[k]}} & s2_wq_grp_idx[k*ARD_WQ_W+:ARD_WQ_W]);
+      s2_wq_rb = s2_wq_rb | ({RB_W{s2_wq_sel[k]}} & s2_wq_grp_rb[k*RB_W+:RB_W]);
+      s2_wq_row = s2_wq_row | ({ARD_ROW_W{s2_wq_sel[k]}} & s2_wq_grp_row[k*ARD_ROW_W+:ARD_ROW_W]);
+      s2_wq_col = s2_wq_col | ({ARD_COL_W{s2_wq_sel[k]}} & s2_wq_grp_col[k*ARD_COL_W+:ARD_COL_W]);
+      s2_wq_wbl = s2_wq_wbl | ({ARD_WBL_W{s2_wq_sel[k]}} & s2_wq_grp_wbl[k*ARD_WBL_W+:ARD_WBL_W]);
+      s2_wq_mask = s2_wq_mask |
+          ({ARD_MASK_W{s2_wq_sel[k]}} & s2_wq_grp_mask[k*ARD_MASK_W+:ARD_MASK_W]);
+      s2_wq_set[k*GRP_N+:GRP_N] = {GRP_N{s2_wq_win[k]}} & s2_wq_grp_hot[k*GRP_N+:GRP_N];
+    end
+  end
+
+  wire [RB_W-1:0] s2_rb = s1_wr_q ? s2_wq_rb : s2_rq_rb;
+  wire [ARD_RANK_W-1:0] s2_rank = s2_rb[RB_W-1-:ARD_RANK_W];
+  wire [ARD_BANK_W-1:0] s2_bank = s2_rb[ARD_BANK_W-1:0];
+  wire [ARD_ROW_W-1:0] s2_row = s1_wr_q ? s2_wq_row : s2_rq_row;
+  wire [ARD_COL_W-1:0] s2_col = s1_wr_q ? s2_wq_col : s2_rq_col;
 
   // Register the column candidate
   always @(posedge clk or negedge rst_n) begin
@@ -449,10 +535,10 @@ module ard_sch_col (
       // Every hit of a bank is to its open row, so a single hit is the last one to that row. The
       // count is not yet complete on a bank activated a cycle ago, so that bank stays open.
       sch_col_ap <= (csr_page_policy == ARD_PAGE_CLOSED) &&
-          !(s1_wr_q ? s2_wq_keep_open[s2_wq_pick_grp] : s2_rq_keep_open[s2_rq_pick_grp]);
-      sch_col_tag <= {ARD_TAG_PORT, txq_rq_rbl[s2_rq_idx*ARD_RBL_W+:ARD_RBL_W]};
-      sch_col_wbl <= txq_wq_wbl[s2_wq_idx*ARD_WBL_W+:ARD_WBL_W];
-      sch_col_mask <= txq_wq_mask[s2_wq_idx*ARD_MASK_W+:ARD_MASK_W];
+          !(s1_wr_q ? |(s2_wq_sel & s2_wq_keep_open) : |(s2_rq_sel & s2_rq_keep_open));
+      sch_col_tag <= {ARD_TAG_PORT, s2_rq_rbl};
+      sch_col_wbl <= s2_wq_wbl;
+      sch_col_mask <= s2_wq_mask;
     end
   end
 
@@ -468,8 +554,12 @@ module ard_sch_col (
       if (bnk_col_drop_valid && !bnk_col_drop_wr) rq_sel_busy_q[bnk_col_drop_idx] <= 1'b0;
       if (bnk_col_drop_valid && bnk_col_drop_wr)
         wq_sel_busy_q[bnk_col_drop_idx[ARD_WQ_W-1:0]] <= 1'b0;
-      if (s2_go && !s1_wr_q) rq_sel_busy_q[s2_rq_idx] <= 1'b1;
-      if (s2_go && s1_wr_q) wq_sel_busy_q[s2_wq_idx] <= 1'b1;
+      for (e = 0; e < ARD_RQ_N; e = e + 1) begin
+        if (s2_go && !s1_wr_q && s2_rq_set[e]) rq_sel_busy_q[e] <= 1'b1;
+      end
+      for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+        if (s2_go && s1_wr_q && s2_wq_set[e]) wq_sel_busy_q[e] <= 1'b1;
+      end
     end
   end
 
