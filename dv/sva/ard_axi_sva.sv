@@ -210,6 +210,8 @@ module ard_axi_rport_sva (
     input          re_started_q,
     input          re_end,
     input  [  1:0] re_slot_q,
+    input  [  3:0] sl_cur_q,
+    input  [ 15:0] sl_same_q,
     input  [  3:0] sl_split_q,
     input  [  3:0] sl_done_q,
     input  [247:0] sl_info_q,
@@ -303,6 +305,27 @@ module ard_axi_rport_sva (
       ld_slot, open_q, seq_q, sl_split_q, sl_info_q, re_end, re_slot_q
   ));
 
+  // The one-hot running slot follows the encoded one
+  a_cur_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sl_cur_q == (re_active_q ? (4'd1 << re_slot_q) : 4'd0));
+
+  // The same-ID matrix matches the IDs of every pair of live slots
+  function automatic logic same_ok(input logic [3:0] live, input logic [247:0] info,
+                                   input logic [15:0] same);
+    logic ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (i != k && live[i] && live[k] &&
+            (same[i*4+k] != (info[i*62+38+:8] == info[k*62+38+:8]))) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  a_same_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) same_ok(sl_live_q, sl_info_q, sl_same_q));
+
   // R bursts never interleave
   logic       r_open_q;
   logic [7:0] r_id_q;
@@ -340,7 +363,9 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .re_started_q(re_started_q),
     .re_end      (re_end),
     .re_slot_q   (re_slot_q),
-    .sl_split_q  (sl_split_q),
+    .sl_cur_q    (sl_cur_q),
+    .sl_same_q   (sl_same_q),
+    .sl_split_q  (sl_split),
     .sl_done_q   (sl_done_q),
     .sl_info_q   (sl_info_q),
     .s_rvalid    (s_rvalid),

@@ -58,6 +58,7 @@ module ard_axi_rport (
   localparam RING_W = 5;
   localparam ID_LSB = 38;
   localparam LCNT_W = 8;
+  localparam REC_W = STAMP_LSB + 12 + RING_W + 7 + 1;
 
   function [11:0] step_addr;
     input [11:0] addr;
@@ -108,6 +109,12 @@ module ard_axi_rport (
   // when slot i is filled, and keeps the AR order while slots are freed out of order.
   reg [NSLOT-1:0] sl_live_q;
   reg [NSLOT*NSLOT-1:0] sl_older_q;
+
+  // Bit i*NSLOT+k is set when slots i and k carry the same ID, written as either slot is filled
+  reg [NSLOT*NSLOT-1:0] sl_same_q;
+
+  // Running slot as a one-hot, zero while no burst runs
+  reg [NSLOT-1:0] sl_cur_q;
   reg [SLOT_W-1:0] sl_tail;
   integer sv;
 
@@ -122,6 +129,20 @@ module ard_axi_rport (
   end
 
   assign rs_info_full = &sl_live_q;
+
+  // A burst with an error response is split and ready from its fill. Both flags read the response
+  // kept in the slot, because the response arrives late in the fill cycle.
+  reg [NSLOT-1:0] sl_err;
+  integer se;
+
+  always @(*) begin
+    for (se = 0; se < NSLOT; se = se + 1) begin
+      sl_err[se] = (sl_info_q[se*INFO_W+:2] != ARD_RESP_OKAY);
+    end
+  end
+
+  wire [NSLOT-1:0] sl_split = sl_split_q | sl_err;
+  wire [NSLOT-1:0] sl_rdy = sl_rdy_q | sl_err;
 
   // Fill the lowest free ring position
   reg [RING_W-1:0] rg_alloc;
@@ -145,7 +166,7 @@ module ard_axi_rport (
   integer sb;
 
   always @(*) begin
-    sp_open = sl_live_q & ~sl_split_q;
+    sp_open = sl_live_q & ~sl_split;
     sp_slot = {SLOT_W{1'b0}};
     sp_hot  = {NSLOT{1'b0}};
     for (sa = 0; sa < NSLOT; sa = sa + 1) begin
@@ -165,7 +186,7 @@ module ard_axi_rport (
   // A burst may start when no older burst of its ID is unfinished, and when it is fully split or is
   // the oldest unfinished burst. A younger burst still waiting for lines is never started, because it
   // could then hold the R channel while older bursts hold the lines it needs.
-  reg [NSLOT-1:0] sl_cur;
+  wire [NSLOT-1:0] sl_cur = sl_cur_q;
   reg [NSLOT-1:0] sl_open;
   reg [NSLOT-1:0] el_cur;
   reg [NSLOT-1:0] el_next;
@@ -179,7 +200,6 @@ module ard_axi_rport (
 
   always @(*) begin
     for (age = 0; age < NSLOT; age = age + 1) begin
-      sl_cur[age]  = re_active_q && (re_slot_q == age[SLOT_W-1:0]);
       sl_open[age] = sl_live_q[age] && !sl_done_q[age];
     end
     for (age = 0; age < NSLOT; age = age + 1) begin
@@ -188,7 +208,7 @@ module ard_axi_rport (
       old_seen_cur  = 1'b0;
       old_seen_next = 1'b0;
       for (other = 0; other < NSLOT; other = other + 1) begin
-        same_id = (sl_info_q[other*INFO_W+ID_LSB+:8] == sl_info_q[age*INFO_W+ID_LSB+:8]);
+        same_id = sl_same_q[age*NSLOT+other];
         if (sl_older_q[age*NSLOT+other] && sl_open[other]) begin
           old_seen_cur = 1'b1;
           if (sl_cur[other]) begin
@@ -200,20 +220,20 @@ module ard_axi_rport (
         end
       end
       el_cur[age] = sl_open[age] && !sl_cur[age] && !blk_other && !blk_cur &&
-          (sl_split_q[age] || !old_seen_cur);
+          (sl_split[age] || !old_seen_cur);
       el_next[age] = sl_open[age] && !sl_cur[age] && !blk_other &&
-          (sl_split_q[age] || !old_seen_next);
+          (sl_split[age] || !old_seen_next);
     end
   end
 
   // Switch target: the oldest other burst whose first beat is in the buffer
-  wire [NSLOT-1:0] sw_set = el_cur & sl_rdy_q;
+  wire [NSLOT-1:0] sw_set = el_cur & sl_rdy;
   reg [NSLOT-1:0] pick_sw_hot;
   reg [SLOT_W-1:0] pick_sw;
   wire pick_sw_ok = (sw_set != {NSLOT{1'b0}});
 
   // Next burst: the oldest ready one, else the oldest one allowed
-  wire [NSLOT-1:0] ld_rdy_set = el_next & sl_rdy_q;
+  wire [NSLOT-1:0] ld_rdy_set = el_next & sl_rdy;
   wire [NSLOT-1:0] ld_set = (ld_rdy_set != {NSLOT{1'b0}}) ? ld_rdy_set : el_next;
   reg [NSLOT-1:0] pick_ld_hot;
   reg [SLOT_W-1:0] pick_ld;
@@ -350,7 +370,7 @@ module ard_axi_rport (
   wire re_end = beat_go && beat_last;
   wire go_ld = pick_ld_ok && beat_last;
   wire idle_ld = pick_ld_ok && !re_active_q;
-  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy_q & sl_cur)) && pick_sw_ok;
+  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy & sl_cur)) && pick_sw_ok;
   wire ld_switch = !beat_go && wait_sw;
   // The bound checker reads the load and its slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -369,31 +389,12 @@ module ard_axi_rport (
     end
   end
 
-  // Select the fields of both candidate bursts with the one-hot picks
-  reg [STAMP_LSB-1:0] info_ld;
-  reg [STAMP_LSB-1:0] info_sw;
-  reg [11:0] next_ld;
-  reg [11:0] next_sw;
-  integer si;
-
-  always @(*) begin
-    info_ld = {STAMP_LSB{1'b0}};
-    info_sw = {STAMP_LSB{1'b0}};
-    next_ld = 12'd0;
-    next_sw = 12'd0;
-    for (si = 0; si < NSLOT; si = si + 1) begin
-      info_ld = info_ld | ({STAMP_LSB{pick_ld_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
-      info_sw = info_sw | ({STAMP_LSB{pick_sw_hot[si]}} & sl_info_q[si*INFO_W+:STAMP_LSB]);
-      next_ld = next_ld | ({12{pick_ld_hot[si]}} & sl_next[si*12+:12]);
-      next_sw = next_sw | ({12{pick_sw_hot[si]}} & sl_next[si*12+:12]);
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_active_q  <= 1'b0;
       re_started_q <= 1'b0;
       re_slot_q    <= {SLOT_W{1'b0}};
+      sl_cur_q     <= {NSLOT{1'b0}};
       req_valid_q  <= 1'b0;
       s1_valid_q   <= 1'b0;
       out_credit_q <= 3'd0;
@@ -403,18 +404,24 @@ module ard_axi_rport (
           re_active_q  <= 1'b1;
           re_started_q <= 1'b0;
           re_slot_q    <= pick_ld;
+          sl_cur_q     <= pick_ld_hot;
         end else begin
           re_active_q  <= !beat_last;
           re_started_q <= 1'b1;
+          if (beat_last) begin
+            sl_cur_q <= {NSLOT{1'b0}};
+          end
         end
       end else if (wait_sw) begin
         re_active_q  <= 1'b1;
         re_started_q <= 1'b0;
         re_slot_q    <= pick_sw;
+        sl_cur_q     <= pick_sw_hot;
       end else if (idle_ld) begin
         re_active_q  <= 1'b1;
         re_started_q <= 1'b0;
         re_slot_q    <= pick_ld;
+        sl_cur_q     <= pick_ld_hot;
       end
       if (beat_go && beat_ram) begin
         req_valid_q <= 1'b1;
@@ -457,28 +464,42 @@ module ard_axi_rport (
     end
   end
 
-  // Select with the one-hot picks, which come before their encoded form
-  reg [RING_W-1:0] start_ld;
-  reg [RING_W-1:0] start_sw;
-  reg [6:0] first_ld;
-  reg [6:0] first_sw;
-  integer sh;
+  // Select the fields of both candidate bursts with the one-hot picks, which come before their
+  // encoded form
+  reg [NSLOT*REC_W-1:0] sl_rec;
+  reg [REC_W-1:0] rec_ld;
+  reg [REC_W-1:0] rec_sw;
+  integer si;
 
   always @(*) begin
-    start_ld = {RING_W{1'b0}};
-    start_sw = {RING_W{1'b0}};
-    first_ld = 7'd0;
-    first_sw = 7'd0;
-    for (sh = 0; sh < NSLOT; sh = sh + 1) begin
-      start_ld = start_ld | ({RING_W{pick_ld_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
-      start_sw = start_sw | ({RING_W{pick_sw_hot[sh]}} & sl_ld_start[sh*RING_W+:RING_W]);
-      first_ld = first_ld | ({7{pick_ld_hot[sh]}} & sl_ld_line[sh*7+:7]);
-      first_sw = first_sw | ({7{pick_sw_hot[sh]}} & sl_ld_line[sh*7+:7]);
+    rec_ld = {REC_W{1'b0}};
+    rec_sw = {REC_W{1'b0}};
+    for (si = 0; si < NSLOT; si = si + 1) begin
+      sl_rec[si*REC_W+:REC_W] = {
+        sl_info_q[si*INFO_W+:STAMP_LSB],
+        sl_next[si*12+:12],
+        sl_ld_start[si*RING_W+:RING_W],
+        sl_ld_line[si*7+:7],
+        sl_ld_valid[si]
+      };
+      rec_ld = rec_ld | ({REC_W{pick_ld_hot[si]}} & sl_rec[si*REC_W+:REC_W]);
+      rec_sw = rec_sw | ({REC_W{pick_sw_hot[si]}} & sl_rec[si*REC_W+:REC_W]);
     end
   end
 
-  wire valid_ld = |(pick_ld_hot & sl_ld_valid);
-  wire valid_sw = |(pick_sw_hot & sl_ld_valid);
+  wire [STAMP_LSB-1:0] info_ld;
+  wire [STAMP_LSB-1:0] info_sw;
+  wire [11:0] next_ld;
+  wire [11:0] next_sw;
+  wire [RING_W-1:0] start_ld;
+  wire [RING_W-1:0] start_sw;
+  wire [6:0] first_ld;
+  wire [6:0] first_sw;
+  wire valid_ld;
+  wire valid_sw;
+  assign {info_ld, next_ld, start_ld, first_ld, valid_ld} = rec_ld;
+  assign {info_sw, next_sw, start_sw, first_sw, valid_sw} = rec_sw;
+
   wire valid_stay = (re_lidx_q < cur_nlines);
   wire valid_step = (lidx_step < cur_nlines);
 
@@ -535,6 +556,7 @@ module ard_axi_rport (
       sl_nlines_q <= {NSLOT * LCNT_W {1'b0}};
       sl_live_q   <= {NSLOT{1'b0}};
       sl_older_q  <= {NSLOT * NSLOT{1'b0}};
+      sl_same_q   <= {NSLOT * NSLOT{1'b0}};
     end else begin
       for (slot = 0; slot < NSLOT; slot = slot + 1) begin
         // First beat written
@@ -569,20 +591,22 @@ module ard_axi_rport (
         sl_done_q[re_slot_q] <= 1'b1;
       end
 
-      // New burst; one with an error response needs no lines. It is younger than every live slot.
+      // New burst, younger than every live slot
       if (rs_info_push) begin
         sl_live_q[sl_tail] <= 1'b1;
         for (slot = 0; slot < NSLOT; slot = slot + 1) begin
           for (sc = 0; sc < NSLOT; sc = sc + 1) begin
             if (sl_tail == slot[SLOT_W-1:0]) begin
               sl_older_q[slot*NSLOT+sc] <= sl_live_q[sc];
+              sl_same_q[slot*NSLOT+sc]  <= (rs_info_data[ID_LSB+:8] == sl_info_q[sc*INFO_W+ID_LSB+:8]);
             end else if (sl_tail == sc[SLOT_W-1:0]) begin
               sl_older_q[slot*NSLOT+sc] <= 1'b0;
+              sl_same_q[slot*NSLOT+sc]  <= (rs_info_data[ID_LSB+:8] == sl_info_q[slot*INFO_W+ID_LSB+:8]);
             end
           end
         end
-        sl_split_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
-        sl_rdy_q[sl_tail] <= (rs_info_data[1:0] != ARD_RESP_OKAY);
+        sl_split_q[sl_tail] <= 1'b0;
+        sl_rdy_q[sl_tail] <= 1'b0;
         sl_nlines_q[sl_tail*LCNT_W+:LCNT_W] <= {LCNT_W {1'b0}};
       end
     end
