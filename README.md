@@ -249,7 +249,7 @@ top-level test and the start from unknown values have not been run.
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the last run on the current RTL misses in three places: the write port into the count of its spare FIFO (-38.8 ps, from the write buffer's line allocator), the ECC cache (-20.6 ps) and the R burst load of `ard_axi_rport` (-5.1 ps). The eight read ports are the same RTL, and in that run their worst paths range from -5.1 ps (port 7) to +66.6 ps, from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` (+44.3 ps, stage one) and the APB read (+229.6 ps into the group words, +603 ps at `prdata`) meet with margin in both runs after their rework, and the activate timers of `ard_bnk` meet in the last two runs (+10.1 and +10.6 ps) after -23.1 ps in the run before. Earlier runs also missed in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the last run on the current RTL misses in three places: the write port into the count of its spare FIFO (-38.8 ps, from the write buffer's line allocator), the ECC cache (-20.6 ps) and the R burst load of `ard_axi_rport` (-5.1 ps). The eight read ports are the same RTL, and in that run their worst paths range from -5.1 ps (port 7) to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` (+44.3 ps, stage one) and the APB read (+229.6 ps into the group words, +603 ps at `prdata`) meet with margin in both runs after their rework, and the activate timers of `ard_bnk` meet in the last two runs (+10.1 and +10.6 ps) after -23.1 ps in the run before. Earlier runs also missed in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 14 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. `ard_axi_wbuf` and `ard_axi_rbuf` fail with router DRC faults at the pins of their register-file macros. The own logic of `ard_txq` (67,149 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
