@@ -95,6 +95,36 @@ Units
      - APB4 registers, the three timing sets and the active copy, interrupts and counters.
      - Registers
 
+Transaction queue
+~~~~~~~~~~~~~~~~~
+
+``ard_txq`` only wires its submodules together, so that each one can be synthesized and laid out alone.
+The registers of the queue are spread over them without a new pipeline stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Contents
+   * - ard_txq_ins
+     - Column-issue decode, the open-row lookup of both inserts, the take, forward, merge and hold decisions,
+       the two free-entry pointers (``ard_txq_free``), the forward and merge copy slots and the registered
+       insert results. It holds ``ard_txq_dep``.
+   * - ard_txq_dep
+     - Line compare of both inserts with every entry, and the same-line order state: the write each read
+       waits for, the older write and the older reads each write waits for, and the youngest and
+       read-blocking marks of the writes.
+   * - ard_txq_rq
+     - The 64 read entries with their fields, row-hit and ready flags.
+   * - ard_txq_wq
+     - The 32 write entries with their write-buffer line, byte mask and poisoned words, the RMW and copy
+       locks, and the ready flags.
+   * - ard_txq_ecc
+     - ECC line requests of the entries, described under "Queues with ECC on".
+   * - ard_txq_hit
+     - Row-hit update of one entry from the bank events, one instance for each entry and each insert.
+
 Read path
 ---------
 

@@ -12,13 +12,19 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang --top fv_txq -I . ard_txq_free.v ard_txq_ecc.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
+read_slang --top fv_txq -I . ard_txq_free.v ard_txq_hit.v ard_txq_ecc.v ard_txq_ins.v ard_txq_dep.v \
+  ard_txq_rq.v ard_txq_wq.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
 prep -top fv_txq
 
 [files]
 ../../../rtl/include/ard_defs.vh
 ../../../rtl/txq/ard_txq_free.v
+../../../rtl/txq/ard_txq_hit.v
 ../../../rtl/txq/ard_txq_ecc.v
+../../../rtl/txq/ard_txq_ins.v
+../../../rtl/txq/ard_txq_dep.v
+../../../rtl/txq/ard_txq_rq.v
+../../../rtl/txq/ard_txq_wq.v
 ../../../rtl/txq/ard_txq.v
 ard_txq_fv_sva.sv
 fv_txq.sv
