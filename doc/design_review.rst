@@ -61,7 +61,9 @@ First review
      - High
      - An evicted line stays resident and hittable until its write-back's WR has issued. Inheritance follows
        ECC-wait and fill dependencies.
-     - ``top_ecc_evict_rt``
+     - ``top_ecc_evict_rt``, and ``top_rt_ecc_subword`` and ``top_rt_ecc_subword_2r`` for a real-time read
+       behind a sub-word write and its fills. Both still miss the ECC-on bound and are listed as known
+       issues.
    * - 7
      - An access accepted in the first cycle after reset is split under the reset-default configuration, then
        software sets the real map, and the access goes to the wrong place.
@@ -95,7 +97,9 @@ First review
      - High
      - Four lines are pinnable only by real-time reads, writes pin only from their pick, and one read entry,
        one write entry and one buffer line are kept for a real-time read's fills and write-backs.
-     - ``top_ecc_rt_reserve``, ``unit_ecc_cache`` (reserve pressure)
+     - ``top_ecc_rt_reserve``, ``unit_ecc_cache`` (reserve pressure), and ``top_rt_ecc_dirty_fill`` for a
+       real-time read that misses while every idle line is dirty. That case still misses the ECC-on bound
+       and is listed as a known issue.
    * - 12
      - In 16-bank and BG organizations, per-bank refresh rotating over 16 single banks at REFIPB refreshes
        each bank only every second REFI.

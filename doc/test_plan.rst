@@ -252,6 +252,32 @@ fill was uncorrectable.
        line sizes), the three maps, the three page policies and the three timing sets. The design
        document gives no bound for a 64 B read in 32 B bursts, so with 32 B bursts the worst latency is
        reported and not checked. The check-byte audit covers the 16 KB region that all ports share
+   * - ``top_rt_ecc_subword``
+     - ECC on, one rank, all-bank refresh, 575 MHz. Ports 2 to 7 saturate the controller as in ``top_rt_*``.
+       Port 1 is best-effort and writes part of a new line (one narrow beat, or a 64 B burst with 30% to 90%
+       of its strobes), and as soon as its B response arrives port 0 reads the whole line. Every line lies
+       in a new row and a new ECC line, so the read waits for the write, the write for its RMW fill and the
+       fill for an ECC fill. The case runs 30,000 cycles at deadline 0 and then at deadline 128
+       (``+rt_cycles``), with one real-time read outstanding. The testbench watches the PHY commands and
+       counts a read as waiting for the write when the line's WR issues after the read's AR handshake. At
+       least 10 reads of each phase must wait. Every read is checked against the ECC-on bound of the design
+       document as the testbench computes it for the deadline of the phase, and each phase prints its worst
+       latency and the bound. The testbench's ECC-on bound counts the rank-switch term with one rank too, so
+       it is 474 cycles at deadline 0 and 602 at deadline 128, and it has no term for the blocking sub-word
+       write. After a flush the check bytes of the written lines must match their data
+   * - ``top_rt_ecc_subword_2r``
+     - The same with two ranks at 400 MHz. The lines are in rank 0 and the ECC region in rank 1, so every
+       ECC fill switches rank
+   * - ``top_rt_ecc_dirty_fill``
+     - ECC on, one rank, all-bank refresh, 575 MHz, deadline 0. Each of 40 rounds (``+rt_rounds``) first
+       writes 16 whole lines from best-effort ports 1 to 4, one in each of 16 new ECC lines, which is
+       below the write watermark, and waits for the queues to empty, so every ECC line holds dirty check
+       bytes. Ports 4 to 7 then read lines that these 16 ECC lines cover but whose rows are closed, so they
+       need no fill and keep the scheduler in read mode. Port 0 then makes three reads, one at a time, of
+       lines whose ECC lines were never cached. Every read must get its ECC fill at the device and meet the
+       ECC-on bound at deadline 0. The worst latency, the longest wait from the AR handshake to the fill's RD
+       and the largest number of ECC write-backs issued in that wait are printed. After a flush the check
+       bytes of the written lines must match their data
    * - ``top_rand_modes``
      - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
        or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes

@@ -934,6 +934,7 @@ module tb;
   `include "ard_tb_tests_pwr.svh"
   `include "ard_tb_tests_ecc.svh"
   `include "ard_tb_tests_ecc_rt.svh"
+  `include "ard_tb_tests_ecc_rt2.svh"
   `include "ard_tb_tests_cnt.svh"
   `include "ard_tb_tests_axi.svh"
 
@@ -1008,6 +1009,7 @@ module tb;
       default: begin
         bit known;
         run_ecc_test(test_name, known);
+        if (!known) run_ecc_rt2_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase

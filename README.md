@@ -104,6 +104,7 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
 | Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 521 cycles (533 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
+| Real-time read behind a sub-word write, ECC on | 474 cycles at deadline 0 and 602 at deadline 128, the ECC-on bound in `doc/design.rst` with the rank-switch term | 1,661 and 3,811 cycles, missed (see known issues) | `top_rt_ecc_subword` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.1% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 40.7% (39.1% in Verilator) | `top_ecc_util_rand` |
 
@@ -241,7 +242,8 @@ top-level test and the start from unknown values have not been run.
 | Item | Reason |
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. No case places a sub-word write ahead of a real-time read of its line |
+| Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. `top_rt_ecc_subword` (575 MHz, one rank) and `top_rt_ecc_subword_2r` (400 MHz, two ranks) read lines that a best-effort port has just written with sub-word writes, and miss the bound in both simulators: up to 2,794 cycles against 474 at deadline 0 and 8,327 against 602 at deadline 128 at 575 MHz, and up to 3,293 against 354 and 3,683 against 482 at 400 MHz |
+| Real-time read that misses while every ECC line is dirty | `top_rt_ecc_dirty_fill` dirties all 16 ECC lines with writes below the write watermark, keeps the scheduler reading with best-effort reads that need no fill, and then reads lines whose ECC lines were never cached. Reads exceed the bound of 474 cycles by up to 742 cycles in both simulators, with the read's own fill reaching the device up to 668 cycles after its AR handshake |
 | ECC-on real-time bound (`top_rt_ecc_*`) | Five of the seven ECC-on real-time cases miss the ECC-on bound of `doc/design.rst` in both simulators; only `top_rt_ecc_d0_rdbg_575` (read-only background) passes, and `top_rt_ecc_modes` passes on seeds 2 and 4. The worst reads take from about 1.2 to 10 times the bound (for example 893 cycles against 468 in `top_rt_ecc_d0_ab_575`, seed 2, in `make test`). Every error is a bound miss; the runs end with a clean scoreboard and no hang. A trace of the worst read of `top_rt_ecc_d0_ab_575` shows it refused a cache line for about 620 cycles, because every idle line was dirty, both write-back buffers were held by best-effort write-backs below the write watermark, and the read's own victim write-back then had best-effort priority. With chain lines a real-time read that waits for a sub-word write has not asked for its check bytes, so it never becomes due. A write-back buffer kept for real-time victims, a due write-back and the deadline passed to the blocking write's fills brought four cases within the bound in a trial, but it broke the ECC cache's unit model and made a chain-line case worse, so it is not in the design |
 | ECC cache write-backs | A dirty line is written back only when it is chosen as a victim or flushed, so a miss that finds only dirty lines is refused until a write-back's WR issues. Under random ECC-on traffic single reads then take up to 26,195 cycles from AR to first beat (`top_ecc_rand`, seed 1, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
