@@ -354,13 +354,18 @@ ready when the answer says its check bytes are valid or, later, when ``ecc_line_
 pinned line. A write becomes ready when its line is granted. A refused request is asked again.
 Because a write pins its line only from its grant, and is asked for only once nothing but the grant
 holds it, lines are not tied up by queued traffic that cannot move. At most eight writes hold a grant or
-have a request in flight at once, so reads still find lines while the write queue is full.
+have a request in flight at once, so reads still find lines while the write queue is full. The eighth
+place is kept for a write that holds a late read's priority, because the other writes may be barred from
+their WR while that read's chain is served.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
 into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
-the parent. The read insert is held for that cycle, because the fill uses the read free pointer. An ECC
+the parent. The read insert is held for that cycle, because the fill uses the read free pointer. A
+sub-word write that is itself held at insert (by the same-line rule, for example) holds the read insert
+only every other cycle, so reads of other lines, real-time reads among them, still enter while it waits
+for a chain to drain. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
 held by the same-line rule behind a write whose ECC line needs that fill. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
 makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent
@@ -371,7 +376,19 @@ A port read that waits for its check bytes is not due, so it cannot hold its ban
 needs. ``ard_qos`` reports such reads as late (``qos_rq_late``), and the queue makes the ECC fill of the
 line that a late read is pinned to due, two cycles later. The write-back that a due fill waits on is a due
 read's blocker like any RAW-blocking write (design review rows 5 and 6). Only that line's fill inherits,
-so two due fills of different rows cannot close each other's row. Scrub write-backs are never merge targets or forward sources. A stale one is masked by
+so two due fills of different rows cannot close each other's row.
+
+A late read that waits for a write has not asked for its check bytes, and it passes its priority to that
+write all the same. The scheduler exports the writes that inherit (``sch_wq_due``), and ``ard_txq_ecc``
+marks, one cycle later, every RMW fill whose parent is among them. Such a fill is treated as a late
+real-time read. Its line is looked up first among the reads and as a real-time request, so it may take
+one of the four lines kept for real-time reads. The ECC fill of its line becomes due as for a late read,
+and the fill itself is due (through ``txq_rq_fill_due``) once its check bytes are valid. An inheriting
+write is held back from the scheduler's due rules while it waits for its ECC line or its merge
+(``txq_wq_ecc_wait``), so it cannot hold its bank against the RMW fill or the ECC fill that it waits for.
+Its line is looked up first among the writes.
+
+Scrub write-backs are never merge targets or forward sources. A stale one is masked by
 ``ard_dp``, so the queue treats it like any other internal write.
 
 Real-time read bound
@@ -469,8 +486,12 @@ pays the remaining RAS or write recovery, RPPB and RCD once more, which the prec
 because the first activate of that row is not counted anywhere else.
 
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
-writes that write waits for. No other write counts as due, so a write that blocks some other read never holds
-the due read's bank open.
+writes that write waits for. A late read that waits for a write does the same before it asks for its check
+bytes. No other write inherits, so a write that blocks some other read never holds the due read's bank
+open. With ECC on, a write that inherits and waits for its RMW merge passes the priority on to its RMW
+fill. The fill is then looked up as a real-time read, the ECC fill of its line inherits the deadline as for
+a late read, and the fill is due once its check bytes are valid. The write itself counts as due only once
+it has its ECC line and its merge, so it never holds its bank against the fills it waits for.
 
 Further terms are added for the cases below.
 
@@ -503,6 +524,11 @@ Further terms are added for the cases below.
      - 82
      - 60
      - 37
+   * - ECC on: the blocking write is a sub-word write (two ranks, one rank in parentheses)
+     - 3 + RMW fill + 12 + merged write, as derived below
+     - 225 (219)
+     - 179 (173)
+     - 129 (123)
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
@@ -510,9 +536,58 @@ write, the full flag and the ready flag of the read) and the 4 cycles of the fil
 Four lines are kept for real-time reads, so a real-time read always finds a line that is idle or whose
 write-back is already queued. It therefore waits for at most one write-back, which inherits its priority.
 
-A new write to a line is held at insert while a read of that line waits for a write. A same-line
-dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term
-covers.
+A new write to a line is held at insert while a read of that line waits for a write, so the chain ahead
+of a real-time read stops growing once any read of the line waits. The blocking-write terms count one
+write. Writes that entered before any read of the line waited, for example while the line's reads were
+forwarded, can stand ahead of the real-time read as a longer chain, and each of them adds its own term,
+which the bound does not cover.
+
+With ECC on, a sub-word blocking write cannot issue before its RMW fill has read the line and the fill
+data is merged, and the RMW fill needs the check bytes of the shared line first. The term for it is the
+sum of the steps below, which follow one another.
+
+.. list-table:: Blocking sub-word write with ECC on (cycles)
+   :header-rows: 1
+   :widths: 40 30 10 10 10
+
+   * - Step
+     - Formula
+     - 575 MHz
+     - 400 MHz
+     - 200 MHz
+   * - Inheritance: the scheduler's chain register, the fill's mark and one write lookup ahead of the fill's
+     - 3
+     - 3
+     - 3
+     - 3
+   * - RMW fill from its ready flag to its last beat: pick and slot, column commands already chosen, one
+       precharge-activate, one write-to-read turnaround, one rank switch (two ranks only) and the read latency
+     - 4 + 2 x max(B, CCDL) + precharge-activate + (WDLAT + B + WTRL) + (B + RKRD) + RDLAT + B
+     - 121 (115)
+     - 95 (89)
+     - 68 (62)
+   * - Merge and the write's line: beat register, decode, merge FIFO, merge report, unlock, lookup pick and
+       request, two lookup stages, grant, and two cycles to enter write mode
+     - 12
+     - 12
+     - 12
+     - 12
+   * - Merged write to its WR: pick and slot, column commands already chosen, one read-to-write turnaround
+       and one precharge-activate
+     - 4 + 2 x max(B, CCDL) + RTW + precharge-activate
+     - 89
+     - 69
+     - 46
+
+The check bytes of the RMW fill come from the ECC fill of the shared line and the write-back that it may
+wait on, which the two ECC terms above already count. They take the place of the real-time read's own fill
+and write-back, because the ECC fill leaves every check byte of the line valid and the merged write
+rewrites all of them, so the read finds its check bytes valid when it is looked up after the WR. That
+lookup takes at most 7 cycles from the WR, which the blocking-write turnaround (10 cycles or more) hides.
+The shared line is unpinned between the RMW fill's RD and the merged write's grant. If it is evicted in
+that gap, the read needs a fill of its own, which the bound does not cover.
+A row closed again between the RMW fill's RD and the merged write's WR (by an aged entry or a refresh) is
+opened once more, which the second precharge-activate covers.
 
 The ``top_rt_*`` cases of ``make test`` check every real-time read against this bound, computed in the
 testbench from the programmed set, at deadline 0 and 128, with one and two ranks, all-bank and per-bank

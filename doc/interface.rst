@@ -553,7 +553,8 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
 * A line in use by a queued access (pinned) is never reused. A read pins its line from its insert, or from
   when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
   can be picked, until its check bytes are written. At most 12 lines are pinned by best-effort and
-  low-latency reads and by writes together, so four lines always remain for real-time reads.
+  low-latency reads and by writes together, so four lines always remain for real-time reads and for the
+  RMW fills that inherit a real-time read's priority.
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
@@ -723,6 +724,20 @@ any window of T cycles:
 
 With D = 2 the bucket is full while it waits to be offered, and the refill of that cycle is lost, so such a
 port can fall short of its rate by up to one RATE/256 per two accesses.
+
+Real-time deadlines
+-------------------
+
+A read of a port whose ``QOS_CFG.CLASS`` is real-time becomes late when its age in the read queue reaches
+``QOS_DEADLINE``. A late read is due, and is picked ahead of every other entry, once nothing but the
+scheduler holds it. With ECC on it must first have its check bytes, so that it cannot hold its bank
+against the fill that it waits for. While a late read waits for older writes to its line, those writes
+and their older writes to the same line inherit its priority, and no other write does. With ECC on an
+inheriting sub-word write passes the priority on to its RMW fill. That fill then takes one of the four
+cache lines kept for real-time reads if it needs one, the ECC fill of its line inherits the deadline,
+and the fill itself is due once its check bytes are valid. The write counts as due once it has its ECC
+line and its merge. The design document derives the bound that these rules give, in its section
+"Real-time read bound".
 
 Aging and outstanding reads
 ---------------------------

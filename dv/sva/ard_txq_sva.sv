@@ -273,8 +273,26 @@ module ard_txq_ecc_sva (
     input [ 5:0] pick_idx_q,
     input        txq_ecc_req_valid,
     input        txq_ecc_req_wr,
-    input [ 5:0] txq_ecc_req_idx
+    input [ 5:0] txq_ecc_req_idx,
+    input        txq_ecc_req_rt,
+    input [127:0] rq_kind,
+    input [447:0] rq_rbl,
+    input [63:0] rq_fill,
+    input [63:0] rq_fill_due,
+    input [63:0] rq_ecc_wait,
+    input [63:0] rmw_inherit_q,
+    input [31:0] wq_inherit
 );
+
+  logic [63:0] rq_rmw_fill;
+  logic [63:0] rq_parent_inherit;
+
+  always_comb begin
+    for (int r = 0; r < 64; r++) begin
+      rq_rmw_fill[r] = rq_valid[r] && rq_kind[r*2+:2] == 2'd3 && !rq_rbl[r*7+6];
+      rq_parent_inherit[r] = wq_inherit[rq_rbl[r*7+:5]];
+    end
+  end
 
   // Requests name live entries that still need their line
   a_pick_read :
@@ -320,6 +338,21 @@ module ard_txq_ecc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(wr_req_cnt_q) == $countones(wq_busy_q));
 
+  // Only ECC fills and inheriting RMW fills are due through the queue, and only with their check bytes
+  a_fill_due_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rq_fill_due & ~(rq_valid & rq_fill) & ~rq_rmw_fill) == 64'd0);
+  a_fill_due_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_fill_due & rq_ecc_wait) == 64'd0);
+
+  // An RMW fill inherits only from a parent that held a late read's priority a cycle earlier
+  a_rmw_inherit_parent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((rmw_inherit_q & rq_valid) & ~($past(rq_parent_inherit) & $past(rq_rmw_fill))) == 64'd0);
+  a_rmw_inherit_rt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && !pick_wr_q && rmw_inherit_q[pick_idx_q] |=> txq_ecc_req_rt);
+
   // Only eligible writes ask for a grant
   a_write_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -353,5 +386,13 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .pick_idx_q       (pick_idx_q),
     .txq_ecc_req_valid(txq_ecc_req_valid),
     .txq_ecc_req_wr   (txq_ecc_req_wr),
-    .txq_ecc_req_idx  (txq_ecc_req_idx)
+    .txq_ecc_req_idx  (txq_ecc_req_idx),
+    .txq_ecc_req_rt   (txq_ecc_req_rt),
+    .rq_kind          (rq_kind),
+    .rq_rbl           (rq_rbl),
+    .rq_fill          (rq_fill),
+    .rq_fill_due      (rq_fill_due),
+    .rq_ecc_wait      (rq_ecc_wait),
+    .rmw_inherit_q    (rmw_inherit_q),
+    .wq_inherit       (wq_inherit)
 );

@@ -14,7 +14,8 @@
   end
 
   // Return the design document's bound for the programmed burst size and ECC state, or 0 where the
-  // document gives none. With ECC on it adds one ECC fill and one write-back that the fill waits on.
+  // document gives none. With ECC on it adds one ECC fill and one write-back that the fill waits on, and
+  // with a blocking write the RMW fill and merged write of a sub-word blocking write.
   function automatic int rt_bound_of_mode(input int set, input int deadline, input bit per_bank,
                                           input bit two_ranks, input int reads,
                                           input bit blocking_write, input bit ecc);
@@ -22,6 +23,11 @@
     int precharge_activate;
     int fill;
     int write_back;
+    int columns;
+    int rank_switch;
+    int rmw_fill;
+    int merged_write;
+    int sub_word = 0;
     int total;
 
     // Leave 32 B bursts unchecked, because the bound is stated for a 64 B read in one burst
@@ -39,7 +45,19 @@
     fill = 12 + 4 + precharge_activate + tset[set][ARD_T_RDLAT] + b;
     write_back = precharge_activate + tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL];
     total += fill + write_back;
-    $display("bound terms: ECC fill %0d, write-back %0d, total with ECC on %0d", fill, write_back, total);
+
+    // Add the sub-word blocking write: inheritance, RMW fill, merge and the merged write
+    if (blocking_write) begin
+      columns = 2 * max_int(b, tset[set][ARD_T_CCDL]);
+      rank_switch = two_ranks ? b + tset[set][ARD_T_RKRD] : 0;
+      rmw_fill = 4 + columns + precharge_activate + tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL] +
+          rank_switch + tset[set][ARD_T_RDLAT] + b;
+      merged_write = 4 + columns + tset[set][ARD_T_RTW] + precharge_activate;
+      sub_word = 3 + rmw_fill + 12 + merged_write;
+      total += sub_word;
+    end
+    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, total with ECC on %0d",
+             fill, write_back, sub_word, total);
     return total;
   endfunction
 

@@ -432,7 +432,8 @@ module ard_qos (
 
   // A port read that waits for its check bytes is not due yet, so it cannot hold its bank against the
   // fill it needs. The queue makes the fill of its line due instead, and the write-back that fill waits
-  // on then counts as a due read's blocker.
+  // on then counts as a due read's blocker. The queue also flags the RMW fill of a write that a late
+  // read waits for, once that fill has its check bytes.
   assign qos_rq_late = rq_due_port & ~rq_int_q;
   assign qos_rq_due  = (qos_rq_late & ~txq_rq_ecc_wait) | txq_rq_fill_due;
 

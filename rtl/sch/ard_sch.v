@@ -32,6 +32,7 @@ module ard_sch (
     txq_wq_wbl,
     txq_wq_mask,
     txq_wq_blocks_rd,
+    txq_wq_ecc_wait,
     txq_rq_dep_valid,
     txq_rq_dep_idx,
     txq_wq_pred_valid,
@@ -39,6 +40,7 @@ module ard_sch (
     txq_rd_dep_wr,
     qos_rq_age,
     qos_rq_due,
+    qos_rq_late,
     qos_rq_aged,
     qos_wq_age,
     qos_wq_aged,
@@ -86,6 +88,7 @@ module ard_sch (
     sch_row_urgent,
     sch_rq_busy,
     sch_wq_busy,
+    sch_wq_due,
     sch_pipe_busy,
     sch_row_hit_any
 );
@@ -138,6 +141,7 @@ module ard_sch (
   input [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   input [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
   input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  input [ARD_WQ_N-1:0] txq_wq_ecc_wait;
   input [ARD_RQ_N-1:0] txq_rq_dep_valid;
   input [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
   input [ARD_WQ_N-1:0] txq_wq_pred_valid;
@@ -145,6 +149,7 @@ module ard_sch (
   input txq_rd_dep_wr;
   input [ARD_RQ_N*ARD_AGE_W-1:0] qos_rq_age;
   input [ARD_RQ_N-1:0] qos_rq_due;
+  input [ARD_RQ_N-1:0] qos_rq_late;
   input [ARD_RQ_N-1:0] qos_rq_aged;
   input [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
   input [ARD_WQ_N-1:0] qos_wq_aged;
@@ -195,6 +200,7 @@ module ard_sch (
   output [ARD_NRANK-1:0] sch_row_urgent;
   output [ARD_RQ_N-1:0] sch_rq_busy;
   output [ARD_WQ_N-1:0] sch_wq_busy;
+  output [ARD_WQ_N-1:0] sch_wq_due;
   output sch_pipe_busy;
   output sch_row_hit_any;
 
@@ -220,17 +226,18 @@ module ard_sch (
     end
   end
 
-  // Find the writes that a due read waits for, and the older same-line writes that those wait
-  // for, one step of the chain per cycle. Only these inherit its priority, because a write that
+  // Find the writes that a due or late read waits for, and the older same-line writes that those
+  // wait for, one step of the chain per cycle. Only these inherit its priority, because a write that
   // blocks some other read would otherwise hold the due read's bank open, and a blocker that
-  // waits for a banned older write would never issue.
+  // waits for a banned older write would never issue. A late read that waits for a write has not
+  // asked for its check bytes yet, so it passes its priority on before it is due itself.
   reg [ARD_WQ_N-1:0] wq_due;
   reg [ARD_WQ_N-1:0] wq_due_q;
   integer dr;
   always @* begin
     wq_due = {ARD_WQ_N{1'b0}};
     for (dr = 0; dr < ARD_RQ_N; dr = dr + 1) begin
-      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && qos_rq_due[dr]) begin
+      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && (qos_rq_due[dr] || qos_rq_late[dr])) begin
         wq_due[txq_rq_dep_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
       end
     end
@@ -250,15 +257,32 @@ module ard_sch (
     end
   end
 
+  // Count an inheriting write as due only once it has its ECC line and its RMW merge. Until then
+  // its priority goes to its RMW fill, and a due write would hold its bank against the ECC fill
+  // that the RMW fill may need.
+  wire [ARD_WQ_N-1:0] wq_hold = wq_due_q & ~txq_wq_ecc_wait;
+  reg wq_hold_any_q;
+  reg due_rd_any_q;
+  wire due_any = due_rd_any_q || wq_hold_any_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_hold_any_q <= 1'b0;
+    end else begin
+      wq_hold_any_q <= |wq_hold;
+    end
+  end
+
+  assign sch_wq_due = wq_due_q;
+
   // Count a write that a due read waits for as due, so that a due miss cannot close its row.
   // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
-  reg due_rd_any_q;
   reg [ENT_N-1:0] ent_issued;
   always @* begin
     ent_issued = {ENT_N{1'b0}};
     if (bnk_col_issue_valid) ent_issued[{bnk_col_issue_wr, bnk_col_issue_idx}] = 1'b1;
   end
-  wire [ENT_N-1:0] ent_due = {wq_due_q, qos_rq_due} &
+  wire [ENT_N-1:0] ent_due = {wq_hold, qos_rq_due} &
       ~ent_issued;
   reg [RB_W*ENT_N-1:0] rb_plane;
   always @* begin
@@ -443,7 +467,7 @@ module ard_sch (
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl(txq_wq_wbl),
       .txq_wq_mask(txq_wq_mask),
-      .txq_wq_blocks_rd(wq_due_q),
+      .txq_wq_blocks_rd(wq_hold),
       .txq_rd_dep_wr(txq_rd_dep_wr),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
@@ -460,7 +484,7 @@ module ard_sch (
       .bnk_col_drop_idx(bnk_col_drop_idx),
       .sch_hit_multi(bank_hit_multi_q),
       .sch_bank_fresh(bank_fresh_q),
-      .sch_due_rd_any(due_rd_any_q),
+      .sch_due_rd_any(due_any),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(sch_col_wr),
       .sch_col_idx(sch_col_idx),
@@ -502,13 +526,13 @@ module ard_sch (
           .txq_wq_bank(txq_wq_bank),
           .txq_wq_row(txq_wq_row),
           .txq_wq_class(txq_wq_class),
-          .txq_wq_blocks_rd(wq_due_q),
+          .txq_wq_blocks_rd(wq_hold),
           .qos_rq_age(qos_rq_age),
           .qos_rq_due(qos_rq_due),
           .qos_rq_aged(qos_rq_aged),
           .qos_wq_age(qos_wq_age),
           .qos_wq_aged(qos_wq_aged),
-          .sch_due_rd_any(due_rd_any_q),
+          .sch_due_rd_any(due_any),
           .sch_wr_pref(wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),

@@ -361,6 +361,7 @@ module ard_ddrc (
   wire [ARD_WQ_N-1:0] txq_wq_lock;
   wire txq_rd_dep_wr;
   wire [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  wire [ARD_WQ_N-1:0] txq_wq_ecc_wait;
   wire [ARD_RQ_N-1:0] txq_rq_dep_valid;
   wire [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
   wire [ARD_WQ_N-1:0] txq_wq_pred_valid;
@@ -388,6 +389,7 @@ module ard_ddrc (
   wire [ARD_NRANK-1:0] sch_row_urgent;
   wire [ARD_RQ_N-1:0] sch_rq_busy;
   wire [ARD_WQ_N-1:0] sch_wq_busy;
+  wire [ARD_WQ_N-1:0] sch_wq_due;
 
   // Bank state and slots
   wire [ARD_NRANK*ARD_NBANK-1:0] bnk_open;
@@ -913,6 +915,7 @@ module ard_ddrc (
       .bnk_col_drop_idx   (bnk_col_drop_idx),
       .sch_rq_busy        (sch_rq_busy),
       .sch_wq_busy        (sch_wq_busy),
+      .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
@@ -958,6 +961,7 @@ module ard_ddrc (
       .txq_wq_wbl         (txq_wq_wbl),
       .txq_wq_mask        (txq_wq_mask),
       .txq_wq_lock        (txq_wq_lock),
+      .txq_wq_ecc_wait    (txq_wq_ecc_wait),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
       .txq_wq_blocks_rd   (txq_wq_blocks_rd),
       .txq_rq_dep_valid   (txq_rq_dep_valid),
@@ -1000,12 +1004,14 @@ module ard_ddrc (
       .txq_wq_mask        (txq_wq_mask),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
       .txq_wq_blocks_rd   (txq_wq_blocks_rd),
+      .txq_wq_ecc_wait    (txq_wq_ecc_wait),
       .txq_rq_dep_valid   (txq_rq_dep_valid),
       .txq_rq_dep_idx     (txq_rq_dep_idx),
       .txq_wq_pred_valid  (txq_wq_pred_valid),
       .txq_wq_pred_idx    (txq_wq_pred_idx),
       .qos_rq_age         (qos_rq_age),
       .qos_rq_due         (qos_rq_due),
+      .qos_rq_late        (qos_rq_late),
       .qos_rq_aged        (qos_rq_aged),
       .qos_wq_age         (qos_wq_age),
       .qos_wq_aged        (qos_wq_aged),
@@ -1053,6 +1059,7 @@ module ard_ddrc (
       .sch_row_urgent     (sch_row_urgent),
       .sch_rq_busy        (sch_rq_busy),
       .sch_wq_busy        (sch_wq_busy),
+      .sch_wq_due         (sch_wq_due),
       .sch_pipe_busy      (sch_pipe_busy),
       .sch_row_hit_any    (sch_row_hit_any)
   );

@@ -43,6 +43,7 @@ module ard_txq (
     bnk_col_drop_idx,
     sch_rq_busy,
     sch_wq_busy,
+    sch_wq_due,
     axi_merge_done,
     axi_fwd_done,
     ecc_rsp_valid,
@@ -114,6 +115,7 @@ module ard_txq (
     txq_wq_src,
     txq_wq_poison,
     txq_wq_lock,
+    txq_wq_ecc_wait,
     txq_rd_dep_wr,
     txq_wq_blocks_rd,
     txq_rq_dep_valid,
@@ -186,6 +188,7 @@ module ard_txq (
   input [RQ_N-1:0] sch_rq_busy;
   /* verilator lint_on UNUSED */
   input [WQ_N-1:0] sch_wq_busy;
+  input [WQ_N-1:0] sch_wq_due;
   input axi_merge_done;
   input axi_fwd_done;
   input ecc_rsp_valid;
@@ -260,6 +263,7 @@ module ard_txq (
   output reg [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
   output reg [WQ_N*WORDS-1:0] txq_wq_poison;
   output [WQ_N-1:0] txq_wq_lock;
+  output [WQ_N-1:0] txq_wq_ecc_wait;
   output reg txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
   output [RQ_N-1:0] txq_rq_dep_valid;
@@ -306,10 +310,12 @@ module ard_txq (
   reg [WQ_N-1:0] wq_port_q;
   reg [WQ_N-1:0] wq_elig_q;
   reg [WQ_N-1:0] wq_rmw_q;
+  wire [WQ_N-1:0] wq_line_wait;
   reg [WORDS-1:0] wq_poison_q[0:WQ_N-1];
 
   // Read-modify-write
   wire rmw_block;
+  reg rmw_held_q;
   wire rd_ins_fill;
   wire rmw_take;
   wire rq_alloc;
@@ -486,6 +492,8 @@ module ard_txq (
       .wr_issue         (wr_issue_hot),
       .rq_valid         (rq_valid_q),
       .rq_dep_valid     (rq_dep_valid_q),
+      .rq_kind          (txq_rq_kind),
+      .rq_rbl           (txq_rq_rbl),
       .rq_rt            (rq_rt),
       .rq_laddr         (rq_laddr_flat),
       .rq_late          (qos_rq_late),
@@ -493,6 +501,7 @@ module ard_txq (
       .rq_fill_line     (rq_fill_line),
       .wq_elig          (wq_elig_q),
       .wq_laddr         (wq_laddr_flat),
+      .wq_inherit       (sch_wq_due),
       .ecc_rsp_valid    (ecc_rsp_valid),
       .ecc_rsp_wr       (ecc_rsp_wr),
       .ecc_rsp_idx      (ecc_rsp_idx),
@@ -504,6 +513,7 @@ module ard_txq (
       .rq_ecc_wait      (txq_rq_ecc_wait),
       .rq_fill_due      (txq_rq_fill_due),
       .wq_ecc_ok_d      (wq_ecc_ok_d),
+      .wq_ecc_wait      (wq_line_wait),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr   (txq_ecc_req_wr),
       .txq_ecc_req_idx  (txq_ecc_req_idx),
@@ -620,12 +630,19 @@ module ard_txq (
   // free entry. An ECC fill waiting at the read insert goes first, because the sub-word write may be
   // held behind a write that needs that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill;
+  // A sub-word write held by the same-line rule gives every other cycle to the reads, because it may
+  // wait for a chain that a real-time read behind it at the insert arbiter would need to pass.
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !rmw_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rmw_held_q <= 1'b0;
+    else rmw_held_q <= rmw_block && !wr_take;
+  end
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill && !rmw_held_q));
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
@@ -955,6 +972,7 @@ module ard_txq (
   assign txq_wq_hit = wq_hit_q;
   assign txq_wq_rank = wq_rank_q;
   assign txq_wq_lock = wq_lock_q;
+  assign txq_wq_ecc_wait = wq_valid_q & (wq_line_wait | wq_rmw_q);
   assign txq_wq_blocks_rd = wq_blocks_q;
   assign txq_rq_dep_valid = rq_dep_valid_q;
 

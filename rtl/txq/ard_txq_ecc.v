@@ -13,6 +13,8 @@ module ard_txq_ecc (
     wr_issue,
     rq_valid,
     rq_dep_valid,
+    rq_kind,
+    rq_rbl,
     rq_rt,
     rq_laddr,
     rq_late,
@@ -20,6 +22,7 @@ module ard_txq_ecc (
     rq_fill_line,
     wq_elig,
     wq_laddr,
+    wq_inherit,
     ecc_rsp_valid,
     ecc_rsp_wr,
     ecc_rsp_idx,
@@ -31,6 +34,7 @@ module ard_txq_ecc (
     rq_ecc_wait,
     rq_fill_due,
     wq_ecc_ok_d,
+    wq_ecc_wait,
     txq_ecc_req_valid,
     txq_ecc_req_wr,
     txq_ecc_req_idx,
@@ -51,8 +55,11 @@ module ard_txq_ecc (
   localparam REQ_W = ARD_ECC_REQ_IDX_W;
   localparam CNT_W = WQ_W + 1;
 
-  // Cap on lines held by writes that wait for their WR, so reads keep lines under write load
+  // Cap on lines held by writes that wait for their WR, so reads keep lines under write load. The last
+  // place is kept for a write that holds a late read's priority, because the other writes may be held
+  // back from their WR while the read's chain is served.
   localparam WR_PIN_MAX = 8;
+  localparam WR_PIN_PLAIN = WR_PIN_MAX - 1;
 
   input clk;
   input rst_n;
@@ -68,6 +75,11 @@ module ard_txq_ecc (
 
   input [RQ_N-1:0] rq_valid;
   input [RQ_N-1:0] rq_dep_valid;
+  input [RQ_N*ARD_TAG_KIND_W-1:0] rq_kind;
+  // Only the parent index and the scrub flag of the payload are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [RQ_N*ARD_RBL_W-1:0] rq_rbl;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [RQ_N-1:0] rq_rt;
   input [RQ_N*ARD_LADDR_W-1:0] rq_laddr;
   input [RQ_N-1:0] rq_late;
@@ -75,6 +87,7 @@ module ard_txq_ecc (
   input [RQ_N*ARD_ECC_LINE_W-1:0] rq_fill_line;
   input [WQ_N-1:0] wq_elig;
   input [WQ_N*ARD_LADDR_W-1:0] wq_laddr;
+  input [WQ_N-1:0] wq_inherit;
 
   input ecc_rsp_valid;
   input ecc_rsp_wr;
@@ -88,6 +101,7 @@ module ard_txq_ecc (
   output [RQ_N-1:0] rq_ecc_wait;
   output [RQ_N-1:0] rq_fill_due;
   output reg [WQ_N-1:0] wq_ecc_ok_d;
+  output [WQ_N-1:0] wq_ecc_wait;
 
   output reg txq_ecc_req_valid;
   output reg txq_ecc_req_wr;
@@ -110,6 +124,7 @@ module ard_txq_ecc (
   reg [CNT_W-1:0] wr_pin_cnt_q;
   reg [CNT_W-1:0] wr_req_cnt_q;
   wire wr_room;
+  wire wr_inherit_any;
   wire wr_rsp_ok;
   wire wr_unpin;
 
@@ -122,6 +137,7 @@ module ard_txq_ecc (
   reg [RQ_N-1:0] rd_cand;
   reg [RQ_N-1:0] rt_cand;
   reg [WQ_N-1:0] wr_cand;
+  reg [WQ_N-1:0] wr_pool;
   reg [RQ_N-1:0] rd_pool;
   reg [RQ_W-1:0] rd_first;
   reg [WQ_W-1:0] wr_first;
@@ -136,6 +152,11 @@ module ard_txq_ecc (
   reg [ARD_ECC_LINES-1:0] line_late;
   reg [ARD_ECC_LINES-1:0] line_late_q;
   reg [RQ_N-1:0] fill_due_q;
+
+  // RMW fills of writes that hold a late read's priority
+  reg [RQ_N-1:0] rmw_inherit_q;
+  wire [RQ_N-1:0] rq_rt_lookup = rq_rt | rmw_inherit_q;
+  wire [RQ_N-1:0] rq_urgent = (rq_late | rmw_inherit_q) & rq_valid;
 
   integer r;
   integer w;
@@ -154,11 +175,13 @@ module ard_txq_ecc (
   end
 
   // Pick one entry per cycle, reads and writes in turn, real-time reads first among reads
-  // Writes keep every other slot even while refused real-time reads retry, so they cannot starve.
+  // Writes keep every other slot even while refused real-time reads retry, so they cannot starve. A
+  // write that holds a late read's priority goes first among the writes.
   always @* begin
     rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q;
-    rt_cand = rd_cand & rq_rt;
+    rt_cand = rd_cand & rq_rt_lookup;
     wr_cand = wq_elig & ~wq_ok_q & ~wq_busy_q;
+    wr_pool = wr_inherit_any ? (wr_cand & wq_inherit) : wr_cand;
     rd_pool = (|rt_cand) ? rt_cand : rd_cand;
     rd_first = {RQ_W{1'b0}};
     for (r = RQ_N - 1; r >= 0; r = r - 1) begin
@@ -168,7 +191,7 @@ module ard_txq_ecc (
     end
     wr_first = {WQ_W{1'b0}};
     for (w = WQ_N - 1; w >= 0; w = w - 1) begin
-      if (wr_cand[w]) begin
+      if (wr_pool[w]) begin
         wr_first = w[WQ_W-1:0];
       end
     end
@@ -201,16 +224,31 @@ module ard_txq_ecc (
   end
 
   assign rq_ecc_wait = rq_valid & ~rq_ok_q;
+  assign wq_ecc_wait = ~wq_ok_q;
+
+  // Mark the RMW fills whose parent write holds a late read's priority
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_inherit_q <= {RQ_N{1'b0}};
+    end else begin
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        rmw_inherit_q[r] <= rq_valid[r] && !(rd_alloc && rd_alloc_idx == r[RQ_W-1:0]) &&
+            (rq_kind[r*ARD_TAG_KIND_W+:ARD_TAG_KIND_W] == ARD_TAG_INTERNAL) &&
+            !rq_rbl[r*ARD_RBL_W+ARD_TAG_SCRUB_BIT] && wq_inherit[rq_rbl[r*ARD_RBL_W+:WQ_W]];
+      end
+    end
+  end
 
   // Pass a late read's deadline to the fill of its own line only
-  // The registered flag is masked with the live entry, so it never outlasts the fill by a cycle.
-  assign rq_fill_due = fill_due_q & rq_valid & rq_fill;
+  // The registered flag is masked with the live entry, so it never outlasts the fill by a cycle. An
+  // inheriting RMW fill is due like a late port read, once its check bytes are valid.
+  assign rq_fill_due = (fill_due_q & rq_valid & rq_fill) | (rmw_inherit_q & rq_valid & rq_ok_q);
 
   always @* begin
     for (l = 0; l < ARD_ECC_LINES; l = l + 1) begin
       line_late[l] = 1'b0;
       for (r = 0; r < RQ_N; r = r + 1) begin
-        if (rq_late[r] && rq_valid[r] && rq_pinned_q[r] && !rq_ok_q[r] &&
+        if (rq_urgent[r] && rq_pinned_q[r] && !rq_ok_q[r] &&
             rq_line_q[r] == l[ARD_ECC_LINE_W-1:0]) begin
           line_late[l] = 1'b1;
         end
@@ -232,7 +270,9 @@ module ard_txq_ecc (
   end
 
   // Count granted writes and write requests in flight
-  assign wr_room   = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
+  assign wr_inherit_any = |(wq_elig & ~wq_ok_q & ~wq_busy_q & wq_inherit);
+  assign wr_room = (wr_pin_cnt_q + wr_req_cnt_q) <
+      (wr_inherit_any ? WR_PIN_MAX[CNT_W-1:0] : WR_PIN_PLAIN[CNT_W-1:0]);
   assign wr_rsp_ok = ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_ok;
   assign wr_unpin  = |(wr_issue & wq_pin_q);
 
@@ -309,7 +349,7 @@ module ard_txq_ecc (
         txq_ecc_req_port <= {ARD_PORT_W{1'b0}};
       end else begin
         txq_ecc_req_laddr <= rq_laddr[pick_idx_q[RQ_W-1:0]*ARD_LADDR_W+:ARD_LADDR_W];
-        txq_ecc_req_rt <= rq_rt[pick_idx_q[RQ_W-1:0]];
+        txq_ecc_req_rt <= rq_rt_lookup[pick_idx_q[RQ_W-1:0]];
         txq_ecc_req_port <= rq_port_q[pick_idx_q[RQ_W-1:0]];
       end
     end

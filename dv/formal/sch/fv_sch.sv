@@ -408,6 +408,7 @@ module fv_sch #(
       .txq_wq_wbl({ARD_WQ_N * ARD_WBL_W{1'b0}}),
       .txq_wq_mask(txq_wq_mask),
       .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
+      .txq_wq_ecc_wait({ARD_WQ_N{1'b0}}),
       .txq_rq_dep_valid({ARD_RQ_N{1'b0}}),
       .txq_rq_dep_idx({(ARD_RQ_N * ARD_WQ_W) {1'b0}}),
       .txq_wq_pred_valid({ARD_WQ_N{1'b0}}),
@@ -415,6 +416,7 @@ module fv_sch #(
       .txq_rd_dep_wr(1'b0),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
+      .qos_rq_late(qos_rq_due),
       .qos_rq_aged(qos_rq_aged),
       .qos_wq_age(qos_wq_age),
       .qos_wq_aged(qos_wq_aged),
@@ -462,6 +464,7 @@ module fv_sch #(
       .sch_row_urgent(sch_row_urgent),
       .sch_rq_busy(sch_rq_busy),
       .sch_wq_busy(sch_wq_busy),
+      .sch_wq_due(),
       .sch_pipe_busy(sch_pipe_busy)
   );
 

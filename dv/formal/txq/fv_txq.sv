@@ -164,6 +164,7 @@ module fv_txq (
       .bnk_col_drop_idx(fv_res_idx),
       .sch_rq_busy(sch_rq_busy),
       .sch_wq_busy(sch_wq_busy),
+      .sch_wq_due({ARD_WQ_N{1'b0}}),
       .axi_merge_done(fv_merge_done),
       .axi_fwd_done(fv_fwd_done),
       .ecc_rsp_valid(1'b0),
@@ -235,6 +236,7 @@ module fv_txq (
       .txq_wq_src(txq_wq_src),
       .txq_wq_poison(txq_wq_poison),
       .txq_wq_lock(txq_wq_lock),
+      .txq_wq_ecc_wait(),
       .txq_rd_dep_wr(txq_rd_dep_wr),
       .txq_wq_blocks_rd(txq_wq_blocks_rd)
   );

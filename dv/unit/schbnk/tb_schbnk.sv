@@ -205,6 +205,7 @@ module tb_schbnk;
       .txq_wq_wbl(wq_wbl),
       .txq_wq_mask(wq_mask),
       .txq_wq_blocks_rd(wq_blocks),
+      .txq_wq_ecc_wait(32'd0),
       .txq_rq_dep_valid(rq_dep_valid),
       .txq_rq_dep_idx(rq_dep_idx),
       .txq_wq_pred_valid('0),
@@ -212,6 +213,7 @@ module tb_schbnk;
       .txq_rd_dep_wr(rd_dep_wr),
       .qos_rq_age(rq_age),
       .qos_rq_due(rq_due),
+      .qos_rq_late(rq_due),
       .qos_rq_aged(rq_aged),
       .qos_wq_age(wq_age),
       .qos_wq_aged(wq_aged),
@@ -259,6 +261,7 @@ module tb_schbnk;
       .sch_row_urgent(sch_row_urgent),
       .sch_rq_busy(sch_rq_busy),
       .sch_wq_busy(sch_wq_busy),
+      .sch_wq_due(),
       .sch_pipe_busy(sch_pipe_busy)
   );
 

@@ -200,6 +200,7 @@ module tb_txq;
       .bnk_col_drop_idx   (bnk_col_drop_idx),
       .sch_rq_busy        (sch_rq_busy),
       .sch_wq_busy        (sch_wq_busy),
+      .sch_wq_due         (32'd0),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
@@ -245,6 +246,7 @@ module tb_txq;
       .txq_wq_wbl         (txq_wq_wbl),
       .txq_wq_mask        (txq_wq_mask),
       .txq_wq_lock        (txq_wq_lock),
+      .txq_wq_ecc_wait    (),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
       .txq_wq_blocks_rd   (txq_wq_blocks_rd)
   );
