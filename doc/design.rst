@@ -354,18 +354,13 @@ ready when the answer says its check bytes are valid or, later, when ``ecc_line_
 pinned line. A write becomes ready when its line is granted. A refused request is asked again.
 Because a write pins its line only from its grant, and is asked for only once nothing but the grant
 holds it, lines are not tied up by queued traffic that cannot move. At most eight writes hold a grant or
-have a request in flight at once, so reads still find lines while the write queue is full. The eighth
-place is kept for a write that holds a late read's priority, because the other writes may be barred from
-their WR while that read's chain is served.
+have a request in flight at once, so reads still find lines while the write queue is full.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
 into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
-the parent. The read insert is held for that cycle, because the fill uses the read free pointer. A
-sub-word write that is itself held at insert (by the same-line rule, for example) holds the read insert
-only every other cycle, so reads of other lines, real-time reads among them, still enter while it waits
-for a chain to drain. An ECC
+the parent. The read insert is held for that cycle, because the fill uses the read free pointer. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
 held by the same-line rule behind a write whose ECC line needs that fill. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
 makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent

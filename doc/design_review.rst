@@ -52,15 +52,19 @@ First review
      - A due real-time read bans new WR and PRE or ACT to its bank, which are what its blocking write or its
        ECC fill needs.
      - High
-     - The due read's blockers are exempt from the bans and inherit its priority. The bound includes them.
-     - ``unit_schbnk`` for the write blocker. For the ECC fill, the ``top_rt_ecc_*`` cases, which still miss
-       the ECC-on bound and are listed as known issues.
+     - The due read's blockers are exempt from the bans and inherit its priority. A late read passes it to
+       the write it waits for before it asks for its check bytes, and a sub-word write passes it on to its RMW
+       fill and that fill's ECC fill. A write counts as due only once it has its ECC line and its merge. The
+       bound includes every step.
+     - ``unit_schbnk`` for the write blocker. For the ECC fill and the RMW fill, the ``top_rt_ecc_*`` cases
+       (chain lines in ``top_rt_ecc_d0_2rd_2r_ab_400`` and ``top_rt_ecc_mid_2r_ab_575``), of which those
+       in the known issues still miss the ECC-on bound.
    * - 6
      - An evicted dirty ECC line's write-back waits below the high watermark. A real-time read misses on that
        line and its fill waits for the write-back, which nothing promotes.
      - High
      - An evicted line stays resident and hittable until its write-back's WR has issued. Inheritance follows
-       ECC-wait and fill dependencies.
+       ECC-wait and fill dependencies, including the RMW fill of a write that a late read waits for.
      - ``top_ecc_evict_rt``
    * - 7
      - An access accepted in the first cycle after reset is split under the reset-default configuration, then

@@ -729,15 +729,15 @@ Real-time deadlines
 -------------------
 
 A read of a port whose ``QOS_CFG.CLASS`` is real-time becomes late when its age in the read queue reaches
-``QOS_DEADLINE``. A late read is due, and is picked ahead of every other entry, once nothing but the
-scheduler holds it. With ECC on it must first have its check bytes, so that it cannot hold its bank
-against the fill that it waits for. While a late read waits for older writes to its line, those writes
-and their older writes to the same line inherit its priority, and no other write does. With ECC on an
-inheriting sub-word write passes the priority on to its RMW fill. That fill then takes one of the four
-cache lines kept for real-time reads if it needs one, the ECC fill of its line inherits the deadline,
-and the fill itself is due once its check bytes are valid. The write counts as due once it has its ECC
-line and its merge. The design document derives the bound that these rules give, in its section
-"Real-time read bound".
+``QOS_DEADLINE``. A late read is due, and is picked ahead of every other entry. With ECC on it is due
+only once it has its check bytes, so that it cannot hold its bank against the fill that it waits for.
+
+While a late read waits for older writes to its line, those writes and their older writes to the same
+line inherit its priority, and no other write does. With ECC on an inheriting sub-word write passes the
+priority on to its RMW fill. That fill then takes one of the four cache lines kept for real-time reads
+if it needs one, the ECC fill of its line inherits the deadline, and the fill itself is due once its
+check bytes are valid. The write counts as due once it has its ECC line and its merge. The design
+document derives the bound that these rules give, in its section "Real-time read bound".
 
 Aging and outstanding reads
 ---------------------------

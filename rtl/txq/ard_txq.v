@@ -315,7 +315,6 @@ module ard_txq (
 
   // Read-modify-write
   wire rmw_block;
-  reg rmw_held_q;
   wire rd_ins_fill;
   wire rmw_take;
   wire rq_alloc;
@@ -630,19 +629,12 @@ module ard_txq (
   // free entry. An ECC fill waiting at the read insert goes first, because the sub-word write may be
   // held behind a write that needs that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  // A sub-word write held by the same-line rule gives every other cycle to the reads, because it may
-  // wait for a chain that a real-time read behind it at the insert arbiter would need to pass.
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !rmw_held_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rmw_held_q <= 1'b0;
-    else rmw_held_q <= rmw_block && !wr_take;
-  end
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
-      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill && !rmw_held_q));
+      !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
 
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;

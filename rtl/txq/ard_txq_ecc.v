@@ -55,11 +55,8 @@ module ard_txq_ecc (
   localparam REQ_W = ARD_ECC_REQ_IDX_W;
   localparam CNT_W = WQ_W + 1;
 
-  // Cap on lines held by writes that wait for their WR, so reads keep lines under write load. The last
-  // place is kept for a write that holds a late read's priority, because the other writes may be held
-  // back from their WR while the read's chain is served.
+  // Cap on lines held by writes that wait for their WR, so reads keep lines under write load
   localparam WR_PIN_MAX = 8;
-  localparam WR_PIN_PLAIN = WR_PIN_MAX - 1;
 
   input clk;
   input rst_n;
@@ -271,8 +268,7 @@ module ard_txq_ecc (
 
   // Count granted writes and write requests in flight
   assign wr_inherit_any = |(wq_elig & ~wq_ok_q & ~wq_busy_q & wq_inherit);
-  assign wr_room = (wr_pin_cnt_q + wr_req_cnt_q) <
-      (wr_inherit_any ? WR_PIN_MAX[CNT_W-1:0] : WR_PIN_PLAIN[CNT_W-1:0]);
+  assign wr_room = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
   assign wr_rsp_ok = ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_ok;
   assign wr_unpin  = |(wr_issue & wq_pin_q);
 
