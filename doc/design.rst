@@ -475,6 +475,9 @@ entries are kept for real-time reads and each port has a quota of four return-bu
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
+The term also takes the read insert to be free. With ECC on, a sub-word write waiting at the write insert
+holds the read insert of every port until it is taken, and while the same-line rule holds that write
+behind a chain, a real-time read can wait at the insert for the whole chain, which the bound does not cover.
 
 A refresh at the postponement limit can close a row that was just opened for the due read. The read then
 pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,

@@ -226,18 +226,17 @@ module ard_sch (
     end
   end
 
-  // Find the writes that a due or late read waits for, and the older same-line writes that those
-  // wait for, one step of the chain per cycle. Only these inherit its priority, because a write that
+  // Find the writes that a due read waits for, and the older same-line writes that those wait
+  // for, one step of the chain per cycle. Only these inherit its priority, because a write that
   // blocks some other read would otherwise hold the due read's bank open, and a blocker that
-  // waits for a banned older write would never issue. A late read that waits for a write has not
-  // asked for its check bytes yet, so it passes its priority on before it is due itself.
+  // waits for a banned older write would never issue.
   reg [ARD_WQ_N-1:0] wq_due;
   reg [ARD_WQ_N-1:0] wq_due_q;
   integer dr;
   always @* begin
     wq_due = {ARD_WQ_N{1'b0}};
     for (dr = 0; dr < ARD_RQ_N; dr = dr + 1) begin
-      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && (qos_rq_due[dr] || qos_rq_late[dr])) begin
+      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && qos_rq_due[dr]) begin
         wq_due[txq_rq_dep_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
       end
     end
@@ -249,31 +248,55 @@ module ard_sch (
     end
   end
 
+  // Find the same chain for late reads that are not due yet. With ECC on such a read waits for a
+  // write before it asks for its check bytes, and it passes its priority on all the same. With ECC
+  // off every late read is due, so this set stays empty.
+  reg [ARD_WQ_N-1:0] wq_pass;
+  reg [ARD_WQ_N-1:0] wq_pass_q;
+  always @* begin
+    wq_pass = {ARD_WQ_N{1'b0}};
+    for (dr = 0; dr < ARD_RQ_N; dr = dr + 1) begin
+      if (txq_rq_valid[dr] && txq_rq_dep_valid[dr] && qos_rq_late[dr] && !qos_rq_due[dr]) begin
+        wq_pass[txq_rq_dep_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
+      end
+    end
+    wq_pass = wq_pass & txq_wq_blocks_rd;
+    for (dr = 0; dr < ARD_WQ_N; dr = dr + 1) begin
+      if (wq_pass_q[dr] && txq_wq_pred_valid[dr]) begin
+        wq_pass[txq_wq_pred_idx[dr*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_due_q <= {ARD_WQ_N{1'b0}};
+      wq_due_q  <= {ARD_WQ_N{1'b0}};
+      wq_pass_q <= {ARD_WQ_N{1'b0}};
     end else begin
-      wq_due_q <= wq_due & txq_wq_valid;
+      wq_due_q  <= wq_due & txq_wq_valid;
+      wq_pass_q <= wq_pass & txq_wq_valid;
     end
   end
 
   // Count an inheriting write as due only once it has its ECC line and its RMW merge. Until then
   // its priority goes to its RMW fill, and a due write would hold its bank against the ECC fill
-  // that the RMW fill may need.
-  wire [ARD_WQ_N-1:0] wq_hold = wq_due_q & ~txq_wq_ecc_wait;
-  reg wq_hold_any_q;
+  // that the RMW fill may need. A write that only a late read waits for counts as a due read's
+  // blocker in the pick, because no read is due yet to bar the other writes.
+  wire [ARD_WQ_N-1:0] wq_inherit = wq_due_q | wq_pass_q;
+  wire [ARD_WQ_N-1:0] wq_hold = wq_inherit & ~txq_wq_ecc_wait;
+  reg wq_pass_hold_q;
   reg due_rd_any_q;
-  wire due_any = due_rd_any_q || wq_hold_any_q;
+  wire due_any = due_rd_any_q || wq_pass_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_hold_any_q <= 1'b0;
+      wq_pass_hold_q <= 1'b0;
     end else begin
-      wq_hold_any_q <= |wq_hold;
+      wq_pass_hold_q <= |(wq_pass_q & ~txq_wq_ecc_wait);
     end
   end
 
-  assign sch_wq_due = wq_due_q;
+  assign sch_wq_due = wq_inherit;
 
   // Count a write that a due read waits for as due, so that a due miss cannot close its row.
   // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
