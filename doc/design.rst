@@ -418,7 +418,19 @@ A port read that waits for its check bytes is not due, so it cannot hold its ban
 needs. ``ard_qos`` reports such reads as late (``qos_rq_late``), and the queue makes the ECC fill of the
 line that a late read is pinned to due, two cycles later. The write-back that a due fill waits on is a due
 read's blocker like any RAW-blocking write (design review rows 5 and 6). Only that line's fill inherits,
-so two due fills of different rows cannot close each other's row. Scrub write-backs are never merge targets or forward sources. A stale one is masked by
+so two due fills of different rows cannot close each other's row.
+
+A late read that waits for a write has not asked for its check bytes, and it passes its priority to that
+write all the same. The scheduler exports the writes that inherit (``sch_wq_due``), and ``ard_txq_ecc``
+marks, one cycle later, every RMW fill whose parent is among them. Such a fill is treated as a late
+real-time read. Its line is looked up first among the reads and as a real-time request, so it may take
+one of the four lines kept for real-time reads. The ECC fill of its line becomes due as for a late read,
+and the fill itself is due (through ``txq_rq_fill_due``) once its check bytes are valid. An inheriting
+write is held back from the scheduler's due rules while it waits for its ECC line or its merge
+(``txq_wq_ecc_wait``), so it cannot hold its bank against the RMW fill or the ECC fill that it waits for.
+Its line is looked up first among the writes.
+
+Scrub write-backs are never merge targets or forward sources. A stale one is masked by
 ``ard_dp``, so the queue treats it like any other internal write.
 
 Real-time read bound
@@ -510,14 +522,21 @@ entries are kept for real-time reads and each port has a quota of four return-bu
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
+The term also takes the read insert to be free. With ECC on, a sub-word write waiting at the write insert
+holds the read insert of every port until it is taken, and while the same-line rule holds that write
+behind a chain, a real-time read can wait at the insert for the whole chain, which the bound does not cover.
 
 A refresh at the postponement limit can close a row that was just opened for the due read. The read then
 pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,
 because the first activate of that row is not counted anywhere else.
 
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
-writes that write waits for. No other write counts as due, so a write that blocks some other read never holds
-the due read's bank open.
+writes that write waits for. A late read that waits for a write does the same before it asks for its check
+bytes. No other write inherits, so a write that blocks some other read never holds the due read's bank
+open. With ECC on, a write that inherits and waits for its RMW merge passes the priority on to its RMW
+fill. The fill is then looked up as a real-time read, the ECC fill of its line inherits the deadline as for
+a late read, and the fill is due once its check bytes are valid. The write itself counts as due only once
+it has its ECC line and its merge, so it never holds its bank against the fills it waits for.
 
 Further terms are added for the cases below.
 
@@ -550,6 +569,11 @@ Further terms are added for the cases below.
      - 82
      - 60
      - 37
+   * - ECC on: the blocking write is a sub-word write (two ranks, one rank in parentheses)
+     - 3 + RMW fill + 12 + merged write, as derived below
+     - 225 (219)
+     - 179 (173)
+     - 129 (123)
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
@@ -560,9 +584,58 @@ a write-back to free a line. Its fill can still wait for the write-back of its o
 cached with only part of its check bytes valid while that write-back is outstanding. The read waits for
 at most that one write-back, which inherits its priority and is counted in the write-back term.
 
-A new write to a line is held at insert while a read of that line waits for a write. A same-line
-dependency chain therefore holds at most one write ahead of a real-time read, which the blocking-write term
-covers.
+A new write to a line is held at insert while a read of that line waits for a write, so the chain ahead
+of a real-time read stops growing once any read of the line waits. The blocking-write terms count one
+write. Writes that entered before any read of the line waited, for example while the line's reads were
+forwarded, can stand ahead of the real-time read as a longer chain, and each of them adds its own term,
+which the bound does not cover.
+
+With ECC on, a sub-word blocking write cannot issue before its RMW fill has read the line and the fill
+data is merged, and the RMW fill needs the check bytes of the shared line first. The term for it is the
+sum of the steps below, which follow one another.
+
+.. list-table:: Blocking sub-word write with ECC on (cycles)
+   :header-rows: 1
+   :widths: 40 30 10 10 10
+
+   * - Step
+     - Formula
+     - 575 MHz
+     - 400 MHz
+     - 200 MHz
+   * - Inheritance: the scheduler's chain register, the fill's mark and one write lookup ahead of the fill's
+     - 3
+     - 3
+     - 3
+     - 3
+   * - RMW fill from its ready flag to its last beat: pick and slot, column commands already chosen, one
+       precharge-activate, one write-to-read turnaround, one rank switch (two ranks only) and the read latency
+     - 4 + 2 x max(B, CCDL) + precharge-activate + (WDLAT + B + WTRL) + (B + RKRD) + RDLAT + B
+     - 121 (115)
+     - 95 (89)
+     - 68 (62)
+   * - Merge and the write's line: beat register, decode, merge FIFO, merge report, unlock, lookup pick and
+       request, two lookup stages, grant, and two cycles to enter write mode
+     - 12
+     - 12
+     - 12
+     - 12
+   * - Merged write to its WR: pick and slot, column commands already chosen, one read-to-write turnaround
+       and one precharge-activate
+     - 4 + 2 x max(B, CCDL) + RTW + precharge-activate
+     - 89
+     - 69
+     - 46
+
+The check bytes of the RMW fill come from the ECC fill of the shared line and the write-back that it may
+wait on, which the two ECC terms above already count. They take the place of the real-time read's own fill
+and write-back, because the ECC fill leaves every check byte of the line valid and the merged write
+rewrites all of them, so the read finds its check bytes valid when it is looked up after the WR. That
+lookup takes at most 7 cycles from the WR, which the blocking-write turnaround (10 cycles or more) hides.
+The shared line is unpinned between the RMW fill's RD and the merged write's grant. If it is evicted in
+that gap, the read needs a fill of its own, which the bound does not cover.
+A row closed again between the RMW fill's RD and the merged write's WR (by an aged entry or a refresh) is
+opened once more, which the second precharge-activate covers.
 
 The ``top_rt_*`` cases of ``make test`` check every real-time read against this bound, computed in the
 testbench from the programmed set, at deadline 0 and 128, with one and two ranks, all-bank and per-bank

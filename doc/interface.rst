@@ -558,9 +558,10 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   low-latency read, an internal read (RMW fill, scrub) or a write that would take one more line (a miss
   that allocates, or a hit on a line that is not taken) is refused while 12 lines are taken, and is
   retried. If a taken line is then idle and dirty, its write-back is started, so that a line is freed
-  when that write-back's WR issues. The other four lines are clean and pinned, if at all, only by
+  when that write-back's WR issues; the line may still count as taken in the cycle after the WR. The other four lines are clean and pinned, if at all, only by
   real-time reads, so a real-time read finds its line cached or a clean line that is idle or pinned by
-  another real-time read, and never waits for a write-back to free a line.
+  another real-time read, and never waits for a write-back to free a line. An RMW fill that inherits a
+  real-time read's priority looks up its line as a real-time read.
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
@@ -730,6 +731,20 @@ any window of T cycles:
 
 With D = 2 the bucket is full while it waits to be offered, and the refill of that cycle is lost, so such a
 port can fall short of its rate by up to one RATE/256 per two accesses.
+
+Real-time deadlines
+-------------------
+
+A read of a port whose ``QOS_CFG.CLASS`` is real-time becomes late when its age in the read queue reaches
+``QOS_DEADLINE``. A late read is due, and is picked ahead of every other entry. With ECC on it is due
+only once it has its check bytes, so that it cannot hold its bank against the fill that it waits for.
+
+While a late read waits for older writes to its line, those writes and their older writes to the same
+line inherit its priority, and no other write does. With ECC on an inheriting sub-word write passes the
+priority on to its RMW fill. That fill then takes one of the four cache lines kept for real-time reads
+if it needs one, the ECC fill of its line inherits the deadline, and the fill itself is due once its
+check bytes are valid. The write counts as due once it has its ECC line and its merge. The design
+document derives the bound that these rules give, in its section "Real-time read bound".
 
 Aging and outstanding reads
 ---------------------------

@@ -43,6 +43,7 @@ module ard_txq (
     bnk_col_drop_idx,
     sch_rq_busy,
     sch_wq_busy,
+    sch_wq_due,
     axi_merge_done,
     axi_fwd_done,
     ecc_rsp_valid,
@@ -114,6 +115,7 @@ module ard_txq (
     txq_wq_src,
     txq_wq_poison,
     txq_wq_lock,
+    txq_wq_ecc_wait,
     txq_rd_dep_wr,
     txq_wq_blocks_rd,
     txq_rq_dep_valid,
@@ -184,6 +186,7 @@ module ard_txq (
   input [RQ_N-1:0] sch_rq_busy;
   /* verilator lint_on UNUSED */
   input [WQ_N-1:0] sch_wq_busy;
+  input [WQ_N-1:0] sch_wq_due;
   input axi_merge_done;
   input axi_fwd_done;
   input ecc_rsp_valid;
@@ -258,6 +261,7 @@ module ard_txq (
   output [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
   output [WQ_N*WORDS-1:0] txq_wq_poison;
   output [WQ_N-1:0] txq_wq_lock;
+  output [WQ_N-1:0] txq_wq_ecc_wait;
   output txq_rd_dep_wr;
   output [WQ_N-1:0] txq_wq_blocks_rd;
   output [RQ_N-1:0] txq_rq_dep_valid;
@@ -322,6 +326,7 @@ module ard_txq (
   // The bound checkers alone read these
   /* verilator lint_off UNUSED */
   wire [WQ_N-1:0] wq_rmw_q;
+  wire [WQ_N-1:0] wq_line_wait;
   wire [WQ_N-1:0] wq_young_q;
   wire fwd_active_q;
   wire [WQ_W-1:0] fwd_idx_q;
@@ -461,6 +466,8 @@ module ard_txq (
       .wr_issue         (wr_issue_hot),
       .rq_valid         (rq_valid_q),
       .rq_dep_valid     (rq_dep_valid_q),
+      .rq_kind          (txq_rq_kind),
+      .rq_rbl           (txq_rq_rbl),
       .rq_rt            (rq_rt),
       .rq_laddr         (rq_laddr_flat),
       .rq_late          (qos_rq_late),
@@ -468,6 +475,7 @@ module ard_txq (
       .rq_fill_line     (rq_fill_line),
       .wq_elig          (wq_elig_q),
       .wq_laddr         (wq_laddr_flat),
+      .wq_inherit       (sch_wq_due),
       .ecc_rsp_valid    (ecc_rsp_valid),
       .ecc_rsp_wr       (ecc_rsp_wr),
       .ecc_rsp_idx      (ecc_rsp_idx),
@@ -479,6 +487,7 @@ module ard_txq (
       .rq_ecc_wait      (txq_rq_ecc_wait),
       .rq_fill_due      (txq_rq_fill_due),
       .wq_ecc_ok_d      (wq_ecc_ok_d),
+      .wq_ecc_wait      (wq_line_wait),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr   (txq_ecc_req_wr),
       .txq_ecc_req_idx  (txq_ecc_req_idx),
@@ -612,6 +621,7 @@ module ard_txq (
   assign txq_rq_dep_valid = rq_dep_valid_q;
   assign txq_wq_valid = wq_valid_q;
   assign txq_wq_lock = wq_lock_q;
+  assign txq_wq_ecc_wait = wq_valid_q & (wq_line_wait | wq_rmw_q);
   assign txq_wq_blocks_rd = wq_blocks_q;
   assign txq_wq_pred_valid = wq_pred_valid_q;
 
