@@ -161,9 +161,12 @@
   endtask
 
   // Set port 0's deadline and the bound of the reads that follow
-  task automatic rt2_deadline(input int deadline);
+  // The bound is the design document's ECC-on bound for one outstanding read, with the sub-word
+  // blocking-write term when the case puts a sub-word write ahead of each read. The chosen set was
+  // copied into set 0 at bring-up.
+  task automatic rt2_deadline(input int deadline, input bit sub_word);
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
-    rt_bound_now = rt_bound_ecc(deadline, 1);
+    rt_bound_now = rt_bound_of_mode(0, deadline, 1'b0, cfg_two_ranks, 1, sub_word, 1'b1);
     $display("cycle %0d: deadline %0d, ECC-on bound %0d cycles", cycle, deadline, rt_bound_now);
   endtask
 
@@ -219,7 +222,7 @@
 
     foreach (deadlines[d]) begin
       longint phase_end;
-      rt2_deadline(deadlines[d]);
+      rt2_deadline(deadlines[d], 1'b1);
       waited_before = rt_waited;
       rt_worst_all = 0;
       rt_worst_waited = 0;
@@ -288,7 +291,7 @@
     longint lines[$];
     if (!$value$plusargs("rt_rounds=%d", rounds)) rounds = 40;
     rt2_bring_up(0, 0);
-    rt2_deadline(0);
+    rt2_deadline(0, 1'b0);
 
     for (int r = 0; r < rounds; r++) begin
       // Dirty 16 ECC lines with full-line writes, fewer than the write watermark
