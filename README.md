@@ -185,14 +185,18 @@ it is not laid out, so its row always fails. The run prints one line per unit an
 | Unit | Cells | Laid out as | Left out |
 |---|---|---|---|
 | `u_axi` | 130,119 | `ard_axi_wport`, `ard_axi_rsplit` and `ard_axi_rport` (eight instances each), `ard_axi_wbuf`, `ard_axi_rbuf` | own logic, 87 cells |
-| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc` | own logic, 66,846 cells |
+| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` | own logic of `ard_txq_ins` (1,508 cells) and of `ard_txq` (44 cells) |
 | `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic, 20,822 cells |
-| `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_ent`, `ard_ecc_cache_wbb` | own logic of `ard_ecc_cache`, 57,235 cells, and of `ard_ecc`, 554 cells |
+| `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_ent`, `ard_ecc_cache_wbb`, `ard_ecc_cache_look` | own logic of `ard_ecc_cache`, 56,710 cells, and of `ard_ecc`, 554 cells |
 
-The own logic of `ard_txq` (its read and write entries, insert compare and hazard state) and of
-`ard_ecc_cache` (the line state and the 16 lines of stored check bytes) is past 40,000 cells by itself, and
-neither module has a parameter that shrinks it. Either needs an RTL split into submodules below the limit,
-or its stored lines moved behind the RAM wrapper, before it can be laid out. The own logic of `ard_sch`
+The transaction queue is split into `ard_txq_rq` (read entries), `ard_txq_wq` (write entries),
+`ard_txq_dep` (same-line compare and dependency state), `ard_txq_ins` (insert decisions, holding
+`ard_txq_dep` and both `ard_txq_free`) and `ard_txq_hit`, each below 40,000 cells. `ard_txq_ins` laid out
+whole (20,771 cells with `ard_txq_dep`) stops at pin placement: its ports carry the write entries' byte
+masks and poison bits, 7,383 pins against 6,944 places on the die edge of the shared configuration, so its
+own logic is only counted. The own logic of `ard_ecc_cache` (the line state and the 16 lines of stored check
+bytes) is past 40,000 cells by itself, and has no parameter that shrinks it. It needs its stored lines moved
+into a submodule or behind the RAM wrapper before it can be laid out. The own logic of `ard_sch`
 is below the limit but is not laid out either, because its black boxes have no layout view and `make pnr`
 does not cut them out of the netlist.
 
@@ -222,6 +226,9 @@ the equivalence proof, on a machine shared with other jobs.
 | `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 1.6 min |
 | `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 1.2 min |
 | `ard_txq_ecc` | 8,363 / 12,691 | yes | 0 | 128.6 | 0.0 | 10.7 | pass | 2.8 min |
+| `ard_txq_rq` | 19,389 / 26,758 | yes | 0 | 157.3 | 0.0 | 14.5 | pass | 3.2 min |
+| `ard_txq_wq` | 22,323 / 29,907 | yes | 0 | 167.9 | 0.0 | 12.9 | pass | 3.9 min |
+| `ard_txq_dep` | 20,061 / 29,216 | yes | 0 | 41.1 | 0.0 | 15.7 | pass | 4.7 min |
 | `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 1.4 min |
 | `ard_sch_col` | 16,943 / 25,218 | yes | 0 | 111.1 | 0.0 | 11.7 | pass | 4.0 min |
 | `ard_sch_row` | 22,059 / 27,687 | yes | 0 | 152.0 | 0.0 | 14.3 | pass | 6.0 min |
@@ -230,8 +237,12 @@ the equivalence proof, on a machine shared with other jobs.
 | `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 2.2 min |
 | `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.8 min |
 | `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 2.7 min |
+| `ard_ecc_cache_look` | 1,767 / 3,501 | yes | 0 | 54.1 | 0.0 | 11.9 | pass | 2.2 min |
 
-All 25 rows that are laid out pass. The five rows of own logic are only synthesized, so they fail.
+All 29 rows that are laid out pass. The six rows of own logic are only synthesized, so they fail.
+`ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` and `ard_ecc_cache_look` were laid out after the split of their
+parents, with `PNR_UNITS` set to them; the other rows come from the run before the split. The changes made
+after these runs to `ard_axi_rport`, `ard_sch_col`, `u_csr` and `ard_txq_ecc` were not laid out again.
 
 The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only units with register-file macros,
 eight each. The M4 pins of the macro lie along one edge, 24 nm from the macro's own M4 supply straps, and
@@ -259,7 +270,7 @@ top-level test and the start from unknown values have not been run.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the last run on the current RTL misses in three places: the write port into the count of its spare FIFO (-38.8 ps, from the write buffer's line allocator), the ECC cache (-20.6 ps) and the R burst load of `ard_axi_rport` (-5.1 ps). The eight read ports are the same RTL, and in that run their worst paths range from -5.1 ps (port 7) to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` (+44.3 ps, stage one) and the APB read (+229.6 ps into the group words, +603 ps at `prdata`) meet with margin in both runs after their rework, and the activate timers of `ard_bnk` meet in the last two runs (+10.1 and +10.6 ps) after -23.1 ps in the run before. Earlier runs also missed in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | The nine small units and 16 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_txq` (66,846 cells) and `ard_ecc_cache` (57,235 cells) is past the 40,000-cell limit of the specification and needs an RTL split, and the own logic of `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
+| Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
 | Precharge of a due read's open row | A precharge chosen for another entry in the cycle a read falls due still issues, so the read pays one more precharge and activate, which the bound's precharge-activate term covers. Found by the open-row proof with aged entries added to its stimulus; the committed open-row job keeps its original stimulus |
@@ -269,4 +280,4 @@ top-level test and the start from unknown values have not been run.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants M09, M34 and M37 | M09 changes which values stage-1 registers of the R path load in cycles that push nothing, and is believed equivalent (a bounded check held for 8 cycles, induction did not finish); M34 changes the reset value of an invalid write entry's buffer line, which no test observes; M37 changes the reset value of the data path's scrub error flags, which the scrubber reads only masked by flags that reset to zero. No equivalence proof was run for any of them. All three are listed in `dv/mutants/mutants.tsv` |
 | Poisoned words and single-bit errors | With 8 check bits, a single-bit error in a word written with the poison check byte can decode as a correctable error with wrong data; the ordering model assumes it does not happen |
-| File size | `ard_txq.v` (913 lines without blanks and comments) holds more than 600 lines of logic and is not yet split further |
+| File size | `ard_axi_rport.v` holds 667 lines without blanks and comments and `ard_bnk.v` 601, past the house limit of about 600 lines of logic; neither is split further. `ard_ddrc.v` (1,297) is the top level's instances and wiring only |
