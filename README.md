@@ -104,7 +104,7 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
 | Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 425 cycles (517 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Real-time read behind a sub-word write, ECC on | 474 cycles at deadline 0 and 602 at deadline 128, the ECC-on bound in `doc/design.rst` with the rank-switch term | 1,661 and 3,811 cycles, missed (see known issues) | `top_rt_ecc_subword` |
+| Real-time read behind a sub-word write, ECC on | 704 cycles at deadline 0 and 832 at deadline 128, the ECC-on bound in `doc/design.rst` with its sub-word write term | 740 and 866 cycles, missed (see known issues) | `top_rt_ecc_subword` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.1% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 45.8% (46.3% in Verilator) | `top_ecc_util_rand` |
 
@@ -264,8 +264,8 @@ top-level test and the start from unknown values have not been run.
 | Item | Reason |
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| Real-time read behind a sub-word write, ECC on | A due real-time read passes its priority to the write it waits for, but not to that write's RMW fill or the ECC fill that the RMW fill may need, and the ECC-on bound in `doc/design.rst` has no term for them. `top_rt_ecc_subword` (575 MHz, one rank) and `top_rt_ecc_subword_2r` (400 MHz, two ranks) read lines that a best-effort port has just written with sub-word writes, and miss the bound in both simulators: up to 2,794 cycles against 474 at deadline 0 and 8,327 against 602 at deadline 128 at 575 MHz, and up to 3,293 against 354 and 3,683 against 482 at 400 MHz |
-| ECC-on real-time bound (`top_rt_ecc_*`) | Four of the seven ECC-on real-time cases still miss the ECC-on bound of `doc/design.rst` in at least one run: `top_rt_ecc_d0_ab_575` (up to 615 cycles against 468), `top_rt_ecc_mid_4rd_2r_pb_400` (seed 2, up to 662 against 501) and the chain-line cases `top_rt_ecc_d0_2rd_2r_ab_400` (up to 2,045 against 392) and `top_rt_ecc_mid_2r_ab_575` (up to 3,768 against 619). `top_rt_ecc_modes` misses only on seed 1 in the simulator (592 against 387). Every error is a bound miss, and the runs end with a clean scoreboard and no hang. With at most 12 ECC cache lines taken, every real-time lookup in the traced runs gets its line at once, and the remaining delay is ahead of the cache. A sub-word write held at the write insert by the same-line rule holds the read insert, so a real-time read waits at its port for up to about 430 cycles behind a best-effort read in the insert register. In `top_rt_ecc_modes` seed 1 the read queue keeps at most four free entries for about 470 cycles, because RMW fills and ECC fills take the entries kept for real-time reads. With chain lines a real-time read that waits for a sub-word write has not asked for its check bytes, so it never becomes due |
+| Real-time read behind a sub-word write, ECC on | A late real-time read passes its priority to the sub-word write it waits for, and that write to its RMW fill and the fill's ECC fill, and the ECC-on bound in `doc/design.rst` has a term for one such write. `top_rt_ecc_subword` (575 MHz, one rank) and `top_rt_ecc_subword_2r` (400 MHz, two ranks) read lines that a best-effort port has just written with sub-word writes, and still miss that bound in the simulator: up to 822 cycles against 704 at deadline 0 and 924 against 832 at deadline 128 at 575 MHz, and up to 778 against 546 and 711 against 674 at 400 MHz. The traced causes are those of the next row: the held read insert, the inheriting write's refused ECC cache line, and chains of more than one write |
+| ECC-on real-time bound (`top_rt_ecc_*`) | Of the ten ECC-on real-time cases, `top_rt_ecc_d0_rdbg_575`, `top_rt_ecc_dirty_fill` and `top_rt_ecc_mid_2r_ab_575` meet the ECC-on bound of `doc/design.rst` in the simulator on both seeds; the others miss it in at least one run, by less than before: `top_rt_ecc_d0_ab_575` (seed 1, 518 cycles against 468), `top_rt_ecc_d0_4rd_pb_575` (seed 2, 589 against 495), `top_rt_ecc_mid_4rd_2r_pb_400` (529 against 501), `top_rt_ecc_d0_2rd_2r_ab_400` (858 against 571), `top_rt_ecc_modes` seed 1 (592 against 387) and the two sub-word cases above. Every error is a bound miss, and the runs end with a clean scoreboard and no hang. Three causes are traced. A sub-word write held at the write insert by the same-line rule holds the read insert of every port, so a real-time read waits at its port behind a best-effort read in the insert register (75 to 430 cycles). The read queue counts one pool of free entries, so RMW fills and ECC fills take the entries kept for real-time reads (`top_rt_ecc_modes` seed 1: at most four free entries for about 470 cycles). A write that inherits a late read's priority looks up its ECC line as an ordinary write and is refused while 12 lines are taken (about 260 cycles). The bound also counts one sub-word write ahead of a real-time read, and chains of three were seen |
 | ECC cache write-backs | A dirty line is written back when it is chosen as a victim, when a best-effort, low-latency or internal request is refused because 12 lines are taken, or when it is flushed. A refused request retries until a write-back's WR frees a line, and the write-back waits below the write watermark while other reads go. Under random ECC-on traffic single reads then take up to 63,802 cycles from AR to first beat (`top_ecc_rand`, seed 1, port 4, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
