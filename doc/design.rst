@@ -407,7 +407,11 @@ A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it onl
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
 into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
-the parent. The read insert is held for that cycle, because the fill uses the read free pointer. An ECC
+the parent. The fill uses the read free pointer, so the read insert is held in a cycle in which the
+sub-word write can go (``rmw_block``). While the same-line rule holds the write (``wr_line_waits``), reads
+of every port are inserted ahead of it, and the write keeps its place. The request term carries every
+condition of the sub-word write's insert, so the fill's fields and the pointer move only for a write that
+goes. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
 held by the same-line rule behind a write whose ECC line needs that fill. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
 makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent
@@ -522,9 +526,8 @@ entries are kept for real-time reads and each port has a quota of four return-bu
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
-The term also takes the read insert to be free. With ECC on, a sub-word write waiting at the write insert
-holds the read insert of every port until it is taken, and while the same-line rule holds that write
-behind a chain, a real-time read can wait at the insert for the whole chain, which the bound does not cover.
+The term also takes the read insert to be free. With ECC on, a sub-word write at the write insert holds
+the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rule holds it behind a chain of writes.
 
 A refresh at the postponement limit can close a row that was just opened for the due read. The read then
 pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,

@@ -852,7 +852,7 @@ Rules
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
 #. A new write is held at insert while any read of its line waits for a write. This bounds the chain of writes ahead of a real-time read. The models find no ordering fault without it.
-#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
+#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. A sub-word write that is held because a read of its line waits for a write does not hold the read insert, so reads of every port enter ahead of it. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
 #. One read entry and one write entry serve only ECC fills and write-backs. RMW fills and scrub reads and writes use the other internal entries. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. With ECC on, a real-time port read is admitted only while more than 4 read entries are free, any other port read while more than 8 are free, a port write while more than 2 write entries are free, and a sub-word port write also needs more than 2 free read entries for its fill. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
 With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.

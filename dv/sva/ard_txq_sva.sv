@@ -41,6 +41,8 @@ module ard_txq_sva (
     input [ 1:0] qos_rd_ins_kind,
     input [ 1:0] qos_wr_ins_src,
     input        qos_wr_ins_rmw,
+    input        rmw_block,
+    input        wr_line_waits,
     input [31:0] wq_rmw_q,
     input [255:0] txq_wq_poison,
     input [63:0] rq_dep_valid_q,
@@ -148,6 +150,14 @@ module ard_txq_sva (
   a_rmw_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ins_valid && qos_wr_ins_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2 |-> !txq_wr_ins_ready);
+  // Fill pointer moves only with its write
+  a_rmw_fill_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_block |-> rq_next_valid_q && txq_wr_ins_ready);
+  // A write waiting for its line lets reads pass
+  a_rmw_wait_passes_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_wr_ins_valid && qos_wr_ins_rmw && wr_line_waits && qos_rd_ins_valid && rq_next_valid_q &&
+      !fwd_active_q |-> txq_rd_ins_ready);
   a_rmw_fill_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ins_valid && qos_wr_ins_rmw && txq_wr_ins_ready |=>
@@ -230,6 +240,8 @@ bind ard_txq ard_txq_sva u_sva (
     .qos_rd_ins_kind    (qos_rd_ins_kind),
     .qos_wr_ins_src     (qos_wr_ins_src),
     .qos_wr_ins_rmw     (qos_wr_ins_rmw),
+    .rmw_block          (rmw_block),
+    .wr_line_waits      (wr_line_waits),
     .wq_rmw_q           (wq_rmw_q),
     .txq_wq_poison      (txq_wq_poison),
     .rq_dep_valid_q     (rq_dep_valid_q),

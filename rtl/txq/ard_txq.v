@@ -314,6 +314,10 @@ module ard_txq (
   wire wr_ins_port;
   wire rmw_block;
   wire rmw_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bound checker reads this
+  wire wr_line_waits;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rq_alloc;
   wire rd_do_entry;
   wire wr_do_merge;
@@ -399,6 +403,7 @@ module ard_txq (
       .wr_ins_port        (wr_ins_port),
       .rmw_block          (rmw_block),
       .rmw_take           (rmw_take),
+      .wr_line_waits      (wr_line_waits),
       .rq_alloc           (rq_alloc),
       .rd_do_entry        (rd_do_entry),
       .wr_do_merge        (wr_do_merge),

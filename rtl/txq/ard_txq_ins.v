@@ -62,6 +62,7 @@ module ard_txq_ins (
     wr_ins_port,
     rmw_block,
     rmw_take,
+    wr_line_waits,
     rq_alloc,
     rd_do_entry,
     wr_do_merge,
@@ -194,6 +195,7 @@ module ard_txq_ins (
   output wr_ins_port;
   output rmw_block;
   output rmw_take;
+  output wr_line_waits;
   output rq_alloc;
   output rd_do_entry;
   output wr_do_merge;
@@ -269,7 +271,6 @@ module ard_txq_ins (
   // Insert decisions
   wire rd_fwd_ok;
   wire wr_merge_ok;
-  wire wr_line_waits;
   wire rd_ins_fill;
   wire wr_same_read;
   wire rd_take;
@@ -419,13 +420,15 @@ module ard_txq_ins (
   assign wr_ins_port = qos_wr_ins_src == ARD_WSRC_PORT;
   assign wr_same_read = qos_rd_ins_valid && !rmw_block && qos_rd_ins_laddr == qos_wr_ins_laddr && rd_ins_eline == wr_ins_eline;
 
-  // A sub-word write takes the read free pointer for its fill, so it holds the read insert for a
-  // cycle. The fill's fields and the pointer move on the registered request alone, which keeps the
-  // write's insert decision off those paths. A pointer moved for a write that was held only skips a
-  // free entry. An ECC fill waiting at the read insert goes first, because the sub-word write may be
-  // held behind a write that needs that fill's line.
+  // A sub-word write takes the read free pointer for its fill, so it holds the read insert in the
+  // cycle in which it goes. The request carries every condition of that write's insert, so the fill's
+  // fields and the pointer never move for a write that stays. A write that waits for its line holds
+  // no read, which keeps the insert latency of reads while the write waits. An ECC fill waiting at
+  // the read insert goes first, because the sub-word write may be held behind a write that needs
+  // that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill;
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !wr_line_waits &&
+      rq_next_valid_q && wq_next_valid_q;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;

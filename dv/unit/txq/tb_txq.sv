@@ -452,6 +452,7 @@ module tb_txq;
   int rmw_snap[WQ_N][64];
   int rmw_look = -1;
   int rmw_count = 0;
+  int rmw_pass_count = 0;
   int poison_count = 0;
 
   function automatic bit [7:0] words_full(input bit [63:0] m);
@@ -1310,13 +1311,19 @@ module tb_txq;
     end
   endtask
 
+  // Keep the ECC-on read admission margin (more than 4 free read entries) in RMW phases. Reads pass
+  // a sub-word write that waits at insert, and the write's fill still needs an entry when it goes.
+  function automatic int rd_credit_floor();
+    rd_credit_floor = rmw_mode ? 4 : 0;
+  endfunction
+
   // Offer new inserts
   task automatic step_inserts();
     if (!rd_pend) begin
       qos_rd_ins_valid = 1'b0;
       if (script_mode) begin
         if (script_rd_q.size() > 0 && rd_credit > 0) make_read(script_rd_q.pop_front());
-      end else if (rnd(100) < p_rd && rd_credit > 0 && find_free(1'b0) >= 0) begin
+      end else if (rnd(100) < p_rd && rd_credit > rd_credit_floor() && find_free(1'b0) >= 0) begin
         make_read(rnd(rand_lines));
       end
     end
@@ -1347,6 +1354,15 @@ module tb_txq;
       hold_rd_count++;
       check(fwd_busy || fwd_recent > 0 || txq_fwd_valid || (qos_wr_ins_valid && qos_wr_ins_rmw),
             "read insert held without a forward or a sub-word write");
+      check(fwd_busy || fwd_recent > 0 || txq_fwd_valid ||
+                !(qos_wr_ins_valid && qos_wr_ins_rmw && line_read_waits_write(wr_pend_line)),
+            "read insert held behind a sub-word write that waits for its line");
+    end
+
+    // Count reads that pass a sub-word write waiting for its line
+    if (qos_rd_ins_valid && txq_rd_ins_ready && qos_wr_ins_valid && qos_wr_ins_rmw &&
+        line_read_waits_write(wr_pend_line)) begin
+      rmw_pass_count++;
     end
     if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
       hold_wr_count++;
@@ -2018,9 +2034,10 @@ module tb_txq;
     qos_rq_late = 64'h0;
     ecc_mix = 1'b0;
     csr_ecc_en = 1'b0;
-    $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d; RMW merges %0d (%0d poisoned)",
-             cycle, ecc_req_count, ecc_ok_count, ecc_rt_first, rmw_count, poison_count);
+    $display("[%0d] ECC line requests %0d, granted %0d, real-time %0d; RMW merges %0d (%0d poisoned); %0d reads passed a waiting sub-word write",
+             cycle, ecc_req_count, ecc_ok_count, ecc_rt_first, rmw_count, poison_count, rmw_pass_count);
     check(rmw_count > 100 && poison_count > 10, "RMW merges exercised");
+    check(rmw_pass_count > 100, "reads passed a sub-word write that waits for its line");
     $display("[%0d] at most %0d lines held by waiting writes", cycle, max_wpin);
     check(max_wpin == 8, "write line cap reached");
     check(fill_due_seen > 0, "fills inherited a deadline");
