@@ -272,14 +272,28 @@ check byte, or while its write-back is outstanding. The count of taken lines is 
 state, so stage two sees it one cycle late and adds the line that the previous cycle's operation took. Only a
 stage-two grant can take a line that was not taken, because check bytes become dirty only under the pin of
 their write, whose last check byte unpins the line in the same cycle as it sets the dirty bit, and a
-write-back starts only on a dirty line. The count therefore never exceeds 12, and the other four lines stay
-clean. A general request that finds 12 lines taken is refused. If stage one found an idle dirty line and a
+write-back starts only on a dirty line. A general request that finds 12 lines taken is refused. If stage one found an idle dirty line and a
 write-back buffer is free, the write-back of that line starts in the same slot, so the refused request frees a
 line for its retry once the WR issues. When no write-back starts, every taken line is pinned or already being
 written back, or both write-back buffers wait for their WR. Pinned lines are released by their own RD or check
 bytes and written-back lines by their WR, none of which needs a new line, so refusal cannot deadlock. The
 write-back leaves through the write queue, which the scheduler drains when no read is eligible (design review
 row 4).
+
+A write that holds a late real-time read's priority (``wq_inherit`` in ``ard_txq_ecc``) is looked up with
+the real-time flag, and stage two does not apply the limit to it. It is granted a hit or an idle invalid or
+clean victim, and it pins the line as a write, so the line counts as taken. Such a write can hold a line
+past the 12th only because its late read waits for it. That read is not looked up until the write's WR, and
+then it hits the write's line, so it would have used one of the four untaken lines and now uses none. Each
+line past 12 therefore stands for one real-time read that needs no untaken line, and the untaken lines,
+still clean and pinned only by real-time reads, are left to the other real-time reads. The RMW fill of the
+write pins the same line as a real-time read, so it adds no line either.
+
+The exception lasts longer than the wait. Once the write's check bytes are stored the line is dirty and
+stays taken after the late read completes, until a general request is refused and the write-back of that
+line (or of another idle dirty line) is started. In that time fewer than four lines are untaken. If the
+writes of several late reads have raised the count before any write-back, a real-time read can miss with no
+idle untaken line and wait for a write-back, which the real-time bound does not cover.
 
 .. list-table:: Cache events
    :header-rows: 1
@@ -296,6 +310,8 @@ row 4).
        masked write. The request is refused and asked again.
    * - General request that would take a 13th line
      - Refuse it. Start the write-back of an idle dirty line, as for a dirty victim, if one is found.
+   * - Write with a late read's priority, 12 or more lines taken
+     - Grant a hit or an idle invalid or clean victim as for a real-time read, pin as a write.
    * - RD issue (``bnk_col_issue``)
      - Read the access's 8 check bytes into the check-byte FIFO, unpin.
    * - Write data encoded (``dp_wchk``)
@@ -578,8 +594,9 @@ Further terms are added for the cases below.
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
 write, the full flag and the ready flag of the read) and the 4 cycles of the fill's own pick and slot.
-At most 12 lines are taken, and the other four are clean and pinned only by real-time reads. A real-time
-read therefore finds its line cached or a clean line that it can allocate, and its lookup never waits for
+At most 12 lines are taken, apart from lines held by writes that inherit a late read's priority (section
+"ECC cache"), and the other lines are clean and pinned only by real-time reads. A real-time read therefore
+finds its line cached or a clean line that it can allocate, and its lookup never waits for
 a write-back to free a line. Its fill can still wait for the write-back of its own line, when the line is
 cached with only part of its check bytes valid while that write-back is outstanding. The read waits for
 at most that one write-back, which inherits its priority and is counted in the write-back term.

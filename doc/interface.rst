@@ -554,14 +554,22 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
   can be picked, until its check bytes are written.
 * A line is taken while a best-effort or low-latency read, an internal read or any write pins it, while
-  any of its check bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken. A best-effort or
+  any of its check bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken,
+  except for the lines of writes that inherit a real-time read's priority (next item). A best-effort or
   low-latency read, an internal read (RMW fill, scrub) or a write that would take one more line (a miss
   that allocates, or a hit on a line that is not taken) is refused while 12 lines are taken, and is
   retried. If a taken line is then idle and dirty, its write-back is started, so that a line is freed
-  when that write-back's WR issues; the line may still count as taken in the cycle after the WR. The other four lines are clean and pinned, if at all, only by
-  real-time reads, so a real-time read finds its line cached or a clean line that is idle or pinned by
-  another real-time read, and never waits for a write-back to free a line. An RMW fill that inherits a
-  real-time read's priority looks up its line as a real-time read.
+  when that write-back's WR issues. The line may still count as taken in the cycle after the WR. The
+  lines that are not taken are clean and pinned, if at all, only by real-time reads, so a real-time read
+  finds its line cached or a clean line that is idle or pinned by another real-time read, and never waits
+  for a write-back to free a line. An RMW fill that inherits a real-time read's priority looks up its line
+  as a real-time read.
+* A write that inherits a late real-time read's priority looks up its line as real-time. It is granted a
+  hit, or an idle invalid or clean line, even while 12 lines are taken, and the line it takes counts as
+  taken, so the count may pass 12 by one line for each such write. The late read is looked up after that
+  write's WR and hits the same line, so it needs none of the four clean lines, which remain for the other
+  real-time reads. Note that the line stays taken once the write has made its check bytes dirty, and
+  fewer than four lines are clean until a refused request starts its write-back.
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.

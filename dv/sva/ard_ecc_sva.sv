@@ -20,6 +20,9 @@ module ard_ecc_cache_sva (
     input  [15:0] line_taken,
     input  [ 4:0] taken_count_q,
     input  [ 7:0] wbb_line_flat,
+    input         op_pin,
+    input         op_rt,
+    input         op_inherit,
     input         op_alloc,
     input         op_wb,
     input         op_inval,
@@ -52,6 +55,7 @@ module ard_ecc_cache_sva (
   wire [63:0] rdi_acc = (csr_bl32 ? 64'hFF : 64'h0F) << rdi_ofs;
   wire [6:0] op_pin_gen = pin_gen_flat[op_line*7+:7];
   wire [6:0] op_pin_rt = pin_rt_flat[op_line*7+:7];
+  wire op_take_new = op_pin && !op_rt && !line_taken[op_line];
 
   logic [4:0] taken_lines;
   logic tags_unique;
@@ -101,9 +105,14 @@ module ard_ecc_cache_sva (
   a_pins_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) pins_bounded);
 
-  // At most 12 lines are taken, so four stay clean and free of general pins
-  a_taken_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_lines <= TAKE_LINES);
+  // Lines are taken one at a time, by a grant
+  a_taken_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    taken_lines > $past(taken_lines) |-> taken_lines == $past(taken_lines) + 5'd1 && $past(op_take_new));
+
+  // Only a write with a late real-time read's priority takes a line past the 12th
+  a_taken_past_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) op_take_new && taken_lines >= TAKE_LINES |-> op_inherit);
 
   a_taken_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> taken_count_q == $past(taken_lines));
@@ -254,6 +263,9 @@ bind ard_ecc_cache ard_ecc_cache_sva u_sva (
     .line_taken(line_taken),
     .taken_count_q(u_look.taken_count_q),
     .wbb_line_flat({u_wbb.wbb_line_q[1], u_wbb.wbb_line_q[0]}),
+    .op_pin(op_pin),
+    .op_rt(s1_rt),
+    .op_inherit(u_look.s1_inherit),
     .op_alloc(op_alloc),
     .op_wb(op_wb),
     .op_inval(op_inval),

@@ -134,6 +134,7 @@ module ard_ecc_cache_look (
   reg [CNT_W-1:0] taken_count;
   reg s1_valid;
   reg s1_flush;
+  reg s1_inherit;
   reg [LINES-1:0] s1_hit_vec;
   reg s1_vic_any;
   reg [LINE_W-1:0] s1_vic;
@@ -241,6 +242,7 @@ module ard_ecc_cache_look (
       s1_idx <= {IDX_W{1'b0}};
       s1_laddr <= {ARD_LADDR_W{1'b0}};
       s1_rt <= 1'b0;
+      s1_inherit <= 1'b0;
       s1_port <= {ARD_PORT_W{1'b0}};
       s1_tag <= {TAG_W{1'b0}};
       s1_hit_vec <= {LINES{1'b0}};
@@ -255,6 +257,7 @@ module ard_ecc_cache_look (
       s1_idx <= txq_ecc_req_idx;
       s1_laddr <= txq_ecc_req_laddr;
       s1_rt <= txq_ecc_req_rt && !txq_ecc_req_wr;
+      s1_inherit <= txq_ecc_req_rt && txq_ecc_req_wr;
       s1_port <= txq_ecc_req_port;
       s1_tag <= req_tag;
       s1_hit_vec <= req_hit_vec;
@@ -302,9 +305,11 @@ module ard_ecc_cache_look (
     s2_hit_full = |(s2_hit_vec & line_full);
 
     // Let a general request take one more line only below the limit
-    // The count is a cycle old, so a line taken by the previous operation is added here.
+    // The count is a cycle old, so a line taken by the previous operation is added here. A write that
+    // holds a late real-time read's priority passes the limit and takes the line for that read, which
+    // then hits it instead of needing one of the real-time lines.
     s2_room = took_q ? (taken_count_q < TAKE_LINES[CNT_W-1:0] - 1'b1) : (taken_count_q < TAKE_LINES[CNT_W-1:0]);
-    s2_allowed = s1_rt || s2_hit_taken || s2_room;
+    s2_allowed = s1_rt || s1_inherit || s2_hit_taken || s2_room;
 
     // The victim and write-back line chosen in stage one must still be idle and untouched
     s2_vic_ok = s1_vic_any && !touch_q[s1_vic] && line_idle[s1_vic];

@@ -341,7 +341,7 @@ module ard_txq_ecc (
       txq_ecc_req_idx <= pick_idx_q;
       if (pick_wr_q) begin
         txq_ecc_req_laddr <= wq_laddr[pick_idx_q[WQ_W-1:0]*ARD_LADDR_W+:ARD_LADDR_W];
-        txq_ecc_req_rt <= 1'b0;
+        txq_ecc_req_rt <= wq_inherit[pick_idx_q[WQ_W-1:0]];
         txq_ecc_req_port <= {ARD_PORT_W{1'b0}};
       end else begin
         txq_ecc_req_laddr <= rq_laddr[pick_idx_q[RQ_W-1:0]*ARD_LADDR_W+:ARD_LADDR_W];
