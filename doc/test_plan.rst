@@ -464,8 +464,10 @@ fill was uncorrectable.
        fills that write only invalid bytes, pins, write-backs that clear dirty bits at the copy, re-dirtied
        lines kept at the write-back's WR, flush, fills with errors, random traffic, and every written check
        byte in the DRAM copy after a flush, with BL32 and BL16. The model counts taken lines after every
-       cycle and fails when more than 12 are taken. Where the specification leaves a choice open, it takes
-       the design's answer if it is legal: the victim of a miss (any idle line that is invalid or clean),
+       cycle and fails when more than 12 are taken, plus one for each line still taken since a write
+       flagged real-time took it. Some random writes carry the real-time flag. Such a write must be granted
+       at the limit wherever a real-time read would be. Where the specification leaves a choice open, it
+       takes the design's answer if it is legal: the victim of a miss (any idle line that is invalid or clean),
        which idle dirty line a refused request writes back (its mask must be the line's dirty bytes at a
        refusal), and a grant or refusal in a cycle where the count reaches or leaves 12 (a write-back's WR
        can free its line at T or at T+1, and a line freed in the request cycle may still be counted)
@@ -475,10 +477,14 @@ fill was uncorrectable.
        later a write that hits a clean idle line that only a finished real-time read used, must be refused
        and then granted after a write-back's WR. A best-effort read miss must be refused, start a write-back
        and be granted after its WR. With eight lines taken, a write that hits a real-time read's line is
-       granted at once and the count rises to nine. A write-heavy random phase over 40 ECC lines must reach
-       12 taken lines, refuse requests there and grant real-time reads there. While 12 lines are taken and
-       requests are refused, an idle dirty line and a free write-back buffer must not wait 64 cycles for a
-       write-back
+       granted at once and the count rises to nine. With twelve lines taken and two more filled by real-time
+       reads, a write flagged real-time that hits the first must be granted at its first lookup with no
+       write-back, and 13 lines are then taken. A plain write hit on that line is then granted at once,
+       because the line is taken. A plain write hit on the second line must be refused and then granted
+       after a write-back's WR. A write-heavy random phase over 40 ECC lines must reach 12 taken lines,
+       refuse requests there and grant real-time reads and writes flagged real-time there. While 12 lines are
+       taken and requests are refused, an idle dirty line and a free write-back buffer must not wait 64
+       cycles for a write-back
    * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
      - The RAM wrapper's behavioral and tiled versions, and the synchronizers
 

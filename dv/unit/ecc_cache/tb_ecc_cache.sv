@@ -211,6 +211,7 @@ module tb_ecc_cache;
   bit m_fill_class_rt[LINES];
   bit m_wbp[LINES];
   bit m_wbwr[LINES];
+  bit m_rt_took[LINES];
   int m_vptr;
   bit m_buf_busy[WB_BUFS];
   byte unsigned m_buf_data[WB_BUFS][LINE_BYTES];
@@ -259,6 +260,7 @@ module tb_ecc_cache;
     bit must_grant;
     bit must_refuse;
     bit takes;
+    bit limited;
     bit wb_hit;
     bit full;
     int taken;
@@ -267,6 +269,7 @@ module tb_ecc_cache;
     longint at;
     line_save_t save;
     bit fill_pushed;
+    bit rt_took;
     int vptr_before;
   } rsp_t;
   req_t stage1_q[$];
@@ -284,6 +287,8 @@ module tb_ecc_cache;
   int n_dirty_victim;
   int n_reserve_refusal;
   int n_rt_reserve_use;
+  int n_rt_write;
+  int n_rt_write_over;
   int n_wb;
   int n_wb_hit;
   int n_redirty;
@@ -409,12 +414,15 @@ module tb_ecc_cache;
   // refused, and a request is granted where a line is free in both states and the previous lookup took
   // no line that the first stage could have picked. A count taken from the early state plus the line of
   // the previous grant is also accepted, so a line freed in the request cycle may still be counted.
+  // A real-time read or a write flagged real-time is never refused for the count, but such a write still
+  // pins its line as taken, so the count can pass twelve.
   function automatic rsp_t lookup(input req_t r, input view_t early, input view_t late,
                                   input int prev_line);
     rsp_t rsp;
     int hit = -1;
     longint tag = tag_of(r.laddr);
     bit general = r.wr || !r.rt;
+    bit limited = !r.rt;
     bit full_sure;
     bit room_sure;
     bit stable = 0;
@@ -422,6 +430,7 @@ module tb_ecc_cache;
     bit prev_conflict;
     int prev_took;
     rsp = '{default: 0};
+    rsp.limited = limited;
     prev_took = prev_line >= 0 && taken_in(late, prev_line, 0) && !taken_in(early, prev_line, 0);
     rsp.line = -1;
     rsp.taken = taken_count(late, 1);
@@ -439,10 +448,10 @@ module tb_ecc_cache;
       rsp.line = hit;
       rsp.wb_hit = late.wbp[hit];
       rsp.takes = general && !taken_in(late, hit, 0);
-      if (!general || taken_in(late, hit, 1)) rsp.must_grant = 1;
+      if (!limited || taken_in(late, hit, 1)) rsp.must_grant = 1;
       else if (rsp.takes && full_sure) rsp.must_refuse = 1;
       else if (room_sure) rsp.must_grant = 1;
-      rsp.ok = !rsp.must_refuse && !(general && rsp.full && !taken_in(late, hit, 1));
+      rsp.ok = !rsp.must_refuse && !(limited && rsp.full && !taken_in(late, hit, 1));
       if (!r.wr) begin
         rsp.ready = 1;
         for (int w = 0; w < acc_words; w++) if (!late.bval[hit][ofs_of(r.laddr)+w]) rsp.ready = 0;
@@ -457,10 +466,10 @@ module tb_ecc_cache;
       if (rsp.cands[i] && free_in(early, i) && i != prev_line) stable = 1;
     end
     prev_conflict = prev_line >= 0 && free_in(early, prev_line);
-    if (general && full_sure) rsp.must_refuse = 1;
+    if (limited && full_sure) rsp.must_refuse = 1;
     else if (!any_cand) rsp.must_refuse = 1;
-    else if (stable && !prev_conflict && (!general || room_sure)) rsp.must_grant = 1;
-    rsp.ok = rsp.must_grant || (!rsp.must_refuse && !(general && rsp.full));
+    else if (stable && !prev_conflict && (!limited || room_sure)) rsp.must_grant = 1;
+    rsp.ok = rsp.must_grant || (!rsp.must_refuse && !(limited && rsp.full));
     if (rsp.ok) rsp.line = guess_victim(rsp, early.vptr, late);
     return rsp;
   endfunction
@@ -502,6 +511,14 @@ module tb_ecc_cache;
     rsp.save = save_line(i);
     rsp.vptr_before = m_vptr;
     rsp.fill_pushed = 0;
+    rsp.rt_took = 0;
+
+    // Mark a line that a real-time-flagged write adds to the taken lines
+    if (r.wr && r.rt && !m_rt_took[i] &&
+        !(rsp.hit && m_valid[i] && (m_gpin[i] > 0 || line_dirty(i) || m_wbp[i]))) begin
+      m_rt_took[i] = 1;
+      rsp.rt_took = 1;
+    end
     if (!rsp.hit) begin
       m_valid[i] = 1;
       m_tag[i] = tag_of(r.laddr);
@@ -560,6 +577,7 @@ module tb_ecc_cache;
           !line_dirty(rsp.line))
         m_valid[rsp.line] = 0;
     end else restore_line(rsp.line, rsp.save);
+    if (rsp.rt_took) m_rt_took[rsp.line] = 0;
     m_vptr = rsp.vptr_before;
     if (rsp.fill_pushed)
       foreach (fill_expect[q])
@@ -651,6 +669,7 @@ module tb_ecc_cache;
   int rq_wait[RQ_N];
   int wq_state[WQ_N];
   longint wq_laddr[WQ_N];
+  bit wq_rt[WQ_N];
   int wq_line[WQ_N];
   int wq_wait[WQ_N];
 
@@ -712,6 +731,7 @@ module tb_ecc_cache;
   int req_pct;
   int wr_pct;
   int rt_pct;
+  int wr_rt_pct;
   int issue_pct;
   int fill_err_pct;
   int wb_delay_max;
@@ -867,6 +887,8 @@ module tb_ecc_cache;
             check(ecc_rsp_ready == e.ready, $sformatf("%s: ready %0d, model %0d", what, ecc_rsp_ready,
                                                       e.ready));
           if (e.full && !r.wr && r.rt) n_rt_reserve_use++;
+          if (r.wr && r.rt) n_rt_write++;
+          if (e.full && r.wr && r.rt && e.takes) n_rt_write_over++;
           if (e.hit) n_hit++;
           if (e.wb_hit) n_wb_hit++;
           else n_miss_alloc++;
@@ -877,7 +899,7 @@ module tb_ecc_cache;
             e.ok = 0;
             view_last = take_view();
           end
-          if (e.takes && e.full) begin
+          if (e.takes && e.full && e.limited) begin
             rsp_at_limit = 1;
             n_reserve_refusal++;
             last_full_refusal = cycle;
@@ -1174,7 +1196,7 @@ module tb_ecc_cache;
           new_req.wr = 1;
           new_req.idx = e - RQ_N;
           new_req.laddr = wq_laddr[e-RQ_N];
-          new_req.rt = 0;
+          new_req.rt = wq_rt[e-RQ_N];
           new_req.port = 0;
           wq_state[e-RQ_N] = E_ASKED;
           have_req = 1;
@@ -1289,9 +1311,16 @@ module tb_ecc_cache;
     begin
       view_t now = take_view();
       int taken = taken_count(now, 1);
+      int rt_extra = 0;
       bit idle_dirty = 0;
-      check(taken <= LINES - RT_LINES, $sformatf("%0d lines taken, more than %0d", taken,
-                                                 LINES - RT_LINES));
+
+      // Allow one line over twelve for each line still taken since a real-time-flagged write took it
+      for (int i = 0; i < LINES; i++)
+      if (!taken_in(now, i, 1)) m_rt_took[i] = 0;
+      else if (m_rt_took[i]) rt_extra++;
+      check(taken <= LINES - RT_LINES + rt_extra, $sformatf(
+            "%0d lines taken, more than %0d and %0d taken by real-time-flagged writes", taken,
+            LINES - RT_LINES, rt_extra));
       if (taken > n_taken_max) n_taken_max = taken;
       if (taken >= LINES - RT_LINES) n_full_cycles++;
 
@@ -1329,6 +1358,7 @@ module tb_ecc_cache;
     if (wq_state[k] == E_FREE && $urandom_range(3) == 0) begin
       wq_state[k] = E_WANT;
       wq_laddr[k] = pick_laddr();
+      wq_rt[k] = $urandom_range(99) < wr_rt_pct;
       added_w++;
     end
   endtask
@@ -1410,6 +1440,7 @@ module tb_ecc_cache;
       m_fill[i] = 0;
       m_wbp[i] = 0;
       m_wbwr[i] = 0;
+      m_rt_took[i] = 0;
       for (int k = 0; k < LINE_BYTES; k++) begin
         m_bval[i][k]  = 0;
         m_dirty[i][k] = 0;
@@ -1464,6 +1495,7 @@ module tb_ecc_cache;
   function automatic void want_write(input int k, input longint laddr, input bit hold);
     wq_state[k] = E_WANT;
     wq_laddr[k] = laddr;
+    wq_rt[k] = 0;
     wq_hold[k] = hold;
     wq_refusals[k] = 0;
     wq_granted_at[k] = -1;
@@ -1603,6 +1635,70 @@ module tb_ecc_cache;
     wb_delay_max = 30;
   endtask
 
+  // Directed: a write flagged real-time while twelve lines are taken
+  task automatic directed_rt_write();
+    int next_tag = 300;
+    int first_tag;
+    int second_tag;
+    int wb_before;
+    longint refused_at;
+    $display("cycle %0d: directed ecc_rt_write", cycle);
+    req_pct = 100;
+    issue_pct = 100;
+    rt_pct = 0;
+    wr_rt_pct = 0;
+    fill_err_pct = 0;
+    wb_delay_max = 12;
+    wchk_full = 1;
+
+    // Take twelve lines, then fill two more with real-time reads
+    make_taken(LINES - RT_LINES, next_tag);
+    first_tag = next_tag++;
+    second_tag = next_tag++;
+    want_read(5, line_laddr(first_tag, 0), 1, 0);
+    want_read(6, line_laddr(second_tag, 0), 1, 0);
+    wait_idle("real-time reads of two new lines");
+    check(model_taken() == LINES - RT_LINES, $sformatf(
+          "the real-time reads leave twelve lines taken (%0d)", model_taken()));
+
+    // Grant a real-time-flagged write hit at once, so that 13 lines are taken
+    $display("cycle %0d: real-time-flagged write hit on a real-time read's line, twelve lines taken", cycle);
+    wb_before = n_wb;
+    want_write(4, line_laddr(first_tag, 2), 1);
+    wq_rt[4] = 1;
+    wait_answer(1, 4, 200, 0, "real-time-flagged write hit at twelve taken lines");
+    check(wq_granted_at[4] >= 0 && wq_refusals[4] == 0, $sformatf(
+          "real-time-flagged write hit at twelve taken lines granted at its first lookup (%0d refusals)",
+          wq_refusals[4]));
+    check(wq_line[4] == rq_line[5], $sformatf("the write hit line %0d of the real-time read (line %0d)",
+                                             wq_line[4], rq_line[5]));
+    check(model_taken() == LINES - RT_LINES + 1, $sformatf(
+          "the real-time-flagged write takes a thirteenth line (%0d lines taken)", model_taken()));
+    check(n_wb == wb_before, "no write-back started for the real-time-flagged write");
+
+    // Grant a plain write hit on the line that the held write pins, which takes no further line
+    want_write(5, line_laddr(first_tag, 4), 0);
+    wait_answer(1, 5, 200, 0, "plain write hit on the line of the real-time-flagged write");
+    check(wq_granted_at[5] >= 0 && wq_refusals[5] == 0, $sformatf(
+          "plain write hit on a taken line granted at its first lookup with 13 lines taken (%0d refusals)",
+          wq_refusals[5]));
+
+    // Refuse a plain write hit on the other real-time read's line, then grant it after write-backs
+    $display("cycle %0d: plain write hit on a real-time read's line, 13 lines taken", cycle);
+    want_write(6, line_laddr(second_tag, 2), 0);
+    wait_answer(1, 6, 200, 0, "plain write hit on a real-time read's line");
+    check(wq_refusals[6] > 0 && wq_granted_at[6] < 0,
+          "plain write hit on a real-time read's line refused with 13 lines taken");
+    refused_at = cycle;
+    wait_answer(1, 6, 3000, 1, "plain write hit on a real-time read's line");
+    check(n_wb > wb_before && wb_wr_between(refused_at - 3, wq_granted_at[6]),
+          "the plain write was granted after a write-back's WR");
+    wq_hold[4] = 0;
+    wait_idle("real-time-flagged write");
+    wchk_full = 0;
+    wb_delay_max = 30;
+  endtask
+
   // Directed: write-back copy clears dirty bits; a write during the write-back keeps the line
   task automatic directed_redirty();
     $display("cycle %0d: directed ecc_writeback_redirty", cycle);
@@ -1615,12 +1711,14 @@ module tb_ecc_cache;
       for (int k = 0; k < 17; k++) begin
         wq_state[k] = E_WANT;
         wq_laddr[k] = line_laddr(k, round);
+        wq_rt[k] = 0;
       end
       for (int c = 0; c < 400; c++) begin
         if (c == 60 + round * 7)
           for (int k = 17; k < 20; k++) begin
             wq_state[k] = E_WANT;
             wq_laddr[k] = line_laddr(k - 17, round + 4);
+            wq_rt[k] = 0;
           end
         @(ticked);
       end
@@ -1705,12 +1803,17 @@ module tb_ecc_cache;
       m_gpin[i] = 0;
       m_fill[i] = 0;
       m_wbp[i] = 0;
+      m_rt_took[i] = 0;
     end
     m_vptr = 0;
     col_issue_wb = -1;
     last_col = -10;
     for (int k = 0; k < RQ_N; k++) rq_state[k] = E_FREE;
-    for (int k = 0; k < WQ_N; k++) wq_state[k] = E_FREE;
+    for (int k = 0; k < WQ_N; k++) begin
+      wq_state[k] = E_FREE;
+      wq_rt[k] = 0;
+    end
+    wr_rt_pct = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
     repeat (3) @(negedge clk);
@@ -1722,6 +1825,8 @@ module tb_ecc_cache;
     flush_and_audit("re-dirty");
     directed_taken_limit();
     flush_and_audit("taken limit, below the limit");
+    directed_rt_write();
+    flush_and_audit("real-time-flagged write");
 
     fill_err_pct = 0;
     n_tags = 8;
@@ -1734,11 +1839,13 @@ module tb_ecc_cache;
     run_phase("misses and evictions on 40 lines", 6000, 8, 6);
     fill_err_pct = 10;
     rt_pct = 50;
+    wr_rt_pct = 15;
     run_phase("fills with errors, half real-time", 4000, 10, 4);
     flush_and_audit("random traffic");
     n_tags = 24;
     issue_pct = 20;
     rt_pct = 10;
+    wr_rt_pct = 0;
     run_phase("pins held long, reserve pressure", 5000, 20, 10);
     flush_and_audit("reserve pressure");
 
@@ -1747,15 +1854,20 @@ module tb_ecc_cache;
       int full_before = n_full_cycles;
       int refusals_before = n_reserve_refusal;
       int rt_before = n_rt_reserve_use;
+      int rt_write_before;
+      rt_write_before = n_rt_write_over;
       n_tags = 40;
       req_pct = 80;
       issue_pct = 40;
       rt_pct = 25;
+      wr_rt_pct = 10;
       fill_err_pct = 0;
       run_phase("write-heavy traffic at the taken limit", 6000, 6, 12);
-      check(n_full_cycles > full_before && n_reserve_refusal > refusals_before && n_rt_reserve_use > rt_before,
-            $sformatf("twelve lines taken for %0d cycles, %0d refusals at the limit, %0d real-time grants at the limit",
-                      n_full_cycles - full_before, n_reserve_refusal - refusals_before, n_rt_reserve_use - rt_before));
+      check(n_full_cycles > full_before && n_reserve_refusal > refusals_before && n_rt_reserve_use > rt_before &&
+            n_rt_write_over > rt_write_before,
+            $sformatf("twelve lines taken for %0d cycles, %0d refusals at the limit, %0d real-time read and %0d real-time-flagged write grants at the limit",
+                      n_full_cycles - full_before, n_reserve_refusal - refusals_before, n_rt_reserve_use - rt_before,
+                      n_rt_write_over - rt_write_before));
       flush_and_audit("taken limit traffic");
     end
 
@@ -1765,15 +1877,18 @@ module tb_ecc_cache;
     n_tags = 40;
     issue_pct = 70;
     rt_pct = 30;
+    wr_rt_pct = 10;
     fill_err_pct = 5;
     run_phase("BL16 misses and evictions", 5000, 8, 6);
     flush_and_audit("BL16 traffic");
 
     // Check that the run reached every case it is meant to cover
     check(n_wb_hit > 0 && n_redirty > 0, "hits and writes during write-backs covered");
-    check(n_reserve_refusal > 0 && n_rt_reserve_use > 0 && n_taken_max == LINES - RT_LINES, $sformatf(
+    check(n_reserve_refusal > 0 && n_rt_reserve_use > 0 && n_taken_max >= LINES - RT_LINES, $sformatf(
           "refusals at twelve taken lines (%0d), real-time grants at the limit (%0d) and a maximum of %0d taken lines covered",
           n_reserve_refusal, n_rt_reserve_use, n_taken_max));
+    check(n_rt_write > 0 && n_rt_write_over > 0, $sformatf(
+          "real-time-flagged writes granted (%0d), %0d of them past twelve taken lines", n_rt_write, n_rt_write_over));
     $display("cycle %0d: %0d cycles at twelve taken lines, %0d refusals left open by the rule, %0d allocations on a line other than the model's guess",
              cycle, n_full_cycles, n_open_refusal, n_alloc_moved);
     check(n_fill_err > 0 && n_dirty_victim > 0 && n_refused > 0, "fill errors, dirty victims and refusals covered");
