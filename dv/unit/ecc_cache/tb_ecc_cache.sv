@@ -1889,8 +1889,8 @@ module tb_ecc_cache;
           n_reserve_refusal, n_rt_reserve_use, n_taken_max));
     check(n_rt_write > 0 && n_rt_write_over > 0, $sformatf(
           "real-time-flagged writes granted (%0d), %0d of them past twelve taken lines", n_rt_write, n_rt_write_over));
-    $display("cycle %0d: %0d cycles at twelve taken lines, %0d refusals left open by the rule, %0d allocations on a line other than the model's guess",
-             cycle, n_full_cycles, n_open_refusal, n_alloc_moved);
+    $display("cycle %0d: %0d cycles at twelve taken lines, %0d refusals left open by the rule, %0d allocations on a line other than the model's guess, %0d real-time-flagged writes granted (%0d past twelve taken lines), at most %0d lines taken",
+             cycle, n_full_cycles, n_open_refusal, n_alloc_moved, n_rt_write, n_rt_write_over, n_taken_max);
     check(n_fill_err > 0 && n_dirty_victim > 0 && n_refused > 0, "fill errors, dirty victims and refusals covered");
 
     $display("%0d passed, %0d failed", passed, failed);
