@@ -133,16 +133,17 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run on the current design.
+describes the reports. The figures below are those of the last run, on the design before the last change to the ECC cache's
+lookup of writes (one register and one gate in stage two).
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +94 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -38.8 ps (see known issues) |
-| Cells, of which registers | 458,465, of which 78,153 |
-| Cell area, macros included | 69,394 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +8 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -42.1 ps (see known issues) |
+| Cells, of which registers | 468,675, of which 78,256 |
+| Cell area, macros included | 70,272 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 10.6 minutes on two threads, on a shared machine |
+| Run time | 7.8 minutes on two threads, on a shared machine |
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -152,11 +153,11 @@ the worst path that ends in each reworked unit, in ps, before the rework and in 
 | Endpoints | Before | After |
 |---|---|---|
 | `ard_axi_rport` (R burst load, line and slot registers) | -161.1 | -45.9, -4.3, -11.9, -150.5, -32.7, -6.6, -17.2 |
-| `ard_axi_rport` with the running slot kept one-hot, the same-ID pairs kept in registers and the error flags read from the slot | -17.2 | +14.3, -5.1 (the last on the current RTL) |
+| `ard_axi_rport` with the running slot kept one-hot, the same-ID pairs kept in registers and the error flags read from the slot | -17.2 | +14.3, -5.1, -42.1 (the last on the current RTL) |
 | `ard_csr_cnt` (refresh windows of the counters) | -1.1 | +88.4, +81.4, +38.0, +58.5, +87.2, +153.6, +157.5 |
-| `ard_bnk` (activate timers) | -65.4 | +8.2, +11.1, -23.6, +31.1, +3.4, +31.1, -23.1, +10.1, +10.6 (the last on the current RTL) |
-| `ard_sch_col` (column picker) with the final pick one-hot and the fields selected per group | -49.2 to +51.4, +29.5 | +105.7, +44.3 (both in stage one) |
-| `ard_csr` (APB read, and table writes from `paddr`) with the group words registered apart | -139.1 to +88.6, +3.0 | +85.2, +85.8 (both table writes) |
+| `ard_bnk` (activate timers) | -65.4 | +8.2, +11.1, -23.6, +31.1, +3.4, +31.1, -23.1, +10.1, +10.6, +14.9 (the last on the current RTL) |
+| `ard_sch_col` (column picker) with the final pick one-hot and the fields selected per group | -49.2 to +51.4, +29.5 | +105.7, +44.3 (both in stage one), +1.8 (stage one, from the read entries) |
+| `ard_csr` (APB read, and table writes from `paddr`) with the group words registered apart | -139.1 to +88.6, +3.0 | +85.2, +85.8 (both table writes), +90.7 (counters) |
 
 ## Layout and equivalence
 
@@ -269,7 +270,7 @@ top-level test and the start from unknown values have not been run.
 | ECC cache write-backs | A dirty line is written back when it is chosen as a victim, when a best-effort, low-latency or internal request is refused because 12 lines are taken, or when it is flushed. A refused request retries until a write-back's WR frees a line, and the write-back waits below the write watermark while other reads go. Under random ECC-on traffic single reads then take up to 63,802 cycles from AR to first beat (`top_ecc_rand`, seed 1, port 4, in the simulator) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns. With an ideal clock and wires by fan-out, the last run on the current RTL misses in three places: the write port into the count of its spare FIFO (-38.8 ps, from the write buffer's line allocator), the ECC cache (-20.6 ps) and the R burst load of `ard_axi_rport` (-5.1 ps). The eight read ports are the same RTL, and in that run their worst paths range from -5.1 ps (port 7) to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` (+44.3 ps, stage one) and the APB read (+229.6 ps into the group words, +603 ps at `prdata`) meet with margin in both runs after their rework, and the activate timers of `ard_bnk` meet in the last two runs (+10.1 and +10.6 ps) after -23.1 ps in the run before. Earlier runs also missed in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+8 ps in the last run, whose worst path runs from the QoS read insert register into the read free pointer of `ard_txq`). With an ideal clock and wires by fan-out, the last run misses in the R burst load of `ard_axi_rport` (-42.1 ps, port 6; earlier runs after its rework +14.3 and -5.1 ps). The eight read ports are the same RTL, and in one run their worst paths ranged from -5.1 ps to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` met at +1.8 ps in the last run (+105.7 and +44.3 before), with no margin. Earlier runs also missed in the write port's spare FIFO count (-38.8 ps), in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps; +42.9 in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` runs at depth 21, and a violation of the bound can occur no earlier than step 49, so the proof checks the harness but not the bound. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal cover of a long real-time wait | `fv_sch rt_cover` is not run by `make formal`: its cover of an RD after a wait of 16 cycles stays undecided at step 20 after more than ten minutes. It reaches two due reads and an urgent refresh during a wait, and runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_cover` |
