@@ -362,7 +362,18 @@ same-line rule behind a write that needs an ECC line) moves the held request to 
 its place. The parked request returns to the insert register before any new port grant. In ``ard_txq`` a
 fill waiting at the read insert goes ahead of a sub-word write's RMW fill.
 
-With ECC on, ``ard_qos`` counts the reserves below. The counts are free entries as the arbiter sees them.
+With ECC on, ``ard_qos`` keeps two counts next to the free-entry count: the read entries held by
+internal reads and those held by real-time port reads. A count goes up at the grant and down when
+``ard_txq`` reports the release. The class of every entry is noted at its allocation, so a release found
+at a column issue (registered to line up with the release count) is charged to the right count, and a
+release that the issue does not explain is the end of the one forward in flight. From the counts, two
+shortfalls are worked out and registered with them:
+
+- I, what the internal reserve of 4 still lacks, and never less than 1, because the last entry is kept
+  for ECC fills.
+- R, what the real-time reserve of 4 still lacks, and never less than 0.
+
+The requesters then leave the entries below, compared with the free count as the arbiter sees it.
 
 .. list-table:: Queue reserves with ECC on
    :header-rows: 1
@@ -374,18 +385,31 @@ With ECC on, ``ard_qos`` counts the reserves below. The counts are free entries 
    * - ECC fill or write-back
      - 0
      - 0
-   * - Scrub read, scrub or init write
-     - 1
-     - 1
-   * - Sub-word port write (its RMW fill)
-     - 2
-     - 2
-   * - Real-time port read
-     - 4
+   * - Scrub or init write
      -
-   * - Other port reads, port writes
-     - 8
+     - 1
+   * - Real-time port read
+     - I
+     -
+   * - Scrub read, other port reads
+     - I + R
+     -
+   * - Other port reads, while a sub-word write waited at a port in the previous cycle
+     - I + R + 1
+     -
+   * - Sub-word port write (its RMW fill)
+     - I + R + 1
      - 2
+   * - Other port writes
+     -
+     - 2
+
+An RMW fill can be granted in the same cycle as a read, so it leaves one entry more. Port reads leave
+that entry too while a sub-word write waits, otherwise a steady stream of reads would take every entry
+that frees and starve the write. A scrub read waits at the same limit as the port reads, and while it is
+short of entries it lets real-time reads pass it, so it never holds them at their ports. ECC fills may
+still take any entry, including those of the real-time reserve, because a read that waits for its check
+bytes can only finish after its fill.
 
 Every read entry carries its tag kind and every write entry its data source. ECC-line entries (ECC fills
 and write-backs) share bits 32:5 with data lines, so the kind takes part in the line compare. Only port
@@ -518,7 +542,10 @@ The precharge-activate term takes the write recovery (WDLAT + B + WR), which exc
 every operating point, then RPPB, a full FAW wait and RCD.
 
 The front-end term holds while the port has at most four real-time reads outstanding, because four read
-entries are kept for real-time reads and each port has a quota of four return-buffer lines. It also needs a
+entries are kept for real-time reads and each port has a quota of four return-buffer lines. With ECC on,
+no read other than an ECC fill can take those four entries, since every other read leaves what the
+real-time reserve lacks on top of the internal shortfall. ECC fills can still take them, and a real-time
+read then waits at its port for a release, which the bound does not cover. The term also needs a
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.

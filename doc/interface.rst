@@ -853,7 +853,7 @@ Rules
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
 #. A new write is held at insert while any read of its line waits for a write. This bounds the chain of writes ahead of a real-time read. The models find no ordering fault without it.
 #. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
-#. One read entry and one write entry serve only ECC fills and write-backs. RMW fills and scrub reads and writes use the other internal entries. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. With ECC on, a real-time port read is admitted only while more than 4 read entries are free, any other port read while more than 8 are free, a port write while more than 2 write entries are free, and a sub-word port write also needs more than 2 free read entries for its fill. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
+#. With ECC on, four read entries are kept for internal reads (ECC fills, RMW fills, scrub reads) and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. A reserve lacks 4 entries less those its reads hold, and never less than 0, except that the internal reserve always lacks at least 1, the entry that only ECC fills may take. A real-time port read is admitted only while more read entries are free than the internal reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the internal and real-time reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
 With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.
 

@@ -7,6 +7,7 @@ module ard_qos_sva (
     input         csr_ecc_en,
     input         ecc_ird_valid,
     input         ecc_ird_rsv,
+    input [  8:0] ecc_ird_tag,
     input         ecc_iwr_valid,
     input         ecc_iwr_rsv,
     input         qos_ird_ready,
@@ -30,6 +31,9 @@ module ard_qos_sva (
     input [132:0] wr_ins_data,
     input [  6:0] rq_free_q,
     input [  5:0] wq_free_q,
+    input [  6:0] rq_int_held_q,
+    input [  6:0] rq_rt_held_q,
+    input         rmw_grant,
     input         rd_park,
     input         wr_park,
     input         rd_ins_urgent,
@@ -43,6 +47,12 @@ module ard_qos_sva (
 
   wire [2:0] rd_idx = onehot_index(qos_rd_ready);
   wire rd_rt = csr_qos_class[rd_idx*2+:2] == 2'd2;
+
+  // Shortfalls of the internal and real-time reserves, one entry always kept for ECC fills
+  wire [6:0] int_short = (rq_int_held_q < 7'd4) ? 7'd4 - rq_int_held_q : 7'd0;
+  wire [6:0] rt_short = (rq_rt_held_q < 7'd4) ? 7'd4 - rq_rt_held_q : 7'd0;
+  wire [6:0] keep_rt = (int_short == 7'd0) ? 7'd1 : int_short;
+  wire [6:0] keep_shared = keep_rt + rt_short;
 
   // Grants
   a_rd_onehot :
@@ -125,13 +135,16 @@ module ard_qos_sva (
   assert property (@(posedge clk) disable iff (!rst_n) 6'(txq_wr_rel_cnt) <= 6'd32 - wq_free_q);
   a_rd_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_rd_ready != 8'd0 |-> (rd_rt ? rq_free_q != 7'd0 : rq_free_q > 7'd4));
+    !csr_ecc_en && qos_rd_ready != 8'd0 |-> (rd_rt ? rq_free_q != 7'd0 : rq_free_q > 7'd4));
   a_wr_credit :
   assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ready != 8'd0 |-> wq_free_q != 6'd0);
 
   // Internal requests go first and keep their own reserve
   a_ird_first :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid |-> qos_rd_ready == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || rq_free_q > keep_shared) |-> qos_rd_ready == 8'd0);
+  a_ird_pass_rt :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid && qos_rd_ready != 8'd0 |-> rd_rt);
   a_iwr_first :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_iwr_valid |-> qos_wr_ready == 8'd0);
   a_ird_valid :
@@ -144,6 +157,9 @@ module ard_qos_sva (
   a_iwr_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_iwr_ready |-> wq_free_q > (ecc_iwr_rsv ? 6'd0 : 6'd1));
+  // An internal read counts toward the internal reserve, so it never carries the port kind
+  a_ird_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_ird_ready |-> ecc_ird_tag[8:7] != 2'd0);
   a_ird_load :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_ird_ready |=> qos_rd_ins_valid && qos_rd_ins_port == 3'd0);
@@ -153,9 +169,25 @@ module ard_qos_sva (
   a_port_src :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_wr_ready != 8'd0 |=> qos_wr_ins_src == 2'd0);
+  a_ecc_rt_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ecc_en && qos_rd_ready != 8'd0 && rd_rt |-> rq_free_q > keep_rt);
   a_ecc_port_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_ecc_en && qos_rd_ready != 8'd0 |-> rq_free_q > 7'd4);
+    csr_ecc_en && qos_rd_ready != 8'd0 && !rd_rt |-> rq_free_q > keep_shared);
+  a_ecc_int_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ecc_en && qos_ird_ready && !ecc_ird_rsv |-> rq_free_q > keep_shared);
+  a_ecc_rmw_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_grant |-> csr_ecc_en && rq_free_q > keep_shared + 7'd1);
+
+  // Held entries are a part of the taken ones, so a missed release shows as an overflow here
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    8'(rq_int_held_q) + 8'(rq_rt_held_q) + 8'(rq_free_q) <= 8'd64);
+  a_held_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rq_free_q == 7'd64 |-> rq_int_held_q == 7'd0 && rq_rt_held_q == 7'd0);
   a_ecc_port_wr_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
     csr_ecc_en && qos_wr_ready != 8'd0 |-> wq_free_q > 6'd2);
@@ -169,6 +201,7 @@ bind ard_qos ard_qos_sva u_sva (
     .csr_ecc_en      (csr_ecc_en),
     .ecc_ird_valid   (ecc_ird_valid),
     .ecc_ird_rsv     (ecc_ird_rsv),
+    .ecc_ird_tag     (ecc_ird_tag),
     .ecc_iwr_valid   (ecc_iwr_valid),
     .ecc_iwr_rsv     (ecc_iwr_rsv),
     .qos_ird_ready   (qos_ird_ready),
@@ -192,6 +225,9 @@ bind ard_qos ard_qos_sva u_sva (
     .wr_ins_data     (wr_ins_data),
     .rq_free_q       (rq_free_q),
     .wq_free_q       (wq_free_q),
+    .rq_int_held_q   (rq_int_held_q),
+    .rq_rt_held_q    (rq_rt_held_q),
+    .rmw_grant       (rmw_grant),
     .rd_park         (rd_park),
     .wr_park         (wr_park),
     .rd_ins_urgent   (rd_ins_urgent),

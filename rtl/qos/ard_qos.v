@@ -66,6 +66,10 @@ module ard_qos (
     input  [     2:0] txq_wr_alloc_port,
     /* verilator lint_on UNUSEDSIGNAL */
     input  [     1:0] txq_rd_rel_cnt,
+    input             txq_fwd_valid,
+    input             bnk_col_issue_valid,
+    input             bnk_col_issue_wr,
+    input  [     5:0] bnk_col_issue_idx,
     input  [     1:0] txq_wr_rel_cnt,
     output [     7:0] qos_rd_ready,
     output [     7:0] qos_wr_ready,
@@ -120,10 +124,32 @@ module ard_qos (
   wire                              rq_free_rt;
   wire                              rq_free_rmw;
   wire                              rq_free_shared;
+  reg     [          RQ_FREE_W-1:0] rq_int_held_q;
+  reg     [          RQ_FREE_W-1:0] rq_rt_held_q;
+  reg     [          RQ_FREE_W-1:0] rq_int_held_d;
+  reg     [          RQ_FREE_W-1:0] rq_rt_held_d;
+  reg     [          RQ_FREE_W-1:0] rq_int_short;
+  reg     [          RQ_FREE_W-1:0] rq_rt_short;
+  reg     [          RQ_FREE_W-1:0] rq_rt_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_shared_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_rt_keep_q;
+  reg     [          RQ_FREE_W-1:0] rq_shared_keep_q;
+  reg     [          RQ_FREE_W-1:0] rq_shared_plus_q;
+  reg     [           ARD_RQ_N-1:0] rq_rt_q;
+  reg                               take_rt_q;
+  reg                               fwd_rt_q;
+  reg                               issue_rd_q;
+  reg                               issue_int_q;
+  reg                               issue_rt_q;
+  wire                              fwd_rel;
+  wire                              rd_grant_rt;
+  reg                               rmw_wait_q;
+  reg     [          ARD_NPORT-1:0] rt_ports;
   wire                              wq_free_any;
   wire                              wq_free_int;
   wire                              wq_free_port;
   wire                              int_rd_grant;
+  wire                              ird_first;
   wire                              int_wr_grant;
   wire    [          ARD_NPORT-1:0] ins_rd_grant;
   wire    [          ARD_NPORT-1:0] ins_wr_grant;
@@ -173,15 +199,94 @@ module ard_qos (
     end
   end
 
+  // Track the class of every read entry
+  // The class is taken from the insert register at the take, because the port's class register may
+  // change while the request waits there.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_rt_q <= 1'b0;
+      fwd_rt_q  <= 1'b0;
+      rq_rt_q   <= {ARD_RQ_N{1'b0}};
+    end else begin
+      take_rt_q <= qos_rd_ins_valid && txq_rd_ins_ready && (qos_rd_ins_kind == ARD_TAG_PORT) &&
+                   (qos_rd_ins_class == ARD_CLASS_RT);
+      if (txq_fwd_valid) begin
+        fwd_rt_q <= take_rt_q;
+      end
+      if (txq_rd_alloc_valid) begin
+        rq_rt_q[txq_rd_alloc_idx] <= take_rt_q && !txq_rd_alloc_int;
+      end
+    end
+  end
+
+  // Register the class of each release
+  // The queue reports a release one cycle after the column issue, so the issue is registered here to
+  // line up with it. Whatever the count holds beyond the issue is the end of a forward.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_rd_q  <= 1'b0;
+      issue_int_q <= 1'b0;
+      issue_rt_q  <= 1'b0;
+    end else begin
+      issue_rd_q  <= bnk_col_issue_valid && !bnk_col_issue_wr;
+      issue_int_q <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_int_q[bnk_col_issue_idx];
+      issue_rt_q  <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_rt_q[bnk_col_issue_idx];
+    end
+  end
+
+  assign fwd_rel     = txq_rd_rel_cnt[1] || (txq_rd_rel_cnt[0] && !issue_rd_q);
+  assign rd_grant_rt = |(rd_grant & rt_ports);
+
+  // Count the entries held by internal and real-time reads
+  always @(*) begin
+    rq_int_held_d = rq_int_held_q + {{(RQ_FREE_W - 1) {1'b0}}, int_rd_grant} + {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} -
+                    {{(RQ_FREE_W - 1) {1'b0}}, issue_int_q};
+    rq_rt_held_d  = rq_rt_held_q + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt} - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
+                    {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
+  end
+
+  // Work out what each reserve still lacks
+  // The thresholds are registered with the counts, so the offers compare against a register only.
+  always @(*) begin
+    rq_int_short = (rq_int_held_d < ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] - rq_int_held_d) :
+                   {RQ_FREE_W{1'b0}};
+    rq_rt_short  = (rq_rt_held_d < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rq_rt_held_d) :
+                   {RQ_FREE_W{1'b0}};
+    rq_rt_keep_d = rq_int_short;
+    if (rq_rt_keep_d == {RQ_FREE_W{1'b0}}) begin
+      rq_rt_keep_d = {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
+    end
+    rq_shared_keep_d = rq_rt_keep_d + rq_rt_short;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_int_held_q    <= {RQ_FREE_W{1'b0}};
+      rq_rt_held_q     <= {RQ_FREE_W{1'b0}};
+      rq_rt_keep_q     <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0];
+      rq_shared_keep_q <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0];
+      rq_shared_plus_q <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0] + 1'b1;
+      rmw_wait_q       <= 1'b0;
+    end else begin
+      rq_int_held_q    <= rq_int_held_d;
+      rq_rt_held_q     <= rq_rt_held_d;
+      rq_rt_keep_q     <= rq_rt_keep_d;
+      rq_shared_keep_q <= rq_shared_keep_d;
+      rq_shared_plus_q <= rq_shared_keep_d + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
+      rmw_wait_q       <= |(axi_wr_valid & wr_rmw);
+    end
+  end
+
   // Keep entries back for internal and real-time traffic
-  // With ECC on the last read and write entry serve only ECC fills and write-backs. A sub-word
-  // write takes a read entry for its fill and leaves one more, because a read may take one in the
-  // same cycle.
+  // With ECC on a real-time port read leaves what the internal reserve still lacks, but at least the
+  // one entry that only ECC fills may take. Every other read leaves that plus what the real-time
+  // reserve lacks. An RMW fill may be granted with a read in the same cycle, so it leaves one
+  // entry more, and port reads leave that entry to a waiting sub-word write so it is not starved.
   assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
-  assign rq_free_int    = (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
-  assign rq_free_rmw    = (rq_free_q > {{(RQ_FREE_W - 2) {1'b0}}, 2'd2});
-  assign rq_free_rt     = csr_ecc_en ? (rq_free_q > ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) : rq_free_any;
-  assign rq_free_shared = csr_ecc_en ? (rq_free_q > (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0])) :
+  assign rq_free_int    = csr_ecc_en ? (rq_free_q > rq_shared_keep_q) : (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
+  assign rq_free_rmw    = (rq_free_q > rq_shared_plus_q);
+  assign rq_free_rt     = csr_ecc_en ? (rq_free_q > rq_rt_keep_q) : rq_free_any;
+  assign rq_free_shared = csr_ecc_en ? (rq_free_q > (rmw_wait_q ? rq_shared_plus_q : rq_shared_keep_q)) :
                                        (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
   assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
   assign wq_free_int    = (wq_free_q > {{(WQ_FREE_W - 1) {1'b0}}, 1'b1});
@@ -247,6 +352,11 @@ module ard_qos (
   assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_any) : (rd_load && rq_free_int));
   assign int_wr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_urgent_load && wq_free_any) : (wr_load && wq_free_int));
 
+  // Hold port reads while an internal read waits
+  // With ECC on a scrub read short of entries lets real-time reads pass, because they may use the
+  // entries it must leave. Every other port read needs at least as many free entries as the scrub read.
+  assign ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || rq_free_int);
+
   // Flag port writes that cover part of a 64-bit word
   // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
   // data path poisons the words they cover in part.
@@ -263,7 +373,13 @@ module ard_qos (
 
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      rd_offer[port] = seq_running && !ecc_ird_valid && axi_rd_valid[port] && bucket_ok[port] &&
+      rt_ports[port] = (csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT);
+    end
+  end
+
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      rd_offer[port] = seq_running && !ird_first && axi_rd_valid[port] && bucket_ok[port] &&
                        rd_limit_ok[port] &&
                        ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_rt : rq_free_shared);
       wr_offer[port] = seq_running && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&

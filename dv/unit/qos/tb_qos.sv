@@ -48,6 +48,10 @@ module tb_qos;
   logic [         2:0] txq_wr_alloc_port;
   logic [         1:0] txq_rd_rel_cnt;
   logic [         1:0] txq_wr_rel_cnt;
+  logic                txq_fwd_valid;
+  logic                bnk_col_issue_valid;
+  logic                bnk_col_issue_wr;
+  logic [         5:0] bnk_col_issue_idx;
   logic [   NPORT-1:0] qos_rd_ready;
   logic [   NPORT-1:0] qos_wr_ready;
   logic                qos_rd_ins_valid;
@@ -146,6 +150,9 @@ module tb_qos;
   logic [132:0] m_wr_ins;
   int rmw_grants = 0;
   bit m_rq_int[RQ_N];
+  int m_int_held;
+  int m_rt_held;
+  bit m_rmw_wait;
   bit m_port_due[RQ_N];
   int inherit_cycles = 0;
   int wait_pct = 0;
@@ -189,6 +196,16 @@ module tb_qos;
   int rel_pct;
   int done_pct;
   bit queues_hold;
+  int fwd_pct;
+  int rq_kind[RQ_N];
+  bit issue_pend;
+  int issue_kind;
+  bit fwd_busy;
+  bit fwd_new;
+  bit fwd_rt;
+  bit rel_int;
+  int rel_rt;
+  int forwards = 0;
 
   // Measurement counters
   int rd_grants[NPORT];
@@ -249,6 +266,11 @@ module tb_qos;
     bit wr_load;
     bit rd_pass;
     bit wr_pass;
+    int int_short;
+    int rt_short;
+    int keep_rt;
+    int keep_shared;
+    bit ird_first;
     m_rd_free = !m_rd_ins_valid || txq_rd_ins_ready;
     m_wr_free = !m_wr_ins_valid || txq_wr_ins_ready;
     // A parked request goes back before any new grant
@@ -257,19 +279,28 @@ module tb_qos;
     // A fill or write-back may park a held request that is not itself a fill or write-back
     rd_pass = m_rd_free || (!m_rd_park_valid && !m_rd_ins_urgent);
     wr_pass = m_wr_free || (!m_wr_park_valid && !m_wr_ins_urgent);
-    // Internal requests go first and may reach into the internal reserve
-    exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > 0) : (rd_load && m_rq_free > 1));
+    // With ECC on, reads leave what the internal reserve still lacks (at least the one entry for ECC
+    // fills), and reads other than real-time ones also what the real-time reserve lacks
+    int_short = (m_int_held < INT_RSV) ? INT_RSV - m_int_held : 0;
+    rt_short = (m_rt_held < RT_RSV) ? RT_RSV - m_rt_held : 0;
+    keep_rt = (int_short > 1) ? int_short : 1;
+    keep_shared = keep_rt + rt_short;
+    // Internal requests go first
+    exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > 0) :
+                                      (rd_load && m_rq_free > (csr_ecc_en ? keep_shared : 1)));
     exp_iwr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_pass && m_wq_free > 0) : (wr_load && m_wq_free > 1));
+    // A scrub read short of entries lets real-time reads pass with ECC on
+    ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || m_rq_free > keep_shared);
     for (int p = 0; p < NPORT; p++) begin
       bit credit;
       int keep;
-      keep = (port_class(p) == CLASS_RT) ? 0 : RT_RSV;
-      if (csr_ecc_en) keep += INT_RSV;
+      if (csr_ecc_en) keep = (port_class(p) == CLASS_RT) ? keep_rt : keep_shared + int'(m_rmw_wait);
+      else keep = (port_class(p) == CLASS_RT) ? 0 : RT_RSV;
       credit = m_rq_free > keep;
-      rd_offer[p] = seq_running && rd_load && !ecc_ird_valid && axi_rd_valid[p] && token_ok(p) &&
+      rd_offer[p] = seq_running && rd_load && !ird_first && axi_rd_valid[p] && token_ok(p) &&
           m_lim_ok[p] && credit;
       wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
-          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) && (!wr_rmw(p) || m_rq_free > 2);
+          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) && (!wr_rmw(p) || m_rq_free > keep_shared + 1);
     end
     exp_rd_grant = pick(rd_offer, m_rd_ptr);
     exp_wr_grant = pick(wr_offer, m_wr_ptr);
@@ -400,6 +431,10 @@ module tb_qos;
     m_rq_free = m_rq_free - ((exp_rd_grant >= 0 || exp_ird_grant) ? 1 : 0) - (exp_rmw ? 1 : 0) +
         int'(txq_rd_rel_cnt);
     if (exp_rmw) rmw_grants++;
+    m_int_held = m_int_held + int'(exp_ird_grant) + int'(exp_rmw) - int'(rel_int);
+    m_rt_held = m_rt_held + int'(exp_rd_grant >= 0 && port_class(exp_rd_grant) == CLASS_RT) - rel_rt;
+    m_rmw_wait = 0;
+    for (int q = 0; q < NPORT; q++) if (axi_wr_valid[q] && wr_rmw(q)) m_rmw_wait = 1;
     m_wq_free = m_wq_free - ((exp_wr_grant >= 0 || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
     // Entry ages
     for (int e = 0; e < RQ_N; e++) begin
@@ -531,7 +566,7 @@ module tb_qos;
   // Advance the environment after a clock edge
   task automatic new_ird();
     ecc_ird_valid = $urandom_range(0, 99) < int_pct;
-    ecc_ird_tag = 9'($urandom());
+    ecc_ird_tag = {2'($urandom_range(1, 3)), 7'($urandom())};
     ecc_ird_class = 2'($urandom_range(0, 2));
     ecc_ird_rsv = 1'($urandom());
     map_ird_laddr = 28'($urandom());
@@ -558,7 +593,7 @@ module tb_qos;
   task automatic env_update(input logic [NPORT-1:0] rd_taken, input logic [NPORT-1:0] wr_taken,
                             input bit rd_inserted, input int rd_port, input bit wr_inserted,
                             input int wr_port, input bit ird_taken, input bit iwr_taken,
-                            input bit rd_ins_int, input bit wr_ins_rmw);
+                            input bit rd_ins_int, input bit rd_ins_rt, input bit wr_ins_rmw);
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
@@ -578,14 +613,24 @@ module tb_qos;
       axi_rd_done[p] = env_rd_pending[p] > 0 && $urandom_range(0, 99) < done_pct;
       if (axi_rd_done[p]) env_rd_pending[p]--;
     end
-    // Queue allocation one cycle after the insert handshake
+    // Queue allocation or forward one cycle after the insert handshake
     txq_rd_alloc_valid = 0;
-    if (rd_inserted) begin
+    txq_fwd_valid = 0;
+    fwd_new = 0;
+    if (rd_inserted && !rd_ins_int && !fwd_busy && $urandom_range(0, 99) < fwd_pct) begin
+      txq_fwd_valid = 1;
+      fwd_busy = 1;
+      fwd_new = 1;
+      fwd_rt = rd_ins_rt;
+      forwards++;
+      rq_count++;
+    end else if (rd_inserted) begin
       int idx;
       idx = take_free_rq();
       check(idx >= 0, "read insert with a free queue entry");
       if (idx >= 0) begin
         rq_count++;
+        rq_kind[idx] = rd_ins_int ? 1 : (rd_ins_rt ? 2 : 0);
         txq_rd_alloc_valid = 1;
         txq_rd_alloc_idx   = 6'(idx);
         txq_rd_alloc_port  = 3'(rd_port);
@@ -603,27 +648,57 @@ module tb_qos;
         txq_wr_alloc_idx   = 5'(idx);
         txq_wr_alloc_port  = 3'(wr_port);
       end
-      // The queue takes a read entry for the write's RMW fill
+      // The queue takes a read entry for the write's RMW fill, never with a read insert
       if (wr_ins_rmw) begin
+        check(!rd_inserted, "RMW fill allocated alone");
         idx = take_free_rq();
         check(idx >= 0, "RMW write insert with a free read entry");
-        if (idx >= 0) rq_count++;
-      end
-    end
-    // Queue releases, up to three a cycle
-    freed = 0;
-    if (!queues_hold) begin
-      for (int e = 0; e < RQ_N && freed < 3; e++) begin
-        if (rq_used[e] && !(txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) && $urandom_range(
-                0, 999
-            ) < rel_pct) begin
-          rq_used[e] = 0;
-          freed++;
+        if (idx >= 0) begin
+          rq_count++;
+          rq_kind[idx] = 1;
+          txq_rd_alloc_valid = 1;
+          txq_rd_alloc_idx   = 6'(idx);
+          txq_rd_alloc_port  = 3'd0;
+          txq_rd_alloc_int   = 1'b1;
         end
       end
     end
+    // Read releases: the column issue of one entry is reported a cycle later, with the end of a forward
+    freed = int'(issue_pend);
+    rel_int = issue_pend && issue_kind == 1;
+    rel_rt = int'(issue_pend && issue_kind == 2);
+    if (fwd_busy && !fwd_new && !queues_hold && $urandom_range(0, 999) < rel_pct) begin
+      fwd_busy = 0;
+      freed++;
+      rel_rt += int'(fwd_rt);
+    end
     rq_count -= freed;
     txq_rd_rel_cnt = 2'(freed);
+    issue_pend = 0;
+    bnk_col_issue_valid = 0;
+    bnk_col_issue_wr = 0;
+    bnk_col_issue_idx = 6'($urandom());
+    if (!queues_hold) begin
+      int start;
+      start = $urandom_range(0, RQ_N - 1);
+      for (int k = 0; k < RQ_N && !issue_pend; k++) begin
+        int e;
+        e = (start + k) % RQ_N;
+        if (rq_used[e] && !(txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) &&
+            $urandom_range(0, 999) < rel_pct) begin
+          rq_used[e] = 0;
+          issue_pend = 1;
+          issue_kind = rq_kind[e];
+          bnk_col_issue_valid = 1;
+          bnk_col_issue_idx = 6'(e);
+        end
+      end
+    end
+    // A write issue stands on the same lines when no read issues
+    if (!issue_pend && $urandom_range(0, 3) == 0) begin
+      bnk_col_issue_valid = 1;
+      bnk_col_issue_wr = 1;
+    end
     txq_rq_ecc_wait = '0;
     txq_rq_fill_due = '0;
     for (int e = 0; e < RQ_N; e++) begin
@@ -643,7 +718,8 @@ module tb_qos;
     end
     wq_count -= freed;
     txq_wr_rel_cnt   = 2'(freed);
-    txq_rd_ins_ready = ($urandom_range(0, 99) < ready_pct);
+    // A sub-word write at the write insert holds the read insert until it goes in
+    txq_rd_ins_ready = ($urandom_range(0, 99) < ready_pct) && !(qos_wr_ins_valid && qos_wr_ins_rmw);
     txq_wr_ins_ready = ($urandom_range(0, 99) < ready_pct);
   endtask
 
@@ -658,6 +734,7 @@ module tb_qos;
     bit ird_taken;
     bit iwr_taken;
     bit rd_ins_int;
+    bit rd_ins_rt;
     bit wr_ins_rmw;
     for (int c = 0; c < cycles; c++) begin
       #7;
@@ -670,6 +747,7 @@ module tb_qos;
       rd_port  = int'(qos_rd_ins_port);
       wr_port  = int'(qos_wr_ins_port);
       rd_ins_int = qos_rd_ins_kind != 2'd0;
+      rd_ins_rt  = rd_ins && !rd_ins_int && m_rd_ins[65:64] == 2'(CLASS_RT);
       wr_ins_rmw = wr_ins && qos_wr_ins_rmw;
       ird_taken = qos_ird_ready;
       iwr_taken = qos_iwr_ready;
@@ -692,14 +770,9 @@ module tb_qos;
         if (m_out[p] + int'(rd_taken[p]) > max_seen_out[p])
           max_seen_out[p] = m_out[p] + int'(rd_taken[p]);
       end
-      if (rd_taken != 0 && port_class(exp_rd_grant) != CLASS_RT) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) >
-              RT_RSV + (csr_ecc_en ? INT_RSV : 0),
-              "shared read entries left for real-time and internal traffic");
-      end
       if (rd_taken != 0 && csr_ecc_en) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) > INT_RSV,
-              "read entries left for internal traffic");
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) > 1,
+              "read entry left for ECC fills");
       end
       @(posedge clk);
       #1;
@@ -707,7 +780,7 @@ module tb_qos;
       model_commit();
       compare_ages();
       env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port, ird_taken, iwr_taken,
-                 rd_ins_int, wr_ins_rmw);
+                 rd_ins_int, rd_ins_rt, wr_ins_rmw);
     end
   endtask
 
@@ -774,6 +847,20 @@ module tb_qos;
     txq_wr_alloc_port = '0;
     txq_rd_rel_cnt = '0;
     txq_wr_rel_cnt = '0;
+    txq_fwd_valid = 1'b0;
+    bnk_col_issue_valid = 1'b0;
+    bnk_col_issue_wr = 1'b0;
+    bnk_col_issue_idx = '0;
+    issue_pend = 0;
+    issue_kind = 0;
+    fwd_busy = 0;
+    fwd_new = 0;
+    fwd_rt = 0;
+    rel_int = 0;
+    rel_rt = 0;
+    m_int_held = 0;
+    m_rt_held = 0;
+    m_rmw_wait = 0;
     for (int p = 0; p < NPORT; p++) begin
       m_level[p] = 0;
       m_out[p] = 0;
@@ -799,6 +886,7 @@ module tb_qos;
       m_rq_due[e]  = 0;
       m_rq_aged[e] = 0;
       m_rq_int[e]  = 0;
+      rq_kind[e]   = 0;
       m_port_due[e] = 0;
       rq_used[e]   = 0;
     end
@@ -815,7 +903,7 @@ module tb_qos;
   endtask
 
   // Phases
-  task automatic phase_random(input int rounds);
+  task automatic phase_random(input int rounds, input bit allow_hold = 1);
     for (int r = 0; r < rounds; r++) begin
       for (int p = 0; p < NPORT; p++) begin
         int rate;
@@ -828,13 +916,15 @@ module tb_qos;
       ready_pct = $urandom_range(40, 100);
       rel_pct = $urandom_range(20, 200);
       done_pct = $urandom_range(5, 60);
-      queues_hold = ($urandom_range(0, 3) == 0);
+      fwd_pct = $urandom_range(0, 40);
+      queues_hold = allow_hold && ($urandom_range(0, 3) == 0);
       seq_running = ($urandom_range(0, 7) != 0);
       run(1500);
       seq_running = 1'b1;
+      fwd_pct = 0;
       drain();
     end
-    $display("tb_qos: random traffic against the model done, %0d failed so far", n_fail);
+    $display("tb_qos: random traffic against the model done, %0d forwards, %0d failed so far", forwards, n_fail);
   endtask
 
   task automatic phase_fair();
@@ -1118,7 +1208,8 @@ module tb_qos;
     end
     check(rd_grants[6] == RT_RSV, $sformatf("ECC on: real-time reads use their reserve: %0d", rd_grants[6]));
 
-    // Scrub traffic stops one short, then ECC fills and write-backs take the last entries
+    // Scrub reads leave the internal reserve to ECC fills, scrub writes stop one short, then ECC fills
+    // and write-backs take the last entries
     idle_ports();
     int_pct = 100;
     ird_grants = 0;
@@ -1130,8 +1221,8 @@ module tb_qos;
       run(1);
       idle_ports();
     end
-    check(ird_grants == INT_RSV - 1 && iwr_grants == WQ_INT_RSV - 1,
-          $sformatf("ECC on: scrub traffic stops with one entry left (%0d reads, %0d writes)", ird_grants,
+    check(ird_grants == 0 && iwr_grants == WQ_INT_RSV - 1,
+          $sformatf("ECC on: scrub traffic stops at the reserves (%0d reads, %0d writes)", ird_grants,
                     iwr_grants));
     for (int c = 0; c < 20; c++) begin
       ecc_ird_rsv = 1'b1;
@@ -1140,7 +1231,8 @@ module tb_qos;
       idle_ports();
     end
     check(ird_grants == INT_RSV && iwr_grants == WQ_INT_RSV && rq_count == RQ_N && wq_count == WQ_N,
-          "ECC on: fills and write-backs take the last entries");
+          $sformatf("ECC on: fills and write-backs take the last entries (%0d reads, %0d writes, %0d and %0d used)",
+                    ird_grants, iwr_grants, rq_count, wq_count));
     int_pct = 0;
     ecc_ird_valid = 1'b0;
     ecc_iwr_valid = 1'b0;
@@ -1155,7 +1247,8 @@ module tb_qos;
       int_pct = $urandom_range(5, 80);
       wait_pct = $urandom_range(0, 60);
       dp_rmw_en = r[0];
-      phase_random(1);
+      // Keep the queues moving in the first round so fills and write-backs meet held requests
+      phase_random(1, r != 0);
     end
     dp_rmw_en = 1'b0;
     int_pct = 0;
@@ -1259,6 +1352,7 @@ module tb_qos;
     ready_pct = 100;
     rel_pct = 0;
     done_pct = 0;
+    fwd_pct = 0;
     queues_hold = 0;
     reset_all();
 
