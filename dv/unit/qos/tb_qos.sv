@@ -1199,14 +1199,22 @@ module tb_qos;
     check(rd_grants[0] == RQ_N - RT_RSV - INT_RSV, $sformatf("ECC on: best-effort reads stop at %0d",
                                                             rd_grants[0]));
     check(wr_grants[0] == WQ_N - WQ_INT_RSV, $sformatf("ECC on: port writes stop at %0d", wr_grants[0]));
+    // A scrub read short of entries waits, and real-time reads pass it
     set_port(6, CLASS_RT, 0, 1, 0, 0);
     new_read(6);
+    new_ird();
+    ecc_ird_valid = 1'b1;
+    ecc_ird_rsv = 1'b0;
+    ird_grants = 0;
     for (int c = 0; c < 60; c++) begin
       run(1);
       for (int p = 0; p < NPORT; p++) if (p != 6) axi_rd_valid[p] = 0;
       axi_wr_valid = '0;
     end
-    check(rd_grants[6] == RT_RSV, $sformatf("ECC on: real-time reads use their reserve: %0d", rd_grants[6]));
+    check(rd_grants[6] == RT_RSV && ird_grants == 0,
+          $sformatf("ECC on: real-time reads use their reserve past a waiting scrub read: %0d reads, %0d scrub",
+                    rd_grants[6], ird_grants));
+    ecc_ird_valid = 1'b0;
 
     // Scrub reads leave the internal reserve to ECC fills, scrub writes stop one short, then ECC fills
     // and write-backs take the last entries
