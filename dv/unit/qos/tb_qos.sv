@@ -903,7 +903,7 @@ module tb_qos;
   endtask
 
   // Phases
-  task automatic phase_random(input int rounds, input bit allow_hold = 1);
+  task automatic phase_random(input int rounds, input bit allow_stall = 1);
     for (int r = 0; r < rounds; r++) begin
       for (int p = 0; p < NPORT; p++) begin
         int rate;
@@ -917,8 +917,10 @@ module tb_qos;
       rel_pct = $urandom_range(20, 200);
       done_pct = $urandom_range(5, 60);
       fwd_pct = $urandom_range(0, 40);
-      queues_hold = allow_hold && ($urandom_range(0, 3) == 0);
-      seq_running = ($urandom_range(0, 7) != 0);
+      queues_hold = allow_stall && ($urandom_range(0, 3) == 0);
+      seq_running = !allow_stall || ($urandom_range(0, 7) != 0);
+      $display("tb_qos: random round, requests %0d%%, ready %0d%%, releases %0d per mille, queues held %0d, running %0d",
+               req_pct, ready_pct, rel_pct, queues_hold, seq_running);
       run(1500);
       seq_running = 1'b1;
       fwd_pct = 0;
@@ -1255,8 +1257,9 @@ module tb_qos;
       int_pct = $urandom_range(5, 80);
       wait_pct = $urandom_range(0, 60);
       dp_rmw_en = r[0];
-      // Keep the queues moving in the first round so fills and write-backs meet held requests
-      phase_random(1, r != 0);
+      // Keep the queues moving in every round but one, so RMW writes and parks are seen on every seed
+      phase_random(1, r == 2);
+      $display("tb_qos: ECC on round %0d, RMW merge port %0d, %0d RMW writes so far", r, dp_rmw_en, rmw_grants);
     end
     dp_rmw_en = 1'b0;
     int_pct = 0;
