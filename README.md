@@ -46,9 +46,10 @@ command-slot PHY interface that carries two commands per cycle.
 - Every timer of the timing set checked before a command is placed in one of two slots per cycle.
 - All-bank and per-bank refresh with postponement, pull-in and rank staggering.
 - Three traffic classes with deadlines, token-bucket regulators, aging and outstanding-read limits. A due
-  real-time read passes its priority to the writes it waits for.
+  real-time read passes its priority to the writes it waits for; with ECC on a late one also passes it to
+  a sub-word write's RMW fill and to the check-byte lookups of that chain.
 - Inline SECDED ECC over 64-bit words, switched on at run time: a 16-line check-byte cache with per-word
-  valid and dirty bits and four lines kept for real-time reads, ECC fills and write-backs as internal
+  valid and dirty bits, at most 12 lines taken by other traffic so that four stay clean for real-time reads, ECC fills and write-backs as internal
   accesses, read-modify-write for sub-word writes, correction on the read path, SLVERR on uncorrectable or
   poisoned words, an error log with interrupts, a background scrubber and a memory initializer.
 - Initialization from a register-loaded mode-register table and three shadowed timing sets.
