@@ -57,8 +57,8 @@ First review
        fill and that fill's ECC fill. A write counts as due only once it has its ECC line and its merge. The
        bound includes every step.
      - ``unit_schbnk`` for the write blocker. For the ECC fill and the RMW fill, the ``top_rt_ecc_*`` cases
-       (chain lines in ``top_rt_ecc_d0_2rd_2r_ab_400`` and ``top_rt_ecc_mid_2r_ab_575``), of which those
-       in the known issues still miss the ECC-on bound.
+       (chain lines in ``top_rt_ecc_d0_2rd_2r_ab_400`` and ``top_rt_ecc_mid_2r_ab_575``).
+       ``top_rt_ecc_d0_2rd_2r_ab_400`` still misses the ECC-on bound and is listed as a known issue.
    * - 6
      - An evicted dirty ECC line's write-back waits below the high watermark. A real-time read misses on that
        line and its fill waits for the write-back, which nothing promotes.
@@ -66,8 +66,7 @@ First review
      - An evicted line stays resident and hittable until its write-back's WR has issued. Inheritance follows
        ECC-wait and fill dependencies, including the RMW fill of a write that a late read waits for.
      - ``top_ecc_evict_rt``, and ``top_rt_ecc_subword`` and ``top_rt_ecc_subword_2r`` for a real-time read
-       behind a sub-word write and its fills. Both still miss the ECC-on bound and are listed as known
-       issues.
+       behind a sub-word write and its fills. Both meet the ECC-on bound with its sub-word write term.
    * - 7
      - An access accepted in the first cycle after reset is split under the reset-default configuration, then
        software sets the real map, and the access goes to the wrong place.

@@ -224,8 +224,7 @@ fill was uncorrectable.
    * - ``top_util_rand``
      - Eight ports issue random 64 B reads and writes (2:1) over 256 MB in the same configuration
    * - ``top_freq_switch``
-     - Random traffic while the controller switches to set 1, set 2 and back to set 0. A known issue until
-       the frequency switch is built
+     - Random traffic while the controller switches to set 1, set 2 and back to set 0
    * - ``top_rt_*``
      - Port 0 is real-time and reads random 64 B lines, with one, two or four reads outstanding, while
        ports 1 to 7 saturate the controller with row-missing reads, full and partial writes and same-line
@@ -262,9 +261,8 @@ fill was uncorrectable.
        counts a read as waiting for the write when the line's WR issues after the read's AR handshake. At
        least 10 reads of each phase must wait. Every read is checked against the ECC-on bound of the design
        document as the testbench computes it for the deadline of the phase, and each phase prints its worst
-       latency and the bound. The testbench's ECC-on bound counts the rank-switch term with one rank too, so
-       it is 474 cycles at deadline 0 and 602 at deadline 128, and it has no term for the blocking sub-word
-       write. After a flush the check bytes of the written lines must match their data
+       latency and the bound. The bound is the design document's ECC-on bound for one outstanding read with
+       its sub-word write term, 704 cycles at deadline 0 and 832 at deadline 128. After a flush the check bytes of the written lines must match their data
    * - ``top_rt_ecc_subword_2r``
      - The same with two ranks at 400 MHz. The lines are in rank 0 and the ECC region in rank 1, so every
        ECC fill switches rank

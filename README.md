@@ -105,7 +105,7 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
 | Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 425 cycles (517 in Verilator) | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Real-time read behind a sub-word write, ECC on | 704 cycles at deadline 0 and 832 at deadline 128, the ECC-on bound in `doc/design.rst` with its sub-word write term | 740 and 866 cycles, missed (see known issues) | `top_rt_ecc_subword` |
+| Real-time read behind a sub-word write, ECC on | 704 cycles at deadline 0 and 832 at deadline 128, the ECC-on bound in `doc/design.rst` with its sub-word write term | 409 and 515 cycles (370 and 526 in Verilator) | `top_rt_ecc_subword` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.1% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 45.8% (46.3% in Verilator) | `top_ecc_util_rand` |
 
@@ -266,9 +266,9 @@ top-level test and the start from unknown values have not been run.
 | Item | Reason |
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| Real-time read behind a sub-word write, ECC on | A late real-time read passes its priority to the sub-word write it waits for, and that write to its RMW fill and the fill's ECC fill, and the ECC-on bound in `doc/design.rst` has a term for one such write. `top_rt_ecc_subword` (575 MHz, one rank) and `top_rt_ecc_subword_2r` (400 MHz, two ranks) read lines that a best-effort port has just written with sub-word writes, and still miss that bound in the simulator: up to 822 cycles against 704 at deadline 0 and 924 against 832 at deadline 128 at 575 MHz, and up to 778 against 546 and 711 against 674 at 400 MHz. The traced causes are those of the next row: the held read insert, the inheriting write's refused ECC cache line, and chains of more than one write |
-| ECC-on real-time bound (`top_rt_ecc_*`) | Of the ten ECC-on real-time cases, `top_rt_ecc_d0_rdbg_575`, `top_rt_ecc_dirty_fill` and `top_rt_ecc_mid_2r_ab_575` meet the ECC-on bound of `doc/design.rst` in the simulator on both seeds; the others miss it in at least one run, by less than before: `top_rt_ecc_d0_ab_575` (seed 1, 518 cycles against 468), `top_rt_ecc_d0_4rd_pb_575` (seed 2, 589 against 495), `top_rt_ecc_mid_4rd_2r_pb_400` (529 against 501), `top_rt_ecc_d0_2rd_2r_ab_400` (858 against 571), `top_rt_ecc_modes` seed 1 (592 against 387) and the two sub-word cases above. Every error is a bound miss, and the runs end with a clean scoreboard and no hang. Three causes are traced. A sub-word write held at the write insert by the same-line rule holds the read insert of every port, so a real-time read waits at its port behind a best-effort read in the insert register (75 to 430 cycles). The read queue counts one pool of free entries, so RMW fills and ECC fills take the entries kept for real-time reads (`top_rt_ecc_modes` seed 1: at most four free entries for about 470 cycles). A write that inherits a late read's priority looks up its ECC line as an ordinary write and is refused while 12 lines are taken (about 260 cycles). The bound also counts one sub-word write ahead of a real-time read, and chains of three were seen |
-| ECC cache write-backs | A dirty line is written back when it is chosen as a victim, when a best-effort, low-latency or internal request is refused because 12 lines are taken, or when it is flushed. A refused request retries until a write-back's WR frees a line, and the write-back waits below the write watermark while other reads go. Under random ECC-on traffic single reads then take up to 63,802 cycles from AR to first beat (`top_ecc_rand`, seed 1, port 4, in the simulator) |
+| What the ECC-on real-time bound leaves out | `doc/design.rst` lists what its ECC-on bound does not count: a chain of more than one write ahead of a real-time read (writes that entered before any read of the line waited), the eviction of the shared ECC line between an RMW fill's RD and its merged write's grant, ECC fills taking the read entries kept for real-time reads, and lines taken past 12 by writes that inherit a late read's priority, which stay taken until some refused request starts their write-back. No case isolates these, and none was seen to cause a miss except as listed in the next row |
+| ECC-on real-time bound (`top_rt_ecc_*`) | Nine of the ten ECC-on real-time cases meet the ECC-on bound of `doc/design.rst` on both seeds in both simulators. `top_rt_ecc_d0_2rd_2r_ab_400` (two reads outstanding, two ranks, 400 MHz, chain lines) misses it in three of four runs: up to 1,170 cycles against 571 in the simulator (seed 2; seed 1 meets it at 305) and 1,187 and 684 in Verilator. Every error is a bound miss, with a clean scoreboard and no hang. The slow read waits in the queue behind a sub-word write whose RMW fill has not yet entered the read queue: a sub-word write needs the internal and real-time reserves' shortfalls plus one free read entry, and meanwhile a best-effort read is refused the shared ECC line while 12 lines are taken. Two attempts were made at this bound; the second (four lines kept clean, the chain priority, the read insert no longer held by a waiting sub-word write, the inheriting write's lookup, and the real-time read entries kept from internal reads) took the worst case of this test from 4,010 cycles to 1,187 |
+| ECC cache write-backs | A dirty line is written back when it is chosen as a victim, when a best-effort, low-latency or internal request is refused because 12 lines are taken, or when it is flushed. A refused request retries until a write-back's WR frees a line, and the write-back waits below the write watermark while other reads go. Under random ECC-on traffic single reads then take up to 63,802 cycles from AR to first beat (`top_ecc_rand`, seed 1, port 4, in the simulator, measured when the limit of 12 taken lines was built and not again after the later changes to the queues) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Refresh at the limit and a chosen activate | An activate already chosen for issue can still go to a bank of the refresh in the first cycle the refresh becomes urgent, so the refresh waits for that row's RAS |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+8 ps in the last run, whose worst path runs from the QoS read insert register into the read free pointer of `ard_txq`). With an ideal clock and wires by fan-out, the last run misses in the R burst load of `ard_axi_rport` (-42.1 ps, port 6; earlier runs after its rework +14.3 and -5.1 ps). The eight read ports are the same RTL, and in one run their worst paths ranged from -5.1 ps to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` met at +1.8 ps in the last run (+105.7 and +44.3 before), with no margin. Earlier runs also missed in the write port's spare FIFO count (-38.8 ps), in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps; +42.9 in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
