@@ -381,7 +381,7 @@ module ard_qos (
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       rd_offer[port] = seq_running && !ird_first && axi_rd_valid[port] && bucket_ok[port] &&
                        rd_limit_ok[port] &&
-                       ((csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT) ? rq_free_rt : rq_free_shared);
+                       (rt_ports[port] ? rq_free_rt : rq_free_shared);
       wr_offer[port] = seq_running && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&
                        wq_free_port && (!wr_rmw[port] || rq_free_rmw);
     end
