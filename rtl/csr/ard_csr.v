@@ -25,6 +25,7 @@ module ard_csr (
     output reg [ 26:0] csr_ecc_base,
     // ECC scrubber and error log
     output             csr_scrub_en,
+    output     [  3:0] csr_ecc_drain_after,
     output             csr_scrub_init,
     output     [ 26:0] csr_scrub_start,
     output     [ 26:0] csr_scrub_end,
@@ -612,6 +613,7 @@ module ard_csr (
       .ecc_rd_word       (apb_word[2:0]),
       .ecc_rd_data       (ecc_rd_data),
       .csr_scrub_en      (csr_scrub_en),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
       .csr_scrub_init    (csr_scrub_init),
       .csr_scrub_start   (csr_scrub_start),
       .csr_scrub_end     (csr_scrub_end),

@@ -12,6 +12,7 @@ module ard_csr_ecc (
     output reg [31:0] ecc_rd_data,
     // Scrubber settings and state
     output reg        csr_scrub_en,
+    output reg [ 3:0] csr_ecc_drain_after,
     output reg        csr_scrub_init,
     output reg [26:0] csr_scrub_start,
     output reg [26:0] csr_scrub_end,
@@ -69,6 +70,7 @@ module ard_csr_ecc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_scrub_en       <= 1'b0;
+      csr_ecc_drain_after <= ARD_ECC_CTRL_RESET[ARD_ECC_CTRL_DRAIN_AFTER_LSB+:ARD_ECC_CTRL_DRAIN_AFTER_W];
       csr_scrub_start    <= 27'd0;
       csr_scrub_end      <= 27'd0;
       csr_scrub_interval <= ARD_SCRUB_RATE_RESET[ARD_SCRUB_INTERVAL_LSB+:ARD_SCRUB_INTERVAL_W];
@@ -76,6 +78,10 @@ module ard_csr_ecc (
       case (ecc_wr_word)
         WORD_CTRL: begin
           if (ecc_wr_strb[0]) csr_scrub_en <= ecc_wr_data[ARD_ECC_CTRL_SCRUB_EN];
+          if (ecc_wr_strb[1]) begin
+            csr_ecc_drain_after <=
+                ecc_wr_data[ARD_ECC_CTRL_DRAIN_AFTER_LSB+:ARD_ECC_CTRL_DRAIN_AFTER_W];
+          end
         end
         WORD_START: begin
           csr_scrub_start <= (csr_scrub_start & ~wr_bits) | (ecc_wr_data[26:0] & wr_bits);
@@ -149,6 +155,7 @@ module ard_csr_ecc (
     case (ecc_rd_word)
       WORD_CTRL: begin
         ecc_rd_data = ({31'd0, csr_scrub_en} << ARD_ECC_CTRL_SCRUB_EN) |
+            ({28'd0, csr_ecc_drain_after} << ARD_ECC_CTRL_DRAIN_AFTER_LSB) |
             ({31'd0, scrub_init_busy} << ARD_ECC_CTRL_INIT_BUSY) |
             ({31'd0, init_done_q} << ARD_ECC_CTRL_INIT_DONE) |
             ({31'd0, ecc_flush_busy} << ARD_ECC_CTRL_FLUSH_BUSY);

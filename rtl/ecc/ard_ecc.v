@@ -6,6 +6,7 @@ module ard_ecc (
     csr_ecc_en,
     csr_bl32,
     csr_ecc_flush,
+    csr_ecc_drain_after,
     csr_scrub_en,
     csr_scrub_init,
     csr_scrub_start,
@@ -14,6 +15,7 @@ module ard_ecc (
     map_data_limit,
     seq_running,
     ecc_flush_busy,
+    ecc_wb_drain,
     scrub_init_busy,
     scrub_init_done,
     txq_ecc_req_valid,
@@ -97,6 +99,7 @@ module ard_ecc (
   input csr_ecc_en;
   input csr_bl32;
   input csr_ecc_flush;
+  input [3:0] csr_ecc_drain_after;
   input csr_scrub_en;
   input csr_scrub_init;
   input [26:0] csr_scrub_start;
@@ -105,6 +108,7 @@ module ard_ecc (
   input [ARD_ADDR_W:0] map_data_limit;
   input seq_running;
   output ecc_flush_busy;
+  output ecc_wb_drain;
   output scrub_init_busy;
   output scrub_init_done;
 
@@ -236,6 +240,7 @@ module ard_ecc (
       .csr_ecc_en         (csr_ecc_en),
       .csr_bl32           (csr_bl32),
       .csr_ecc_flush      (csr_ecc_flush),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
       .txq_ecc_req_valid  (txq_ecc_req_valid),
       .txq_ecc_req_wr     (txq_ecc_req_wr),
       .txq_ecc_req_idx    (txq_ecc_req_idx),
@@ -284,7 +289,8 @@ module ard_ecc (
       .wb_req_mask        (wb_req_mask),
       .wb_req_rt          (wb_req_rt),
       .wb_req_ready       (wb_req_ready),
-      .ecc_flush_busy     (ecc_flush_busy)
+      .ecc_flush_busy     (ecc_flush_busy),
+      .ecc_wb_drain       (ecc_wb_drain)
   );
 
   // Check bytes in read command order
@@ -400,7 +406,8 @@ module ard_ecc (
   assign ecc_iwr_mask = wb_valid_q ? wb_mask_q : scrub_req_mask;
   assign ecc_iwr_laddr = wb_valid_q ? wb_laddr_q : scrub_req_laddr;
   assign ecc_iwr_eline = wb_valid_q;
-  assign ecc_iwr_class = (wb_valid_q && wb_rt_q) ? ARD_CLASS_RT : ARD_CLASS_BE;
+  // Queue write-backs as low-latency writes, so a drain takes them ahead of best-effort writes
+  assign ecc_iwr_class = wb_valid_q ? (wb_rt_q ? ARD_CLASS_RT : ARD_CLASS_LL) : ARD_CLASS_BE;
   assign ecc_iwr_rsv = wb_valid_q;
 
 endmodule

@@ -6,6 +6,7 @@ module ard_ecc_cache (
     csr_ecc_en,
     csr_bl32,
     csr_ecc_flush,
+    csr_ecc_drain_after,
     txq_ecc_req_valid,
     txq_ecc_req_wr,
     txq_ecc_req_idx,
@@ -54,7 +55,8 @@ module ard_ecc_cache (
     wb_req_mask,
     wb_req_rt,
     wb_req_ready,
-    ecc_flush_busy
+    ecc_flush_busy,
+    ecc_wb_drain
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -78,6 +80,7 @@ module ard_ecc_cache (
   input csr_ecc_en;
   input csr_bl32;
   input csr_ecc_flush;
+  input [3:0] csr_ecc_drain_after;
 
   // Lookup requests from the queues
   input txq_ecc_req_valid;
@@ -145,6 +148,7 @@ module ard_ecc_cache (
   input wb_req_ready;
 
   output reg ecc_flush_busy;
+  output ecc_wb_drain;
 
   // Line state
   reg [LINES-1:0] line_valid_q;
@@ -266,6 +270,8 @@ module ard_ecc_cache (
       .txq_ecc_req_laddr(txq_ecc_req_laddr),
       .txq_ecc_req_rt   (txq_ecc_req_rt),
       .txq_ecc_req_port (txq_ecc_req_port),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
+      .wb_issue         (wri_ecc_wb),
       .flush_q          (flush_q),
       .flush_turn_q     (flush_turn_q),
       .line_valid_q     (line_valid_q),
@@ -280,6 +286,7 @@ module ard_ecc_cache (
       .alloc_q          (alloc_q),
       .alloc_tag_q      (alloc_tag_q),
       .wbb_busy_q       (wbb_busy_q),
+      .wb_pend_any      (|wb_pend_q),
       .s1_wr            (s1_wr),
       .s1_idx           (s1_idx),
       .s1_laddr         (s1_laddr),
@@ -301,7 +308,8 @@ module ard_ecc_cache (
       .ecc_rsp_idx      (ecc_rsp_idx),
       .ecc_rsp_ok       (ecc_rsp_ok),
       .ecc_rsp_ready    (ecc_rsp_ready),
-      .ecc_rsp_line     (ecc_rsp_line)
+      .ecc_rsp_line     (ecc_rsp_line),
+      .ecc_wb_drain     (ecc_wb_drain)
   );
 
   // Decode issue and data-path events

@@ -11,6 +11,8 @@ module ard_ecc_cache_look (
     txq_ecc_req_laddr,
     txq_ecc_req_rt,
     txq_ecc_req_port,
+    csr_ecc_drain_after,
+    wb_issue,
     flush_q,
     flush_turn_q,
     line_valid_q,
@@ -25,6 +27,7 @@ module ard_ecc_cache_look (
     alloc_q,
     alloc_tag_q,
     wbb_busy_q,
+    wb_pend_any,
     s1_wr,
     s1_idx,
     s1_laddr,
@@ -46,7 +49,8 @@ module ard_ecc_cache_look (
     ecc_rsp_idx,
     ecc_rsp_ok,
     ecc_rsp_ready,
-    ecc_rsp_line
+    ecc_rsp_line,
+    ecc_wb_drain
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +67,7 @@ module ard_ecc_cache_look (
   localparam WB_W = ARD_ECC_WB_W;
   localparam TAKE_LINES = ARD_ECC_LINES - ARD_ECC_RT_LINES;
   localparam CNT_W = LINE_W + 1;
+  localparam REFUSE_W = 4;
 
   input clk;
   input rst_n;
@@ -76,6 +81,8 @@ module ard_ecc_cache_look (
   input [ARD_LADDR_W-1:0] txq_ecc_req_laddr;
   input txq_ecc_req_rt;
   input [ARD_PORT_W-1:0] txq_ecc_req_port;
+  input [REFUSE_W-1:0] csr_ecc_drain_after;
+  input wb_issue;
   input flush_q;
   input flush_turn_q;
 
@@ -92,6 +99,7 @@ module ard_ecc_cache_look (
   input [LINES-1:0] alloc_q;
   input [TAG_W-1:0] alloc_tag_q;
   input [WB_N-1:0] wbb_busy_q;
+  input wb_pend_any;
 
   // Stage-two operation
   output reg s1_wr;
@@ -118,6 +126,7 @@ module ard_ecc_cache_look (
   output reg ecc_rsp_ok;
   output reg ecc_rsp_ready;
   output reg [LINE_W-1:0] ecc_rsp_line;
+  output reg ecc_wb_drain;
 
   // Stage one
   wire [TAG_W-1:0] req_tag;
@@ -142,6 +151,14 @@ module ard_ecc_cache_look (
   reg [LINE_W-1:0] s1_fl_line;
   reg [CNT_W-1:0] taken_count_q;
   reg took_q;
+  reg wb_out_q;
+  reg over_q;
+
+  // Refusals since the last write-back WR
+  reg rsp_rt_q;
+  reg rsp_flush_q;
+  reg [REFUSE_W-1:0] refuse_count_q;
+  wire [REFUSE_W-1:0] drain_limit;
 
   // Stage two
   reg [LINES-1:0] s2_hit_vec;
@@ -250,13 +267,47 @@ module ard_ecc_cache_look (
   end
 
   // Register the count of taken lines
+  // The line past the limit is written back only from every other slot and while no write-back is
+  // outstanding, also a cycle ago. The count and the pending flags lag the copy by a cycle, and this
+  // keeps a second write-back from starting before they see the first.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_count_q <= {CNT_W{1'b0}};
       took_q <= 1'b0;
+      wb_out_q <= 1'b0;
+      over_q <= 1'b0;
     end else begin
       taken_count_q <= taken_count;
       took_q <= csr_ecc_en && op_take;
+      wb_out_q <= wb_pend_any;
+      over_q <= csr_ecc_en && (taken_count > TAKE_LINES[CNT_W-1:0]) && !wb_pend_any && !wb_out_q && !over_q;
+    end
+  end
+
+  // Count refusals and ask for a write drain
+  // A refused real-time lookup asks at once, because the bound allows it only one write-back.
+  assign drain_limit = (csr_ecc_drain_after == {REFUSE_W{1'b0}}) ? {{(REFUSE_W - 1) {1'b0}}, 1'b1} :
+      csr_ecc_drain_after;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_rt_q <= 1'b0;
+      rsp_flush_q <= 1'b0;
+      refuse_count_q <= {REFUSE_W{1'b0}};
+      ecc_wb_drain <= 1'b0;
+    end else begin
+      rsp_rt_q <= s1_rt || s1_inherit;
+      rsp_flush_q <= s1_flush;
+      if (!csr_ecc_en || wb_issue) begin
+        refuse_count_q <= {REFUSE_W{1'b0}};
+      end else if (ecc_rsp_valid && !ecc_rsp_ok && !rsp_flush_q) begin
+        if (rsp_rt_q) begin
+          refuse_count_q <= {REFUSE_W{1'b1}};
+        end else if (refuse_count_q != {REFUSE_W{1'b1}}) begin
+          refuse_count_q <= refuse_count_q + 1'b1;
+        end
+      end
+      ecc_wb_drain <= csr_ecc_en && wb_out_q && (refuse_count_q >= drain_limit);
     end
   end
 
@@ -330,6 +381,10 @@ module ard_ecc_cache_look (
       op_line = s1_fl_line;
       op_wb = s2_fl_dirty && s2_wb_free;
       op_inval = !s2_fl_dirty;
+    end else if (!s1_valid && over_q) begin
+      // Write a line back from an empty slot while writes of late reads hold lines past the limit
+      op_line = s1_fl_line;
+      op_wb   = s2_fl_ok && s2_fl_dirty && s2_wb_free;
     end
 
     op_take = op_pin && !s1_rt && !s2_hit_taken;

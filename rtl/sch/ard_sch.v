@@ -90,7 +90,8 @@ module ard_sch (
     sch_wq_busy,
     sch_wq_due,
     sch_pipe_busy,
-    sch_row_hit_any
+    sch_row_hit_any,
+    ecc_wb_drain
 );
 
   // Shared definitions, of which each unit uses a part
@@ -203,6 +204,7 @@ module ard_sch (
   output [ARD_WQ_N-1:0] sch_wq_due;
   output sch_pipe_busy;
   output sch_row_hit_any;
+  input ecc_wb_drain;
 
   integer e;
   integer b;
@@ -466,8 +468,9 @@ module ard_sch (
       .clk(clk),
       .rst_n(rst_n),
       .csr_page_policy(csr_page_policy),
-      .csr_wr_hi(csr_wr_hi),
-      .csr_wr_lo(csr_wr_lo),
+      // Drain writes for an ECC write-back that lookups wait for, whatever the watermarks
+      .csr_wr_hi(ecc_wb_drain ? 6'd0 : csr_wr_hi),
+      .csr_wr_lo(ecc_wb_drain ? 6'd0 : csr_wr_lo),
       .csr_rank_group(csr_rank_group),
       .csr_two_ranks(csr_two_ranks),
       .csr_bl32(csr_bl32),

@@ -125,6 +125,7 @@ module ard_ddrc (
   wire csr_quiesce_req;
   wire csr_ecc_flush;
   wire csr_scrub_en;
+  wire [3:0] csr_ecc_drain_after;
   wire csr_scrub_init;
   wire [26:0] csr_scrub_start;
   wire [26:0] csr_scrub_end;
@@ -134,6 +135,7 @@ module ard_ddrc (
 
   // Inline ECC
   wire ecc_flush_busy;
+  wire ecc_wb_drain;
   wire scrub_init_busy;
   wire scrub_init_done;
   wire txq_scrub_wb_drop;
@@ -533,6 +535,7 @@ module ard_ddrc (
       .csr_mrw_count   (csr_mrw_count),
       .csr_mrw_entry   (csr_mrw_entry),
       .csr_scrub_en      (csr_scrub_en),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
       .csr_scrub_init    (csr_scrub_init),
       .csr_scrub_start   (csr_scrub_start),
       .csr_scrub_end     (csr_scrub_end),
@@ -1065,7 +1068,8 @@ module ard_ddrc (
       .sch_wq_busy        (sch_wq_busy),
       .sch_wq_due         (sch_wq_due),
       .sch_pipe_busy      (sch_pipe_busy),
-      .sch_row_hit_any    (sch_row_hit_any)
+      .sch_row_hit_any    (sch_row_hit_any),
+      .ecc_wb_drain       (ecc_wb_drain)
   );
 
   // Bank state, timers and slot fill
@@ -1231,6 +1235,7 @@ module ard_ddrc (
       .csr_ecc_en         (csr_ecc_en),
       .csr_bl32           (csr_bl32),
       .csr_ecc_flush      (csr_ecc_flush),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
       .csr_scrub_en       (csr_scrub_en),
       .csr_scrub_init     (csr_scrub_init),
       .csr_scrub_start    (csr_scrub_start),
@@ -1239,6 +1244,7 @@ module ard_ddrc (
       .map_data_limit     (map_data_limit),
       .seq_running        (seq_running),
       .ecc_flush_busy     (ecc_flush_busy),
+      .ecc_wb_drain       (ecc_wb_drain),
       .scrub_init_busy    (scrub_init_busy),
       .scrub_init_done    (scrub_init_done),
       .txq_ecc_req_valid  (txq_ecc_req_valid),

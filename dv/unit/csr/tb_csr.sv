@@ -45,6 +45,7 @@ module tb_csr;
   wire csr_ref_per_bank;
   wire [26:0] csr_ecc_base;
   wire csr_scrub_en;
+  wire [3:0] csr_ecc_drain_after;
   wire csr_scrub_init;
   wire [26:0] csr_scrub_start;
   wire [26:0] csr_scrub_end;
@@ -135,6 +136,7 @@ module tb_csr;
       .csr_ref_per_bank(csr_ref_per_bank),
       .csr_ecc_base    (csr_ecc_base),
       .csr_scrub_en      (csr_scrub_en),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
       .csr_scrub_init    (csr_scrub_init),
       .csr_scrub_start   (csr_scrub_start),
       .csr_scrub_end     (csr_scrub_end),
@@ -456,7 +458,7 @@ module tb_csr;
     for (field = 0; field < ARD_MRW_N; field = field + 1) begin
       model_define(ARD_REG_MRW_BASE + field * 4, K_RW, 0, 32'hFFFF_FF07);
     end
-    model_define(ARD_REG_ECC_CTRL, K_ECCCTRL, 0, 32'h0000_0001);
+    model_define(ARD_REG_ECC_CTRL, K_ECCCTRL, ARD_ECC_CTRL_RESET, 32'h0000_0F01);
     model_define(ARD_REG_SCRUB_START, K_RW, 0, 32'h07FF_FFFF);
     model_define(ARD_REG_SCRUB_END, K_RW, 0, 32'h07FF_FFFF);
     model_define(ARD_REG_SCRUB_RATE, K_RW, ARD_SCRUB_RATE_RESET, 32'h00FF_FFFF);
@@ -619,6 +621,8 @@ module tb_csr;
         "CFG outputs");
     check(csr_ecc_base === model_value[ARD_REG_ECC_BASE>>2][26:0], "ECC_BASE output");
     check(csr_scrub_en === model_value[ARD_REG_ECC_CTRL>>2][ARD_ECC_CTRL_SCRUB_EN] &&
+              csr_ecc_drain_after ===
+                  model_value[ARD_REG_ECC_CTRL>>2][ARD_ECC_CTRL_DRAIN_AFTER_LSB+:ARD_ECC_CTRL_DRAIN_AFTER_W] &&
               csr_scrub_start === model_value[ARD_REG_SCRUB_START>>2][26:0] &&
               csr_scrub_end === model_value[ARD_REG_SCRUB_END>>2][26:0] &&
               csr_scrub_interval === model_value[ARD_REG_SCRUB_RATE>>2][23:0],

@@ -53,6 +53,7 @@ module tb_ecc_cache;
   logic dp_fill_err;
   logic qos_ird_ready;
   logic qos_iwr_ready;
+  logic [3:0] csr_ecc_drain_after;
 
   // DUT outputs
   wire ecc_rsp_valid;
@@ -82,6 +83,7 @@ module tb_ecc_cache;
   wire [1:0] ecc_iwr_class;
   wire ecc_iwr_rsv;
   wire ecc_flush_busy;
+  wire ecc_wb_drain;
   wire scrub_init_busy;
   wire scrub_init_done;
   wire scrub_wb_stale;
@@ -93,6 +95,8 @@ module tb_ecc_cache;
       .csr_bl32         (csr_bl32),
       .csr_ecc_flush    (csr_ecc_flush),
       .ecc_flush_busy   (ecc_flush_busy),
+      .csr_ecc_drain_after(csr_ecc_drain_after),
+      .ecc_wb_drain     (ecc_wb_drain),
       .txq_ecc_req_valid(txq_ecc_req_valid),
       .txq_ecc_req_wr   (txq_ecc_req_wr),
       .txq_ecc_req_idx  (txq_ecc_req_idx),
@@ -300,6 +304,17 @@ module tb_ecc_cache;
   int n_taken_max;
   int n_alloc_moved;
   int n_open_refusal;
+  int n_free_slot_offer;
+  int n_drain_cycles;
+  int n_drain_rise;
+
+  // Refusals since the last write-back WR, for the drain request, where a refused real-time lookup
+  // counts as many. The count is unknown during a flush, whose own slots refuse lookups that the drain
+  // does not count, until a write-back WR clears it in both.
+  int drain_refusals;
+  bit drain_known;
+  int drain_cond_hist;
+  bit drain_prev;
   int stall_cycles;
   longint last_full_refusal = -1000;
   bit rsp_at_limit;
@@ -606,7 +621,7 @@ module tb_ecc_cache;
       if (same) pick = s;
     end
     check(any >= 0, $sformatf(
-          "write-back of line %0d (ECC line 0x%0h) that no refused request in the last 256 cycles offered",
+          "write-back of line %0d (ECC line 0x%0h) that no refusal or free slot in the last 256 cycles offered",
           line, laddr));
     if (any >= 0 && pick < 0) begin
       logic [63:0] offered = '0;
@@ -625,6 +640,7 @@ module tb_ecc_cache;
       if (m_buf_mask[b][k] && (pick < 0 || m_dirty_at[line][k] <= wb_offers[pick].at)) m_dirty[line][k] = 0;
     end
     if (pick >= 0) wb_offers.delete(pick);
+    check(!m_wbp[line], $sformatf("second write-back of line %0d while its first is outstanding", line));
     m_wbp[line] = 1;
     m_vptr = (line + 1) % LINES;
     wb_expect.push_back(b);
@@ -735,6 +751,7 @@ module tb_ecc_cache;
   int issue_pct;
   int fill_err_pct;
   int wb_delay_max;
+  int wb_delay_min = 2;
   bit stop_requests;
   bit ticking;
   event ticked;
@@ -861,6 +878,8 @@ module tb_ecc_cache;
                          r.idx, r.laddr, r.rt, kind, e.taken);
         check(ecc_rsp_wr == r.wr && ecc_rsp_idx == 6'(r.idx), $sformatf(
               "response echoes wr %0d idx %0d, expected %0d %0d", ecc_rsp_wr, ecc_rsp_idx, r.wr, r.idx));
+        if (!ecc_rsp_ok && r.rt) drain_refusals = 15;
+        else if (!ecc_rsp_ok && drain_refusals < 15) drain_refusals++;
         if (ecc_rsp_ok) begin
           check(!e.must_refuse, $sformatf("%s: granted, the model must refuse it", what));
           if (e.hit)
@@ -1168,8 +1187,10 @@ module tb_ecc_cache;
               "write-back src %0d buf %0d mask 0x%016h laddr 0x%0h eline %0d rsv %0d, model buf %0d ECC tag 0x%0h",
               ecc_iwr_src, ecc_iwr_buf, ecc_iwr_mask, ecc_iwr_laddr, ecc_iwr_eline, ecc_iwr_rsv, b,
               m_buf_ecc_line[b]));
+        check(ecc_iwr_class == ARD_CLASS_LL || ecc_iwr_class == ARD_CLASS_RT, $sformatf(
+              "write-back from buffer %0d queued with class %0d, not low-latency or real-time", b, ecc_iwr_class));
         w.buf_index = b;
-        w.start = cycle + $urandom_range(2, wb_delay_max);
+        w.start = cycle + $urandom_range(wb_delay_min, wb_delay_max);
         wb_wait.push_back(w);
         for (int k = 0; k < LINE_BYTES; k++) begin
           m_buf_data_copy[b][k] = m_buf_data[b][k];
@@ -1224,6 +1245,42 @@ module tb_ecc_cache;
                  decided_rsp.taken, decided_rsp.must_grant, decided_rsp.must_refuse);
     end
     if (have_req) stage1_q.push_back(new_req);
+
+    // Offer the idle dirty lines to a slot with no lookup while more than twelve lines are taken and no
+    // write-back is outstanding. The unit judges on a registered count, so either state may decide.
+    if (!have_decision && !flushing) begin
+      view_t now_view = take_view();
+      bit none_out = 1;
+      for (int i = 0; i < LINES; i++) if (now_view.wbp[i]) none_out = 0;
+      if (none_out && (taken_count(view_stale, 1) > LINES - RT_LINES ||
+                       taken_count(now_view, 1) > LINES - RT_LINES)) begin
+        rsp_t slot;
+        slot = '{default: 0};
+        slot.at = cycle;
+        for (int i = 0; i < LINES; i++)
+        slot.offer[i] = now_view.valid[i] && now_view.dirty[i] && idle_in(now_view, i);
+        record_offer(slot);
+        n_free_slot_offer++;
+      end
+    end
+
+    // Check the drain request, which follows refusals and outstanding write-backs by a few cycles
+    begin
+      bit wb_out = 0;
+      int limit = csr_ecc_drain_after == 0 ? 1 : int'(csr_ecc_drain_after);
+      for (int i = 0; i < LINES; i++) if (m_wbp[i]) wb_out = 1;
+      if (flushing) drain_known = 0;
+      drain_cond_hist = ((drain_cond_hist << 1) | int'(drain_refusals >= limit && wb_out)) & 8'hFF;
+      if (drain_known && drain_cond_hist == 8'hFF)
+        check(ecc_wb_drain, $sformatf("no drain request after %0d refusals with a write-back outstanding",
+                                      drain_refusals));
+      if (drain_known && drain_cond_hist == 0)
+        check(!ecc_wb_drain, $sformatf("drain request with %0d refusals (limit %0d), write-back outstanding %0d",
+                                       drain_refusals, limit, wb_out));
+      if (ecc_wb_drain) n_drain_cycles++;
+      if (ecc_wb_drain && !drain_prev) n_drain_rise++;
+      drain_prev = ecc_wb_drain;
+    end
 
     // Apply this cycle's events to the model: fill data, check-byte beats, pins, write-back ends
     if (fill_beat && !fill_now.err) begin
@@ -1295,6 +1352,9 @@ module tb_ecc_cache;
       if (m_buf_mask[b][k]) dram[ecc_line_from_tag(m_buf_ecc_line[b]) * 32 + k] = m_buf_data[b][k];
       m_wbp[line] = 0;
       m_wbwr[line] = 0;
+      drain_refusals = 0;
+      drain_known = !flushing;
+      drain_cond_hist = 8'h55;
       wb_wr_log.push_back(cycle);
       if (wb_wr_log.size() > 64) void'(wb_wr_log.pop_front());
       if (m_pin[line] == 0 && !line_dirty(line)) begin
@@ -1448,6 +1508,10 @@ module tb_ecc_cache;
     end
     for (int b = 0; b < WB_BUFS; b++) m_buf_busy[b] = 0;
     wb_offers.delete();
+    drain_refusals = 0;
+    drain_known = 1;
+    drain_cond_hist = 0;
+    drain_prev = 0;
     m_vptr = 0;
     col_issue_wb = -1;
     col_next_valid = 0;
@@ -1699,6 +1763,94 @@ module tb_ecc_cache;
     wb_delay_max = 30;
   endtask
 
+  // Directed: with thirteen lines taken and no request, a free slot starts one write-back
+  task automatic directed_over_limit();
+    int next_tag = 400;
+    int rt_tag;
+    int wb_before;
+    $display("cycle %0d: directed ecc_over_limit_writeback", cycle);
+    req_pct = 100;
+    issue_pct = 100;
+    rt_pct = 0;
+    wr_rt_pct = 0;
+    fill_err_pct = 0;
+    wb_delay_max = 12;
+    wchk_full = 1;
+
+    // Take twelve dirty lines, then a clean one that a real-time read leaves
+    make_taken(LINES - RT_LINES, next_tag);
+    rt_tag = next_tag++;
+    want_read(7, line_laddr(rt_tag, 0), 1, 0);
+    wait_idle("real-time read of a new line");
+
+    // Take a thirteenth line with a held real-time-flagged write, and make no other request
+    wb_before = n_wb;
+    want_write(7, line_laddr(rt_tag, 2), 1);
+    wq_rt[7] = 1;
+    wait_answer(1, 7, 200, 1, "real-time-flagged write past the limit");
+    check(wq_refusals[7] == 0, "real-time-flagged write past the limit granted at its first lookup");
+    step(150);
+    check(n_wb == wb_before + 1, $sformatf(
+          "one write-back started with no refusal at thirteen taken lines (%0d started)", n_wb - wb_before));
+    check(model_taken() == LINES - RT_LINES, $sformatf(
+          "twelve lines taken after the write-back's WR (%0d)", model_taken()));
+
+    // Let the write finish: its line stays taken and no further write-back starts
+    wq_hold[7] = 0;
+    wait_idle("real-time-flagged write past the limit");
+    step(100);
+    check(n_wb == wb_before + 1 && model_taken() == LINES - RT_LINES, $sformatf(
+          "no write-back at twelve taken lines (%0d started, %0d taken)", n_wb - wb_before, model_taken()));
+    wchk_full = 0;
+    wb_delay_max = 30;
+  endtask
+
+  // Directed: a refused read raises the drain request until its grant
+  task automatic directed_drain();
+    int next_tag = 500;
+    int limit = csr_ecc_drain_after == 0 ? 1 : int'(csr_ecc_drain_after);
+    longint drain_at = -1;
+    int refusals_at_drain = 0;
+    int c = 0;
+    $display("cycle %0d: directed ecc_drain_request, limit %0d", cycle, limit);
+    req_pct = 100;
+    issue_pct = 100;
+    rt_pct = 0;
+    wr_rt_pct = 0;
+    fill_err_pct = 0;
+    wb_delay_max = 12;
+    wchk_full = 1;
+    make_taken(LINES - RT_LINES, next_tag);
+    check(!ecc_wb_drain, "no drain request with twelve idle dirty lines and no refusal");
+
+    // Hold every write-back for at least 200 cycles before its WR
+    wb_delay_min = 200;
+    wb_delay_max = 260;
+    want_read(8, line_laddr(next_tag++, 0), 0, 0);
+    while (rq_granted_at[8] < 0 && c < 3000) begin
+      if (ecc_wb_drain && drain_at < 0) begin
+        drain_at = cycle;
+        refusals_at_drain = rq_refusals[8];
+      end
+      step(1);
+      c++;
+    end
+    check(rq_granted_at[8] >= 0, "refused read granted within 3000 cycles");
+    check(drain_at >= 0 && drain_at < rq_granted_at[8], "drain request raised before the grant");
+    check(refusals_at_drain >= limit, $sformatf("drain request after %0d refusals, limit %0d",
+                                                refusals_at_drain, limit));
+    c = 0;
+    while (ecc_wb_drain && c < 400) begin
+      step(1);
+      c++;
+    end
+    check(!ecc_wb_drain, "drain request dropped after the grant");
+    wb_delay_min = 2;
+    wb_delay_max = 30;
+    wait_idle("drain request");
+    wchk_full = 0;
+  endtask
+
   // Directed: write-back copy clears dirty bits; a write during the write-back keeps the line
   task automatic directed_redirty();
     $display("cycle %0d: directed ecc_writeback_redirty", cycle);
@@ -1797,6 +1949,12 @@ module tb_ecc_cache;
     dp_fill_err = 0;
     qos_ird_ready = 0;
     qos_iwr_ready = 0;
+    csr_ecc_drain_after = 4'($urandom_range(6));
+    drain_refusals = 0;
+    drain_known = 1;
+    drain_cond_hist = 0;
+    drain_prev = 0;
+    $display("tb_ecc_cache: drain after %0d refusals", csr_ecc_drain_after);
     for (int i = 0; i < LINES; i++) begin
       m_valid[i] = 0;
       m_pin[i] = 0;
@@ -1827,6 +1985,10 @@ module tb_ecc_cache;
     flush_and_audit("taken limit, below the limit");
     directed_rt_write();
     flush_and_audit("real-time-flagged write");
+    directed_over_limit();
+    flush_and_audit("write-back past the limit");
+    directed_drain();
+    flush_and_audit("drain request");
 
     fill_err_pct = 0;
     n_tags = 8;
@@ -1892,6 +2054,9 @@ module tb_ecc_cache;
     $display("cycle %0d: %0d cycles at twelve taken lines, %0d refusals left open by the rule, %0d allocations on a line other than the model's guess, %0d real-time-flagged writes granted (%0d past twelve taken lines), at most %0d lines taken",
              cycle, n_full_cycles, n_open_refusal, n_alloc_moved, n_rt_write, n_rt_write_over, n_taken_max);
     check(n_fill_err > 0 && n_dirty_victim > 0 && n_refused > 0, "fill errors, dirty victims and refusals covered");
+    check(n_drain_rise > 0 && n_free_slot_offer > 0, $sformatf(
+          "drain requests (%0d, %0d cycles) and free-slot write-backs past twelve lines (%0d offers) covered",
+          n_drain_rise, n_drain_cycles, n_free_slot_offer));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ecc_cache failed");
