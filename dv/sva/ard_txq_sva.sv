@@ -293,7 +293,8 @@ module ard_txq_ecc_sva (
     input [63:0] rq_fill_due,
     input [63:0] rq_ecc_wait,
     input [63:0] rmw_inherit_q,
-    input [31:0] wq_inherit
+    input [31:0] wq_inherit,
+    input [31:0] wq_early_q
 );
 
   logic [63:0] rq_rmw_fill;
@@ -341,9 +342,16 @@ module ard_txq_ecc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_alloc |=> !wq_busy_q[$past(wr_alloc_idx)]);
 
-  // Granted writes and write requests in flight stay within the cap
+  // Only a write that holds a late read's priority is asked past the cap
+  logic [31:0] wq_inherit_prev;
+  logic [ 5:0] wr_held_prev;
+  always_ff @(posedge clk) begin
+    wq_inherit_prev <= wq_inherit;
+    wr_held_prev <= wr_pin_cnt_q + wr_req_cnt_q;
+  end
   a_write_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_pin_cnt_q + wr_req_cnt_q <= 6'd8);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && pick_wr_q && !wq_inherit_prev[pick_idx_q[4:0]] |-> wr_held_prev < 6'd8);
   a_write_pin_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_pin_cnt_q) == $countones(wq_pin_q));
   a_write_req_count :
@@ -365,10 +373,10 @@ module ard_txq_ecc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && !pick_wr_q && rmw_inherit_q[pick_idx_q] |=> txq_ecc_req_rt);
 
-  // Only eligible writes ask for a grant
+  // Only eligible writes, and parents whose RMW fill waits for no older write, ask for a grant
   a_write_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wq_busy_q & ~wq_ok_q & ~$past(wq_busy_q) & ~$past(wq_elig)) == 32'd0);
+    (wq_busy_q & ~wq_ok_q & ~$past(wq_busy_q) & ~$past(wq_elig | wq_early_q)) == 32'd0);
 
 endmodule
 
@@ -406,5 +414,6 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .rq_fill_due      (rq_fill_due),
     .rq_ecc_wait      (rq_ecc_wait),
     .rmw_inherit_q    (rmw_inherit_q),
-    .wq_inherit       (wq_inherit)
+    .wq_inherit       (wq_inherit),
+    .wq_early_q       (wq_early_q)
 );

@@ -58,6 +58,10 @@ module ard_txq_ecc (
   // Cap on lines held by writes that wait for their WR, so reads keep lines under write load
   localparam WR_PIN_MAX = 8;
 
+  // Retries of the waiting lookup after which no other general lookup is asked
+  localparam WAIT_TRIES = 4;
+  localparam TRY_W = 3;
+
   input clk;
   input rst_n;
 
@@ -121,7 +125,6 @@ module ard_txq_ecc (
   reg [CNT_W-1:0] wr_pin_cnt_q;
   reg [CNT_W-1:0] wr_req_cnt_q;
   wire wr_room;
-  wire wr_inherit_any;
   wire wr_rsp_ok;
   wire wr_unpin;
 
@@ -133,13 +136,46 @@ module ard_txq_ecc (
 
   reg [RQ_N-1:0] rd_cand;
   reg [RQ_N-1:0] rt_cand;
+  reg [RQ_N-1:0] rd_free;
+  reg [RQ_N-1:0] rd_gen;
+  reg [RQ_N-1:0] rd_gen_pool;
+  reg [RQ_N-1:0] rd_free_pool;
   reg [WQ_N-1:0] wr_cand;
-  reg [WQ_N-1:0] wr_pool;
-  reg [RQ_N-1:0] rd_pool;
+  reg [WQ_N-1:0] wr_free;
+  reg [WQ_N-1:0] wr_gen;
+  reg [WQ_N-1:0] wr_gen_pool;
   reg [RQ_W-1:0] rd_first;
   reg [WQ_W-1:0] wr_first;
+  reg [RQ_W-1:0] rd_gen_first;
+  reg [WQ_W-1:0] wr_gen_first;
+  reg rd_any;
+  reg wr_any;
+  reg rd_pick_gen;
+  reg wr_pick_gen;
   reg pick_rd;
   reg pick_wr;
+
+  // Refused general lookups, served one at a time in rotation
+  reg [RQ_N-1:0] rq_refused_q;
+  reg [WQ_N-1:0] wq_refused_q;
+  reg [RQ_W-1:0] rd_fresh_ptr_q;
+  reg [RQ_W-1:0] rd_refused_ptr_q;
+  reg [WQ_W-1:0] wr_fresh_ptr_q;
+  reg [WQ_W-1:0] wr_refused_ptr_q;
+  reg wait_q;
+  reg wait_wr_q;
+  reg [REQ_W-1:0] wait_idx_q;
+  reg [TRY_W-1:0] wait_tries_q;
+  wire refused_any;
+  wire wait_frozen;
+  reg rsp_general;
+  reg rsp_was_refused;
+
+  // RMW fills and their parent writes
+  reg [RQ_N-1:0] rmw_fill;
+  reg [RQ_N-1:0] parent_ok_q;
+  reg [WQ_N-1:0] wq_early_q;
+  reg [WQ_N-1:0] early_d;
   reg [RQ_N-1:0] rd_busy_d;
   reg [WQ_N-1:0] wr_busy_d;
   reg [RQ_N-1:0] rd_rsp_hot;
@@ -171,29 +207,125 @@ module ard_txq_ecc (
     end
   end
 
-  // Pick one entry per cycle, reads and writes in turn, real-time reads first among reads
-  // Writes keep every other slot even while refused real-time reads retry, so they cannot starve. A
-  // write that holds a late read's priority goes first among the writes.
+  // Find the first candidate at or after a rotation pointer
+  function automatic [RQ_W:0] first_rd;
+    input [RQ_N-1:0] cand;
+    input [RQ_W-1:0] start;
+    reg [RQ_N-1:0] upper;
+    reg [RQ_N-1:0] pick;
+    integer n;
+    begin
+      upper = cand & ~(({{(RQ_N - 1) {1'b0}}, 1'b1} << start) - 1'b1);
+      pick = (|upper) ? upper : cand;
+      pick = pick & (~pick + 1'b1);
+      first_rd = {|cand, {RQ_W{1'b0}}};
+      for (n = 0; n < RQ_N; n = n + 1) begin
+        if (pick[n]) first_rd[RQ_W-1:0] = first_rd[RQ_W-1:0] | n[RQ_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [WQ_W:0] first_wr;
+    input [WQ_N-1:0] cand;
+    input [WQ_W-1:0] start;
+    reg [WQ_N-1:0] upper;
+    reg [WQ_N-1:0] pick;
+    integer n;
+    begin
+      upper = cand & ~(({{(WQ_N - 1) {1'b0}}, 1'b1} << start) - 1'b1);
+      pick = (|upper) ? upper : cand;
+      pick = pick & (~pick + 1'b1);
+      first_wr = {|cand, {WQ_W{1'b0}}};
+      for (n = 0; n < WQ_N; n = n + 1) begin
+        if (pick[n]) first_wr[WQ_W-1:0] = first_wr[WQ_W-1:0] | n[WQ_W-1:0];
+      end
+    end
+  endfunction
+
+  // Find the RMW fills and let each ask for its line only once its parent write holds it
   always @* begin
-    rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q;
+    for (r = 0; r < RQ_N; r = r + 1) begin
+      rmw_fill[r] = rq_valid[r] && (rq_kind[r*ARD_TAG_KIND_W+:ARD_TAG_KIND_W] == ARD_TAG_INTERNAL) &&
+          !rq_rbl[r*ARD_RBL_W+ARD_TAG_SCRUB_BIT];
+    end
+    early_d = {WQ_N{1'b0}};
+    for (r = 0; r < RQ_N; r = r + 1) begin
+      if (rmw_fill[r] && !rq_dep_valid[r]) begin
+        early_d[rq_rbl[r*ARD_RBL_W+:WQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Pick one entry per cycle, reads and writes in turn
+  // Real-time reads and RMW fills whose parent holds the line come first among the reads, and writes
+  // that hold a late read's priority first among the writes. None of them is refused for the count of
+  // taken lines, so they pass the waiting lookup and the cap of eight writes. A general lookup that is
+  // refused is marked, and marked lookups are asked again one at a time in rotation: the first of them
+  // refused again becomes the waiting lookup. While it waits, only lookups never refused are asked
+  // beside it, and after WAIT_TRIES refusals only the waiting one.
+  assign refused_any = (|(rq_refused_q & rq_valid)) || (|wq_refused_q);
+  assign wait_frozen = wait_q && (wait_tries_q >= WAIT_TRIES[TRY_W-1:0]);
+
+  always @* begin
+    rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q & (~rmw_fill | parent_ok_q);
     rt_cand = rd_cand & rq_rt_lookup;
-    wr_cand = wq_elig & ~wq_ok_q & ~wq_busy_q;
-    wr_pool = wr_inherit_any ? (wr_cand & wq_inherit) : wr_cand;
-    rd_pool = (|rt_cand) ? rt_cand : rd_cand;
+    rd_free = rd_cand & (rq_rt_lookup | rmw_fill);
+    rd_gen = rd_cand & ~rd_free;
+    rd_free_pool = (|rt_cand) ? rt_cand : rd_free;
+
+    wr_cand = (wq_elig | wq_early_q) & ~wq_ok_q & ~wq_busy_q;
+    wr_free = wr_cand & wq_inherit;
+    wr_gen = wr_cand & ~wq_inherit & {WQ_N{wr_room}};
+
+    // Choose the general lookup: the waiting one, else a marked one, else one never refused
+    if (wait_q) begin
+      rd_gen_pool = wait_frozen ? {RQ_N{1'b0}} : (rd_gen & ~rq_refused_q);
+      wr_gen_pool = wait_frozen ? {WQ_N{1'b0}} : (wr_gen & ~wq_refused_q);
+      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_fresh_ptr_q);
+      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_fresh_ptr_q);
+      if (!wait_wr_q && rd_gen[wait_idx_q[RQ_W-1:0]]) begin
+        rd_pick_gen  = 1'b1;
+        rd_gen_first = wait_idx_q[RQ_W-1:0];
+      end
+      if (wait_wr_q && wr_gen[wait_idx_q[WQ_W-1:0]]) begin
+        wr_pick_gen  = 1'b1;
+        wr_gen_first = wait_idx_q[WQ_W-1:0];
+      end
+    end else if (refused_any) begin
+      rd_gen_pool = rd_gen & rq_refused_q;
+      wr_gen_pool = wr_gen & wq_refused_q;
+      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_refused_ptr_q);
+      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_refused_ptr_q);
+    end else begin
+      rd_gen_pool = rd_gen;
+      wr_gen_pool = wr_gen;
+      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_fresh_ptr_q);
+      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_fresh_ptr_q);
+    end
+
     rd_first = {RQ_W{1'b0}};
     for (r = RQ_N - 1; r >= 0; r = r - 1) begin
-      if (rd_pool[r]) begin
+      if (rd_free_pool[r]) begin
         rd_first = r[RQ_W-1:0];
       end
     end
+    if (!(|rd_free) && rd_pick_gen) begin
+      rd_first = rd_gen_first;
+    end
     wr_first = {WQ_W{1'b0}};
     for (w = WQ_N - 1; w >= 0; w = w - 1) begin
-      if (wr_pool[w]) begin
+      if (wr_free[w]) begin
         wr_first = w[WQ_W-1:0];
       end
     end
-    pick_rd = (|rd_cand) && (!turn_wr_q || !(|wr_cand) || !wr_room);
-    pick_wr = !pick_rd && (|wr_cand) && wr_room;
+    if (!(|wr_free) && wr_pick_gen) begin
+      wr_first = wr_gen_first;
+    end
+
+    rd_any  = (|rd_free) || rd_pick_gen;
+    wr_any  = (|wr_free) || wr_pick_gen;
+    pick_rd = rd_any && (!turn_wr_q || !wr_any);
+    pick_wr = !pick_rd && wr_any;
   end
 
   // Compute the next ECC state of every entry
@@ -267,7 +399,6 @@ module ard_txq_ecc (
   end
 
   // Count granted writes and write requests in flight
-  assign wr_inherit_any = |(wq_elig & ~wq_ok_q & ~wq_busy_q & wq_inherit);
   assign wr_room = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
   assign wr_rsp_ok = ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_ok;
   assign wr_unpin  = |(wr_issue & wq_pin_q);
@@ -310,6 +441,110 @@ module ard_txq_ecc (
           rq_pinned_q[r] <= 1'b1;
           rq_line_q[r] <= ecc_rsp_line;
         end
+      end
+    end
+  end
+
+  // Mark refused general lookups and keep the waiting one
+  always @* begin
+    if (ecc_rsp_wr) begin
+      rsp_general = !wq_inherit[ecc_rsp_idx[WQ_W-1:0]];
+      rsp_was_refused = wq_refused_q[ecc_rsp_idx[WQ_W-1:0]];
+    end else begin
+      rsp_general = !rq_rt_lookup[ecc_rsp_idx[RQ_W-1:0]] && !rmw_fill[ecc_rsp_idx[RQ_W-1:0]];
+      rsp_was_refused = rq_refused_q[ecc_rsp_idx[RQ_W-1:0]];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_refused_q <= {RQ_N{1'b0}};
+      wq_refused_q <= {WQ_N{1'b0}};
+      wait_q <= 1'b0;
+      wait_wr_q <= 1'b0;
+      wait_idx_q <= {REQ_W{1'b0}};
+      wait_tries_q <= {TRY_W{1'b0}};
+    end else begin
+      if (ecc_rsp_valid && ecc_rsp_ok) begin
+        if (ecc_rsp_wr) begin
+          wq_refused_q[ecc_rsp_idx[WQ_W-1:0]] <= 1'b0;
+        end else begin
+          rq_refused_q[ecc_rsp_idx[RQ_W-1:0]] <= 1'b0;
+        end
+        if (wait_q && wait_wr_q == ecc_rsp_wr && wait_idx_q == ecc_rsp_idx) begin
+          wait_q <= 1'b0;
+        end
+      end else if (ecc_rsp_valid && rsp_general) begin
+        if (ecc_rsp_wr) begin
+          wq_refused_q[ecc_rsp_idx[WQ_W-1:0]] <= 1'b1;
+        end else begin
+          rq_refused_q[ecc_rsp_idx[RQ_W-1:0]] <= 1'b1;
+        end
+        if (wait_q && wait_wr_q == ecc_rsp_wr && wait_idx_q == ecc_rsp_idx) begin
+          if (wait_tries_q != {TRY_W{1'b1}}) begin
+            wait_tries_q <= wait_tries_q + 1'b1;
+          end
+        end else if (!wait_q && rsp_was_refused) begin
+          wait_q <= 1'b1;
+          wait_wr_q <= ecc_rsp_wr;
+          wait_idx_q <= ecc_rsp_idx;
+          wait_tries_q <= {{(TRY_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+
+      // A new entry starts unmarked, and a reused waiting entry is dropped
+      if (rd_alloc) begin
+        rq_refused_q[rd_alloc_idx] <= 1'b0;
+        if (wait_q && !wait_wr_q && wait_idx_q[RQ_W-1:0] == rd_alloc_idx) begin
+          wait_q <= 1'b0;
+        end
+      end
+      if (wr_alloc) begin
+        wq_refused_q[wr_alloc_idx] <= 1'b0;
+        if (wait_q && wait_wr_q && wait_idx_q[WQ_W-1:0] == wr_alloc_idx) begin
+          wait_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Move the rotation pointers past each general pick
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fresh_ptr_q <= {RQ_W{1'b0}};
+      rd_refused_ptr_q <= {RQ_W{1'b0}};
+      wr_fresh_ptr_q <= {WQ_W{1'b0}};
+      wr_refused_ptr_q <= {WQ_W{1'b0}};
+    end else begin
+      if (pick_rd && !(|rd_free) && !(wait_q && !wait_wr_q && rd_first == wait_idx_q[RQ_W-1:0])) begin
+        if (!wait_q && refused_any) begin
+          rd_refused_ptr_q <= rd_first + 1'b1;
+        end else begin
+          rd_fresh_ptr_q <= rd_first + 1'b1;
+        end
+      end
+      if (pick_wr && !(|wr_free) && !(wait_q && wait_wr_q && wr_first == wait_idx_q[WQ_W-1:0])) begin
+        if (!wait_q && refused_any) begin
+          wr_refused_ptr_q <= wr_first + 1'b1;
+        end else begin
+          wr_fresh_ptr_q <= wr_first + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register each RMW fill's parent grant and the parents whose fill waits for no older write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parent_ok_q <= {RQ_N{1'b0}};
+      wq_early_q <= {WQ_N{1'b0}};
+    end else begin
+      for (r = 0; r < RQ_N; r = r + 1) begin
+        parent_ok_q[r] <= !(rd_alloc && rd_alloc_idx == r[RQ_W-1:0]) &&
+            wq_ok_q[rq_rbl[r*ARD_RBL_W+:WQ_W]];
+      end
+      for (w = 0; w < WQ_N; w = w + 1) begin
+        wq_early_q[w] <= early_d[w] && !(wr_alloc && wr_alloc_idx == w[WQ_W-1:0]);
       end
     end
   end
