@@ -263,9 +263,9 @@ all 16 tags and chooses a victim from registered state: an idle invalid line, el
 idle dirty line, each searched from a pointer that moves past every victim taken. Stage two corrects the hit
 for the line allocated in the previous cycle, checks that the victim is still idle, applies the limit of 12
 taken lines, and updates the line. The answer is registered, so it reaches ``ard_txq`` two cycles after the
-request. A refused request keeps no state and is simply asked again. A read is not asked for while it waits
-for an older write, and a write only once it is otherwise eligible, so no pinned line ever waits for an
-unpinned entry.
+request. The cache keeps no state for a refused request, which ``ard_txq_ecc`` asks again. A read is not
+asked for while it waits for an older write, and a write only once it is otherwise eligible or, for a
+sub-word write, once its RMW fill waits for no older write.
 
 A line is taken while a best-effort, low-latency or internal read or a write pins it, while it holds a dirty
 check byte, or while its write-back is outstanding. The count of taken lines is registered from the line
@@ -276,9 +276,16 @@ write-back starts only on a dirty line. A general request that finds 12 lines ta
 write-back buffer is free, the write-back of that line starts in the same slot, so the refused request frees a
 line for its retry once the WR issues. When no write-back starts, every taken line is pinned or already being
 written back, or both write-back buffers wait for their WR. Pinned lines are released by their own RD or check
-bytes and written-back lines by their WR, none of which needs a new line, so refusal cannot deadlock. The
-write-back leaves through the write queue, which the scheduler drains when no read is eligible (design review
-row 4).
+bytes and written-back lines by their WR. A line with an outstanding write-back is not idle, so it is never
+written back twice at once.
+
+The write-back leaves through the write queue as a low-latency write. A write queue below its high watermark
+would otherwise keep it waiting while reads go (design review row 4), so the cache counts refused lookups
+from one write-back WR to the next and, once the count reaches ECC_CTRL.DRAIN_AFTER while a write-back is
+outstanding, raises ``ecc_wb_drain``. ``ard_sch`` then hands its column picker write watermarks of 0, which
+enters write mode as soon as a write can issue and keeps it while one can. A refused real-time lookup sets the
+count to its maximum, because the bound allows it one write-back and no more. The response, the count and
+the request are each registered, so the drain adds no logic in front of the stage-two grant.
 
 A write that holds a late real-time read's priority (``wq_inherit`` in ``ard_txq_ecc``) is looked up with
 the real-time flag, and stage two does not apply the limit to it. It is granted a hit or an idle invalid or
@@ -290,10 +297,12 @@ still clean and pinned only by real-time reads, are left to the other real-time 
 write pins the same line as a real-time read, so it adds no line either.
 
 The exception lasts longer than the wait. Once the write's check bytes are stored the line is dirty and
-stays taken after the late read completes, until a general request is refused and the write-back of that
-line (or of another idle dirty line) is started. In that time fewer than four lines are untaken. If the
-writes of several late reads have raised the count before any write-back, a real-time read can miss with no
-idle untaken line and wait for a write-back, which the real-time bound does not cover.
+stays taken after the late read completes. Stage two therefore starts the write-back of an idle dirty line
+in a slot with no request while the registered count is above 12 and no write-back was outstanding in the
+last two cycles, and only every other cycle. The count and the outstanding flags lag the copy by a cycle,
+and the spacing keeps a second write-back from starting before they show the first. The count returns to
+12 one write-back after the late read has read. A real-time read that misses in that time with no idle
+untaken line waits for that write-back, which section "Real-time read bound" counts.
 
 .. list-table:: Cache events
    :header-rows: 1
@@ -310,6 +319,8 @@ idle untaken line and wait for a write-back, which the real-time bound does not 
        masked write. The request is refused and asked again.
    * - General request that would take a 13th line
      - Refuse it. Start the write-back of an idle dirty line, as for a dirty victim, if one is found.
+   * - Slot with no request, more than 12 lines taken, no write-back outstanding
+     - Start the write-back of an idle dirty line, as for a dirty victim, if one is found.
    * - Write with a late read's priority, 12 or more lines taken
      - Grant a hit or an idle invalid or clean victim as for a real-time read, pin as a write.
    * - RD issue (``bnk_col_issue``)
@@ -325,6 +336,55 @@ idle untaken line and wait for a write-back, which the real-time bound does not 
      - One line per lookup slot: start the write-back of a dirty idle line or drop a clean idle one. The
        flush uses every free slot and, while requests keep coming, every other slot, whose request is
        refused.
+
+The worst wait of a read for its line, given in the interface specification (section "Waiting for a
+line"), follows from the rules above step by step.
+
+- T_wb, a write-back from its start to its WR. The copy, the buffer request, the internal request register,
+  the insert arbiter and the insert take 5 cycles. The waiting lookup is retried every 6 cycles (pick,
+  request, two stages, answer, busy clear), so the drain is asked for after at most 6 x N cycles, and the
+  scheduler enters write mode 2 cycles later after one RTW. With ECC on a write is ready only with its
+  line, so at most eight granted writes and the other write-back stand ahead of it (low-latency or
+  aged writes may still be older), and with its own that makes ten precharge-activates, plus one refresh,
+  the column commands already chosen and the pick and slot.
+- H, the waiting lookup until it is granted. After 4 retries no other general lookup is asked, so no new
+  general pin is made. The taken lines are then released by their own entries, each of which finishes its
+  fill (F) and its scheduling (S), and a line left dirty needs one write-back, which may wait for the other
+  buffer's (2 x T_wb).
+- 128 x H. Marked lookups become the waiting lookup in rotation order, so at most 63 other read entries and
+  one write between two of them are served ahead of a read.
+- The read's own fill (F) and scheduling (S) follow, and its insert waits at most for the entries that
+  were in the queue when it reached the arbiter, which end within W_q.
+
+The figures are loose, because every lookup ahead is taken to wait its own worst case one after another.
+Serving marked lookups by age would not shorten the worst case, because the number of entries ahead stays
+bounded by the queue size. Stopping all other general lookups during the whole wait would allow a batch
+argument (all 12 taken lines turn over within one H), but it holds back every best-effort hit for a
+write-back, so other lookups stay allowed for the first 4 retries. The measured waits are far below the
+bound. The table gives the largest AR-to-first-beat latency of any read (all eight ports are best-effort in
+these cases, so no low-latency figure is measured), printed by ``make test`` in the simulator, before and
+after the drain, the rotation and the waiting lookup were built.
+
+.. list-table:: Read latency with ECC on, AR to first beat (cycles, ``make test``, simulator)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - Seed
+     - Before
+     - After
+   * - ``top_ecc_rand``
+     - 1
+     - 52,991
+     - 4,910
+   * - ``top_ecc_rand``
+     - 2
+     - 35,139
+     - 5,003
+   * - ``top_ecc_rand_words``
+     - 1
+     - 23,540
+     - 7,938
 
 A read's RD issues at least WDLAT + B + WTR cycles after the WR of any older write to its words, and the
 write's check bytes reach the cache within WDLAT + B cycles of that WR, so the capture at RD issue always sees
@@ -433,15 +493,26 @@ reads forward, only port writes merge or serve as forward sources, and only port
 visibility output that lets ``ard_axi`` send B.
 
 ``ard_txq_ecc`` asks ``ard_ecc`` for the line of one entry per cycle. A pick stage chooses, from
-registered state, reads and writes in turn (real-time reads first among the reads, so a refused real-time
-read that retries cannot starve the writes), and a second stage sends the entry's line address, so
-nothing is added to the insert path. A read is asked for once it has no RAW
-dependency, a write once it is otherwise eligible. The answer arrives two cycles later. A read becomes
-ready when the answer says its check bytes are valid or, later, when ``ecc_line_full`` rises for its
-pinned line. A write becomes ready when its line is granted. A refused request is asked again.
-Because a write pins its line only from its grant, and is asked for only once nothing but the grant
-holds it, lines are not tied up by queued traffic that cannot move. At most eight writes hold a grant or
-have a request in flight at once, so reads still find lines while the write queue is full.
+registered state, reads and writes in turn, and a second stage sends the entry's line address, so nothing
+is added to the insert path. A read is asked for once it has no RAW dependency, a write once it is
+otherwise eligible. The answer arrives two cycles later. A read becomes ready when the answer says its
+check bytes are valid or, later, when ``ecc_line_full`` rises for its pinned line. A write becomes ready
+when its line is granted. At most eight writes hold a grant or have a request in flight at once, so reads
+still find lines while the write queue is full. Writes that inherit a late read's priority are exempt from
+that cap, because a late read would otherwise wait for eight writes that may themselves wait for merges.
+
+Real-time reads (with the RMW fills that inherit) and RMW fills whose parent holds the line come first
+among the reads, and inheriting writes first among the writes. None of them is refused for the count of
+taken lines. The other (general) lookups are picked in rotation, from a pointer per queue that moves past
+every entry it picks, so a high entry is no longer passed over by lower ones. A general lookup that is
+refused is marked. The pick then serves marked entries one at a time, from a second pointer, ahead of
+entries never refused, and the first marked entry refused again becomes the waiting lookup. The waiting
+lookup is picked at every turn of its queue, entries never refused fill the other turns, and marked
+entries wait. After 4 refusals of the waiting lookup no other general lookup is picked until it is
+granted. Holding the marked entries keeps their second pointer in place, so they become the waiting
+lookup in rotation order and no entry is overtaken by more than one entry of each other position. The
+refusal that marks an entry never makes it the waiting lookup, so a request already in flight when the
+waiting lookup is granted cannot take its place.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
@@ -453,7 +524,13 @@ of every port are inserted ahead of it, and the write keeps its place. The reque
 condition of the sub-word write's insert, so the fill's fields and the pointer move only for a write that
 goes. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
-held by the same-line rule behind a write whose ECC line needs that fill. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
+held by the same-line rule behind a write whose ECC line needs that fill. With ECC on the parent asks for its
+line as soon as its fill has no RAW dependency (``wq_early_q``), and the fill asks only once the parent holds
+it (``parent_ok_q``, registered from the parent's grant). The fill therefore always hits a taken line and is
+never refused, and the line stays pinned from the parent's grant to its check bytes, across the fill's RD.
+The parent is the only pinned entry that may wait for an entry without a line (an older read of its line),
+and at most eight such writes hold lines, so at least four taken lines are released by reads and
+write-backs. The parent stays locked until ``ard_dp`` reports the merge (``dp_rmw_done``), which
 makes its mask full and sets the poison bits of words whose fill was uncorrectable and which the parent
 did not write whole. A later merge that covers a word clears its poison. An entry with a poisoned word is
 never a forward source, so a read of it waits for the WR and gets SLVERR from the DRAM copy.
@@ -616,18 +693,29 @@ Further terms are added for the cases below.
      - 60
      - 37
    * - ECC on: the blocking write is a sub-word write (two ranks, one rank in parentheses)
-     - 3 + RMW fill + 12 + merged write, as derived below
+     - 8 + RMW fill + 7 + merged write, as derived below
      - 225 (219)
      - 179 (173)
      - 129 (123)
+   * - ECC on: a line past 12 still dirty after its late read (per-bank refresh in parentheses)
+     - 17 + 10 x PA + RFCAB + RTW + 2 x max(B, CCDL), PA the precharge-activate term
+     - 849 (768)
+     - 617 (561)
+     - 358 (330)
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
 write, the full flag and the ready flag of the read) and the 4 cycles of the fill's own pick and slot.
 At most 12 lines are taken, apart from lines held by writes that inherit a late read's priority (section
 "ECC cache"), and the other lines are clean and pinned only by real-time reads. A real-time read therefore
-finds its line cached or a clean line that it can allocate, and its lookup never waits for
-a write-back to free a line. Its fill can still wait for the write-back of its own line, when the line is
+finds its line cached or a clean line that it can allocate, except after a line past 12 has served its
+late read and is still dirty. Its write-back starts in the next free lookup slot, and the refused real-time
+read sets the cache's refusal count to its maximum, so the scheduler drains writes from 6 cycles after that
+refusal. The write-back waits at most for one turnaround into write mode, a refresh, and ten
+precharge-activates: the eight granted general writes and the other write-back buffer ahead of it, which
+are the only ready writes that are not inheriting, and its own. Inheriting writes ahead of it belong to
+other late reads, whose own terms count them. The copy, request and insert take 5 cycles and the pick
+and slot 4 plus the column commands already chosen, which gives the new term. Its fill can still wait for the write-back of its own line, when the line is
 cached with only part of its check bytes valid while that write-back is outstanding. The read waits for
 at most that one write-back, which inherits its priority and is counted in the write-back term.
 
@@ -650,23 +738,23 @@ sum of the steps below, which follow one another.
      - 575 MHz
      - 400 MHz
      - 200 MHz
-   * - Inheritance: the scheduler's chain register, the fill's mark and one write lookup ahead of the fill's
-     - 3
-     - 3
-     - 3
-     - 3
+   * - Inheritance: the scheduler's chain register, the write's lookup (pick on its next turn, request, two
+       stages, answer) and the fill's parent-granted register
+     - 8
+     - 8
+     - 8
+     - 8
    * - RMW fill from its ready flag to its last beat: pick and slot, column commands already chosen, one
        precharge-activate, one write-to-read turnaround, one rank switch (two ranks only) and the read latency
      - 4 + 2 x max(B, CCDL) + precharge-activate + (WDLAT + B + WTRL) + (B + RKRD) + RDLAT + B
      - 121 (115)
      - 95 (89)
      - 68 (62)
-   * - Merge and the write's line: beat register, decode, merge FIFO, merge report, unlock, lookup pick and
-       request, two lookup stages, grant, and two cycles to enter write mode
-     - 12
-     - 12
-     - 12
-     - 12
+   * - Merge: beat register, decode, merge FIFO, merge report, unlock, and two cycles to enter write mode
+     - 7
+     - 7
+     - 7
+     - 7
    * - Merged write to its WR: pick and slot, column commands already chosen, one read-to-write turnaround
        and one precharge-activate
      - 4 + 2 x max(B, CCDL) + RTW + precharge-activate
@@ -679,8 +767,8 @@ wait on, which the two ECC terms above already count. They take the place of the
 and write-back, because the ECC fill leaves every check byte of the line valid and the merged write
 rewrites all of them, so the read finds its check bytes valid when it is looked up after the WR. That
 lookup takes at most 7 cycles from the WR, which the blocking-write turnaround (10 cycles or more) hides.
-The shared line is unpinned between the RMW fill's RD and the merged write's grant. If it is evicted in
-that gap, the read needs a fill of its own, which the bound does not cover.
+The merged write holds the shared line from before its fill's lookup until its check bytes are written,
+so the line cannot be evicted between the fill's RD and the merged write.
 A row closed again between the RMW fill's RD and the merged write's WR (by an aged entry or a refresh) is
 opened once more, which the second precharge-activate covers.
 

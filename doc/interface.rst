@@ -551,25 +551,31 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   line stays in the cache, and is hit, until that write is issued. It is then freed only if no queued
   access uses it and no check byte has become dirty again. Otherwise it stays cached.
 * A line in use by a queued access (pinned) is never reused. A read pins its line from its insert, or from
-  when a line becomes free, until its RD issues. A write pins its line from its grant, shortly before it
-  can be picked, until its check bytes are written.
-* A line is taken while a best-effort or low-latency read, an internal read or any write pins it, while
-  any of its check bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken,
-  except for the lines of writes that inherit a real-time read's priority (next item). A best-effort or
-  low-latency read, an internal read (RMW fill, scrub) or a write that would take one more line (a miss
-  that allocates, or a hit on a line that is not taken) is refused while 12 lines are taken, and is
-  retried. If a taken line is then idle and dirty, its write-back is started, so that a line is freed
-  when that write-back's WR issues. The line may still count as taken in the cycle after the WR. The
-  lines that are not taken are clean and pinned, if at all, only by real-time reads, so a real-time read
-  finds its line cached or a clean line that is idle or pinned by another real-time read, and never waits
-  for a write-back to free a line. An RMW fill that inherits a real-time read's priority looks up its line
-  as a real-time read.
+  when a line becomes free, until its RD issues. A write pins its line from its grant until its check
+  bytes are written. A write is granted when nothing but its line holds it, except a sub-word write,
+  which is granted as soon as its RMW fill waits for no older write. Its fill looks up its line only
+  after that grant, so the fill always finds the line cached and the line stays cached from the fill's
+  RD to the merged write.
+* A line is taken while a best-effort, low-latency or internal read or any write pins it, while any of
+  its check bytes is dirty, or while its write-back is outstanding. At most 12 lines are taken, except
+  for the lines of writes that inherit a real-time read's priority (next item). A general lookup (every
+  lookup except a real-time read, an RMW fill whose parent write holds its line, and a write that
+  inherits a late read's priority) that would take one more line (a miss that allocates, or a hit on a
+  line that is not taken) is refused while 12 lines are taken, and is retried. If a taken line is then
+  idle and dirty, its write-back is started, so that a line is freed when that write-back's WR issues.
+  The line may still count as taken in the cycle after the WR. The lines that are not taken are clean
+  and pinned, if at all, only by real-time reads, so a real-time read finds its line cached or a clean
+  line that is idle or pinned by another real-time read. An RMW fill that inherits a real-time read's
+  priority looks up its line as a real-time read.
 * A write that inherits a late real-time read's priority looks up its line as real-time. It is granted a
   hit, or an idle invalid or clean line, even while 12 lines are taken, and the line it takes counts as
   taken, so the count may pass 12 by one line for each such write. The late read is looked up after that
   write's WR and hits the same line, so it needs none of the four clean lines, which remain for the other
-  real-time reads. Note that the line stays taken once the write has made its check bytes dirty, and
-  fewer than four lines are clean until a refused request starts its write-back.
+  real-time reads. While more than 12 lines are taken and no write-back is outstanding, the write-back of
+  an idle dirty line is started in a lookup slot that no request uses, so the count returns to 12 one
+  write-back after the late read has read.
+* A write-back never starts on a line whose write-back is outstanding, so at most one write-back of an
+  ECC line is queued at a time.
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
@@ -579,7 +585,74 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
 Accesses to one ECC line follow the same-address rules of the queues. A fill is never answered from a
 queued write-back, and it waits for the write-back's WR. ECC fills and write-backs use one read entry and
 one write entry that no other traffic may take. Their data never passes through the write buffer: a
-write-back is sent from one of two write-back buffers in ``ard_ecc``.
+write-back is sent from one of two write-back buffers in ``ard_ecc``. Write-backs are queued as
+low-latency writes, or as real-time writes when a real-time read's miss started them.
+
+Waiting for a line
+^^^^^^^^^^^^^^^^^^
+
+General lookups are asked in rotation over the read entries and over the write entries, reads and
+writes in turn. A general lookup that is refused is marked. While no lookup waits, marked lookups are
+asked again one at a time in rotation, before any lookup that was never refused, and the first of them
+that is refused again becomes the waiting lookup. While a lookup waits, it is asked at every turn of
+its kind, and lookups that were never refused are asked in the other turns. After the waiting lookup
+has been refused 4 times, no other general lookup is asked until it is granted. Real-time reads, RMW
+fills whose parent holds its line and inheriting writes are asked throughout. The cap of eight writes
+that hold a grant or have a lookup in flight does not apply to inheriting writes.
+
+The cache counts refused lookups from one write-back WR to the next. A refused real-time lookup sets
+the count to its maximum. While the count is at least ECC_CTRL.DRAIN_AFTER and a write-back is
+outstanding, the scheduler takes both write watermarks as 0, so it enters write mode as soon as a
+write can issue and stays in it while one can, and a write-back (low-latency) goes ahead of the
+best-effort writes. Every due entry (a due real-time read, a due ECC fill or a due RMW fill) still ends
+write mode at once.
+
+The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
+holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
+all-bank refresh (per-bank refresh: RFCPB in place of RFCAB) and no real-time read late or due during
+the wait. The best-effort figure also needs no low-latency or real-time port with a read waiting at the
+insert arbiter. All values are in cycles of the active timing set. B is the burst in cycles (4 with
+BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, B0 the real-time bound at
+deadline 0 with ECC off given in the design document (section "Real-time read bound", one or two ranks)
+and N = max(1, ECC_CTRL.DRAIN_AFTER).
+
+.. list-table:: Worst wait with ECC on
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Term
+     - Meaning
+     - Formula
+   * - S
+     - Best-effort read once it has its check bytes (aging)
+     - AGE + 63 x RC + B0
+   * - T_wb
+     - ECC write-back, from its start to its WR
+     - 11 + 6 x N + 10 x PA + RFCAB + RTW + 2 x max(B, CCDL)
+   * - F
+     - ECC fill of a line, from its request to its last beat
+     - 12 + S + T_wb
+   * - H
+     - Waiting lookup, until it is granted
+     - 6 x 4 + F + S + 2 x T_wb
+   * - W_q
+     - Best-effort read, from its insert to its first beat
+     - S + F + 128 x H
+   * - W_BE
+     - Best-effort read, AR handshake to first beat
+     - 2 x W_q
+   * - W_LL
+     - Low-latency read, AR handshake to first beat
+     - 2 x W_q - AGE
+
+For a burst that is not its port's only outstanding read access, add floor(m / 4) x W_q and 4 x m for
+the m older read accesses of the port outstanding at its AR handshake, and one cycle for every cycle in
+which RREADY is low during the wait. With the reset values and the test plan's 575 MHz set (one rank,
+AGE 256, DRAIN_AFTER 4) S is 2,745, T_wb 867, F 3,624, H 8,127, W_q 1,046,625, W_BE 2,093,250 and W_LL
+2,092,994 cycles. With two ranks (B0 290) W_BE is 2,096,346 and W_LL 2,096,090.
+
+The figures are loose by construction: 128 x H takes every lookup ahead of the read to wait its own
+worst case, one after another. The design document derives them and gives the measured waits.
 
 Bit tables
 ~~~~~~~~~~
@@ -761,6 +834,7 @@ A queue entry whose age reaches ``AGE`` is aged and is picked ahead of every ent
 aged, oldest first among the aged. A best-effort read therefore completes within AGE + 63 x RC cycles plus
 the real-time bound at deadline 0 of ``doc/design.rst``, whatever the low-latency and best-effort load,
 because at most 63 older entries can be ahead of it and each needs at most one row cycle of its bank.
+With ECC on it first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
@@ -1078,7 +1152,7 @@ Register map
      - Entry i (0 to 31) of the mode-register table, fields below
    * - 0x500
      - ECC_CTRL
-     - 0x00000000
+     - 0x00000400
      - mixed
      - Scrubber, memory initialization and counter control, fields below
    * - 0x504
@@ -1496,6 +1570,12 @@ Fields
      - CNT_CLEAR
      - W1P
      - Clears ERR_CE_COUNT and ERR_UE_COUNT
+   * - ECC_CTRL
+     - 11:8
+     - DRAIN_AFTER
+     - RW
+     - Refused ECC cache lookups after which writes are drained while an ECC write-back is outstanding
+       (reset 4, 0 acts as 1). See "Waiting for a line".
    * - ECC_CTRL
      - 16
      - INIT_BUSY
