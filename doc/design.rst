@@ -505,12 +505,13 @@ Real-time reads (with the RMW fills that inherit) and RMW fills whose parent hol
 among the reads, and inheriting writes first among the writes. None of them is refused for the count of
 taken lines. The other (general) lookups are picked in rotation, from a pointer per queue that moves past
 every entry it picks, so a high entry is no longer passed over by lower ones. A general lookup that is
-refused is marked. The pick then serves marked entries one at a time, from a second pointer, ahead of
+refused is marked. The pick then serves marked entries in rotation, from a second pointer, ahead of
 entries never refused, and the first marked entry refused again becomes the waiting lookup. The waiting
 lookup is picked at every turn of its queue, entries never refused fill the other turns, and marked
 entries wait. After 4 refusals of the waiting lookup no other general lookup is picked until it is
 granted. Holding the marked entries keeps their second pointer in place, so they become the waiting
-lookup in rotation order and no entry is overtaken by more than one entry of each other position. The
+lookup in rotation order, and a marked read is overtaken at most once by each other read entry and by
+one write between two of them. The
 refusal that marks an entry never makes it the waiting lookup, so a request already in flight when the
 waiting lookup is granted cannot take its place.
 

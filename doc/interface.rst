@@ -593,8 +593,8 @@ Waiting for a line
 
 General lookups are asked in rotation over the read entries and over the write entries, reads and
 writes in turn. A general lookup that is refused is marked. While no lookup waits, marked lookups are
-asked again one at a time in rotation, before any lookup that was never refused, and the first of them
-that is refused again becomes the waiting lookup. While a lookup waits, it is asked at every turn of
+asked again in rotation, before any lookup that was never refused, and the first of them that is refused
+again becomes the waiting lookup. While a lookup waits, it is asked at every turn of
 its kind, and lookups that were never refused are asked in the other turns. After the waiting lookup
 has been refused 4 times, no other general lookup is asked until it is granted. Real-time reads, RMW
 fills whose parent holds its line and inheriting writes are asked throughout. The cap of eight writes
