@@ -294,7 +294,12 @@ module ard_txq_ecc_sva (
     input [63:0] rq_ecc_wait,
     input [63:0] rmw_inherit_q,
     input [31:0] wq_inherit,
-    input [31:0] wq_early_q
+    input [31:0] wq_early_q,
+    input [63:0] rq_rt,
+    input        wait_q,
+    input        wait_wr_q,
+    input [ 5:0] wait_idx_q,
+    input [ 2:0] wait_tries_q
 );
 
   logic [63:0] rq_rmw_fill;
@@ -373,6 +378,28 @@ module ard_txq_ecc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && !pick_wr_q && rmw_inherit_q[pick_idx_q] |=> txq_ecc_req_rt);
 
+  // An RMW fill asks for its line only while its parent write holds it
+  a_rmw_parent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && !pick_wr_q && rq_rmw_fill[pick_idx_q] |-> wq_ok_q[rq_rbl[pick_idx_q*7+:5]]);
+
+  // After four refusals of the waiting lookup, only it and lookups never refused for the count are picked
+  logic        frozen_prev;
+  logic        wait_wr_prev;
+  logic [ 5:0] wait_idx_prev;
+  logic [63:0] rd_free_prev;
+  always_ff @(posedge clk) begin
+    frozen_prev <= wait_q && wait_tries_q >= 3'd4;
+    wait_wr_prev <= wait_wr_q;
+    wait_idx_prev <= wait_idx_q;
+    rd_free_prev <= rq_rt | rmw_inherit_q | rq_rmw_fill;
+  end
+  a_wait_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && frozen_prev |->
+      (pick_wr_q ? (wq_inherit_prev[pick_idx_q[4:0]] || (wait_wr_prev && wait_idx_prev[4:0] == pick_idx_q[4:0])) :
+                   (rd_free_prev[pick_idx_q] || (!wait_wr_prev && wait_idx_prev == pick_idx_q))));
+
   // Only eligible writes, and parents whose RMW fill waits for no older write, ask for a grant
   a_write_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -415,5 +442,10 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .rq_ecc_wait      (rq_ecc_wait),
     .rmw_inherit_q    (rmw_inherit_q),
     .wq_inherit       (wq_inherit),
-    .wq_early_q       (wq_early_q)
+    .wq_early_q       (wq_early_q),
+    .rq_rt            (rq_rt),
+    .wait_q           (wait_q),
+    .wait_wr_q        (wait_wr_q),
+    .wait_idx_q       (wait_idx_q),
+    .wait_tries_q     (wait_tries_q)
 );
