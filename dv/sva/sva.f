@@ -15,3 +15,5 @@ ard_ecc_scrub_sva.sv
 ard_ddrc_cover.sv
 ard_sch_due_sva.sv
 ard_sch_due_bind.sv
+ard_bnk_timing_sva.sv
+ard_bnk_timing_bind.sv

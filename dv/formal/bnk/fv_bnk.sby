@@ -6,23 +6,23 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 30
+cover: depth 18
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang --top fv_bnk -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_bnk_fv_sva.sv fv_bnk.sv
+read_slang --top fv_bnk -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_bnk_timing_sva.sv fv_bnk.sv
 prep -top fv_bnk
 
 [files]
 ../../../rtl/include/ard_defs.vh
-../fv_timing.vh
 ../../../rtl/bnk/ard_bnk_cnt.v
 ../../../rtl/bnk/ard_bnk_tmr.v
 ../../../rtl/bnk/ard_bnk_load.v
 ../../../rtl/bnk/ard_bnk_chk.v
 ../../../rtl/bnk/ard_bnk_soon.v
 ../../../rtl/bnk/ard_bnk.v
-ard_bnk_fv_sva.sv
+../../sva/ard_bnk_timing_sva.sv
 fv_bnk.sv

@@ -2,7 +2,8 @@
 
 module fv_bnk (
     clk,
-    fv_seq_own,
+    fv_seq_go,
+    fv_switch,
     fv_col_valid,
     fv_col_wr,
     fv_col_idx,
@@ -23,7 +24,8 @@ module fv_bnk (
   `include "ard_defs.vh"
 
   input clk;
-  input fv_seq_own;
+  input fv_seq_go;
+  input fv_switch;
   input fv_col_valid;
   input fv_col_wr;
   input [ARD_RQ_W-1:0] fv_col_idx;
@@ -61,22 +63,6 @@ module fv_bnk (
   end
   always @(*) assume (fv_org_q != 2'd3);
 
-  // One small timing set in which every rule can bind
-  `include "fv_timing.vh"
-  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FV_TIMING_SET};
-
-  // Candidates only for rank 0, banks 0 to 3, and none before the timer loads settle
-  wire sch_col_valid = fv_col_valid && fv_live;
-  wire [ARD_NRANK-1:0] sch_row_valid = {1'b0, fv_row_valid && fv_live};
-  wire [ARD_BANK_W-1:0] sch_col_bank = {2'b00, fv_col_bank};
-  wire [ARD_ROW_W-1:0] sch_col_row = {{(ARD_ROW_W - 1) {1'b0}}, fv_col_row};
-  wire [ARD_MASK_W-1:0] sch_col_mask = fv_col_full ? {ARD_MASK_W{1'b1}} : {ARD_MASK_W{1'b0}};
-  wire [ARD_NRANK*ARD_CMD_W-1:0] sch_row_code = {4'd0, fv_row_code};
-  wire [ARD_NRANK*ARD_BANK_W-1:0] sch_row_bank = {4'd0, 2'b00, fv_row_bank};
-  wire [ARD_NRANK*ARD_ROW_W-1:0] sch_row_row = {
-    {ARD_ROW_W{1'b0}}, {(ARD_ROW_W - 1) {1'b0}}, fv_row_row
-  };
-
   wire [1:0] bnk_slot_valid;
   wire [7:0] bnk_slot_code;
   wire [1:0] bnk_slot_rank;
@@ -111,6 +97,123 @@ module fv_bnk (
   wire [1:0] bnk_prea_soon;
   wire [1:0] bnk_pbr_soon;
 
+  // Two free timing sets, held after the first cycle. Each field holds 0 to 7 cycles, and WDLAT
+  // keeps its register range of 4 to 17, cut at the same bound.
+  localparam int FIELD_W = 3;
+  reg [30*FIELD_W-1:0] fv_set_a_q;
+  reg [30*FIELD_W-1:0] fv_set_b_q;
+  always @(posedge clk) begin
+    fv_set_a_q <= fv_set_a_q;
+    fv_set_b_q <= fv_set_b_q;
+  end
+  always @(*) begin
+    assume (fv_set_a_q[ARD_T_WDLAT*FIELD_W+FIELD_W-1]);
+    assume (fv_set_b_q[ARD_T_WDLAT*FIELD_W+FIELD_W-1]);
+  end
+
+  // Widen the fields to the active-set layout
+  reg [ARD_TIM_BUS_W-1:0] fv_tim_a;
+  reg [ARD_TIM_BUS_W-1:0] fv_tim_b;
+  integer field;
+  always @(*) begin
+    fv_tim_a = {ARD_TIM_BUS_W{1'b0}};
+    fv_tim_b = {ARD_TIM_BUS_W{1'b0}};
+    for (field = 0; field < 30; field = field + 1) begin
+      fv_tim_a[field*ARD_TIM_W+:FIELD_W] = fv_set_a_q[field*FIELD_W+:FIELD_W];
+      fv_tim_b[field*ARD_TIM_W+:FIELD_W] = fv_set_b_q[field*FIELD_W+:FIELD_W];
+    end
+  end
+
+  // Model the frequency switch of the sequencer. It takes the slots from an awake rank, issues
+  // PREA and SRE once the bank unit is quiet, may swap the active set while the rank is in
+  // self-refresh, and issues SRX no earlier than SR of the new set after the swap.
+  localparam [2:0] SQ_RUN = 3'd0;
+  localparam [2:0] SQ_PREA = 3'd1;
+  localparam [2:0] SQ_SRE = 3'd2;
+  localparam [2:0] SQ_SR = 3'd3;
+  localparam [2:0] SQ_EXIT = 3'd4;
+  reg [2:0] fv_sq_q;
+  reg fv_sel_q;
+  reg fv_changed_q;
+  reg [5:0] fv_since_q;
+  wire bnk_quiet;
+  wire [ARD_TIM_BUS_W-1:0] fv_tim = fv_sel_q ? fv_tim_b : fv_tim_a;
+  wire [15:0] fv_sr_new = fv_tim[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W];
+  wire fv_srx_ok = !fv_changed_q || (fv_since_q >= 6'd2 && {10'd0, fv_since_q} >= fv_sr_new);
+  wire fv_entering = bnk_slot_valid[0] &&
+      (bnk_slot_code[3:0] == ARD_CMD_PDE || bnk_slot_code[3:0] == ARD_CMD_SRE);
+
+  wire fv_seq_own = (fv_sq_q != SQ_RUN);
+  reg fv_seq_valid;
+  reg [3:0] fv_seq_code;
+  always @(*) begin
+    fv_seq_valid = 1'b0;
+    fv_seq_code  = ARD_CMD_NOP;
+    if (fv_seq_go && bnk_quiet) begin
+      case (fv_sq_q)
+        SQ_PREA: begin
+          fv_seq_valid = 1'b1;
+          fv_seq_code  = ARD_CMD_PREA;
+        end
+        SQ_SRE: begin
+          fv_seq_valid = 1'b1;
+          fv_seq_code  = ARD_CMD_SRE;
+        end
+        SQ_SR: begin
+          fv_seq_valid = fv_srx_ok;
+          fv_seq_code  = ARD_CMD_SRX;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fv_sq_q <= SQ_RUN;
+      fv_sel_q <= 1'b0;
+      fv_changed_q <= 1'b0;
+      fv_since_q <= 6'd0;
+    end else begin
+      if (fv_since_q != 6'd62) fv_since_q <= fv_since_q + 6'd1;
+      case (fv_sq_q)
+        SQ_RUN: if (fv_seq_go && fv_live && !u_bnk.pdown_q[0] && !fv_entering) fv_sq_q <= SQ_PREA;
+        SQ_PREA: if (fv_seq_valid) fv_sq_q <= SQ_SRE;
+        SQ_SRE: if (fv_seq_valid) fv_sq_q <= SQ_SR;
+        SQ_SR: begin
+          if (fv_seq_valid) begin
+            fv_sq_q <= SQ_EXIT;
+            fv_changed_q <= 1'b0;
+          end else if (fv_switch && !fv_changed_q) begin
+            fv_sel_q <= !fv_sel_q;
+            fv_changed_q <= 1'b1;
+            fv_since_q <= 6'd0;
+          end
+        end
+        SQ_EXIT: if (fv_seq_go && bnk_quiet) fv_sq_q <= SQ_RUN;
+        default: fv_sq_q <= SQ_RUN;
+      endcase
+    end
+  end
+
+  // Keep the last cycle's set, which the registered timer loads follow
+  reg fv_sel_last_q;
+  always @(posedge clk) fv_sel_last_q <= fv_sel_q;
+  wire [ARD_TIM_BUS_W-1:0] fv_tim_q = fv_sel_last_q ? fv_tim_b : fv_tim_a;
+
+  // Candidates only for rank 0, banks 0 to 3, and none before the timer loads settle
+  wire sch_col_valid = fv_col_valid && fv_live;
+  wire [ARD_NRANK-1:0] sch_row_valid = {1'b0, fv_row_valid && fv_live};
+  wire [ARD_BANK_W-1:0] sch_col_bank = {2'b00, fv_col_bank};
+  wire [ARD_ROW_W-1:0] sch_col_row = {{(ARD_ROW_W - 1) {1'b0}}, fv_col_row};
+  wire [ARD_MASK_W-1:0] sch_col_mask = fv_col_full ? {ARD_MASK_W{1'b1}} : {ARD_MASK_W{1'b0}};
+  wire [ARD_NRANK*ARD_CMD_W-1:0] sch_row_code = {4'd0, fv_row_code};
+  wire [ARD_NRANK*ARD_BANK_W-1:0] sch_row_bank = {4'd0, 2'b00, fv_row_bank};
+  wire [ARD_NRANK*ARD_ROW_W-1:0] sch_row_row = {
+    {ARD_ROW_W{1'b0}}, {(ARD_ROW_W - 1) {1'b0}}, fv_row_row
+  };
+
+
   ard_bnk u_bnk (
       .clk(clk),
       .rst_n(rst_n),
@@ -119,8 +222,8 @@ module fv_bnk (
       .csr_bl32(fv_bl32_q),
       .csr_ref_per_bank(fv_per_bank_q),
       .seq_own(fv_seq_own),
-      .seq_cmd_valid(1'b0),
-      .seq_cmd_code(4'd0),
+      .seq_cmd_valid(fv_seq_valid),
+      .seq_cmd_code(fv_seq_code),
       .seq_cmd_rank(1'b0),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(fv_col_wr),
@@ -166,7 +269,7 @@ module fv_bnk (
       .bnk_open(bnk_open),
       .bnk_open_row(bnk_open_row),
       .bnk_idle(bnk_idle),
-      .bnk_quiet(),
+      .bnk_quiet(bnk_quiet),
       .bnk_rd_soon(bnk_rd_soon),
       .bnk_wr_soon(bnk_wr_soon),
       .bnk_act_soon(bnk_act_soon),
@@ -183,8 +286,8 @@ module fv_bnk (
     if (fv_row_valid && fv_row_code == ARD_CMD_PREA) assume (fv_any_open_q);
   end
 
-  // Timing rules at the slot outputs
-  ard_bnk_fv_sva #(
+  // Timing rules at the slot outputs, with the sequencer's commands merged in
+  ard_bnk_timing_sva #(
       .NRANK(1),
       .NBANK(4),
       .W(6),
@@ -200,7 +303,10 @@ module fv_bnk (
       .bnk_slot_rank(bnk_slot_rank),
       .bnk_slot_bank(bnk_slot_bank),
       .bnk_slot_row(bnk_slot_row),
-      .bnk_slot_ap(bnk_slot_ap)
+      .bnk_slot_ap(bnk_slot_ap),
+      .seq_cmd_valid(fv_seq_valid),
+      .seq_cmd_code(fv_seq_code),
+      .seq_cmd_rank(1'b0)
   );
 
   // Induction helpers: every bank-unit counter covers the gap still owed to each command
@@ -256,24 +362,83 @@ module fv_bnk (
     cnt_faw[3] = u_bnk.g_rank[0].g_faw[3].u_faw.cnt;
   end
 
+  // Gaps of the last cycle's set, which the registered timer loads follow
+  function automatic [9:0] pf(input integer f);
+    pf = fv_tim_q[f*ARD_TIM_W+:10];
+  endfunction
+
+  function automatic [9:0] ldv(input [9:0] gap);
+    ldv = (gap == 10'd0) ? 10'd0 : gap - 10'd1;
+  endfunction
+
+  wire [9:0] p_burst = fv_bl32_q ? 10'd4 : 10'd2;
+  wire [9:0] p_wdlat = pf(ARD_T_WDLAT);
+  wire [9:0] p_ccdl = (pf(ARD_T_CCDL) > p_burst) ? pf(ARD_T_CCDL) : p_burst;
+  wire [9:0] p_ccds = (pf(ARD_T_CCDS) > p_burst) ? pf(ARD_T_CCDS) : p_burst;
+  wire [9:0] p_rdpre = p_burst + pf(ARD_T_RTP);
+  wire [9:0] p_wrpre = p_wdlat + p_burst + pf(ARD_T_WR);
+
   integer hb;
   integer hg;
   integer hj;
   always @(*) begin
     if (fv_init_q) assert (fv_age_q == 2'd0);
     if (rst_n && fv_live) begin
-      assert (u_bnk.ld_rcd == u_fv_sva.g_rcd - 1 && u_bnk.ld_rppb == u_fv_sva.g_rppb - 1);
-      assert (u_bnk.ld_rpab == u_fv_sva.g_rpab - 1 && u_bnk.ld_ras == u_fv_sva.g_ras - 1);
-      assert (u_bnk.ld_rc == u_fv_sva.g_rc - 1 && u_bnk.ld_rrdl == u_fv_sva.g_rrdl - 1);
-      assert (u_bnk.ld_rrds == u_fv_sva.g_rrds - 1 && u_bnk.ld_faw == u_fv_sva.g_faw - 1);
-      assert (u_bnk.ld_ccdl == u_fv_sva.g_ccdl - 1 && u_bnk.ld_ccds == u_fv_sva.g_ccds - 1);
-      assert (u_bnk.ld_wtrl == u_fv_sva.g_wtrl - 1 && u_bnk.ld_wtrs == u_fv_sva.g_wtrs - 1);
-      assert (u_bnk.ld_rtw == u_fv_sva.g_rtw - 1 && u_bnk.ld_rdpre == u_fv_sva.g_rdpre - 1);
-      assert (u_bnk.ld_wrpre == u_fv_sva.g_wrpre - 1 && u_bnk.ld_ccdmw == u_fv_sva.g_ccdmw - 1);
-      assert (u_bnk.ld_rfcab == u_fv_sva.g_rfcab - 1 && u_bnk.ld_rfcpb == u_fv_sva.g_rfcpb - 1);
-      assert (u_bnk.ld_pbr == u_fv_sva.g_pbr - 1 && u_bnk.ap_rppb == u_fv_sva.g_rppb);
-      assert (u_bnk.ld_xp == u_fv_sva.g_xp - 1 && u_bnk.ld_xsr == u_fv_sva.g_xsr - 1);
-      assert (u_bnk.ld_sr == u_fv_sva.g_sr - 1);
+      assert (u_bnk.ld_rcd == ldv(pf(ARD_T_RCD)) && u_bnk.ld_rppb == ldv(pf(ARD_T_RPPB)));
+      assert (u_bnk.ld_rpab == ldv(pf(ARD_T_RPAB)) && u_bnk.ld_ras == ldv(pf(ARD_T_RAS)));
+      assert (u_bnk.ld_rc == ldv(pf(ARD_T_RC)) && u_bnk.ld_rrdl == ldv(pf(ARD_T_RRDL)));
+      assert (u_bnk.ld_rrds == ldv(pf(ARD_T_RRDS)) && u_bnk.ld_faw == ldv(pf(ARD_T_FAW)));
+      assert (u_bnk.ld_ccdl == ldv(p_ccdl) && u_bnk.ld_ccds == ldv(p_ccds));
+      assert (u_bnk.ld_wtrl == ldv(p_wdlat + p_burst + pf(ARD_T_WTRL)));
+      assert (u_bnk.ld_wtrs == ldv(p_wdlat + p_burst + pf(ARD_T_WTRS)));
+      assert (u_bnk.ld_rtw == ldv(pf(ARD_T_RTW)) && u_bnk.ld_rdpre == ldv(p_rdpre));
+      assert (u_bnk.ld_wrpre == ldv(p_wrpre) && u_bnk.ld_ccdmw == ldv(pf(ARD_T_CCDMW)));
+      assert (u_bnk.ld_rkrd == ldv(p_burst + pf(ARD_T_RKRD)));
+      assert (u_bnk.ld_rkwr == ldv(p_burst + pf(ARD_T_RKWR)));
+      assert (u_bnk.ld_rfcab == ldv(pf(ARD_T_RFCAB)) && u_bnk.ld_rfcpb == ldv(pf(ARD_T_RFCPB)));
+      assert (u_bnk.ld_pbr == ldv(pf(ARD_T_PBR2PBR)) && u_bnk.ap_rppb == pf(ARD_T_RPPB));
+      assert (u_bnk.ld_xp == ldv(pf(ARD_T_XP)) && u_bnk.ld_xsr == ldv(pf(ARD_T_XSR)));
+      assert (u_bnk.ld_sr == ldv(pf(ARD_T_SR)));
+      assert (u_bnk.ld_rdap == ldv(p_rdpre) + pf(ARD_T_RPPB));
+      assert (u_bnk.ld_wrap == ldv(p_wrpre) + pf(ARD_T_RPPB));
+      assert (u_bnk.ap_rppb_dec == {1'b0, pf(ARD_T_RPPB)} - 11'd1);
+      assert (u_bnk.ld_rdlat == ldv(pf(ARD_T_RDLAT) + p_burst));
+      assert (u_bnk.ld_wrdat == ldv(p_wdlat + p_burst));
+    end
+
+    // Tie the switch model to the rank's power state
+    if (rst_n) begin
+      if (bnk_quiet) begin
+        assert (&u_bnk.pre_zero && &u_bnk.act_zero && &u_bnk.rfc_zero && &u_bnk.pwr_zero);
+        assert (u_bnk.data_zero);
+      end
+      if (fv_sq_q == SQ_SR) begin
+        assert (u_bnk.pdown_q[0] && u_bnk.sref_q[0]);
+      end else if (fv_sq_q != SQ_RUN) begin
+        assert (!u_bnk.pdown_q[0]);
+      end
+      if (fv_live && !(fv_changed_q && fv_since_q == 6'd0)) assert (fv_sel_last_q == fv_sel_q);
+      if (fv_changed_q) begin
+        assert (fv_sq_q == SQ_SR);
+        assert ({1'b0, u_fv_sva.s_sre[0]} > {1'b0, fv_since_q});
+      end
+      if (fv_sq_q == SQ_SRE || fv_sq_q == SQ_SR) assert (!any_open);
+
+      // Self-refresh leaves no history behind
+      if (u_fv_sva.sr_q[0]) assert (u_fv_sva.pd_q[0]);
+      if (u_fv_sva.sr_q[0]) begin
+        assert (u_fv_sva.s_prea[0] == 6'h3f && u_fv_sva.s_refab[0] == 6'h3f);
+        assert (u_fv_sva.s_refpb[0] == 6'h3f && u_fv_sva.s_pde[0] == 6'h3f);
+        assert (u_fv_sva.s_pdx[0] == 6'h3f && u_fv_sva.s_srx[0] == 6'h3f);
+        for (hb = 0; hb < 4; hb = hb + 1) begin
+          assert (u_fv_sva.s_act[hb] == 6'h3f && u_fv_sva.s_pre[hb] == 6'h3f);
+          assert (u_fv_sva.s_rd[hb] == 6'h3f && u_fv_sva.s_wr[hb] == 6'h3f);
+          assert (u_fv_sva.s_mwr[hb] == 6'h3f && u_fv_sva.s_ap[hb] == 6'h3f);
+          assert (u_fv_sva.s_pbk[hb] == 6'h3f);
+          assert (u_fv_sva.s_rd_grp[hb] == 6'h3f && u_fv_sva.s_wr_grp[hb] == 6'h3f);
+          assert (u_fv_sva.s_act_grp[hb] == 6'h3f && u_fv_sva.s_faw[hb] == 6'h3f);
+        end
+      end
     end
     if (rst_n) begin
       if (any_open) assert (u_fv_sva.s_refab[0] >= u_fv_sva.g_rfcab);
@@ -320,7 +485,8 @@ module fv_bnk (
       assert (u_bnk.pdown_q[0] == u_fv_sva.pd_q[0] && u_bnk.sref_q[0] == u_fv_sva.sr_q[0]);
       assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
       assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
+      if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0] && !fv_changed_q)
+        assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
       assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
       if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0]) assert (!any_open);
     end
@@ -330,7 +496,8 @@ module fv_bnk (
   always @(*) begin
     if (rst_n) begin
       c_faw_binds :
-      cover ((u_fv_sva.is_act[0] || u_fv_sva.is_act[1]) && u_fv_sva.s_faw[3] == fv_tim[ARD_T_FAW*ARD_TIM_W+:6]);
+      cover ((u_fv_sva.is_act[0] || u_fv_sva.is_act[1]) && u_fv_sva.s_faw[3] == u_fv_sva.g_faw[5:0] &&
+             u_fv_sva.g_faw > 20'd4);
       c_rd_after_wr : cover (u_fv_sva.is_rd[0] && u_fv_sva.s_wr_grp[0] == u_fv_sva.g_wtrl[5:0]);
       c_ap_then_act :
       cover (u_fv_sva.is_act[0] && u_fv_sva.s_ap[fv_row_bank] ==
@@ -338,6 +505,12 @@ module fv_bnk (
       c_refpb : cover (u_fv_sva.is_refpb[0] && fv_org_q == 2'd1);
       c_act_after_srx : cover (u_fv_sva.is_act[0] && u_fv_sva.s_srx[0] == u_fv_sva.g_xsr[5:0]);
       c_pdx_after_pde : cover (u_fv_sva.is_exit[0] && u_fv_sva.s_pde[0] == u_fv_sva.g_xp[5:0]);
+      c_act_new_set :
+      cover (u_fv_sva.is_act[0] && fv_sel_q && u_fv_sva.s_srx[0] == u_fv_sva.g_xsr[5:0] &&
+             u_fv_sva.g_xsr != {17'd0, fv_set_a_q[ARD_T_XSR*FIELD_W+:FIELD_W]});
+      c_srx_new_sr :
+      cover (fv_seq_valid && fv_seq_code == ARD_CMD_SRX && fv_changed_q &&
+             fv_since_q == u_fv_sva.g_sr[5:0] && u_fv_sva.g_sr > 20'd2);
     end
   end
 

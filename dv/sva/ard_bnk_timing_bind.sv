@@ -1,6 +1,11 @@
 // Command timing checker binding
 
-bind ard_bnk ard_bnk_fv_sva u_fv_sva (
+bind ard_bnk ard_bnk_timing_sva #(
+    .NRANK(2),
+    .NBANK(16),
+    .W(12),
+    .ROW_W(18)
+) u_timing_sva (
     .clk(clk),
     .rst_n(rst_n),
     .csr_tim_act(csr_tim_act),
@@ -11,5 +16,8 @@ bind ard_bnk ard_bnk_fv_sva u_fv_sva (
     .bnk_slot_rank(bnk_slot_rank),
     .bnk_slot_bank(bnk_slot_bank),
     .bnk_slot_row(bnk_slot_row),
-    .bnk_slot_ap(bnk_slot_ap)
+    .bnk_slot_ap(bnk_slot_ap),
+    .seq_cmd_valid(seq_cmd_valid),
+    .seq_cmd_code(seq_cmd_code),
+    .seq_cmd_rank(seq_cmd_rank)
 );

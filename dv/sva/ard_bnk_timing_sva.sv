@@ -1,6 +1,6 @@
-// Command timing checker at the slot outputs
+// Command timing checker
 
-module ard_bnk_fv_sva #(
+module ard_bnk_timing_sva #(
     parameter int NRANK = 2,
     parameter int NBANK = 16,
     parameter int W = 12,
@@ -16,7 +16,10 @@ module ard_bnk_fv_sva #(
     input [      1:0] bnk_slot_rank,
     input [  2*4-1:0] bnk_slot_bank,
     input [ 2*18-1:0] bnk_slot_row,
-    input [      1:0] bnk_slot_ap
+    input [      1:0] bnk_slot_ap,
+    input             seq_cmd_valid,
+    input [      3:0] seq_cmd_code,
+    input             seq_cmd_rank
 );
 
   localparam int NRB = NRANK * NBANK;
@@ -24,7 +27,7 @@ module ard_bnk_fv_sva #(
   localparam [W-1:0] NEVER = {W{1'b1}};
 
   localparam [3:0] C_ACT = 4'd1, C_RD = 4'd2, C_WR = 4'd3, C_MWR = 4'd4, C_PRE = 4'd5;
-  localparam [3:0] C_PREA = 4'd6, C_REFAB = 4'd7, C_REFPB = 4'd8;
+  localparam [3:0] C_PREA = 4'd6, C_REFAB = 4'd7, C_REFPB = 4'd8, C_MRW = 4'd9, C_MRR = 4'd10;
   localparam [3:0] C_SRE = 4'd11, C_SRX = 4'd12, C_PDE = 4'd13, C_PDX = 4'd14;
 
   // Timing fields, widened for sums
@@ -93,6 +96,14 @@ module ard_bnk_fv_sva #(
   reg [W-1:0] s_sre[0:NRANK-1];
   reg [W-1:0] s_srx[0:NRANK-1];
 
+  // Merge the sequencer's command, which takes slot 0 while the sequencer owns the slots
+  wire [1:0] slot_valid = {bnk_slot_valid[1], bnk_slot_valid[0] || seq_cmd_valid};
+  wire [7:0] slot_code = {bnk_slot_code[7:4], seq_cmd_valid ? seq_cmd_code : bnk_slot_code[3:0]};
+  wire [1:0] slot_rank = {bnk_slot_rank[1], seq_cmd_valid ? seq_cmd_rank : bnk_slot_rank[0]};
+  wire [7:0] slot_bank = {bnk_slot_bank[7:4], seq_cmd_valid ? 4'd0 : bnk_slot_bank[3:0]};
+  wire [35:0] slot_row = {bnk_slot_row[35:18], seq_cmd_valid ? 18'd0 : bnk_slot_row[17:0]};
+  wire [1:0] slot_ap = {bnk_slot_ap[1], bnk_slot_ap[0] && !seq_cmd_valid};
+
   // Decode both slots
   reg [3:0] code[0:1];
   reg [7:0] rnk[0:1];
@@ -115,25 +126,26 @@ module ard_bnk_fv_sva #(
   integer s;
   always @(*) begin
     for (s = 0; s < 2; s = s + 1) begin
-      code[s] = bnk_slot_code[s*4+:4];
-      rnk[s] = {7'd0, bnk_slot_rank[s]};
-      bnk[s] = {4'd0, bnk_slot_bank[s*4+:4]};
+      code[s] = slot_code[s*4+:4];
+      rnk[s] = {7'd0, slot_rank[s]};
+      bnk[s] = {4'd0, slot_bank[s*4+:4]};
       rb[s] = rnk[s] * NBANK + bnk[s];
       prb[s] = rnk[s] * NBANK + (bnk[s] ^ 8'd8);
-      grp[s] = bg_org ? bnk_slot_bank[s*4+:2] : 2'd0;
-      row[s] = bnk_slot_row[s*18+:ROW_W];
-      is_act[s] = bnk_slot_valid[s] && code[s] == C_ACT;
-      is_rd[s] = bnk_slot_valid[s] && code[s] == C_RD;
-      is_wr[s] = bnk_slot_valid[s] && (code[s] == C_WR || code[s] == C_MWR);
+      grp[s] = bg_org ? slot_bank[s*4+:2] : 2'd0;
+      row[s] = slot_row[s*18+:ROW_W];
+      is_act[s] = slot_valid[s] && code[s] == C_ACT;
+      is_rd[s] = slot_valid[s] && code[s] == C_RD;
+      is_wr[s] = slot_valid[s] && (code[s] == C_WR || code[s] == C_MWR);
       is_col[s] = is_rd[s] || is_wr[s];
-      is_pre[s] = bnk_slot_valid[s] && code[s] == C_PRE;
-      is_prea[s] = bnk_slot_valid[s] && code[s] == C_PREA;
-      is_refab[s] = bnk_slot_valid[s] && code[s] == C_REFAB;
-      is_refpb[s] = bnk_slot_valid[s] && code[s] == C_REFPB;
-      is_enter[s] = bnk_slot_valid[s] && (code[s] == C_PDE || code[s] == C_SRE);
-      is_exit[s] = bnk_slot_valid[s] && (code[s] == C_PDX || code[s] == C_SRX);
+      is_pre[s] = slot_valid[s] && code[s] == C_PRE;
+      is_prea[s] = slot_valid[s] && code[s] == C_PREA;
+      is_refab[s] = slot_valid[s] && code[s] == C_REFAB;
+      is_refpb[s] = slot_valid[s] && code[s] == C_REFPB;
+      is_enter[s] = slot_valid[s] && (code[s] == C_PDE || code[s] == C_SRE);
+      is_exit[s] = slot_valid[s] && (code[s] == C_PDX || code[s] == C_SRX);
+      // Mode-register commands come from the sequencer, which keeps their gaps itself
       known[s] = is_act[s] || is_col[s] || is_pre[s] || is_prea[s] || is_refab[s] || is_refpb[s] ||
-          is_enter[s] || is_exit[s];
+          is_enter[s] || is_exit[s] || (s == 0 && seq_cmd_valid && (code[s] == C_MRW || code[s] == C_MRR));
     end
   end
 
@@ -193,21 +205,22 @@ module ard_bnk_fv_sva #(
     v_pwr = 1'b0;
 
     // Slot use
-    if (bnk_slot_valid[1] && !bnk_slot_valid[0]) v_slot = 1'b1;
+    if (seq_cmd_valid && bnk_slot_valid != 2'b00) v_slot = 1'b1;
+    if (slot_valid[1] && !slot_valid[0]) v_slot = 1'b1;
     if (is_col[1]) v_slot = 1'b1;
-    if (bnk_slot_valid[0] && !known[0]) v_slot = 1'b1;
-    if (bnk_slot_valid[1] && !known[1]) v_slot = 1'b1;
-    if (bnk_slot_valid == 2'b11 && !is_col[0] && rnk[0] == rnk[1]) v_slot = 1'b1;
-    if (bnk_slot_valid[0] && rnk[0] >= NRANK) v_slot = 1'b1;
-    if (bnk_slot_valid[1] && rnk[1] >= NRANK) v_slot = 1'b1;
-    if (bnk_slot_valid[0] && bnk[0] >= NBANK) v_slot = 1'b1;
-    if (bnk_slot_valid[1] && bnk[1] >= NBANK) v_slot = 1'b1;
+    if (slot_valid[0] && !known[0]) v_slot = 1'b1;
+    if (slot_valid[1] && !known[1]) v_slot = 1'b1;
+    if (slot_valid == 2'b11 && !is_col[0] && rnk[0] == rnk[1]) v_slot = 1'b1;
+    if (slot_valid[0] && rnk[0] >= NRANK) v_slot = 1'b1;
+    if (slot_valid[1] && rnk[1] >= NRANK) v_slot = 1'b1;
+    if (slot_valid[0] && bnk[0] >= NBANK) v_slot = 1'b1;
+    if (slot_valid[1] && bnk[1] >= NBANK) v_slot = 1'b1;
 
     // A column command in slot 0 closes its bank early for slot 1 when it auto-precharges
-    ap0 = is_col[0] && bnk_slot_ap[0];
+    ap0 = is_col[0] && slot_ap[0];
 
     for (s = 0; s < 2; s = s + 1) begin
-      if (bnk_slot_valid[s] && rnk[s] < NRANK && bnk[s] < NBANK) begin
+      if (slot_valid[s] && rnk[s] < NRANK && bnk[s] < NBANK) begin
 
         // Activate
         if (is_act[s]) begin
@@ -270,7 +283,7 @@ module ard_bnk_fv_sva #(
               if (s_act[b] < g_ras) v_ras = 1'b1;
               if (seen(s_rd[b], hit && is_rd[0]) < g_rdpre) v_rtp = 1'b1;
               if (seen(s_wr[b], hit && is_wr[0]) < g_wrpre) v_wr = 1'b1;
-              if (is_prea[s] && hit && bnk_slot_ap[0]) v_rp = 1'b1;
+              if (is_prea[s] && hit && slot_ap[0]) v_rp = 1'b1;
               if (is_prea[s] && s_ap[b] != NEVER &&
                   {{(S - W) {1'b0}}, s_ap[b]} + g_rppb < ap_need[b])
                 v_rp = 1'b1;
@@ -282,7 +295,7 @@ module ard_bnk_fv_sva #(
         // XP after PDX or XSR after SRX, the exit after XP or SR, and no column command of the rank
         // beside an entry
         if (pd_q[rnk[s]]) begin
-          if (!(bnk_slot_valid[s] && code[s] == (sr_q[rnk[s]] ? C_SRX : C_PDX))) v_pwr = 1'b1;
+          if (!(slot_valid[s] && code[s] == (sr_q[rnk[s]] ? C_SRX : C_PDX))) v_pwr = 1'b1;
           if (!sr_q[rnk[s]] && s_pde[rnk[s]] < g_xp) v_pwr = 1'b1;
           if (sr_q[rnk[s]] && s_sre[rnk[s]] < g_sr) v_pwr = 1'b1;
         end else begin
@@ -386,7 +399,7 @@ module ard_bnk_fv_sva #(
         s_faw[i] <= inc(s_faw[i]);
       end
       for (s = 0; s < 2; s = s + 1) begin
-        if (bnk_slot_valid[s] && rnk[s] < NRANK && bnk[s] < NBANK) begin
+        if (slot_valid[s] && rnk[s] < NRANK && bnk[s] < NBANK) begin
           if (is_act[s]) begin
             s_act[rb[s]] <= 1;
             s_act_grp[rnk[s]*4+grp[s]] <= 1;
@@ -408,7 +421,7 @@ module ard_bnk_fv_sva #(
             if (code[s] == C_MWR) s_mwr[rb[s]] <= 1;
 
             // Auto-precharge closes the bank at the later of tRAS and the column recovery
-            if (bnk_slot_ap[s]) begin
+            if (slot_ap[s]) begin
               close_at = is_rd[s] ? g_rdpre : g_wrpre;
               if (g_ras > {{(S - W) {1'b0}}, s_act[rb[s]]} &&
                   g_ras - {{(S - W) {1'b0}}, s_act[rb[s]]} > close_at)
@@ -431,6 +444,36 @@ module ard_bnk_fv_sva #(
           if (is_refab[s]) s_refab[rnk[s]] <= 1;
           if (is_enter[s]) begin
             pd_q[rnk[s]] <= 1'b1;
+
+            // Forget the rank's bank history at SRE. Every bank is closed and precharged by then,
+            // and the device refreshes itself, so only SR and XSR bind across self-refresh. This
+            // also keeps the rules of an old timing set from being read against a new one.
+            if (code[s] == C_SRE) begin
+              for (i = 0; i < NRB; i = i + 1) begin
+                if (i / NBANK == rnk[s]) begin
+                  s_act[i] <= NEVER;
+                  s_pre[i] <= NEVER;
+                  s_rd[i] <= NEVER;
+                  s_wr[i] <= NEVER;
+                  s_mwr[i] <= NEVER;
+                  s_ap[i] <= NEVER;
+                  s_pbk[i] <= NEVER;
+                  ap_need[i] <= {S{1'b0}};
+                end
+              end
+              s_prea[rnk[s]]  <= NEVER;
+              s_refab[rnk[s]] <= NEVER;
+              s_pde[rnk[s]]   <= NEVER;
+              s_pdx[rnk[s]]   <= NEVER;
+              s_srx[rnk[s]]   <= NEVER;
+              s_refpb[rnk[s]] <= NEVER;
+              for (i = 0; i < 4; i = i + 1) begin
+                s_rd_grp[rnk[s]*4+i] <= NEVER;
+                s_wr_grp[rnk[s]*4+i] <= NEVER;
+                s_act_grp[rnk[s]*4+i] <= NEVER;
+                s_faw[rnk[s]*4+i] <= NEVER;
+              end
+            end
             sr_q[rnk[s]] <= (code[s] == C_SRE);
             if (code[s] == C_SRE) s_sre[rnk[s]] <= 1;
             else s_pde[rnk[s]] <= 1;
