@@ -17,3 +17,5 @@ ard_sch_due_sva.sv
 ard_sch_due_bind.sv
 ard_bnk_timing_sva.sv
 ard_bnk_timing_bind.sv
+ard_ref_bound_sva.sv
+ard_ref_bound_bind.sv

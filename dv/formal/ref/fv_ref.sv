@@ -2,12 +2,17 @@
 
 module fv_ref #(
     parameter int SERVE = 3,
-    parameter int REFI_MAX = 12
+    parameter int REFI_MIN = 12,
+    parameter int REFI_MAX = 16,
+    parameter int IDLE_MAX = 4,
+    parameter int HOLD_MAX = 8
 ) (
     clk,
     fv_tim_free,
     fv_pending,
     fv_seq_running,
+    fv_hold_go,
+    fv_restart_go,
     fv_ev_valid,
     fv_ev_code,
     fv_ev_rank,
@@ -21,6 +26,8 @@ module fv_ref #(
   input [ARD_TIM_BUS_W-1:0] fv_tim_free;
   input [1:0] fv_pending;
   input fv_seq_running;
+  input fv_hold_go;
+  input fv_restart_go;
   input [1:0] fv_ev_valid;
   input [7:0] fv_ev_code;
   input [1:0] fv_ev_rank;
@@ -40,6 +47,8 @@ module fv_ref #(
   reg fv_per_bank_q;
   reg fv_two_ranks_q;
   reg [1:0] fv_org_q;
+  reg [15:0] fv_pd_idle_q;
+  reg [15:0] fv_sr_idle_q;
   always @(posedge clk) begin
     fv_refi_q <= fv_refi_q;
     fv_refipb_q <= fv_refipb_q;
@@ -48,12 +57,18 @@ module fv_ref #(
     fv_per_bank_q <= fv_per_bank_q;
     fv_two_ranks_q <= fv_two_ranks_q;
     fv_org_q <= fv_org_q;
+    fv_pd_idle_q <= fv_pd_idle_q;
+    fv_sr_idle_q <= fv_sr_idle_q;
   end
 
-  // Keep both intervals at least the service window and small
+  // Keep the intervals longer than a power-down exit and an urgent refresh together, both power
+  // states enabled with short idle times, and one rank
   always @(*) begin
-    assume (fv_refi_q >= SERVE && fv_refi_q <= REFI_MAX);
-    assume (fv_refipb_q >= SERVE && fv_refipb_q <= REFI_MAX);
+    assume (fv_refi_q >= REFI_MIN && fv_refi_q <= REFI_MAX);
+    assume (fv_refipb_q >= REFI_MIN && fv_refipb_q <= REFI_MAX);
+    assume (fv_pd_idle_q >= 1 && fv_pd_idle_q <= IDLE_MAX);
+    assume (fv_sr_idle_q >= 1 && fv_sr_idle_q <= IDLE_MAX);
+    assume (!fv_two_ranks_q);
   end
 
   // Place the intervals in the active timing set
@@ -63,6 +78,15 @@ module fv_ref #(
     fv_tim[ARD_T_REFI*ARD_TIM_W+:ARD_TIM_W] = fv_refi_q;
     fv_tim[ARD_T_REFIPB*ARD_TIM_W+:ARD_TIM_W] = fv_refipb_q;
   end
+
+  reg fv_hold_q;
+  reg fv_restarted_q;
+  reg [3:0] fv_hold_age_q;
+  reg [1:0] fv_down_q;
+  reg [1:0] fv_inflight_q;
+  wire [1:0] fv_taken;
+  wire fv_restart;
+  wire ref_owed;
 
   wire [1:0] ref_req;
   wire [1:0] ref_pwr_valid;
@@ -80,11 +104,11 @@ module fv_ref #(
       .csr_ref_per_bank(fv_per_bank_q),
       .csr_two_ranks(fv_two_ranks_q),
       .csr_bank_org(fv_org_q),
-      .csr_pd_idle(16'd0),
-      .csr_sr_idle(16'd0),
+      .csr_pd_idle(fv_pd_idle_q),
+      .csr_sr_idle(fv_sr_idle_q),
       .seq_running(fv_seq_running),
-      .seq_ref_hold(1'b0),
-      .seq_ref_restart(1'b0),
+      .seq_ref_hold(fv_hold_q),
+      .seq_ref_restart(fv_restart),
       .bnk_ev_valid(fv_ev_valid),
       .bnk_ev_code(fv_ev_code),
       .bnk_ev_rank(fv_ev_rank),
@@ -94,61 +118,101 @@ module fv_ref #(
       .ref_urgent(ref_urgent),
       .ref_pb(ref_pb),
       .ref_bank(ref_bank),
-      .ref_owed(),
+      .ref_owed(ref_owed),
       .ref_pwr_valid(ref_pwr_valid),
       .ref_pwr_code(ref_pwr_code),
       .ref_pwr_down()
   );
 
-  // Power commands only as requested. With both idle times zero none is requested, so the proofs
-  // below cover refresh with the power states disabled.
-  integer pslot;
-  reg [3:0] fv_pcode;
-  always @(*) begin
-    for (pslot = 0; pslot < 2; pslot = pslot + 1) begin
-      fv_pcode = fv_ev_code[pslot*4+:4];
-      if (fv_ev_valid[pslot] && (fv_pcode == ARD_CMD_PDE || fv_pcode == ARD_CMD_PDX ||
-                                 fv_pcode == ARD_CMD_SRE || fv_pcode == ARD_CMD_SRX))
-        assume (ref_pwr_valid[fv_ev_rank[pslot]] &&
-                ref_pwr_code[fv_ev_rank[pslot]*4+:4] == fv_pcode);
-    end
-  end
-  always @(*) begin
-    if (rst_n) assert (u_ref.ref_pwr_q[0] == 2'd0 && u_ref.ref_pwr_q[1] == 2'd0 && ref_pwr_valid == 2'b00);
-  end
-
-  // Decode refresh events per rank
+  // Decode refresh and power events per rank
   reg [1:0] fv_ref_ev;
   reg [1:0] fv_ref_two;
+  reg [1:0] fv_enter_ev;
+  reg [1:0] fv_exit_ev;
   integer slot;
   reg [3:0] fv_code;
   always @(*) begin
-    fv_ref_ev  = 2'b00;
-    fv_ref_two = 2'b00;
+    fv_ref_ev   = 2'b00;
+    fv_ref_two  = 2'b00;
+    fv_enter_ev = 2'b00;
+    fv_exit_ev  = 2'b00;
     for (slot = 0; slot < 2; slot = slot + 1) begin
       fv_code = fv_ev_code[slot*4+:4];
       if (fv_ev_valid[slot] && (fv_code == ARD_CMD_REFAB || fv_code == ARD_CMD_REFPB)) begin
         fv_ref_two[fv_ev_rank[slot]] = fv_ref_ev[fv_ev_rank[slot]];
         fv_ref_ev[fv_ev_rank[slot]]  = 1'b1;
       end
+      if (fv_ev_valid[slot] && (fv_code == ARD_CMD_PDE || fv_code == ARD_CMD_SRE))
+        fv_enter_ev[fv_ev_rank[slot]] = 1'b1;
+      if (fv_ev_valid[slot] && (fv_code == ARD_CMD_PDX || fv_code == ARD_CMD_SRX))
+        fv_exit_ev[fv_ev_rank[slot]] = 1'b1;
+
+      // Issue power commands only as requested
+      if (fv_ev_valid[slot] && (fv_code == ARD_CMD_PDE || fv_code == ARD_CMD_PDX ||
+                                fv_code == ARD_CMD_SRE || fv_code == ARD_CMD_SRX))
+        assume (ref_pwr_valid[fv_ev_rank[slot]] &&
+                ref_pwr_code[fv_ev_rank[slot]*4+:4] == fv_code);
     end
   end
 
-  // Model the scheduler: one refresh in flight per rank, taken only while requested
-  reg [1:0] fv_inflight_q;
-  reg [3:0] fv_urg_age_q[0:1];
-  wire [1:0] fv_taken = fv_take & ref_req;
-  integer rank;
+  // Model the frequency switch's refresh hold. It starts with nothing owed and every rank awake,
+  // restarts the count once every rank is awake and no picked refresh is still to issue, and
+  // ends soon after.
+  assign fv_restart = fv_hold_q && !fv_restarted_q && fv_down_q == 2'b00 && fv_enter_ev == 2'b00 &&
+      fv_inflight_q == 2'b00 && fv_taken == 2'b00 && fv_ref_ev == 2'b00 &&
+      (fv_restart_go || fv_hold_age_q >= HOLD_MAX - 2);
   always @(posedge clk) begin
     if (!rst_n) begin
-      fv_inflight_q   <= 2'b00;
-      fv_urg_age_q[0] <= 4'd0;
-      fv_urg_age_q[1] <= 4'd0;
+      fv_hold_q <= 1'b0;
+      fv_restarted_q <= 1'b0;
+      fv_hold_age_q <= 4'd0;
+    end else if (!fv_hold_q) begin
+      fv_hold_age_q <= 4'd0;
+      fv_restarted_q <= 1'b0;
+      if (fv_hold_go && !ref_owed) fv_hold_q <= 1'b1;
+    end else begin
+      if (fv_hold_age_q != 4'd15) fv_hold_age_q <= fv_hold_age_q + 4'd1;
+      if (fv_restart) fv_restarted_q <= 1'b1;
+      if (fv_restarted_q && (fv_hold_go || fv_hold_age_q >= HOLD_MAX - 1)) fv_hold_q <= 1'b0;
+    end
+  end
+
+  // Model the scheduler: one refresh in flight per rank, taken only while requested and never
+  // beside a power command of the rank. A rank that is down gets no refresh, and a rank with a
+  // refresh in flight does not go down.
+  reg [3:0] fv_urg_age_q[0:1];
+  reg [3:0] fv_exit_age_q[0:1];
+  reg [3:0] fv_fly_age_q[0:1];
+  assign fv_taken = fv_take & ref_req;
+  reg [1:0] fv_exit_req;
+  integer rank;
+  always @(*) begin
+    for (rank = 0; rank < 2; rank = rank + 1) begin
+      fv_exit_req[rank] = ref_pwr_valid[rank] &&
+          (ref_pwr_code[rank*4+:4] == ARD_CMD_PDX || ref_pwr_code[rank*4+:4] == ARD_CMD_SRX);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fv_inflight_q <= 2'b00;
+      fv_down_q <= 2'b00;
+      for (rank = 0; rank < 2; rank = rank + 1) begin
+        fv_urg_age_q[rank]  <= 4'd0;
+        fv_exit_age_q[rank] <= 4'd0;
+        fv_fly_age_q[rank]  <= 4'd0;
+      end
     end else begin
       fv_inflight_q <= (fv_inflight_q | fv_taken) & ~fv_ref_ev;
+      fv_down_q <= (fv_down_q | fv_enter_ev) & ~fv_exit_ev;
       for (rank = 0; rank < 2; rank = rank + 1) begin
         if (ref_urgent[rank] && !fv_ref_ev[rank]) fv_urg_age_q[rank] <= fv_urg_age_q[rank] + 4'd1;
         else fv_urg_age_q[rank] <= 4'd0;
+        if (fv_exit_req[rank] && !fv_exit_ev[rank])
+          fv_exit_age_q[rank] <= fv_exit_age_q[rank] + 4'd1;
+        else fv_exit_age_q[rank] <= 4'd0;
+        if (fv_inflight_q[rank] && !fv_ref_ev[rank]) fv_fly_age_q[rank] <= fv_fly_age_q[rank] + 4'd1;
+        else fv_fly_age_q[rank] <= 4'd0;
       end
     end
   end
@@ -158,60 +222,74 @@ module fv_ref #(
       assume (!fv_ref_two[rank]);
       if (fv_ref_ev[rank]) assume (fv_inflight_q[rank] || fv_taken[rank]);
       if (!fv_inflight_q[rank] && !fv_take[rank]) assume (!fv_ref_ev[rank]);
-      // Serve an urgent request within SERVE cycles
+      if (fv_ref_ev[rank] || fv_taken[rank]) assume (!fv_down_q[rank] && !fv_enter_ev[rank]);
+      if (fv_inflight_q[rank]) assume (!fv_enter_ev[rank]);
+
+      // Serve an urgent refresh, a picked refresh and a power-state exit within SERVE cycles each
       if (rst_n && ref_urgent[rank] && !fv_ref_ev[rank]) assume (fv_urg_age_q[rank] < SERVE - 1);
+      if (rst_n && fv_inflight_q[rank] && !fv_ref_ev[rank]) assume (fv_fly_age_q[rank] < SERVE - 1);
+      if (rst_n && fv_exit_req[rank] && !fv_exit_ev[rank])
+        assume (fv_exit_age_q[rank] < SERVE - 1);
     end
   end
 
-  // Effective limits
-  wire signed [5:0] fv_limit = (fv_limit_q > 4'd8) ? 6'sd8 : $signed({2'b00, fv_limit_q});
-  wire signed [5:0] fv_owed_max = (fv_limit == 6'sd0) ? 6'sd1 : fv_limit;
-  wire signed [5:0] fv_credit0 = {u_ref.ref_credit_q[0][4], u_ref.ref_credit_q[0]};
-  wire signed [5:0] fv_credit1 = {u_ref.ref_credit_q[1][4], u_ref.ref_credit_q[1]};
-  wire [1:0] fv_present = {fv_two_ranks_q, 1'b1};
+  // Refresh count, bound and requests
+  // Intervals of at most 16 cycles fit in the checker's 5-bit counters
+  ard_ref_bound_sva #(
+      .TW(5)
+  ) u_bound (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_tim_act(fv_tim),
+      .csr_ref_en(fv_ref_en),
+      .csr_ref_limit(fv_limit_q),
+      .csr_ref_per_bank(fv_per_bank_q),
+      .csr_two_ranks(fv_two_ranks_q),
+      .seq_running(fv_seq_running),
+      .seq_ref_hold(fv_hold_q),
+      .seq_ref_restart(fv_restart),
+      .bnk_ev_valid(fv_ev_valid),
+      .bnk_ev_code(fv_ev_code),
+      .bnk_ev_rank(fv_ev_rank),
+      .ref_req(ref_req),
+      .ref_urgent(ref_urgent),
+      .ref_pwr_valid(ref_pwr_valid),
+      .ref_pwr_code(ref_pwr_code),
+      .ref_credit0(u_ref.ref_credit_q[0]),
+      .ref_credit1(u_ref.ref_credit_q[1])
+  );
 
-  // Remember the request gate of the last cycle
-  reg [1:0] fv_gate_q;
-  always @(posedge clk) begin
-    if (!rst_n) fv_gate_q <= 2'b00;
-    else fv_gate_q <= {2{u_ref.ref_started_q && fv_ref_en}} & fv_present;
-  end
-
-  // Interval timer helpers for induction
+  // Induction helpers: the unit's timers and power state follow the checker's count
   wire [15:0] fv_interval = fv_per_bank_q ? fv_refipb_q : fv_refi_q;
   always @(*) begin
     if (rst_n) begin
-      assert (u_ref.ref_timer_q[0] <= fv_interval);
-      assert (u_ref.ref_timer_q[1] <= fv_interval);
-      if (!u_ref.ref_started_q) assert (fv_credit0 == 6'sd0 && fv_credit1 == 6'sd0);
-      if (!fv_two_ranks_q) assert (fv_credit1 == 6'sd0);
+      assert (u_ref.ref_started_q == u_bound.started_q);
+      for (rank = 0; rank < 2; rank = rank + 1) begin
+        assert (u_ref.ref_timer_q[rank] <= fv_interval);
+        assert ((u_ref.ref_pwr_q[rank] == 2'd2) == u_bound.sref_q[rank]);
+        assert ((u_ref.ref_pwr_q[rank] != 2'd0) == u_bound.down_q[rank]);
+        assert (u_ref.ref_pwr_q[rank] != 2'd3);
+        assert (fv_down_q[rank] == u_bound.down_q[rank]);
+        if (u_bound.started_q && fv_ref_en && (rank == 0 || fv_two_ranks_q))
+          assert ({1'b0, u_ref.ref_timer_q[rank]} + {12'd0, u_bound.phase_q[rank]} ==
+                  {12'd0, u_bound.len_q[rank]});
+        assert ({11'd0, u_bound.len_q[rank]} <= fv_interval);
+      end
+      if (!u_ref.ref_started_q) assert (u_bound.owed_q[0] == 7'sd0 && u_bound.owed_q[1] == 7'sd0);
+      if (!fv_two_ranks_q) assert (u_bound.owed_q[1] == 7'sd0);
     end
   end
 
-  // Refresh bound, urgency and pull-in
+  // Reach both ends of the credit range and the power-state paths
   always @(*) begin
     if (rst_n) begin
-      a_owed_bound0 : assert (fv_credit0 <= fv_owed_max);
-      a_owed_bound1 : assert (fv_credit1 <= fv_owed_max);
-      a_pull_in0 : assert (fv_credit0 >= -fv_limit);
-      a_pull_in1 : assert (fv_credit1 >= -fv_limit);
-      a_urgent_at_limit0 :
-      assert (ref_urgent[0] == (fv_gate_q[0] && fv_credit0 > 6'sd0 && fv_credit0 >= fv_limit));
-      a_urgent_at_limit1 :
-      assert (ref_urgent[1] == (fv_gate_q[1] && fv_credit1 > 6'sd0 && fv_credit1 >= fv_limit));
-      a_req_owed0 : assert (!(fv_gate_q[0] && fv_credit0 > 6'sd0) || ref_req[0]);
-      a_req_owed1 : assert (!(fv_gate_q[1] && fv_credit1 > 6'sd0) || ref_req[1]);
-      a_req_pull_in0 : assert (!ref_req[0] || fv_credit0 > -fv_limit);
-      a_req_pull_in1 : assert (!ref_req[1] || fv_credit1 > -fv_limit);
-    end
-  end
-
-  // Reach both ends of the credit range
-  always @(*) begin
-    if (rst_n) begin
-      c_urgent_at_eight : cover (fv_limit == 6'sd8 && fv_credit0 == 6'sd8 && ref_urgent[0]);
-      c_pulled_in_eight : cover (fv_limit == 6'sd8 && fv_credit1 == -6'sd8);
-      c_urgent_small : cover (fv_limit == 6'sd2 && ref_urgent[1] && fv_ref_ev[1]);
+      c_urgent_at_eight : cover (u_bound.limit == 7'sd8 && u_bound.owed_q[0] == 7'sd8 && ref_urgent[0]);
+      c_pulled_in_eight : cover (u_bound.limit == 7'sd8 && u_bound.owed_q[0] == -7'sd8);
+      c_urgent_small : cover (u_bound.limit == 7'sd2 && ref_urgent[0] && fv_ref_ev[0]);
+      c_owed_in_pd : cover (u_ref.ref_pwr_q[0] == 2'd1 && u_bound.owed_q[0] == 7'sd1 && fv_exit_ev[0]);
+      c_sre_owing_one : cover (u_bound.ev_sre[0] && u_bound.ended[0]);
+      c_srx_restart : cover (u_bound.restart[0] && u_bound.phase_q[0] > 5'd3);
+      c_hold_tick : cover (fv_hold_q && u_bound.ended[0] && fv_restart);
     end
   end
 
