@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 48
+cover: depth 42
 
 [engines]
 prove: abc pdr

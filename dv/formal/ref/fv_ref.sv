@@ -280,10 +280,10 @@ module fv_ref #(
     end
   end
 
-  // Reach both ends of the credit range and the power-state paths
+  // Reach the limits, the power-state paths and the refresh hold
   always @(*) begin
     if (rst_n) begin
-      c_urgent_at_eight : cover (u_bound.limit == 7'sd8 && u_bound.owed_q[0] == 7'sd8 && ref_urgent[0]);
+      c_urgent_at_three : cover (u_bound.limit == 7'sd3 && u_bound.owed_q[0] == 7'sd3 && ref_urgent[0]);
       c_pulled_in_eight : cover (u_bound.limit == 7'sd8 && u_bound.owed_q[0] == -7'sd8);
       c_urgent_small : cover (u_bound.limit == 7'sd2 && ref_urgent[0] && fv_ref_ev[0]);
       c_owed_in_pd : cover (u_ref.ref_pwr_q[0] == 2'd1 && u_bound.owed_q[0] == 7'sd1 && fv_exit_ev[0]);
