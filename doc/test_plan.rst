@@ -552,15 +552,20 @@ checker next to it, which the unit testbench also runs.
      - Size
      - Mode and depth
    * - ard_ref
-     - Owed refreshes stay within the limit when every urgent request is served within 3 cycles; urgent
-       exactly at the limit; pull-in never past the limit
-     - one and two ranks, REFI 3 to 12 cycles
+     - The credit equals the owed count, counted from each start point and stopped from SRE to SRX; it
+       stays within the limit (1 with a limit of 0) and never falls below minus the limit; a rank enters
+       self-refresh owing at most one refresh; power-state entry is requested only with nothing owed;
+       urgent exactly at the limit; a request while owed and none while refresh is held or the rank is down
+     - one rank, REFI and REFIPB 12 to 16 cycles, PD_IDLE and SR_IDLE 1 to 4 cycles, the refresh hold and
+       restart of a frequency switch
      - proof, unbounded
    * - ard_bnk
      - No command violates RCD, RP (also after auto-precharge), RAS, RC, RRD, FAW, CCD, CCDMW, WTR, RTW, WR,
-       RTP, RFC or PBR2PBR; bank state and slot use
-     - one rank, banks 0 to 3, one fixed timing set in which every rule can bind
-     - proof by induction, unbounded
+       RTP, RFC, PBR2PBR, SR, XSR or XP; bank state, slot use and power states, with the sequencer's PREA,
+       SRE and SRX included
+     - one rank, banks 0 to 3, two free timing sets with every field from 0 to 7 cycles (WDLAT 4 to 7),
+       and a swap of the active set in self-refresh
+     - proof by induction, depth 5
    * - ard_txq
      - Hazard order on one line: no read ready while an older write is unissued, no write ready while an older
        read waits, writes in order
@@ -579,8 +584,28 @@ checker next to it, which the unit testbench also runs.
      - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule bounded at depth 16 (job
        ``rt_ref``)
 
-The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
-proof with symbolic timing values did not finish.
+The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
+unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
+known issues for fields above 1,024 cycles). A model of the sequencer takes the slots from an awake rank,
+issues PREA and SRE once ``bnk_quiet`` is set, may swap the active set while the rank is in self-refresh,
+and issues SRX no earlier than SR of the new set after the swap. The checker forgets a rank's bank history
+at SRE, because every bank is closed and the device refreshes itself, so only SR and XSR bind across
+self-refresh. Mode-register commands of the sequencer are passed and not timed, because the sequencer keeps
+their gaps itself. The induction uses the bitwuzla solver, because yices had not finished it after 10
+minutes of wall time on a loaded machine.
+
+The refresh proof runs with both power states enabled. Its checker keeps its own owed count from the start
+points of the specification and compares the unit's credit with it. The harness serves an urgent refresh, a
+refresh that the scheduler has picked and a power-state exit within 3 cycles each, and models the refresh
+hold of a frequency switch, which starts with nothing owed and restarts the count once every rank is awake.
+The proof instantiates the checker with 5-bit interval counters, which hold the harness's intervals. With
+two ranks and 16-bit counters it had not finished after 30 minutes of wall time on a loaded machine.
+
+The scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``).
+
+The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/ard_ref_bound_sva.sv``) are
+the same modules that the proofs instantiate, and ``sva.f`` binds them into the top-level testbench, where
+they check two ranks and 16 banks under the programmed sets.
 
 The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
 read becomes due to the cycle its RD issues, with the terms that fall in that span. With the harness's set
