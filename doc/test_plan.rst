@@ -601,6 +601,10 @@ hold of a frequency switch, which starts with nothing owed and restarts the coun
 The proof instantiates the checker with 5-bit interval counters, which hold the harness's intervals. With
 two ranks and 16-bit counters it had not finished after 30 minutes of wall time on a loaded machine.
 
+With ``FORMAL_PAR=4``, ``make formal`` ran the four jobs of ``ard_bnk`` and ``ard_ref`` in 695 s of wall
+time on a shared machine with a load average of 60 to 110 on 8 cores. They used 348 s of processor time
+(``fv_ref_cover`` 125 s, ``fv_bnk_prove`` 91 s, ``fv_ref_prove`` 92 s, ``fv_bnk_cover`` 40 s).
+
 The scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``).
 
 The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/ard_ref_bound_sva.sv``) are
