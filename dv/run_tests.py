@@ -1,22 +1,48 @@
 #!/usr/bin/env python3
-"""Regression runner
-
-Runs every case of a test list under the simulator and under Verilator, reads each case's closing
-"N passed, N failed" line, and prints one summary. The tool commands come from the environment
-(SIM_RUN and friends, set by the Makefile).
-"""
+"""Regression runner"""
 
 import argparse
 import concurrent.futures
+import hashlib
+import heapq
+import json
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 RESULT_RE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FIGURE_RE = re.compile(r"^\s*FIGURE\s+(.*)$")
+MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+VL_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+            "--x-assign", "unique", "--x-initial", "unique"]
+SOURCE_DIRS = ("rtl", "dv")
+
+
+def core_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def source_digest(list_path):
+    # Hash the list and every source, so that coverage data of another tree is never reused
+    digest = hashlib.sha256()
+    paths = [list_path]
+    for top in SOURCE_DIRS:
+        for folder, dirs, names in os.walk(top):
+            dirs[:] = sorted(name for name in dirs if name != "__pycache__")
+            paths += [os.path.join(folder, name) for name in sorted(names)]
+    for path in paths:
+        digest.update(path.encode() + b"\0")
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
 
 
 def read_list(path):
@@ -100,20 +126,105 @@ def bench_key(bench, top):
     return bench.replace("/", "_").replace(".f", "") + "__" + top
 
 
+def compiled_sources(mdir, root):
+    # Read the sources of one build from Verilator's dependency file
+    sources = set()
+    for name in os.listdir(mdir):
+        if not name.endswith("__ver.d"):
+            continue
+        with open(os.path.join(mdir, name)) as handle:
+            text = handle.read().replace("\\\n", " ")
+        for word in text.split(" : ", 1)[-1].split():
+            path = os.path.relpath(os.path.normpath(os.path.join(root, word)), root)
+            if not path.startswith(".."):
+                sources.add(path)
+    return sources
+
+
+def estimate(case, sim, history):
+    # Order the longest runs first, from the last run's times where there are any
+    seen = history.get(f"{case['name']}.s{case['seed']}.{sim}")
+    if seen is not None:
+        return seen
+    cycles = 0
+    for word in case["plusargs"]:
+        match = MAX_CYCLES_RE.match(word)
+        if match:
+            cycles = int(match.group(1))
+    top_level = case["bench"].startswith("dv/tb")
+    return (60.0 if top_level else 10.0) + cycles / 10000.0 + (20.0 if sim == "vl" else 0.0)
+
+
+class Scheduler:
+    """Run queued jobs on a fixed number of workers, the longest ready job first"""
+
+    def __init__(self, workers, work):
+        self.work = work
+        self.heap = []
+        self.pending = 0
+        self.order = 0
+        self.done = []
+        self.lock = threading.Condition()
+        self.threads = [threading.Thread(target=self.loop, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def add(self, weight, job):
+        with self.lock:
+            heapq.heappush(self.heap, (-weight, self.order, job))
+            self.order += 1
+            self.pending += 1
+            self.lock.notify()
+
+    def expect(self, count):
+        # Count jobs that will be added later, so that results() waits for them
+        with self.lock:
+            self.pending += count
+
+    def cancel(self, count):
+        with self.lock:
+            self.pending -= count
+            self.lock.notify_all()
+
+    def loop(self):
+        while True:
+            with self.lock:
+                while not self.heap:
+                    self.lock.wait()
+                _, _, job = heapq.heappop(self.heap)
+            result = self.work(job)
+            with self.lock:
+                self.done.append(result)
+                self.lock.notify_all()
+
+    def results(self):
+        while True:
+            with self.lock:
+                while not self.done and self.pending > 0:
+                    self.lock.wait()
+                if not self.done and self.pending == 0:
+                    return
+                result = self.done.pop(0)
+                self.pending -= 1
+            yield result
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=0, help="parallel runs, 0 for one per core")
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="")
     parser.add_argument("--sims", default="sim,vl")
+    parser.add_argument("--coverage", default="", help="build Verilator with coverage and keep its data here")
     args = parser.parse_args()
 
     root = os.getcwd()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+    jobs_n = args.jobs if args.jobs > 0 else core_count()
     cases = read_list(args.list)
     if args.only:
         pattern = re.compile(args.only)
@@ -135,47 +246,48 @@ def main():
     sim_cache = os.environ.get("SIM_CACHE_OPT", "")
     random_start = shlex.split(os.environ.get("SIM_RANDOM_START", ""))
     verilator = os.environ.get("VERILATOR", "verilator")
+    build_jobs = os.environ.get("VL_BUILD_JOBS", "") or str(jobs_n)
 
-    jobs = []
+    # Clear the coverage data of earlier runs so that a missing case cannot hide
+    coverage = os.path.abspath(args.coverage) if args.coverage else ""
+    digest = ""
+    if coverage and "vl" in sims:
+        digest = source_digest(args.list)
+        for name in ("stamp.json", "data.txt", "compiled.txt", "cases.txt"):
+            if os.path.exists(os.path.join(coverage, name)):
+                os.remove(os.path.join(coverage, name))
+        os.makedirs(os.path.join(coverage, "dat"), exist_ok=True)
+        for name in os.listdir(os.path.join(coverage, "dat")):
+            os.remove(os.path.join(coverage, "dat", name))
 
-    # Build each bench once in Verilator
-    vl_builds = {}
-    if "vl" in sims:
-        benches = sorted({(case["bench"], case["top"]) for case in cases if case["bench"] != "script"},
-                         key=lambda item: (not item[0].startswith("dv/tb"), item))
-        print(f"building {len(benches)} benches in Verilator", flush=True)
+    history = {}
+    history_path = os.path.join(build, "times.json")
+    if os.path.exists(history_path):
+        with open(history_path) as handle:
+            history = json.load(handle)
 
-        def build_bench(item):
-            bench, top = item
-            key = bench_key(bench, top)
-            mdir = os.path.join(build, "vl", key)
-            os.makedirs(mdir, exist_ok=True)
-            cmd = [verilator, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "--x-assign", "unique", "--x-initial", "unique",
-                   "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", os.environ.get("VL_BUILD_JOBS", "4"),
-                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-            code, output, timed_out, secs = run(cmd, os.path.join(build, f"vl_build_{key}.log"), 1800, root)
-            ok = code == 0 and not timed_out
-            print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
-            return item, (os.path.join(mdir, "vsim") if ok else None)
+    # Share one Verilator build per bench across its cases and seeds
+    vl_dir = os.path.join(build, "vl_cov" if coverage else "vl")
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-            for item, binary in pool.map(build_bench, benches):
-                vl_builds[item] = binary
-
-    for case in cases:
-        if case["bench"] == "script":
-            jobs.append((case, "py"))
-            continue
-        for sim in sims:
-            if sim == "vl" and "novl" in case["flags"]:
-                continue
-            jobs.append((case, sim))
+    def build_bench(item):
+        bench, top = item
+        key = bench_key(bench, top)
+        mdir = os.path.join(vl_dir, key)
+        os.makedirs(mdir, exist_ok=True)
+        cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
+            "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs,
+            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+        code, output, timed_out, secs = run(cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
+        ok = code == 0 and not timed_out
+        print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        sources = compiled_sources(mdir, root) if ok else set()
+        return item, (os.path.join(mdir, "vsim") if ok else None), sources
 
     def run_case(job):
         case, sim = job
         tag = f"{case['name']}.s{case['seed']}.{sim}"
         plus = [f"+seed={case['seed']}"] + case["plusargs"]
+        data = None
         if sim == "py":
             cmd = ["python3", case["top"], "--build", os.path.join(build, "py_" + case["name"])]
         elif sim == "sim":
@@ -188,41 +300,111 @@ def main():
         else:
             binary = vl_builds.get((case["bench"], case["top"]))
             if binary is None:
-                return job, False, "Verilator build failed", 0.0, []
+                return job, False, "Verilator build failed", 0.0, [], None
             cmd = [binary] + plus
             if "random_start" in case["flags"]:
                 cmd += [f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"]
+            if coverage:
+                data = os.path.join(coverage, "dat", f"{case['name']}.s{case['seed']}.dat")
+                cmd.append(f"+verilator+coverage+file+{data}")
         code, output, timed_out, secs = run(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
         ok, why = judge(code, output, timed_out)
+        if ok and data and not os.path.exists(data):
+            ok, why = False, "passed but wrote no coverage data"
         figures = [match.group(1) for match in map(FIGURE_RE.match, output.splitlines()) if match]
-        return job, ok, why, secs, figures
+        return job, ok, why, secs, figures, data
+
+    jobs = []
+    for case in cases:
+        if case["bench"] == "script":
+            jobs.append((case, "py"))
+            continue
+        for sim in sims:
+            if sim == "vl" and "novl" in case["flags"]:
+                continue
+            jobs.append((case, sim))
+
+    # Start the simulator runs at once and each bench's Verilator runs when its build is done
+    vl_builds = {}
+    bench_sources = {}
+    scheduler = Scheduler(jobs_n, run_case)
+    vl_jobs = {}
+    for job in jobs:
+        if job[1] == "vl":
+            vl_jobs.setdefault((job[0]["bench"], job[0]["top"]), []).append(job)
+        else:
+            scheduler.add(estimate(job[0], job[1], history), job)
+    scheduler.expect(sum(len(items) for items in vl_jobs.values()))
+
+    def release(future):
+        item, binary, sources = future.result()
+        vl_builds[item] = binary
+        bench_sources[item] = sources
+        for job in vl_jobs[item]:
+            scheduler.add(estimate(job[0], job[1], history), job)
+        scheduler.cancel(len(vl_jobs[item]))
+
+    build_pool = None
+    if vl_jobs:
+        benches = sorted(vl_jobs, key=lambda item: (not item[0].startswith("dv/tb"), item))
+        print(f"building {len(benches)} benches in Verilator{' with coverage' if coverage else ''}", flush=True)
+        build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs_n // 4))
+        for item in benches:
+            build_pool.submit(build_bench, item).add_done_callback(release)
 
     passed = failed = known_failed = 0
+    vl_passed = vl_failed = vl_known = 0
     figures_all = []
     failures = []
-    print(f"running {len(jobs)} cases with {args.jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for job, ok, why, secs, figures in pool.map(run_case, jobs):
-            case, sim = job
-            tag = f"{case['name']} seed {case['seed']} [{sim}]"
-            reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
-            for figure in figures:
-                figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
-            if ok:
-                passed += 1
-                note = "  (listed as a known issue, now passes)" if reason else ""
-                print(f"PASS  {tag}  {why}  {secs:.0f} s{note}", flush=True)
-            elif reason:
-                known_failed += 1
-                print(f"KNOWN {tag}  {why}  {secs:.0f} s  known issue: {reason}", flush=True)
-            else:
-                failed += 1
-                failures.append(tag)
-                print(f"FAIL  {tag}  {why}  {secs:.0f} s  log: {os.path.join(args.build, case['name'])}"
-                      f".s{case['seed']}.{sim}.log", flush=True)
+    data_files = []
+    measured = set()
+    times = dict(history)
+    print(f"running {len(jobs)} cases with {jobs_n} jobs", flush=True)
+    for job, ok, why, secs, figures, data in scheduler.results():
+        case, sim = job
+        tag = f"{case['name']} seed {case['seed']} [{sim}]"
+        times[f"{case['name']}.s{case['seed']}.{sim}"] = round(secs, 1)
+        reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
+        for figure in figures:
+            figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
+        if ok:
+            passed += 1
+            vl_passed += sim == "vl"
+            if data:
+                data_files.append(data)
+                measured |= bench_sources.get((case["bench"], case["top"]), set())
+            note = "  (listed as a known issue, now passes)" if reason else ""
+            print(f"PASS  {tag}  {why}  {secs:.0f} s{note}", flush=True)
+        elif reason:
+            known_failed += 1
+            vl_known += sim == "vl"
+            print(f"KNOWN {tag}  {why}  {secs:.0f} s  known issue: {reason}", flush=True)
+        else:
+            failed += 1
+            vl_failed += sim == "vl"
+            failures.append(tag)
+            print(f"FAIL  {tag}  {why}  {secs:.0f} s  log: {os.path.join(args.build, case['name'])}"
+                  f".s{case['seed']}.{sim}.log", flush=True)
+    if build_pool:
+        build_pool.shutdown()
 
+    with open(history_path, "w") as handle:
+        json.dump(times, handle, indent=0, sort_keys=True)
     with open(os.path.join(build, "figures.txt"), "w") as handle:
         handle.write("\n".join(figures_all) + ("\n" if figures_all else ""))
+
+    # Record the coverage data of the passing Verilator runs for make coverage
+    if digest:
+        with open(os.path.join(coverage, "data.txt"), "w") as handle:
+            handle.write("".join(path + "\n" for path in sorted(data_files)))
+        with open(os.path.join(coverage, "compiled.txt"), "w") as handle:
+            handle.write("".join(path + "\n" for path in sorted(measured)))
+        with open(os.path.join(coverage, "cases.txt"), "w") as handle:
+            handle.write(f"{vl_passed} {vl_failed} {vl_known}\n")
+        with open(os.path.join(coverage, "stamp.json"), "w") as handle:
+            json.dump({"digest": digest, "whole_list": not args.only}, handle)
+        print(f"coverage data of {len(data_files)} Verilator runs in {coverage}")
+
     if figures_all:
         print("measured figures:")
         for line in figures_all:
