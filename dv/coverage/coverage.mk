@@ -4,7 +4,7 @@ COV_LIST ?= dv/tests/cases/regress.txt
 COV_KNOWN ?= dv/tests/cases/known_issues.txt
 COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COV_BUILD ?= $(or $(BUILD),build)/coverage
-COV_JOBS ?= 4
+COV_JOBS ?= $(JOBS)
 COV_MIN ?= 90
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -17,12 +17,13 @@ COV_REPORT = python3 dv/coverage/cov_report.py --data $(COV_BUILD)/merged.dat \
 
 .PHONY: coverage coverage-report
 
+# Read the data of the last make test, or run the Verilator leg when it is stale
 # Report even when a case failed, then fail on either
 coverage:
-	@echo "== coverage: $(COV_LIST), $(COV_JOBS) jobs"
+	@echo "== coverage: $(COV_LIST)"
 	@start=$$(date +%s); \
 	python3 dv/coverage/run_coverage.py --list $(COV_LIST) --known $(COV_KNOWN) --build $(COV_BUILD) \
-	  --jobs $(COV_JOBS); run_status=$$?; \
+	  --test-build $(BUILD)/test --jobs $(COV_JOBS); run_status=$$?; \
 	echo "== coverage report: $(COV_BUILD)/merged.dat"; \
 	$(COV_REPORT); report_status=$$?; \
 	echo "== coverage: done in $$(( $$(date +%s) - start )) s"; \
