@@ -1,13 +1,15 @@
 # Ardara-DDRC build and check targets
 
 SEED ?= 1
-JOBS ?= 4
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 ONLY ?=
 SIMS ?= sim,vl
 BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
-VL_BUILD_JOBS ?= 4
+VL_BUILD_JOBS ?= $(NPROC)
+COVERAGE ?= 1
 
 include tools/tools.mk
 
@@ -93,10 +95,12 @@ lint-slang:
 	@echo "== lint: slang, synthesis build"
 	$(SLANG) --top $(TOP) -Wextra -Werror -F $(RTL_SYN_F) rtl/lib/asap7/fakeregfile_128x64.v
 
+# The Verilator leg keeps coverage data, which make coverage reads (COVERAGE=0 to skip)
 test:
-	@echo "== test: $(TEST_LIST)"
+	@echo "== test: $(TEST_LIST), $(JOBS) jobs"
 	python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_LIST) --build $(BUILD)/test \
-	  --jobs $(JOBS) --sims $(SIMS) $(if $(ONLY),--only '$(ONLY)')
+	  --jobs $(JOBS) --sims $(SIMS) $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(filter 1,$(COVERAGE)),--coverage $(BUILD)/coverage)
 
 elab:
 	@echo "== elab: synthesis file list"
