@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table
-
-Each mutant of an enabled unit is applied to a copy of the tree and its named test is run in the
-simulator. A mutant is killed when the test fails on a check or on its cycle watchdog. A wall-clock
-time-out or a build failure is not a kill and is reported as such. Each named test is first run on the
-unmutated tree, and the rows of a test that fails there are reported as not run.
-"""
+"""Run the mutant table"""
 
 import argparse
 import concurrent.futures
@@ -18,6 +12,36 @@ import sys
 
 KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
+FORMAL_PREFIX = "formal:"
+
+
+def run_formal(work, test, timeout):
+    # Run one SymbiYosys task of dv/formal in the copy and read its status
+    # A FAIL counts only with a counterexample trace. An error or a time-out decides nothing.
+    _, sby_path, task = test.split(":", 2)
+    folder = os.path.join(work, "dv", "formal", os.path.dirname(sby_path))
+    out = os.path.join(work, "build", "formal", os.path.basename(sby_path)[:-4] + "_" + task)
+    os.makedirs(os.path.dirname(out), exist_ok=True)
+    cmd = ["sby", "-f", os.path.basename(sby_path), "-d", out, task]
+    try:
+        proc = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=timeout)
+        output = proc.stdout
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"{test} ran past {timeout} s"
+    status = ""
+    if os.path.exists(os.path.join(out, "status")):
+        with open(os.path.join(out, "status")) as handle:
+            status = (handle.read().split() or [""])[0]
+    traces = glob.glob(os.path.join(out, "engine_*", "trace*.vcd"))
+    if status == "PASS":
+        return "PASS", "proof holds"
+    if status == "FAIL" and traces:
+        return "FAIL", f"counterexample {os.path.relpath(traces[0], work)}"
+    if status == "FAIL":
+        return "NORUN", f"{test} failed without a counterexample"
+    last = output.strip().splitlines()[-1:] or ["no output"]
+    return "NORUN", f"{test} ended {status or 'without a status'} ({last[0][:120]})"
 
 
 def main():
@@ -26,8 +50,12 @@ def main():
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--formal-timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
+    parser.add_argument("--only", default="", help="regular expression on the mutant id")
     args = parser.parse_args()
+    if args.jobs <= 0:
+        args.jobs = len(os.sched_getaffinity(0))
 
     with open(args.enabled) as handle:
         enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
@@ -57,11 +85,16 @@ def main():
 
     # Run each named test once on the unmutated tree. A test that already fails there cannot kill.
     def run_base(test):
-        work = os.path.join(args.build, f"base_{test}")
+        work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
-        proc, _ = run_test(work, test)
+        if test.startswith(FORMAL_PREFIX):
+            verdict, _ = run_formal(work, test, args.formal_timeout)
+            ok = verdict == "PASS"
+        else:
+            proc, _ = run_test(work, test)
+            ok = proc.returncode == 0
         shutil.rmtree(work, ignore_errors=True)
-        return test, proc.returncode == 0
+        return test, ok
 
     def run_one(row):
         mid, unit, path, line_no, kind, old, new, test, status = row
@@ -78,6 +111,14 @@ def main():
         target = os.path.join(work, path)
         with open(target, "w") as handle:
             handle.writelines(lines)
+        if test.startswith(FORMAL_PREFIX):
+            result, why = run_formal(work, test, args.formal_timeout)
+            shutil.rmtree(work, ignore_errors=True)
+            if result == "FAIL":
+                return row, "KILLED", f"by {test}, {why}"
+            if result == "PASS":
+                return row, "SURVIVED", f"{test} still proves"
+            return row, result, why + ", which is not a kill"
         proc, logs = run_test(work, test)
         if "time-out" in proc.stdout:
             verdict, why = "TIMEOUT", "wall-clock time-out, which is not a kill"
@@ -99,8 +140,9 @@ def main():
         print(f"{len(waived_rows)} rows are waived; at most two may be")
         print("0 passed, 1 failed")
         return 1
+    only = re.compile(args.only) if args.only else None
     for row in rows:
-        if row[1] not in enabled:
+        if row[1] not in enabled or (only and not only.search(row[0])):
             continue
         if row[8].startswith("waived"):
             waived += 1
@@ -110,6 +152,7 @@ def main():
 
     counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0, "BASEFAIL": 0}
     known = 0
+    print(f"mutants: {len(todo)} rows to run with {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_ok = {}
         for test, passed in pool.map(run_base, sorted({row[7] for row in todo})):
