@@ -88,6 +88,7 @@ def main():
     parser.add_argument("--tests", required=True, help="unit=test pairs, comma-separated")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="ardara-mutants")
+    parser.add_argument("--first-id", type=int, default=1, help="lowest id number for the new rows")
     parser.add_argument("--region", action="append", default=[],
                         help="unit:path:first-last; draws one row from those lines (repeatable)")
     args = parser.parse_args()
@@ -121,7 +122,7 @@ def main():
                  shuf_pick(data, args.count - half, args.seed + "-data"))
         print(f"{len(control)} control and {len(data)} data lines; drew {len(drawn)}")
 
-    next_id = max([int(row[0][1:]) for row in existing] + [0]) + 1
+    next_id = max([int(row[0][1:]) + 1 for row in existing] + [args.first_id])
     with open(args.table, "w") as handle:
         handle.write(NOTE + "\n" + HEADER + "\n")
         for row in existing:
