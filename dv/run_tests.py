@@ -20,7 +20,7 @@ MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 VL_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
-SOURCE_DIRS = ("rtl", "dv")
+SOURCE_DIRS = ("rtl", "dv/tb", "dv/sva", "dv/unit")
 
 
 def core_count():
