@@ -937,6 +937,7 @@ module tb;
   `include "ard_tb_tests_ecc_rt2.svh"
   `include "ard_tb_tests_cnt.svh"
   `include "ard_tb_tests_axi.svh"
+  `include "ard_tb_tests_cov.svh"
 
   // Select and run the test
   initial begin
@@ -1010,6 +1011,7 @@ module tb;
         bit known;
         run_ecc_test(test_name, known);
         if (!known) run_ecc_rt2_test(test_name, known);
+        if (!known) run_cov_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -1,0 +1,81 @@
+// Directed cases for cover points
+
+  // Read STATUS and INT_STATUS after a refused or failed switch and check the reported cause
+  task automatic freq_err_expect(input int cause, input int active, input string what);
+    logic [31:0] status;
+    logic [31:0] ints;
+    apb_read(ARD_REG_STATUS, status);
+    apb_read(ARD_REG_INT_STATUS, ints);
+    $display("cycle %0d: %s, STATUS 0x%08h INT_STATUS 0x%08h", cycle, what, status, ints);
+    check(status[ARD_STATUS_FREQ_ERR], $sformatf("%s: STATUS.FREQ_ERR set", what));
+    check(status[ARD_STATUS_FREQ_CAUSE_LSB+:2] == cause, $sformatf("%s: STATUS.FREQ_CAUSE %0d, expected %0d",
+          what, status[ARD_STATUS_FREQ_CAUSE_LSB+:2], cause));
+    check(ints[ARD_INT_FREQ_ERR], $sformatf("%s: INT_STATUS.FREQ_ERR set", what));
+    check(status[5:4] == active, $sformatf("%s: active set %0d, expected %0d", what, status[5:4], active));
+    check(u_dram.active_set == active, $sformatf("%s: device runs set %0d, expected %0d", what,
+          u_dram.active_set, active));
+    apb_write(ARD_REG_INT_STATUS, (32'd1 << ARD_INT_FREQ_ERR) | (32'd1 << ARD_INT_FREQ_DONE));
+  endtask
+
+  // Wait for FREQ_BUSY to fall
+  task automatic freq_wait_idle(input int budget, output logic [31:0] status);
+    longint start = cycle;
+    do apb_read(ARD_REG_STATUS, status);
+    while (status[ARD_STATUS_FREQ_BUSY] && cycle - start < budget);
+    check(!status[ARD_STATUS_FREQ_BUSY], $sformatf("FREQ_BUSY fell within %0d cycles", budget));
+  endtask
+
+  // Refuse a switch to the undefined set, one started during a switch, and one the PHY never acknowledges
+  task automatic test_cov_freq_err();
+    logic [31:0] status;
+    logic [31:0] ints;
+    int aborts;
+    bring_up();
+    random_knobs();
+    for (int p = 0; p < NPORT; p += 2) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 300, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    repeat (500) @(posedge clk);
+
+    // Refuse set 3
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (3 << ARD_CTRL_FREQ_TARGET_LSB));
+    repeat (4) @(posedge clk);
+    freq_err_expect(ARD_FREQ_CAUSE_SET, 0, "switch to set 3");
+
+    // Refuse a second start while a switch runs, and let the first one finish
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (1 << ARD_CTRL_FREQ_TARGET_LSB));
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (2 << ARD_CTRL_FREQ_TARGET_LSB));
+    freq_wait_idle(40000, status);
+    apb_read(ARD_REG_INT_STATUS, ints);
+    check(ints[ARD_INT_FREQ_DONE], "INT_STATUS.FREQ_DONE after the switch that was running");
+    freq_err_expect(ARD_FREQ_CAUSE_BUSY, 1, "switch started during a switch");
+
+    // Withhold the acknowledge until the time-out ends the switch on the old set
+    aborts = u_dram.freq_aborts;
+    u_dram.freq_no_ack = 1;
+    apb_write(ARD_REG_FREQ, 32'd400 << ARD_FREQ_TIMEOUT_LSB);
+    apb_write(ARD_REG_CTRL, (32'd1 << ARD_CTRL_FREQ_START) | (2 << ARD_CTRL_FREQ_TARGET_LSB));
+    freq_wait_idle(40000, status);
+    u_dram.freq_no_ack = 0;
+    apb_read(ARD_REG_INT_STATUS, ints);
+    check(!ints[ARD_INT_FREQ_DONE], "no INT_STATUS.FREQ_DONE after the time-out");
+    check(u_dram.freq_aborts == aborts + 1, "the device saw the request fall without an acknowledge");
+    freq_err_expect(ARD_FREQ_CAUSE_TIMEOUT, 1, "switch without an acknowledge");
+    check(status[ARD_STATUS_RUNNING], "STATUS.RUNNING after the time-out");
+
+    // Check that traffic goes on at the old set
+    wait fork;
+    wait_idle(200000, "traffic across the refused and failed switches");
+  endtask
+
+  // Run a case of this file by name
+  task automatic run_cov_test(input string name, output bit known);
+    known = 1;
+    case (name)
+      "cov_freq_err": test_cov_freq_err();
+      default: known = 0;
+    endcase
+  endtask
