@@ -13,6 +13,33 @@ import sys
 KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
 FORMAL_PREFIX = "formal:"
+EQUIV_PREFIX = "equivalent"
+EQUIV_FILE_RE = re.compile(r"\(([^()\s]+\.eqy)\)")
+
+
+def run_equiv(work, source, row, timeout):
+    # Prove the mutated copy equal to the unmutated tree with the row's eqy job
+    # The job reads gold/ and gate/ beside it, so both trees are placed in the job's own folder.
+    match = EQUIV_FILE_RE.search(row[8])
+    if not match:
+        return "NORUN", "an equivalent row must name its eqy job in parentheses"
+    job = os.path.join(source, match.group(1))
+    if not os.path.exists(job):
+        return "NORUN", f"no eqy job {match.group(1)}"
+    folder = os.path.join(work, "equiv")
+    os.makedirs(folder)
+    os.symlink(os.path.abspath(source), os.path.join(folder, "gold"))
+    os.symlink(os.path.abspath(work), os.path.join(folder, "gate"))
+    shutil.copy(job, os.path.join(folder, "job.eqy"))
+    try:
+        proc = subprocess.run(["eqy", "-f", "-j", "2", "job.eqy"], cwd=folder, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"the eqy job ran past {timeout} s"
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return "EQUIV", f"proved equivalent by {match.group(1)}"
+    last = proc.stdout.strip().splitlines()[-1:] or ["no output"]
+    return "NORUN", f"the eqy job did not prove it (exit {proc.returncode}: {last[0][:120]})"
 
 
 def run_formal(work, test, timeout):
@@ -103,7 +130,7 @@ def main():
         index = int(line_no) - 1
         if index >= len(lines) or lines[index].strip() != old:
             return row, "GONE", "the line no longer reads as in the table"
-        if not base_ok[test]:
+        if not base_ok.get(test, True):
             return row, "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
         lines[index] = lines[index].replace(old, new, 1)
         work = os.path.join(args.build, mid)
@@ -111,6 +138,10 @@ def main():
         target = os.path.join(work, path)
         with open(target, "w") as handle:
             handle.writelines(lines)
+        if status.startswith(EQUIV_PREFIX):
+            verdict, why = run_equiv(work, os.getcwd(), row, args.formal_timeout)
+            shutil.rmtree(work, ignore_errors=True)
+            return row, verdict, why
         if test.startswith(FORMAL_PREFIX):
             result, why = run_formal(work, test, args.formal_timeout)
             shutil.rmtree(work, ignore_errors=True)
@@ -150,12 +181,14 @@ def main():
             continue
         todo.append(row)
 
-    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0, "BASEFAIL": 0}
+    counts = {"KILLED": 0, "EQUIV": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0,
+              "BASEFAIL": 0}
     known = 0
     print(f"mutants: {len(todo)} rows to run with {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_ok = {}
-        for test, passed in pool.map(run_base, sorted({row[7] for row in todo})):
+        tests = {row[7] for row in todo if not row[8].startswith(EQUIV_PREFIX)}
+        for test, passed in pool.map(run_base, sorted(tests)):
             base_ok[test] = passed
             print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant",
                   flush=True)
@@ -172,8 +205,9 @@ def main():
     errors = counts["NOBUILD"] + counts["GONE"] + counts["NORUN"] + counts["BASEFAIL"]
     print(f"known survivors, listed in the table and not counted: {known}")
 
-    print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {waived} waived")
-    print(f"{killed} passed, {survived + errors} failed")
+    print(f"mutants: {killed} killed, {counts['EQUIV']} proved equivalent, {survived} survived, {errors} not run, "
+          f"{waived} waived")
+    print(f"{killed + counts['EQUIV']} passed, {survived + errors} failed")
     return 0 if survived + errors == 0 else 1
 
 
