@@ -489,10 +489,12 @@ fill was uncorrectable.
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in a checker bound to ``ard_ddrc``
-(``dv/sva/ard_ddrc_cover.sv``), except ``c_ecc_taken_refusal``, which the ECC cache testbench declares because
-it needs the testbench's count of taken lines. ``make coverage`` fails when one of them is never hit over the
-whole regression.
+The cover points are ``cover property`` statements in checkers that ``dv/sva/ard_ddrc_cover.sv`` binds to
+``ard_ddrc`` and to the units whose state they read (``ard_qos``, ``ard_qos_bucket``, ``ard_seq``,
+``ard_csr_cnt``, ``ard_ecc_cache`` and ``ard_ecc_cache_look``). Only the top-level testbench reads that file,
+so every point must be hit by a top-level case. ``c_ecc_taken_refusal`` is declared by the ECC cache testbench,
+because it needs that testbench's count of taken lines. ``make coverage`` fails when any point is never hit
+over the whole regression and names it.
 
 .. list-table::
    :header-rows: 1
@@ -501,6 +503,8 @@ whole regression.
      - Name
    * - Each command code that the controller issues: ACT, RD, WR, MWR, PRE, PREA, REFAB, REFPB, MRW, MRR
      - ``c_cmd_*``
+   * - PDE, PDX, SRE and SRX on rank 0 and on rank 1
+     - ``c_pde_rank0`` to ``c_srx_rank1``
    * - A column command in slot 0 and a row command in slot 1 in one cycle
      - ``c_two_slots``
    * - Read and write beats at the PHY boundary in one cycle
@@ -517,24 +521,55 @@ whole regression.
      - ``c_phy_fault``, ``c_r_slverr``, ``c_r_decerr``
    * - A request presented while the block is in reset
      - ``c_request_in_reset``
-   * - An ECC cache request refused while 12 lines are taken
+   * - A due real-time read, a due internal fill, a late real-time read, and a late one that is not due
+       because it waits for its check bytes
+     - ``c_due_rt``, ``c_due_internal``, ``c_late_rt``, ``c_late_rt_waiting``
+   * - An aged read of each class, and an aged write
+     - ``c_aged_be``, ``c_aged_ll``, ``c_aged_rt``, ``c_aged_write``
+   * - A request in the park register of the read and of the write insert path
+     - ``c_park_read``, ``c_park_write``
+   * - A port read held at its outstanding-read limit, and a regulated port whose bucket runs empty
+     - ``c_max_rd_limit``, ``c_bucket_empty``
+   * - Each state of the frequency switch: drain, hold, PREA, SRE, PHY handshake, set load, SRX, exit
+     - ``c_switch_*``
+   * - A switch refused while busy, refused for set 3, and ended by the handshake time-out
+     - ``c_freq_err_busy``, ``c_freq_err_set``, ``c_freq_err_timeout``
+   * - A counted cycle of each of the seven counter categories
+     - ``c_count_*``
+   * - ECC cache lookups: a read hit that is ready, a read hit that requests the fill, a write hit, and a
+       read or write miss that allocates an invalid or a clean line
+     - ``c_cache_read_hit_*``, ``c_cache_write_hit``, ``c_cache_*_alloc_*``
+   * - ECC cache refusals: a miss with only a dirty victim, a general request that would take a 13th line,
+       and such a refusal that starts a write-back
+     - ``c_cache_dirty_victim``, ``c_cache_limit_refused``, ``c_cache_limit_write_back``
+   * - A write that inherits a late read's priority, and one granted with 12 or more lines taken
+     - ``c_cache_inherit``, ``c_cache_inherit_past_limit``
+   * - The flush: a write-back, a dropped clean line, and a request refused in a flush slot
+     - ``c_cache_flush_*``
+   * - ECC cache events at issue and in the data path: RD issue, write check bytes, the last one that unpins,
+       a fill beat, a fill requested again after a faulty beat, a write-back WR that frees its line and one
+       that keeps it
+     - ``c_cache_rd_issue``, ``c_cache_write_*``, ``c_cache_fill_*``, ``c_cache_write_back_*``
+   * - An ECC cache request refused while 12 lines are taken (ECC cache testbench)
      - ``c_ecc_taken_refusal``
 
-SRE, SRX, PDE and PDX have no cover point of their own. The ``top_pwr_*`` and ``top_freq_*`` cases check
-that every rank enters and leaves each state, and the device model checks their timing. The unit
-testbenches cover the finer cases, such as merge, forward and pick on one entry in
-every cycle order (``unit_txq``) and the three reasons to enter write mode (``unit_schbnk``).
+Only real-time ports have a deadline, so due and late points exist for the real-time class alone. The unit
+testbenches cover the finer cases, such as merge, forward and pick on one entry in every cycle order
+(``unit_txq``) and the three reasons to enter write mode (``unit_schbnk``).
 
 Coverage
 --------
 
-``make coverage`` builds every bench of the list in Verilator with line and user coverage, runs every case,
-merges the data and reports lines and branches per RTL file and unit. It fails when the total is under 90% for
-lines or for branches, when a case fails or gives no data, when an RTL file is in no bench, or when a cover
-point is never hit. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. A source
-line counts as covered when any coverage point on it was hit. Branches are if and else arms, case items and
-``?:`` arms. Continuous assignments without ``?:`` carry no coverage point in Verilator, so files made only of
-them (the ECC codec, and wiring-only modules) report no points.
+``make test`` builds the Verilator leg with line and user coverage and keeps one data file per passing
+case. ``make coverage`` merges those files and reports lines and branches per RTL file and unit. When the
+last ``make test`` ran only part of the list, or the sources or the list changed since, it runs the
+Verilator leg again itself. It fails when the total is under 90% for lines or for branches, when a
+Verilator case fails outside the known issues or gives no data, when an RTL file is in no bench, or when a
+cover point is never hit. A known-issue case that fails adds no data. Exclusions are listed in
+``dv/coverage/exclusions.txt``, each with its reason. A source line counts as covered when any coverage
+point on it was hit. Branches are if and else arms, case items and ``?:`` arms. Continuous assignments
+without ``?:`` carry no coverage point in Verilator, so files made only of them (the ECC codec, and
+wiring-only modules) report no points.
 
 
 Formal proofs
