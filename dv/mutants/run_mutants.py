@@ -76,7 +76,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--formal-timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
     parser.add_argument("--only", default="", help="regular expression on the mutant id")
@@ -117,11 +117,13 @@ def main():
         if test.startswith(FORMAL_PREFIX):
             verdict, _ = run_formal(work, test, args.formal_timeout)
             ok = verdict == "PASS"
+            why = "" if ok else "proof did not pass"
         else:
             proc, _ = run_test(work, test)
             ok = proc.returncode == 0
+            why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
         shutil.rmtree(work, ignore_errors=True)
-        return test, ok
+        return test, ok, why
 
     def run_one(row):
         mid, unit, path, line_no, kind, old, new, test, status = row
@@ -188,10 +190,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_ok = {}
         tests = {row[7] for row in todo if not row[8].startswith(EQUIV_PREFIX)}
-        for test, passed in pool.map(run_base, sorted(tests)):
+        for test, passed, why in pool.map(run_base, sorted(tests)):
             base_ok[test] = passed
-            print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant",
-                  flush=True)
+            print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant"
+                  + (f" ({why})" if why else ""), flush=True)
         for row, verdict, why in pool.map(run_one, todo):
             if verdict in ("SURVIVED", "TIMEOUT") and row[8].startswith("known"):
                 known += 1

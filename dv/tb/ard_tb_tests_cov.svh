@@ -71,11 +71,53 @@
     wait_idle(200000, "traffic across the refused and failed switches");
   endtask
 
+  // Count fills that ended with a faulty beat
+  int cov_fill_retries = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_ecc.u_cache.fill_last && u_dut.u_ecc.u_cache.fill_any_err) cov_fill_retries++;
+  end
+
+  // Drop a read burst while an ECC fill is in flight, so that the fill is requested again
+  task automatic test_cov_ecc_fill_fault();
+    logic [31:0] value;
+    ecc_bring_up();
+    for (int p = 0; p < NPORT; p++) allow_slverr[p] = 1;
+
+    // Read cold lines one at a time and drop the next burst once the cache has offered the fill
+    for (int n = 0; n < 8 && cov_fill_retries == 0; n++) begin
+      post_read(n % 4, 64'h20_0000 + n * 64'h1_0040, 3, 4, ARD_AXI_INCR, 1);
+      wait (u_dut.u_ecc.u_cache.fill_req_valid && u_dut.u_ecc.u_cache.fill_req_ready);
+      u_dram.inject_drop();
+      wait_idle(20000, $sformatf("cold read %0d with a dropped burst", n));
+    end
+    $display("cycle %0d: %0d fills ended with a faulty beat", cycle, cov_fill_retries);
+    check(cov_fill_retries >= 1, "a fill met the dropped burst");
+    for (int p = 0; p < NPORT; p++) allow_slverr[p] = 0;
+
+    // Check the fault is reported
+    apb_read(ARD_REG_STATUS, value);
+    check(value[ARD_STATUS_PHY_FAULT], "STATUS.PHY_FAULT set");
+    apb_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_PHY_FAULT);
+
+    // Read the same lines again and run checked traffic after the fault
+    for (int n = 0; n < 8; n++) post_read(n % 4, 64'h20_0000 + n * 64'h1_0040, 3, 4, ARD_AXI_INCR, 2);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 60, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    wait fork;
+    wait_idle(100000, "traffic after the fault");
+  endtask
+
   // Run a case of this file by name
   task automatic run_cov_test(input string name, output bit known);
     known = 1;
     case (name)
       "cov_freq_err": test_cov_freq_err();
+      "cov_ecc_fill_fault": test_cov_ecc_fill_fault();
       default: known = 0;
     endcase
   endtask
