@@ -688,12 +688,20 @@ the drawing script classes as control and 15 from the rest. Six rows of that fir
 later fixes changed their lines, and a second draw with another fixed source added six rows in their place.
 Eleven more rows are aimed at logic that was added after those draws. For each, the script is given a short
 line range and draws one line of it with ``shuf`` (``--region``), so the fault still comes from the operator
-list.
+list. A third draw gave one row to each RTL file that had none (M70 to M101), again with ``--region`` over
+the whole file, so the table covers every unit as it is now. Three files take no operator from the list
+(``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row.
 
 ``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
 of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion
 or its cycle watchdog. A build failure or a wall-clock time-out is not a kill. A row whose test already fails
 without the fault is reported as not run, because that test cannot kill it.
+
+A test named ``formal:<sby file>:<task>`` runs that SymbiYosys task of ``dv/formal`` on the mutated copy. The
+fault is killed only when the task fails with a counterexample. A pass is a survival, and an error or a
+time-out is reported as not run. A row whose status reads ``equivalent`` names an eqy job in
+``dv/mutants/equiv``, which ``make mutants`` runs with the unmodified tree as gold and the mutated copy as
+gate. The row passes only when eqy proves the two equal.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -703,10 +711,14 @@ without the fault is reported as not run, because that test cannot kill it.
    * - Killed
      - M02 to M06, M08, M10 to M12, M14, M16 to M19, M22 to M24, M27, M28, M30 to M33, M35, M36, M38, M39,
        M41 to M48 (35 rows)
+   * - Killed, rows of the per-file draw
+     - M70 to M72, M75 to M82, M84 to M87, M89, M90, M93 to M95, M97 to M99
+   * - Proved equivalent by eqy
+     - M37, M101
    * - Waived as equivalent (at most two), reason in the table
      - M20, M25
    * - Surviving, listed as known issues in the table and the README
-     - M09, M34, M37
+     - M09, M34, M73, M74, M83, M88, M91, M92, M96, M100
 
 The rows aimed at the added logic are listed below with the test that runs each. M40 was drawn on a read
 yield of a held sub-word write that was later removed from the design, so its row was taken out with it.
