@@ -216,6 +216,10 @@ fill was uncorrectable.
    * - ``top_phy_drop``, ``top_phy_stray``
      - The device model drops one read burst or adds a stray beat while reads are outstanding. Reads get
        SLVERR, STATUS and INT_STATUS show the fault, irq rises and clears, and later traffic is correct
+   * - ``top_cov_ecc_fill_fault``
+     - ECC on: cold reads, one at a time, with the next read burst dropped once the ECC cache has offered
+       its fill. The fill must end with a faulty beat and be requested again, STATUS.PHY_FAULT is set,
+       and the same lines read back and later random traffic are correct
    * - ``top_lat_idle``
      - Idle page-hit 64 B read latency beyond RDLAT, worst of eight samples
    * - ``top_util_seq``
@@ -310,6 +314,11 @@ fill was uncorrectable.
    * - ``top_freq_reset``
      - Reset once the switch has raised the frequency-change request, accesses in the first cycle after
        reset, initialization again and a data check
+   * - ``top_cov_freq_err``
+     - A switch to set 3, a second start while a switch runs, and a switch whose PHY acknowledge is
+       withheld past ``FREQ.TIMEOUT`` under traffic on four ports. STATUS.FREQ_CAUSE reads 2, 1 and 3,
+       INT_STATUS.FREQ_ERR is set each time, the running switch still completes, the timed-out one leaves
+       the old set active at the controller and the device, and later traffic is correct
    * - ``top_pwr_states``, ``top_pwr_states_2r``
      - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
        one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device
