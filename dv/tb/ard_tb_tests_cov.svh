@@ -112,12 +112,45 @@
     wait_idle(100000, "traffic after the fault");
   endtask
 
+  // Start an ECC flush while every port keeps sending requests
+  task automatic test_cov_ecc_flush_busy();
+    logic [31:0] control;
+    int polls = 0;
+    ecc_bring_up();
+    random_knobs();
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        random_traffic(pp, 250, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    repeat (2000) @(posedge clk);
+    $display("cycle %0d: flush started under traffic", cycle);
+    apb_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_ECC_FLUSH);
+
+    // Wait for the traffic, then for the flush to end
+    wait fork;
+    wait_idle(200000, "traffic during the flush");
+    do begin
+      repeat (10) @(posedge clk);
+      apb_read(ARD_REG_ECC_CTRL, control);
+      polls++;
+    end while (control[ECC_CTRL_FLUSH_BUSY] && polls < 1000);
+    check(!control[ECC_CTRL_FLUSH_BUSY], $sformatf("flush under traffic ended, ECC_CTRL 0x%08h", control));
+
+    // Write back what the traffic left dirty and compare the stored check bytes with the data
+    ecc_flush("after the flush under traffic");
+    audit_check_bytes(64'h40_0000, 64'h40_4000, "shared region");
+    audit_check_bytes(64'h100_0000, 64'h102_0000, "port 0 region");
+  endtask
+
   // Run a case of this file by name
   task automatic run_cov_test(input string name, output bit known);
     known = 1;
     case (name)
       "cov_freq_err": test_cov_freq_err();
       "cov_ecc_fill_fault": test_cov_ecc_fill_fault();
+      "cov_ecc_flush_busy": test_cov_ecc_flush_busy();
       default: known = 0;
     endcase
   endtask
