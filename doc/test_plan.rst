@@ -220,6 +220,10 @@ fill was uncorrectable.
      - ECC on: cold reads, one at a time, with the next read burst dropped once the ECC cache has offered
        its fill. The fill must end with a faulty beat and be requested again, STATUS.PHY_FAULT is set,
        and the same lines read back and later random traffic are correct
+   * - ``top_cov_ecc_flush_busy``
+     - ECC on: CTRL.ECC_FLUSH written while all eight ports send random traffic, so the flush takes every
+       other lookup slot and refuses those requests. FLUSH_BUSY falls after the traffic, and after a second
+       flush every stored check byte of the checked regions matches its data
    * - ``top_lat_idle``
      - Idle page-hit 64 B read latency beyond RDLAT, worst of eight samples
    * - ``top_util_seq``
