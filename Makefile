@@ -76,7 +76,7 @@ help:
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
 	@echo "make pnr    synthesis, layout and equivalence check of each unit for ASAP7 (PNR_UNITS=..., outside CI)"
-	@echo "make coverage  line, branch and cover-point coverage in Verilator over the regression"
+	@echo "make coverage  line, branch and cover-point coverage from the Verilator data of make test"
 	@echo "make formal  SymbiYosys proofs"
 	@echo "make mutants  run the mutant table against the tests of the enabled units"
 	@echo "make model  model-check the ordering protocol (outside CI)"

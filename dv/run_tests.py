@@ -192,7 +192,10 @@ class Scheduler:
                 while not self.heap:
                     self.lock.wait()
                 _, _, job = heapq.heappop(self.heap)
-            result = self.work(job)
+            try:
+                result = self.work(job)
+            except Exception as exc:  # report a runner fault as a failed case instead of hanging
+                result = (job, False, f"runner error: {exc}", 0.0, [], None)
             with self.lock:
                 self.done.append(result)
                 self.lock.notify_all()
@@ -337,7 +340,12 @@ def main():
     scheduler.expect(sum(len(items) for items in vl_jobs.values()))
 
     def release(future):
-        item, binary, sources = future.result()
+        item = future.item
+        try:
+            _, binary, sources = future.result()
+        except Exception as exc:
+            print(f"  vl build {bench_key(*item)}: FAILED ({exc})", flush=True)
+            binary, sources = None, set()
         vl_builds[item] = binary
         bench_sources[item] = sources
         for job in vl_jobs[item]:
@@ -350,7 +358,9 @@ def main():
         print(f"building {len(benches)} benches in Verilator{' with coverage' if coverage else ''}", flush=True)
         build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs_n // 4))
         for item in benches:
-            build_pool.submit(build_bench, item).add_done_callback(release)
+            future = build_pool.submit(build_bench, item)
+            future.item = item
+            future.add_done_callback(release)
 
     passed = failed = known_failed = 0
     vl_passed = vl_failed = vl_known = 0
