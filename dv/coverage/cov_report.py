@@ -7,7 +7,7 @@ import re
 import sys
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
-COVER_RE = re.compile(r"\bcover\s+property\b")
+COVER_RE = re.compile(r"(?:(\w+)\s*:\s*)?\bcover\s+property\b")
 # Verilator files an if or case arm under type line when the arm has lines of its own, and under type
 # branch (with ternary arms and implicit elses) otherwise, so arms are taken from both types.
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
@@ -113,8 +113,9 @@ def declared_covers(dv_dir, root):
                             code += rest if start < 0 else rest[:start]
                             rest = "" if start < 0 else rest[start + 2:]
                             in_block = start >= 0
-                    if COVER_RE.search(code.split("//", 1)[0]):
-                        found.append((path, line_no))
+                    match = COVER_RE.search(code.split("//", 1)[0])
+                    if match:
+                        found.append((path, line_no, match.group(1) or "unnamed"))
     return found
 
 
@@ -291,7 +292,7 @@ def main():
     hit_covers = sorted(name for name, entry in covers.items() if entry["count"] > 0)
     never_hit = sorted(name for name, entry in covers.items() if entry["count"] == 0)
     seen = {(entry["file"], entry["line"]) for entry in covers.values()}
-    not_run = [f"{path}:{line}" for path, line in declared if (path, line) not in seen]
+    not_run = [f"{path}:{line} {name}" for path, line, name in declared if (path, line) not in seen]
     print(f"cover points: {len(hit_covers)} of {len(covers)} hit, {len(declared)} cover properties declared in "
           f"{args.dv}/")
     if not covers:
