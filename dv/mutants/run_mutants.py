@@ -47,7 +47,7 @@ def run_formal(work, test, timeout):
     # A FAIL counts only with a counterexample trace. An error or a time-out decides nothing.
     _, sby_path, task = test.split(":", 2)
     folder = os.path.join(work, "dv", "formal", os.path.dirname(sby_path))
-    out = os.path.join(work, "build", "formal", os.path.basename(sby_path)[:-4] + "_" + task)
+    out = os.path.abspath(os.path.join(work, "build", "formal", os.path.basename(sby_path)[:-4] + "_" + task))
     os.makedirs(os.path.dirname(out), exist_ok=True)
     cmd = ["sby", "-f", os.path.basename(sby_path), "-d", out, task]
     try:
