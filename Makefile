@@ -1,13 +1,15 @@
 # Ardara-DDRC build and check targets
 
 SEED ?= 1
-JOBS ?= 4
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 ONLY ?=
 SIMS ?= sim,vl
 BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
-VL_BUILD_JOBS ?= 4
+VL_BUILD_JOBS ?= $(NPROC)
+COVERAGE ?= 1
 
 include tools/tools.mk
 
@@ -74,7 +76,7 @@ help:
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
 	@echo "make pnr    synthesis, layout and equivalence check of each unit for ASAP7 (PNR_UNITS=..., outside CI)"
-	@echo "make coverage  line, branch and cover-point coverage in Verilator over the regression"
+	@echo "make coverage  line, branch and cover-point coverage from the Verilator data of make test"
 	@echo "make formal  SymbiYosys proofs"
 	@echo "make mutants  run the mutant table against the tests of the enabled units"
 	@echo "make model  model-check the ordering protocol (outside CI)"
@@ -93,10 +95,12 @@ lint-slang:
 	@echo "== lint: slang, synthesis build"
 	$(SLANG) --top $(TOP) -Wextra -Werror -F $(RTL_SYN_F) rtl/lib/asap7/fakeregfile_128x64.v
 
+# The Verilator leg keeps coverage data, which make coverage reads (COVERAGE=0 to skip)
 test:
-	@echo "== test: $(TEST_LIST)"
+	@echo "== test: $(TEST_LIST), $(JOBS) jobs"
 	python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_LIST) --build $(BUILD)/test \
-	  --jobs $(JOBS) --sims $(SIMS) $(if $(ONLY),--only '$(ONLY)')
+	  --jobs $(JOBS) --sims $(SIMS) $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(filter 1,$(COVERAGE)),--coverage $(BUILD)/coverage)
 
 elab:
 	@echo "== elab: synthesis file list"
@@ -114,7 +118,7 @@ pnr:
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
-	  --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
 
 include dv/model/model.mk
 include dv/formal/formal.mk

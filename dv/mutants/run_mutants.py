@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table
-
-Each mutant of an enabled unit is applied to a copy of the tree and its named test is run in the
-simulator. A mutant is killed when the test fails on a check or on its cycle watchdog. A wall-clock
-time-out or a build failure is not a kill and is reported as such. Each named test is first run on the
-unmutated tree, and the rows of a test that fails there are reported as not run.
-"""
+"""Run the mutant table"""
 
 import argparse
 import concurrent.futures
@@ -18,6 +12,63 @@ import sys
 
 KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
+FORMAL_PREFIX = "formal:"
+EQUIV_PREFIX = "equivalent"
+EQUIV_FILE_RE = re.compile(r"\(([^()\s]+\.eqy)\)")
+
+
+def run_equiv(work, source, row, timeout):
+    # Prove the mutated copy equal to the unmutated tree with the row's eqy job
+    # The job reads gold/ and gate/ beside it, so both trees are placed in the job's own folder.
+    match = EQUIV_FILE_RE.search(row[8])
+    if not match:
+        return "NORUN", "an equivalent row must name its eqy job in parentheses"
+    job = os.path.join(source, match.group(1))
+    if not os.path.exists(job):
+        return "NORUN", f"no eqy job {match.group(1)}"
+    folder = os.path.join(work, "equiv")
+    os.makedirs(folder)
+    os.symlink(os.path.abspath(source), os.path.join(folder, "gold"))
+    os.symlink(os.path.abspath(work), os.path.join(folder, "gate"))
+    shutil.copy(job, os.path.join(folder, "job.eqy"))
+    try:
+        proc = subprocess.run(["eqy", "-f", "-j", "2", "job.eqy"], cwd=folder, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"the eqy job ran past {timeout} s"
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return "EQUIV", f"proved equivalent by {match.group(1)}"
+    last = proc.stdout.strip().splitlines()[-1:] or ["no output"]
+    return "NORUN", f"the eqy job did not prove it (exit {proc.returncode}: {last[0][:120]})"
+
+
+def run_formal(work, test, timeout):
+    # Run one SymbiYosys task of dv/formal in the copy and read its status
+    # A FAIL counts only with a counterexample trace. An error or a time-out decides nothing.
+    _, sby_path, task = test.split(":", 2)
+    folder = os.path.join(work, "dv", "formal", os.path.dirname(sby_path))
+    out = os.path.abspath(os.path.join(work, "build", "formal", os.path.basename(sby_path)[:-4] + "_" + task))
+    os.makedirs(os.path.dirname(out), exist_ok=True)
+    cmd = ["sby", "-f", os.path.basename(sby_path), "-d", out, task]
+    try:
+        proc = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=timeout)
+        output = proc.stdout
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"{test} ran past {timeout} s"
+    status = ""
+    if os.path.exists(os.path.join(out, "status")):
+        with open(os.path.join(out, "status")) as handle:
+            status = (handle.read().split() or [""])[0]
+    traces = glob.glob(os.path.join(out, "engine_*", "trace*.vcd"))
+    if status == "PASS":
+        return "PASS", "proof holds"
+    if status == "FAIL" and traces:
+        return "FAIL", f"counterexample {os.path.relpath(traces[0], work)}"
+    if status == "FAIL":
+        return "NORUN", f"{test} failed without a counterexample"
+    last = output.strip().splitlines()[-1:] or ["no output"]
+    return "NORUN", f"{test} ended {status or 'without a status'} ({last[0][:120]})"
 
 
 def main():
@@ -25,9 +76,13 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--formal-timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
+    parser.add_argument("--only", default="", help="regular expression on the mutant id")
     args = parser.parse_args()
+    if args.jobs <= 0:
+        args.jobs = len(os.sched_getaffinity(0))
 
     with open(args.enabled) as handle:
         enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
@@ -57,11 +112,18 @@ def main():
 
     # Run each named test once on the unmutated tree. A test that already fails there cannot kill.
     def run_base(test):
-        work = os.path.join(args.build, f"base_{test}")
+        work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
-        proc, _ = run_test(work, test)
+        if test.startswith(FORMAL_PREFIX):
+            verdict, _ = run_formal(work, test, args.formal_timeout)
+            ok = verdict == "PASS"
+            why = "" if ok else "proof did not pass"
+        else:
+            proc, _ = run_test(work, test)
+            ok = proc.returncode == 0
+            why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
         shutil.rmtree(work, ignore_errors=True)
-        return test, proc.returncode == 0
+        return test, ok, why
 
     def run_one(row):
         mid, unit, path, line_no, kind, old, new, test, status = row
@@ -70,7 +132,7 @@ def main():
         index = int(line_no) - 1
         if index >= len(lines) or lines[index].strip() != old:
             return row, "GONE", "the line no longer reads as in the table"
-        if not base_ok[test]:
+        if not base_ok.get(test, True):
             return row, "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
         lines[index] = lines[index].replace(old, new, 1)
         work = os.path.join(args.build, mid)
@@ -78,6 +140,18 @@ def main():
         target = os.path.join(work, path)
         with open(target, "w") as handle:
             handle.writelines(lines)
+        if status.startswith(EQUIV_PREFIX):
+            verdict, why = run_equiv(work, os.getcwd(), row, args.formal_timeout)
+            shutil.rmtree(work, ignore_errors=True)
+            return row, verdict, why
+        if test.startswith(FORMAL_PREFIX):
+            result, why = run_formal(work, test, args.formal_timeout)
+            shutil.rmtree(work, ignore_errors=True)
+            if result == "FAIL":
+                return row, "KILLED", f"by {test}, {why}"
+            if result == "PASS":
+                return row, "SURVIVED", f"{test} still proves"
+            return row, result, why + ", which is not a kill"
         proc, logs = run_test(work, test)
         if "time-out" in proc.stdout:
             verdict, why = "TIMEOUT", "wall-clock time-out, which is not a kill"
@@ -99,8 +173,9 @@ def main():
         print(f"{len(waived_rows)} rows are waived; at most two may be")
         print("0 passed, 1 failed")
         return 1
+    only = re.compile(args.only) if args.only else None
     for row in rows:
-        if row[1] not in enabled:
+        if row[1] not in enabled or (only and not only.search(row[0])):
             continue
         if row[8].startswith("waived"):
             waived += 1
@@ -108,14 +183,17 @@ def main():
             continue
         todo.append(row)
 
-    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0, "BASEFAIL": 0}
+    counts = {"KILLED": 0, "EQUIV": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0,
+              "BASEFAIL": 0}
     known = 0
+    print(f"mutants: {len(todo)} rows to run with {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_ok = {}
-        for test, passed in pool.map(run_base, sorted({row[7] for row in todo})):
+        tests = {row[7] for row in todo if not row[8].startswith(EQUIV_PREFIX)}
+        for test, passed, why in pool.map(run_base, sorted(tests)):
             base_ok[test] = passed
-            print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant",
-                  flush=True)
+            print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant"
+                  + (f" ({why})" if why else ""), flush=True)
         for row, verdict, why in pool.map(run_one, todo):
             if verdict in ("SURVIVED", "TIMEOUT") and row[8].startswith("known"):
                 known += 1
@@ -129,8 +207,9 @@ def main():
     errors = counts["NOBUILD"] + counts["GONE"] + counts["NORUN"] + counts["BASEFAIL"]
     print(f"known survivors, listed in the table and not counted: {known}")
 
-    print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {waived} waived")
-    print(f"{killed} passed, {survived + errors} failed")
+    print(f"mutants: {killed} killed, {counts['EQUIV']} proved equivalent, {survived} survived, {errors} not run, "
+          f"{waived} waived")
+    print(f"{killed + counts['EQUIV']} passed, {survived + errors} failed")
     return 0 if survived + errors == 0 else 1
 
 
