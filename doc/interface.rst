@@ -262,6 +262,9 @@ beat on a cycle where none is expected, is a PHY fault. On a PHY fault:
 
 * every read that is outstanding at the PHY completes with SLVERR on all its beats;
 * read data is dropped until no read has been outstanding and no beat has arrived for RDLAT cycles;
+* no read is picked for issue while read data is dropped (an RD already chosen in the cycle of the fault
+  still issues and completes with SLVERR), so the read path recovers within RDLAT cycles of the last
+  flushed beat even under full traffic, and the reads and ECC fills that wait are then issued normally;
 * ``STATUS.PHY_FAULT`` is set (sticky until reset) and ``INT_STATUS.PHY_FAULT`` is raised.
 
 Reads issued after the read path has recovered complete normally.

@@ -48,6 +48,7 @@ module ard_phy (
     phy_mrr_data,
     phy_fault,
     phy_rd_idle,
+    phy_rd_hold,
     seq_freq_req,
     seq_freq_set,
     phy_freq_ack,
@@ -136,6 +137,7 @@ module ard_phy (
   output reg [ARD_OP_W-1:0] phy_mrr_data;
   output reg phy_fault;
   output reg phy_rd_idle;
+  output phy_rd_hold;
   // Frequency-change handshake
   input seq_freq_req;
   input [ARD_SET_W-1:0] seq_freq_set;
@@ -469,5 +471,8 @@ module ard_phy (
 
   // Hold the request low on the reset level itself, also before the first clock edge of a reset
   assign phy_freq_req = phy_freq_req_q && rst_n;
+
+  // Hold new reads until the read path has recovered from a fault, so the quiet window always comes
+  assign phy_rd_hold = phy_fault_mode_q;
 
 endmodule

@@ -341,6 +341,7 @@ module ard_ddrc (
   wire [ARD_NRANK-1:0] txq_rank_pending;
   wire [ARD_RQ_N-1:0] txq_rq_valid;
   wire [ARD_RQ_N-1:0] txq_rq_ready;
+  wire [ARD_RQ_N-1:0] sch_rq_ready;
   wire [ARD_RQ_N-1:0] txq_rq_hit;
   wire [ARD_RQ_N*ARD_RANK_W-1:0] txq_rq_rank;
   wire [ARD_RQ_N*ARD_BANK_W-1:0] txq_rq_bank;
@@ -449,6 +450,7 @@ module ard_ddrc (
   wire [7:0] phy_mrr_data;
   wire phy_fault;
   wire phy_rd_idle;
+  wire phy_rd_hold;
   wire seq_drained;
 
   // Data path
@@ -580,6 +582,9 @@ module ard_ddrc (
 
   // Quiesce waits for the command pipeline and for read data in flight
   assign seq_drained = bnk_idle && phy_rd_idle;
+
+  // Offer no read to the scheduler while the read path recovers from a PHY fault
+  assign sch_rq_ready = txq_rq_ready & {ARD_RQ_N{!phy_rd_hold}};
 
   // Initialization, quiesce and frequency switch
   ard_seq u_seq (
@@ -988,7 +993,7 @@ module ard_ddrc (
       .csr_two_ranks      (csr_two_ranks),
       .csr_bl32           (csr_bl32),
       .txq_rq_valid       (txq_rq_valid),
-      .txq_rq_ready       (txq_rq_ready),
+      .txq_rq_ready       (sch_rq_ready),
       .txq_rq_hit         (txq_rq_hit),
       .txq_rq_rank        (txq_rq_rank),
       .txq_rq_bank        (txq_rq_bank),
@@ -1213,6 +1218,7 @@ module ard_ddrc (
       .phy_mrr_data     (phy_mrr_data),
       .phy_fault        (phy_fault),
       .phy_rd_idle      (phy_rd_idle),
+      .phy_rd_hold      (phy_rd_hold),
       .seq_freq_req     (seq_freq_req),
       .seq_freq_set     (seq_freq_set),
       .phy_freq_ack     (phy_freq_ack),
