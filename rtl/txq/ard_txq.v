@@ -295,6 +295,8 @@ module ard_txq (
   wire [RQ_N-1:0] rq_ecc_ok_d;
   wire [WQ_N-1:0] wq_ecc_ok_d;
   wire [RQ_N-1:0] rq_rt;
+  wire [RQ_N-1:0] rq_war_q;
+  wire [RQ_N-1:0] rq_fill_due;
   wire [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
   wire [RQ_N*ARD_ECC_LINE_W-1:0] rq_fill_line;
   wire [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
@@ -345,6 +347,7 @@ module ard_txq (
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_bl32           (csr_bl32),
+      .csr_ecc_en         (csr_ecc_en),
       .qos_rd_ins_valid   (qos_rd_ins_valid),
       .qos_rd_ins_port    (qos_rd_ins_port),
       .qos_rd_ins_kind    (qos_rd_ins_kind),
@@ -375,6 +378,7 @@ module ard_txq (
       .bnk_col_issue_wr   (bnk_col_issue_wr),
       .bnk_col_issue_idx  (bnk_col_issue_idx),
       .sch_wq_busy        (sch_wq_busy),
+      .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .rq_valid_q         (rq_valid_q),
@@ -425,6 +429,7 @@ module ard_txq (
       .wq_pred_valid_d    (wq_pred_valid_d),
       .wq_pred_idx        (txq_wq_pred_idx),
       .wq_rdmask_any_d    (wq_rdmask_any_d),
+      .rq_war_q           (rq_war_q),
       .fwd_active_q       (fwd_active_q),
       .fwd_idx_q          (fwd_idx_q),
       .mrg_active_q       (mrg_active_q),
@@ -473,9 +478,9 @@ module ard_txq (
       .rq_dep_valid     (rq_dep_valid_q),
       .rq_kind          (txq_rq_kind),
       .rq_rbl           (txq_rq_rbl),
-      .rq_rt            (rq_rt),
+      .rq_rt            (rq_rt | rq_war_q),
       .rq_laddr         (rq_laddr_flat),
-      .rq_late          (qos_rq_late),
+      .rq_late          (qos_rq_late | rq_war_q),
       .rq_fill          (rq_eline_q),
       .rq_fill_line     (rq_fill_line),
       .wq_elig          (wq_elig_q),
@@ -490,7 +495,7 @@ module ard_txq (
       .ecc_line_full    (ecc_line_full),
       .rq_ecc_ok_d      (rq_ecc_ok_d),
       .rq_ecc_wait      (txq_rq_ecc_wait),
-      .rq_fill_due      (txq_rq_fill_due),
+      .rq_fill_due      (rq_fill_due),
       .wq_ecc_ok_d      (wq_ecc_ok_d),
       .wq_ecc_wait      (wq_line_wait),
       .txq_ecc_req_valid(txq_ecc_req_valid),
@@ -500,6 +505,9 @@ module ard_txq (
       .txq_ecc_req_rt   (txq_ecc_req_rt),
       .txq_ecc_req_port (txq_ecc_req_port)
   );
+
+  // Reads that an inheriting write waits for are due once their check bytes are valid, as its RMW fill
+  assign txq_rq_fill_due = rq_fill_due | (rq_war_q & rq_valid_q & ~txq_rq_ecc_wait);
 
   // Read entries
   ard_txq_rq u_rq (

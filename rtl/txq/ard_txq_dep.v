@@ -4,6 +4,7 @@ module ard_txq_dep (
     clk,
     rst_n,
     csr_bl32,
+    csr_ecc_en,
     qos_rd_ins_laddr,
     qos_wr_ins_rmw,
     qos_wr_ins_laddr,
@@ -15,6 +16,7 @@ module ard_txq_dep (
     rd_issue_hot,
     wr_issue_hot,
     sch_wq_busy,
+    sch_wq_due,
     rq_valid_q,
     rq_eline_q,
     rq_laddr_flat,
@@ -47,7 +49,8 @@ module ard_txq_dep (
     wq_pred_valid_q,
     wq_pred_valid_d,
     wq_pred_idx,
-    wq_rdmask_any_d
+    wq_rdmask_any_d,
+    rq_war_q
 );
 
   // Only widths and byte-mask sizes of the shared set are used here
@@ -65,6 +68,7 @@ module ard_txq_dep (
   input clk;
   input rst_n;
   input csr_bl32;
+  input csr_ecc_en;
 
   input [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   input qos_wr_ins_rmw;
@@ -78,6 +82,7 @@ module ard_txq_dep (
   input [RQ_N-1:0] rd_issue_hot;
   input [WQ_N-1:0] wr_issue_hot;
   input [WQ_N-1:0] sch_wq_busy;
+  input [WQ_N-1:0] sch_wq_due;
   input [RQ_N-1:0] rq_valid_q;
   input [RQ_N-1:0] rq_eline_q;
   input [RQ_N*ARD_LADDR_W-1:0] rq_laddr_flat;
@@ -114,6 +119,7 @@ module ard_txq_dep (
   output reg [WQ_N-1:0] wq_pred_valid_d;
   output reg [WQ_N*WQ_W-1:0] wq_pred_idx;
   output reg [WQ_N-1:0] wq_rdmask_any_d;
+  output reg [RQ_N-1:0] rq_war_q;
 
   // Dependency state
   reg [WQ_W-1:0] rq_dep_idx_q[0:RQ_N-1];
@@ -129,6 +135,7 @@ module ard_txq_dep (
   reg rd_young_any;
   reg wr_young_any;
   reg [RQ_N-1:0] rdmask_next;
+  reg [RQ_N-1:0] rq_war_d;
   reg [ARD_MASK_W-1:0] entry_mask;
 
   integer r;
@@ -166,11 +173,14 @@ module ard_txq_dep (
   end
 
   // Decide forward, merge and hold
+  // With ECC on a write that cannot merge also waits for the unissued write of its line, so a read
+  // never waits behind a chain of writes. ECC write-backs are exempt, because nothing may hold them.
   always @* begin
     rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
     wr_merge_ok = wr_ins_port && !qos_wr_ins_rmw && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
     wr_adopt = |(wr_young_hot & wr_covers_old);
-    wr_line_waits = |(wr_line_hot & wq_blocks_q);
+    wr_line_waits = |(wr_line_hot & wq_blocks_q) ||
+        (csr_ecc_en && !wr_ins_eline && |(wr_line_hot & ~wr_issue_hot) && !wr_merge_ok);
   end
 
   // Compute dependency next state
@@ -191,6 +201,24 @@ module ard_txq_dep (
         rdmask_next = wq_rdmask_q[w] & ~rd_issue_hot;
       end
       wq_rdmask_any_d[w] = |rdmask_next;
+    end
+  end
+
+  // Pass an inheriting write's priority to the older reads it waits for
+  always @* begin
+    rq_war_d = {RQ_N{1'b0}};
+    for (w = 0; w < WQ_N; w = w + 1) begin
+      if (sch_wq_due[w]) begin
+        rq_war_d = rq_war_d | wq_rdmask_q[w];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_war_q <= {RQ_N{1'b0}};
+    end else begin
+      rq_war_q <= rq_war_d & ~rd_issue_hot;
     end
   end
 

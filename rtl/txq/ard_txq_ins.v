@@ -4,6 +4,7 @@ module ard_txq_ins (
     clk,
     rst_n,
     csr_bl32,
+    csr_ecc_en,
     qos_rd_ins_valid,
     qos_rd_ins_port,
     qos_rd_ins_kind,
@@ -34,6 +35,7 @@ module ard_txq_ins (
     bnk_col_issue_wr,
     bnk_col_issue_idx,
     sch_wq_busy,
+    sch_wq_due,
     axi_merge_done,
     axi_fwd_done,
     rq_valid_q,
@@ -84,6 +86,7 @@ module ard_txq_ins (
     wq_pred_valid_d,
     wq_pred_idx,
     wq_rdmask_any_d,
+    rq_war_q,
     fwd_active_q,
     fwd_idx_q,
     mrg_active_q,
@@ -133,6 +136,7 @@ module ard_txq_ins (
   input clk;
   input rst_n;
   input csr_bl32;
+  input csr_ecc_en;
 
   input qos_rd_ins_valid;
   input [ARD_PORT_W-1:0] qos_rd_ins_port;
@@ -165,6 +169,7 @@ module ard_txq_ins (
   input bnk_col_issue_wr;
   input [RQ_W-1:0] bnk_col_issue_idx;
   input [WQ_N-1:0] sch_wq_busy;
+  input [WQ_N-1:0] sch_wq_due;
   input axi_merge_done;
   input axi_fwd_done;
 
@@ -218,6 +223,7 @@ module ard_txq_ins (
   output [WQ_N-1:0] wq_pred_valid_d;
   output [WQ_N*WQ_W-1:0] wq_pred_idx;
   output [WQ_N-1:0] wq_rdmask_any_d;
+  output [RQ_N-1:0] rq_war_q;
 
   output reg fwd_active_q;
   output reg [WQ_W-1:0] fwd_idx_q;
@@ -367,6 +373,7 @@ module ard_txq_ins (
       .clk             (clk),
       .rst_n           (rst_n),
       .csr_bl32        (csr_bl32),
+      .csr_ecc_en      (csr_ecc_en),
       .qos_rd_ins_laddr(qos_rd_ins_laddr),
       .qos_wr_ins_rmw  (qos_wr_ins_rmw),
       .qos_wr_ins_laddr(qos_wr_ins_laddr),
@@ -378,6 +385,7 @@ module ard_txq_ins (
       .rd_issue_hot    (rd_issue_hot),
       .wr_issue_hot    (wr_issue_hot),
       .sch_wq_busy     (sch_wq_busy),
+      .sch_wq_due      (sch_wq_due),
       .rq_valid_q      (rq_valid_q),
       .rq_eline_q      (rq_eline_q),
       .rq_laddr_flat   (rq_laddr_flat),
@@ -410,7 +418,8 @@ module ard_txq_ins (
       .wq_pred_valid_q (wq_pred_valid_q),
       .wq_pred_valid_d (wq_pred_valid_d),
       .wq_pred_idx     (wq_pred_idx),
-      .wq_rdmask_any_d (wq_rdmask_any_d)
+      .wq_rdmask_any_d (wq_rdmask_any_d),
+      .rq_war_q        (rq_war_q)
   );
 
   // Decode insert kinds
@@ -544,7 +553,7 @@ module ard_txq_ins (
       txq_free_valid <= wr_do_merge && wr_adopt;
       txq_free_wbl <= young_wbl;
       txq_rq_empty <= !(|rq_valid_d) && !fwd_active_d;
-      txq_wq_empty <= !(|wq_valid_d) && !mrg_active_d;
+      txq_wq_empty <= !(|wq_valid_d) && !mrg_active_d && !(qos_wr_ins_valid && wr_line_waits);
       txq_rank_pending <= rq_rank_pending | wq_rank_pending;
       txq_rd_dep_wr <= |(rq_valid_d & rq_dep_valid_d);
     end

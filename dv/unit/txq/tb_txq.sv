@@ -70,6 +70,7 @@ module tb_txq;
   reg bnk_col_drop_wr;
   reg [5:0] bnk_col_drop_idx;
   reg [63:0] sch_rq_busy;
+  reg [31:0] sch_wq_due;
   reg [31:0] sch_wq_busy;
   reg axi_merge_done;
   reg axi_fwd_done;
@@ -200,7 +201,7 @@ module tb_txq;
       .bnk_col_drop_idx   (bnk_col_drop_idx),
       .sch_rq_busy        (sch_rq_busy),
       .sch_wq_busy        (sch_wq_busy),
-      .sch_wq_due         (32'd0),
+      .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
@@ -420,6 +421,7 @@ module tb_txq;
   bit inherit_mode = 1'b0;
   bit force_rsp_ready = 1'b0;
   bit refuse_reads = 1'b0;
+  bit [63:0] war_allow = 64'h0;
   bit force_rsp_ready_val;
   int force_rd_kind = -1;
   int force_rd_class = -1;
@@ -624,6 +626,13 @@ module tb_txq;
     return 1'b0;
   endfunction
 
+  // Is a write to this line held at insert by the same-line rules
+  // With ECC on a write that does not merge also waits for every unissued write of its data line.
+  function automatic bit write_waits_line(input int line);
+    if (line_read_waits_write(line)) return 1'b1;
+    return csr_ecc_en && line < ELINE_BASE && line_writes[line].size() > 0;
+  endfunction
+
   // Remove an issued write from its line order
   task automatic retire_write(input int idx);
     int line;
@@ -755,6 +764,8 @@ module tb_txq;
       int idx;
       idx = txq_wr_alloc_idx;
       check(!wq_known[idx], $sformatf("write entry %0d allocated twice", idx));
+      check(!csr_ecc_en || acc_wr_src == SRC_ECCWB || line_writes[acc_wr_line].size() == 0,
+            $sformatf("write entry %0d inserted behind an unissued write of its line", idx));
       wq_known[idx] = 1'b1;
       wq_src_of[idx] = acc_wr_src;
       write_serial++;
@@ -910,7 +921,7 @@ module tb_txq;
         check(!m_pinned[idx] && !m_rd_busy[idx], $sformatf("second ECC request for read entry %0d", idx));
         check(rq_dep_serial[idx] < 0 || !live_serial.exists(rq_dep_serial[idx]),
               $sformatf("ECC request for read entry %0d that waits for a write", idx));
-        check(txq_ecc_req_laddr == line_laddr(line % ELINE_BASE) && txq_ecc_req_rt == rq_rt_of[idx] &&
+        check(txq_ecc_req_laddr == line_laddr(line % ELINE_BASE) && (txq_ecc_req_rt == rq_rt_of[idx] || war_allow[idx]) &&
               txq_ecc_req_port == ((rq_kind_of[idx] == KIND_PORT) ? 3'(rq_port_of[idx]) : 3'd0),
               "ECC request fields of a read");
         if (txq_ecc_req_rt) ecc_rt_first++;
@@ -971,7 +982,8 @@ module tb_txq;
     // Only ECC fills inherit a deadline
     for (int r = 0; r < rq_n; r++) begin
       if (txq_rq_fill_due[r]) begin
-        check(rq_known[r] && rq_kind_of[r] == KIND_FILL, $sformatf("read entry %0d due but not an ECC fill", r));
+        check(rq_known[r] && (rq_kind_of[r] == KIND_FILL || war_allow[r]),
+              $sformatf("read entry %0d due but not an ECC fill", r));
         fill_due_seen++;
       end
     end
@@ -1355,18 +1367,19 @@ module tb_txq;
       check(fwd_busy || fwd_recent > 0 || txq_fwd_valid || (qos_wr_ins_valid && qos_wr_ins_rmw),
             "read insert held without a forward or a sub-word write");
       check(fwd_busy || fwd_recent > 0 || txq_fwd_valid ||
-                !(qos_wr_ins_valid && qos_wr_ins_rmw && line_read_waits_write(wr_pend_line)),
+                !(qos_wr_ins_valid && qos_wr_ins_rmw && write_waits_line(wr_pend_line)),
             "read insert held behind a sub-word write that waits for its line");
     end
 
     // Count reads that pass a sub-word write waiting for its line
     if (qos_rd_ins_valid && txq_rd_ins_ready && qos_wr_ins_valid && qos_wr_ins_rmw &&
-        line_read_waits_write(wr_pend_line)) begin
+        write_waits_line(wr_pend_line)) begin
       rmw_pass_count++;
     end
     if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
       hold_wr_count++;
-      check(same_line || line_read_waits(wr_pend_line) || mrg_busy || mrg_recent > 0 ||
+      check(same_line || line_read_waits(wr_pend_line) || write_waits_line(wr_pend_line) || mrg_busy ||
+                mrg_recent > 0 ||
                 (wr_pend_rmw && $countones(txq_rq_valid) >= RQ_N - 1) ||
                 (wr_pend_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2),
             "write insert held without cause");
@@ -1829,6 +1842,113 @@ module tb_txq;
     drain("real-time retry");
   endtask
 
+  // Directed, ECC on: a second write to a line waits at insert for the first one's WR
+  task automatic directed_chain_hold();
+    int w1;
+    int held;
+    int n;
+    $display("[%0d] directed: ECC on, one unissued write per line", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    rmw_mode = 1'b1;
+
+    // Hold a second sub-word write behind the first
+    wait_accept_wr(24, 64'h0000_0000_0000_00f0);
+    w1 = last_wr_alloc_idx;
+    check(wq_rmw_pend[w1], "first sub-word write waits for its RMW fill");
+    script_wr_q.push_back(24);
+    script_wr_mask_q.push_back(64'h0000_0000_0000_0f00);
+    held = 0;
+    for (int i = 0; i < 10; i++) begin
+      tb_cycle();
+      if (wr_pend && qos_wr_ins_valid && !txq_wr_ins_ready) held++;
+    end
+    check(held == 10 && wr_pend, "second sub-word write held behind the unissued first one");
+
+    // Let reads of another line pass the held write
+    wait_accept_rd(25);
+    check(wr_pend, "held write still waits after a read of another line");
+
+    // Issue the first write, then the held one enters
+    pick_en = 1'b1;
+    n = 0;
+    while (wr_pend && n < 2000) begin
+      tb_cycle();
+      n++;
+    end
+    check(!wr_pend && !wq_known[w1], "held sub-word write entered once the first one issued");
+    rmw_mode = 1'b0;
+    drain("one write per line");
+
+    // Check that full writes still merge into the unissued write of their line
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    wait_accept_wr(26, {64{1'b1}});
+    wait_accept_wr(26, {64{1'b1}});
+    check(last_wr_merged, "full write merges into the unissued write of its line");
+    p_rsp_ok = 75;
+    drain("merge with ECC on");
+  endtask
+
+  // Directed, ECC on: reads that an inheriting write waits for inherit its priority
+  task automatic directed_war_inherit();
+    int rd_old;
+    int rd_other;
+    int wr_line;
+    int rt_asks;
+    int n;
+    $display("[%0d] directed: ECC on, older reads of an inheriting write", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    refuse_reads = 1'b1;
+
+    // Queue a read and a younger write on each of two lines
+    wait_accept_rd(28);
+    rd_old = last_rd_alloc_idx;
+    wait_accept_rd(29);
+    rd_other = last_rd_alloc_idx;
+    wait_accept_wr(28, {64{1'b1}});
+    wr_line = last_wr_alloc_idx;
+    wait_accept_wr(29, {64{1'b1}});
+    run_cycles(6);
+    check(!txq_wq_ready[wr_line], "write waits for the older read of its line");
+    check(!txq_rq_fill_due[rd_old] && !txq_rq_fill_due[rd_other], "no read inherits before the write does");
+
+    // Give the first write a late read's priority
+    war_allow[rd_old] = 1'b1;
+    sch_wq_due[wr_line] = 1'b1;
+    rt_asks = 0;
+    for (int i = 0; i < 40; i++) begin
+      tb_cycle();
+      if (txq_ecc_req_valid && !txq_ecc_req_wr && txq_ecc_req_idx == 6'(rd_old) && txq_ecc_req_rt) rt_asks++;
+    end
+    check(rt_asks > 0, $sformatf("older read asks for its line as real-time (%0d requests)", rt_asks));
+
+    // Grant its line, then it is due, and the other read is not
+    refuse_reads = 1'b0;
+    force_rsp_ready = 1'b1;
+    force_rsp_ready_val = 1'b1;
+    n = 0;
+    while (!m_rd_ok[rd_old] && n < 40) begin
+      tb_cycle();
+      n++;
+    end
+    run_cycles(2);
+    check(m_rd_ok[rd_old] && txq_rq_fill_due[rd_old] && !txq_rq_fill_due[rd_other],
+          "older read of the inheriting write due once its check bytes are valid");
+
+    // Drop the write's priority
+    sch_wq_due = 32'h0;
+    run_cycles(2);
+    check(!txq_rq_fill_due[rd_old], "older read no longer due once the write stops inheriting");
+    war_allow = 64'h0;
+    force_rsp_ready = 1'b0;
+    p_rsp_ok = 75;
+    drain("older reads inherit");
+  endtask
+
   // Directed, ECC on: a late read passes its deadline to the fill of its own line only
   task automatic directed_fill_due();
     int rd;
@@ -1979,6 +2099,7 @@ module tb_txq;
     bnk_col_drop_idx = 6'h0;
     sch_rq_busy = 64'h0;
     sch_wq_busy = 32'h0;
+    sch_wq_due = 32'h0;
     axi_merge_done = 1'b0;
     axi_fwd_done = 1'b0;
     rd_credit = RQ_N;
@@ -2019,6 +2140,8 @@ module tb_txq;
     directed_write_cap();
     directed_fill_due();
     directed_rt_retry();
+    directed_chain_hold();
+    directed_war_inherit();
     random_phase("random BL32 ECC on", 8000, RAND_LINES);
     ecc_mix = 1'b1;
     inherit_mode = 1'b1;
