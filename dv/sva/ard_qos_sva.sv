@@ -31,7 +31,7 @@ module ard_qos_sva (
     input [132:0] wr_ins_data,
     input [  6:0] rq_free_q,
     input [  5:0] wq_free_q,
-    input [  6:0] rq_int_held_q,
+    input [  6:0] rq_fill_held_q,
     input [  6:0] rq_rt_held_q,
     input         rmw_grant,
     input         rd_park,
@@ -48,11 +48,19 @@ module ard_qos_sva (
   wire [2:0] rd_idx = onehot_index(qos_rd_ready);
   wire rd_rt = csr_qos_class[rd_idx*2+:2] == 2'd2;
 
-  // Shortfalls of the internal and real-time reserves, one entry always kept for ECC fills
-  wire [6:0] int_short = (rq_int_held_q < 7'd4) ? 7'd4 - rq_int_held_q : 7'd0;
+  // Shortfalls of the fill and real-time reserves
+  wire [6:0] fill_short = (rq_fill_held_q < 7'd16) ? 7'd16 - rq_fill_held_q : 7'd0;
   wire [6:0] rt_short = (rq_rt_held_q < 7'd4) ? 7'd4 - rq_rt_held_q : 7'd0;
-  wire [6:0] keep_rt = (int_short == 7'd0) ? 7'd1 : int_short;
-  wire [6:0] keep_shared = keep_rt + rt_short;
+  wire [6:0] keep_rt = fill_short;
+  wire [6:0] keep_shared = fill_short + rt_short;
+
+  // Arm the reserve invariant once the queue is empty with ECC on
+  logic rsv_armed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsv_armed <= 1'b0;
+    else if (!csr_ecc_en) rsv_armed <= 1'b0;
+    else if (rq_free_q == 7'd64) rsv_armed <= 1'b1;
+  end
 
   // Grants
   a_rd_onehot :
@@ -178,16 +186,24 @@ module ard_qos_sva (
   a_ecc_int_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
     csr_ecc_en && qos_ird_ready && !ecc_ird_rsv |-> rq_free_q > keep_shared);
+  a_ecc_fill_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ecc_en && qos_ird_ready && ecc_ird_rsv |-> rq_free_q > (fill_short == 7'd0 ? rt_short : 7'd0));
+  // Every ECC fill and every real-time read below four held finds an entry
+  a_ecc_rsv_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_armed |-> rq_free_q >= keep_shared);
+  a_ecc_fill_max :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ecc_en |-> rq_fill_held_q <= 7'd16);
   a_ecc_rmw_rsv :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_grant |-> csr_ecc_en && rq_free_q > keep_shared + 7'd1);
 
   // Held entries are a part of the taken ones, so a missed release shows as an overflow here
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    8'(rq_int_held_q) + 8'(rq_rt_held_q) + 8'(rq_free_q) <= 8'd64);
+    8'(rq_fill_held_q) + 8'(rq_rt_held_q) + 8'(rq_free_q) <= 8'd64);
   a_held_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rq_free_q == 7'd64 |-> rq_int_held_q == 7'd0 && rq_rt_held_q == 7'd0);
+    rq_free_q == 7'd64 |-> rq_fill_held_q == 7'd0 && rq_rt_held_q == 7'd0);
   a_ecc_port_wr_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
     csr_ecc_en && qos_wr_ready != 8'd0 |-> wq_free_q > 6'd2);
@@ -225,7 +241,7 @@ bind ard_qos ard_qos_sva u_sva (
     .wr_ins_data     (wr_ins_data),
     .rq_free_q       (rq_free_q),
     .wq_free_q       (wq_free_q),
-    .rq_int_held_q   (rq_int_held_q),
+    .rq_fill_held_q  (rq_fill_held_q),
     .rq_rt_held_q    (rq_rt_held_q),
     .rmw_grant       (rmw_grant),
     .rd_park         (rd_park),

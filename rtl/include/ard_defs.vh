@@ -43,7 +43,8 @@ localparam ARD_RQ_W = 6;
 localparam ARD_WQ_N = 32;
 localparam ARD_WQ_W = 5;
 localparam ARD_RQ_RT_RSV = 4;
-localparam ARD_RQ_INT_RSV = 4;
+// One read entry for every ECC cache line, since each line has at most one fill queued
+localparam ARD_RQ_FILL_RSV = 16;
 localparam ARD_WQ_INT_RSV = 2;
 
 // DRAM geometry

@@ -124,22 +124,26 @@ module ard_qos (
   wire                              rq_free_rt;
   wire                              rq_free_rmw;
   wire                              rq_free_shared;
-  reg     [          RQ_FREE_W-1:0] rq_int_held_q;
+  wire                              rq_free_fill;
+  reg     [          RQ_FREE_W-1:0] rq_fill_held_q;
   reg     [          RQ_FREE_W-1:0] rq_rt_held_q;
-  reg     [          RQ_FREE_W-1:0] rq_int_held_d;
+  reg     [          RQ_FREE_W-1:0] rq_fill_held_d;
   reg     [          RQ_FREE_W-1:0] rq_rt_held_d;
-  reg     [          RQ_FREE_W-1:0] rq_int_short;
+  reg     [          RQ_FREE_W-1:0] rq_fill_short;
   reg     [          RQ_FREE_W-1:0] rq_rt_short;
-  reg     [          RQ_FREE_W-1:0] rq_rt_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_fill_keep_d;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_fill_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_rt_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_shared_plus_q;
   reg     [           ARD_RQ_N-1:0] rq_rt_q;
+  reg     [           ARD_RQ_N-1:0] rq_fill_q;
   reg                               take_rt_q;
+  reg                               take_fill_q;
   reg                               fwd_rt_q;
   reg                               issue_rd_q;
-  reg                               issue_int_q;
+  reg                               issue_fill_q;
   reg                               issue_rt_q;
   wire                              fwd_rel;
   wire                              rd_grant_rt;
@@ -201,20 +205,25 @@ module ard_qos (
 
   // Track the class of every read entry
   // The class is taken from the insert register at the take, because the port's class register may
-  // change while the request waits there.
+  // change while the request waits there. An ECC fill is the one read that enters through an urgent
+  // grant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_rt_q <= 1'b0;
-      fwd_rt_q  <= 1'b0;
-      rq_rt_q   <= {ARD_RQ_N{1'b0}};
+      take_rt_q   <= 1'b0;
+      take_fill_q <= 1'b0;
+      fwd_rt_q    <= 1'b0;
+      rq_rt_q     <= {ARD_RQ_N{1'b0}};
+      rq_fill_q   <= {ARD_RQ_N{1'b0}};
     end else begin
       take_rt_q <= qos_rd_ins_valid && txq_rd_ins_ready && (qos_rd_ins_kind == ARD_TAG_PORT) &&
                    (qos_rd_ins_class == ARD_CLASS_RT);
+      take_fill_q <= qos_rd_ins_valid && txq_rd_ins_ready && rd_ins_urgent;
       if (txq_fwd_valid) begin
         fwd_rt_q <= take_rt_q;
       end
       if (txq_rd_alloc_valid) begin
-        rq_rt_q[txq_rd_alloc_idx] <= take_rt_q && !txq_rd_alloc_int;
+        rq_rt_q[txq_rd_alloc_idx]   <= take_rt_q && !txq_rd_alloc_int;
+        rq_fill_q[txq_rd_alloc_idx] <= take_fill_q;
       end
     end
   end
@@ -224,65 +233,66 @@ module ard_qos (
   // line up with it. Whatever the count holds beyond the issue is the end of a forward.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_rd_q  <= 1'b0;
-      issue_int_q <= 1'b0;
-      issue_rt_q  <= 1'b0;
+      issue_rd_q   <= 1'b0;
+      issue_fill_q <= 1'b0;
+      issue_rt_q   <= 1'b0;
     end else begin
-      issue_rd_q  <= bnk_col_issue_valid && !bnk_col_issue_wr;
-      issue_int_q <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_int_q[bnk_col_issue_idx];
-      issue_rt_q  <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_rt_q[bnk_col_issue_idx];
+      issue_rd_q   <= bnk_col_issue_valid && !bnk_col_issue_wr;
+      issue_fill_q <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_fill_q[bnk_col_issue_idx];
+      issue_rt_q   <= bnk_col_issue_valid && !bnk_col_issue_wr && rq_rt_q[bnk_col_issue_idx];
     end
   end
 
   assign fwd_rel     = txq_rd_rel_cnt[1] || (txq_rd_rel_cnt[0] && !issue_rd_q);
   assign rd_grant_rt = |(rd_grant & rt_ports);
 
-  // Count the entries held by internal and real-time reads
+  // Count the entries held by ECC fills and real-time reads
   always @(*) begin
-    rq_int_held_d = rq_int_held_q + {{(RQ_FREE_W - 1) {1'b0}}, int_rd_grant} + {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} -
-                    {{(RQ_FREE_W - 1) {1'b0}}, issue_int_q};
+    rq_fill_held_d = rq_fill_held_q + {{(RQ_FREE_W - 1) {1'b0}}, int_rd_grant && ecc_ird_rsv} -
+                     {{(RQ_FREE_W - 1) {1'b0}}, issue_fill_q};
     rq_rt_held_d  = rq_rt_held_q + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt} - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
                     {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
   end
 
   // Work out what each reserve still lacks
   // The thresholds are registered with the counts, so the offers compare against a register only.
+  // A fill past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
   always @(*) begin
-    rq_int_short = (rq_int_held_d < ARD_RQ_INT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_INT_RSV[RQ_FREE_W-1:0] - rq_int_held_d) :
-                   {RQ_FREE_W{1'b0}};
-    rq_rt_short  = (rq_rt_held_d < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rq_rt_held_d) :
-                   {RQ_FREE_W{1'b0}};
-    rq_rt_keep_d = rq_int_short;
-    if (rq_rt_keep_d == {RQ_FREE_W{1'b0}}) begin
-      rq_rt_keep_d = {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
-    end
-    rq_shared_keep_d = rq_rt_keep_d + rq_rt_short;
+    rq_fill_short = (rq_fill_held_d < ARD_RQ_FILL_RSV[RQ_FREE_W-1:0]) ?
+                    (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - rq_fill_held_d) : {RQ_FREE_W{1'b0}};
+    rq_rt_short = (rq_rt_held_d < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rq_rt_held_d) :
+                  {RQ_FREE_W{1'b0}};
+    rq_fill_keep_d = (rq_fill_short == {RQ_FREE_W{1'b0}}) ? rq_rt_short : {RQ_FREE_W{1'b0}};
+    rq_shared_keep_d = rq_fill_short + rq_rt_short;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_int_held_q    <= {RQ_FREE_W{1'b0}};
+      rq_fill_held_q   <= {RQ_FREE_W{1'b0}};
       rq_rt_held_q     <= {RQ_FREE_W{1'b0}};
-      rq_rt_keep_q     <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0];
-      rq_shared_keep_q <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0];
-      rq_shared_plus_q <= ARD_RQ_INT_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0] + 1'b1;
+      rq_fill_keep_q   <= {RQ_FREE_W{1'b0}};
+      rq_rt_keep_q     <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0];
+      rq_shared_keep_q <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0];
+      rq_shared_plus_q <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0] + 1'b1;
       rmw_wait_q       <= 1'b0;
     end else begin
-      rq_int_held_q    <= rq_int_held_d;
+      rq_fill_held_q   <= rq_fill_held_d;
       rq_rt_held_q     <= rq_rt_held_d;
-      rq_rt_keep_q     <= rq_rt_keep_d;
+      rq_fill_keep_q   <= rq_fill_keep_d;
+      rq_rt_keep_q     <= rq_fill_short;
       rq_shared_keep_q <= rq_shared_keep_d;
       rq_shared_plus_q <= rq_shared_keep_d + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
       rmw_wait_q       <= |(axi_wr_valid & wr_rmw);
     end
   end
 
-  // Keep entries back for internal and real-time traffic
-  // With ECC on a real-time port read leaves what the internal reserve still lacks, but at least the
-  // one entry that only ECC fills may take. Every other read leaves that plus what the real-time
-  // reserve lacks. An RMW fill may be granted with a read in the same cycle, so it leaves one
-  // entry more, and port reads leave that entry to a waiting sub-word write so it is not starved.
+  // Keep entries back for ECC fills and real-time reads
+  // With ECC on a real-time port read leaves what the fill reserve still lacks, and every other read
+  // leaves that plus what the real-time reserve lacks. An RMW fill may be granted with a read in the
+  // same cycle, so it leaves one entry more, and port reads leave that entry to a waiting sub-word
+  // write so it is not starved.
   assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
+  assign rq_free_fill   = csr_ecc_en ? (rq_free_q > rq_fill_keep_q) : rq_free_any;
   assign rq_free_int    = csr_ecc_en ? (rq_free_q > rq_shared_keep_q) : (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
   assign rq_free_rmw    = (rq_free_q > rq_shared_plus_q);
   assign rq_free_rt     = csr_ecc_en ? (rq_free_q > rq_rt_keep_q) : rq_free_any;
@@ -349,7 +359,7 @@ module ard_qos (
   assign wr_urgent_load = !qos_wr_ins_valid || txq_wr_ins_ready || (!wr_park && !wr_ins_urgent);
 
   // Grant internal requests ahead of every port
-  assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_any) : (rd_load && rq_free_int));
+  assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_fill) : (rd_load && rq_free_int));
   assign int_wr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_urgent_load && wq_free_any) : (wr_load && wq_free_int));
 
   // Hold port reads while an internal read waits

@@ -6,7 +6,7 @@ module tb_qos;
   localparam int RQ_N = 64;
   localparam int WQ_N = 32;
   localparam int RT_RSV = 4;
-  localparam int INT_RSV = 4;
+  localparam int FILL_RSV = 16;
   localparam int WQ_INT_RSV = 2;
   localparam int CLASS_BE = 0;
   localparam int CLASS_LL = 1;
@@ -150,8 +150,12 @@ module tb_qos;
   logic [132:0] m_wr_ins;
   int rmw_grants = 0;
   bit m_rq_int[RQ_N];
-  int m_int_held;
   int m_rt_held;
+  int m_fill_held;
+  int m_keep_rt;
+  int m_keep_shared;
+  bit rt_armed = 1'b0;
+  int rt_short_checks = 0;
   bit m_rmw_wait;
   bit m_port_due[RQ_N];
   int inherit_cycles = 0;
@@ -203,8 +207,8 @@ module tb_qos;
   bit fwd_busy;
   bit fwd_new;
   bit fwd_rt;
-  bit rel_int;
   int rel_rt;
+  bit rel_fill;
   int forwards = 0;
 
   // Measurement counters
@@ -266,7 +270,8 @@ module tb_qos;
     bit wr_load;
     bit rd_pass;
     bit wr_pass;
-    int int_short;
+    int fill_short;
+    int keep_fill;
     int rt_short;
     int keep_rt;
     int keep_shared;
@@ -279,14 +284,17 @@ module tb_qos;
     // A fill or write-back may park a held request that is not itself a fill or write-back
     rd_pass = m_rd_free || (!m_rd_park_valid && !m_rd_ins_urgent);
     wr_pass = m_wr_free || (!m_wr_park_valid && !m_wr_ins_urgent);
-    // With ECC on, reads leave what the internal reserve still lacks (at least the one entry for ECC
-    // fills), and reads other than real-time ones also what the real-time reserve lacks
-    int_short = (m_int_held < INT_RSV) ? INT_RSV - m_int_held : 0;
+    // With ECC on, real-time reads leave what the fill reserve still lacks, and every other read also
+    // what the real-time reserve lacks. ECC fills leave the real-time reserve only past sixteen.
+    fill_short = (m_fill_held < FILL_RSV) ? FILL_RSV - m_fill_held : 0;
     rt_short = (m_rt_held < RT_RSV) ? RT_RSV - m_rt_held : 0;
-    keep_rt = (int_short > 1) ? int_short : 1;
-    keep_shared = keep_rt + rt_short;
+    keep_rt = fill_short;
+    keep_shared = fill_short + rt_short;
+    keep_fill = (fill_short == 0) ? rt_short : 0;
+    m_keep_rt = keep_rt;
+    m_keep_shared = keep_shared;
     // Internal requests go first
-    exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > 0) :
+    exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > (csr_ecc_en ? keep_fill : 0)) :
                                       (rd_load && m_rq_free > (csr_ecc_en ? keep_shared : 1)));
     exp_iwr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_pass && m_wq_free > 0) : (wr_load && m_wq_free > 1));
     // A scrub read short of entries lets real-time reads pass with ECC on
@@ -431,7 +439,7 @@ module tb_qos;
     m_rq_free = m_rq_free - ((exp_rd_grant >= 0 || exp_ird_grant) ? 1 : 0) - (exp_rmw ? 1 : 0) +
         int'(txq_rd_rel_cnt);
     if (exp_rmw) rmw_grants++;
-    m_int_held = m_int_held + int'(exp_ird_grant) + int'(exp_rmw) - int'(rel_int);
+    m_fill_held = m_fill_held + int'(exp_ird_grant && ecc_ird_rsv) - int'(rel_fill);
     m_rt_held = m_rt_held + int'(exp_rd_grant >= 0 && port_class(exp_rd_grant) == CLASS_RT) - rel_rt;
     m_rmw_wait = 0;
     for (int q = 0; q < NPORT; q++) if (axi_wr_valid[q] && wr_rmw(q)) m_rmw_wait = 1;
@@ -568,7 +576,8 @@ module tb_qos;
     ecc_ird_valid = $urandom_range(0, 99) < int_pct;
     ecc_ird_tag = {2'($urandom_range(1, 3)), 7'($urandom())};
     ecc_ird_class = 2'($urandom_range(0, 2));
-    ecc_ird_rsv = 1'($urandom());
+    // The cache has at most one fill queued for each of its 16 lines
+    ecc_ird_rsv = 1'($urandom()) && m_fill_held < FILL_RSV;
     map_ird_laddr = 28'($urandom());
     map_ird_rank = 1'($urandom());
     map_ird_bank = 4'($urandom());
@@ -593,7 +602,8 @@ module tb_qos;
   task automatic env_update(input logic [NPORT-1:0] rd_taken, input logic [NPORT-1:0] wr_taken,
                             input bit rd_inserted, input int rd_port, input bit wr_inserted,
                             input int wr_port, input bit ird_taken, input bit iwr_taken,
-                            input bit rd_ins_int, input bit rd_ins_rt, input bit wr_ins_rmw);
+                            input bit rd_ins_int, input bit rd_ins_rt, input bit wr_ins_rmw,
+                            input bit rd_ins_fill);
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
@@ -630,7 +640,7 @@ module tb_qos;
       check(idx >= 0, "read insert with a free queue entry");
       if (idx >= 0) begin
         rq_count++;
-        rq_kind[idx] = rd_ins_int ? 1 : (rd_ins_rt ? 2 : 0);
+        rq_kind[idx] = rd_ins_fill ? 3 : (rd_ins_int ? 1 : (rd_ins_rt ? 2 : 0));
         txq_rd_alloc_valid = 1;
         txq_rd_alloc_idx   = 6'(idx);
         txq_rd_alloc_port  = 3'(rd_port);
@@ -665,7 +675,7 @@ module tb_qos;
     end
     // Read releases: the column issue of one entry is reported a cycle later, with the end of a forward
     freed = int'(issue_pend);
-    rel_int = issue_pend && issue_kind == 1;
+    rel_fill = issue_pend && issue_kind == 3;
     rel_rt = int'(issue_pend && issue_kind == 2);
     if (fwd_busy && !fwd_new && !queues_hold && $urandom_range(0, 999) < rel_pct) begin
       fwd_busy = 0;
@@ -736,6 +746,7 @@ module tb_qos;
     bit rd_ins_int;
     bit rd_ins_rt;
     bit wr_ins_rmw;
+    bit rd_ins_fill;
     for (int c = 0; c < cycles; c++) begin
       #7;
       model_eval();
@@ -749,6 +760,7 @@ module tb_qos;
       rd_ins_int = qos_rd_ins_kind != 2'd0;
       rd_ins_rt  = rd_ins && !rd_ins_int && m_rd_ins[65:64] == 2'(CLASS_RT);
       wr_ins_rmw = wr_ins && qos_wr_ins_rmw;
+      rd_ins_fill = rd_ins && m_rd_ins_urgent;
       ird_taken = qos_ird_ready;
       iwr_taken = qos_iwr_ready;
       if (ird_taken) ird_grants++;
@@ -771,8 +783,19 @@ module tb_qos;
           max_seen_out[p] = m_out[p] + int'(rd_taken[p]);
       end
       if (rd_taken != 0 && csr_ecc_en) begin
-        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) > 1,
-              "read entry left for ECC fills");
+        check(RQ_N - rq_count - int'(m_rd_ins_valid && !rd_ins) - int'(m_rd_park_valid) > m_keep_rt,
+              "read entries left for ECC fills");
+      end
+
+      // With ECC on, from an empty queue, an ECC fill and a real-time read below four held never lack
+      // an entry
+      if (!csr_ecc_en) rt_armed = 1'b0;
+      else if (m_rq_free == RQ_N) rt_armed = 1'b1;
+      if (rt_armed) begin
+        check(m_rq_free >= m_keep_shared, $sformatf("reserves not kept: %0d free, %0d fills and %0d real-time held",
+                                                   m_rq_free, m_fill_held, m_rt_held));
+        if (m_rt_held < RT_RSV) check(m_rq_free > m_keep_rt, "real-time read short of an entry");
+        rt_short_checks++;
       end
       @(posedge clk);
       #1;
@@ -780,7 +803,7 @@ module tb_qos;
       model_commit();
       compare_ages();
       env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port, ird_taken, iwr_taken,
-                 rd_ins_int, rd_ins_rt, wr_ins_rmw);
+                 rd_ins_int, rd_ins_rt, wr_ins_rmw, rd_ins_fill);
     end
   endtask
 
@@ -856,10 +879,11 @@ module tb_qos;
     fwd_busy = 0;
     fwd_new = 0;
     fwd_rt = 0;
-    rel_int = 0;
     rel_rt = 0;
-    m_int_held = 0;
+    rel_fill = 0;
     m_rt_held = 0;
+    m_fill_held = 0;
+    rt_armed = 1'b0;
     m_rmw_wait = 0;
     for (int p = 0; p < NPORT; p++) begin
       m_level[p] = 0;
@@ -1198,7 +1222,7 @@ module tb_qos;
         axi_wr_valid[p] = 0;
       end
     end
-    check(rd_grants[0] == RQ_N - RT_RSV - INT_RSV, $sformatf("ECC on: best-effort reads stop at %0d",
+    check(rd_grants[0] == RQ_N - RT_RSV - FILL_RSV, $sformatf("ECC on: best-effort reads stop at %0d",
                                                             rd_grants[0]));
     check(wr_grants[0] == WQ_N - WQ_INT_RSV, $sformatf("ECC on: port writes stop at %0d", wr_grants[0]));
     // A scrub read short of entries waits, and real-time reads pass it
@@ -1240,7 +1264,7 @@ module tb_qos;
       run(1);
       idle_ports();
     end
-    check(ird_grants == INT_RSV && iwr_grants == WQ_INT_RSV && rq_count == RQ_N && wq_count == WQ_N,
+    check(ird_grants == FILL_RSV && iwr_grants == WQ_INT_RSV && rq_count == RQ_N && wq_count == WQ_N,
           $sformatf("ECC on: fills and write-backs take the last entries (%0d reads, %0d writes, %0d and %0d used)",
                     ird_grants, iwr_grants, rq_count, wq_count));
     int_pct = 0;
@@ -1249,6 +1273,52 @@ module tb_qos;
     queues_hold = 0;
     drain();
     $display("tb_qos: ECC reserves done");
+  endtask
+
+  // ECC on, queues never release: ECC fills leave the real-time reserve, and real-time reads then
+  // take the last entries, including the one kept for fills once a fill holds an entry
+  task automatic phase_ecc_fill_reserve();
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    csr_ecc_en = 1'b1;
+    req_pct = 100;
+    ready_pct = 100;
+    done_pct = 100;
+    queues_hold = 1;
+    idle_ports();
+    clear_counts();
+    new_read(0);
+    for (int c = 0; c < 200; c++) begin
+      run(1);
+      for (int p = 1; p < NPORT; p++) axi_rd_valid[p] = 0;
+      axi_wr_valid = '0;
+    end
+    check(rd_grants[0] == RQ_N - RT_RSV - FILL_RSV, $sformatf("ECC on: best-effort reads stop at %0d",
+                                                            rd_grants[0]));
+    idle_ports();
+    int_pct = 100;
+    ird_grants = 0;
+    for (int c = 0; c < 40; c++) begin
+      ecc_ird_rsv = 1'b1;
+      run(1);
+      idle_ports();
+    end
+    check(ird_grants == FILL_RSV, $sformatf("ECC on: ECC fills stop at the real-time reserve (%0d)", ird_grants));
+    int_pct = 0;
+    ecc_ird_valid = 1'b0;
+    set_port(6, CLASS_RT, 0, 1, 0, 0);
+    new_read(6);
+    for (int c = 0; c < 60; c++) begin
+      run(1);
+      for (int p = 0; p < NPORT; p++) if (p != 6) axi_rd_valid[p] = 0;
+      axi_wr_valid = '0;
+    end
+    check(rd_grants[6] == RT_RSV && rq_count == RQ_N,
+          $sformatf("ECC on: real-time reads take their reserve after the fills (%0d reads, %0d used)",
+                    rd_grants[6], rq_count));
+    queues_hold = 0;
+    drain();
+    csr_ecc_en = 1'b0;
+    $display("tb_qos: ECC fill reserve done");
   endtask
 
   task automatic phase_ecc_random(input int rounds);
@@ -1273,6 +1343,8 @@ module tb_qos;
     check(rd_parks > 10 && wr_parks > 10, "held requests parked for fills and write-backs");
     check(inherit_cycles > 50, $sformatf("late reads waiting for check bytes seen in %0d entry cycles",
                                          inherit_cycles));
+    $display("tb_qos: real-time entry check ran in %0d cycles", rt_short_checks);
+    check(rt_short_checks > 1000, "real-time entry check exercised");
   endtask
 
   task automatic phase_deadline();
@@ -1378,6 +1450,7 @@ module tb_qos;
     phase_reset();
     phase_random(6);
     phase_ecc_credits();
+    phase_ecc_fill_reserve();
     phase_ecc_random(4);
     csr_ecc_en = 1'b0;
     phase_credits();
