@@ -1870,14 +1870,18 @@ module tb_txq;
     wait_accept_rd(25);
     check(wr_pend, "held write still waits after a read of another line");
 
-    // Issue the first write, then the held one enters
+    // Issue the first write, then the held one enters. The write queue never looks empty meanwhile,
+    // so a drain cannot pass the held write.
     pick_en = 1'b1;
     n = 0;
+    held = 0;
     while (wr_pend && n < 2000) begin
       tb_cycle();
+      if (wr_pend && txq_wq_empty) held++;
       n++;
     end
     check(!wr_pend && !wq_known[w1], "held sub-word write entered once the first one issued");
+    check(held == 0, $sformatf("write queue reported empty in %0d cycles while a write was held", held));
     rmw_mode = 1'b0;
     drain("one write per line");
 
