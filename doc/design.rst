@@ -378,15 +378,16 @@ same-line rule behind a write that needs an ECC line) moves the held request to 
 its place. The parked request returns to the insert register before any new port grant. In ``ard_txq`` a
 fill waiting at the read insert goes ahead of a sub-word write's RMW fill.
 
-With ECC on, ``ard_qos`` keeps two counts next to the free-entry count: the read entries held by
-internal reads and those held by real-time port reads. A count goes up at the grant and down when
-``ard_txq`` reports the release. The class of every entry is noted at its allocation, so a release found
-at a column issue (registered to line up with the release count) is charged to the right count, and a
-release that the issue does not explain is the end of the one forward in flight. From the counts, two
-shortfalls are worked out and registered with them:
+With ECC on, ``ard_qos`` keeps two counts next to the free-entry count: the read entries held by ECC
+fills and those held by real-time port reads. A count goes up at the grant and down when ``ard_txq``
+reports the release. The kind of every entry is noted at its allocation (an ECC fill is the one read that
+is loaded by an urgent grant), so a release found at a column issue (registered to line up with the release
+count) is charged to the right count, and a release that the issue does not explain is the end of the one
+forward in flight. From the counts, two shortfalls are worked out and registered with them:
 
-- I, what the internal reserve of 4 still lacks, and never less than 1, because the last entry is kept
-  for ECC fills.
+- F, what the fill reserve of 16 still lacks, and never less than 0. The cache has at most one fill
+  queued for each of its 16 lines, because a line asks for a new fill only after the last beat of the
+  previous one.
 - R, what the real-time reserve of 4 still lacks, and never less than 0.
 
 The requesters then leave the entries below, compared with the free count as the arbiter sees it.
@@ -398,23 +399,26 @@ The requesters then leave the entries below, compared with the free count as the
    * - Requester
      - Read entries left
      - Write entries left
-   * - ECC fill or write-back
-     - 0
+   * - ECC fill
+     - 0 (R once F is 0)
+     -
+   * - ECC write-back
+     -
      - 0
    * - Scrub or init write
      -
      - 1
    * - Real-time port read
-     - I
+     - F
      -
    * - Scrub read, other port reads
-     - I + R
+     - F + R
      -
    * - Other port reads, while a sub-word write waited at a port in the previous cycle
-     - I + R + 1
+     - F + R + 1
      -
    * - Sub-word port write (its RMW fill)
-     - I + R + 1
+     - F + R + 1
      - 2
    * - Other port writes
      -
@@ -423,9 +427,16 @@ The requesters then leave the entries below, compared with the free count as the
 An RMW fill can be granted in the same cycle as a read, so it leaves one entry more. Port reads leave
 that entry too while a sub-word write waits, otherwise a steady stream of reads would take every entry
 that frees and starve the write. A scrub read waits at the same limit as the port reads, and while it is
-short of entries it lets real-time reads pass it, so it never holds them at their ports. ECC fills may
-still take any entry, including those of the real-time reserve, because a read that waits for its check
-bytes can only finish after its fill.
+short of entries it lets real-time reads pass it, so it never holds them at their ports.
+
+Every grant leaves at least F + R entries free. An ECC fill lowers the free count and F together, a
+real-time read below four held lowers it with R, and every other read leaves F + R or more. Releases
+raise the free count at least as much as the shortfalls. An ECC fill therefore always finds an entry, and
+so does a real-time port read while fewer than four hold entries, since R is then at least 1. Because no
+fill is refused an entry, reads that wait for their check bytes cannot fill the queue against the fill they
+need. Best-effort and low-latency reads can hold 44 entries with ECC on, well above
+the 25 that keep the data bus busy. The checker of ``ard_qos`` asserts the F + R floor from the first
+empty queue after ECC is turned on, and that ECC fills never hold more than 16 entries.
 
 Every read entry carries its tag kind and every write entry its data source. ECC-line entries (ECC fills
 and write-backs) share bits 32:5 with data lines, so the kind takes part in the line compare. Only port
@@ -449,7 +460,11 @@ into a read entry with kind INTERNAL and the parent's write-entry index as paylo
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
 the parent. The fill uses the read free pointer, so the read insert is held in a cycle in which the
 sub-word write can go (``rmw_block``). While the same-line rule holds the write (``wr_line_waits``), reads
-of every port are inserted ahead of it, and the write keeps its place. The request term carries every
+of every port are inserted ahead of it, and the write keeps its place. With ECC on a write that cannot
+merge is also held while an unissued write to its data line is queued (ECC write-backs excepted), so a
+read waits for at most one write and an RMW fill never waits for an older write. A write that issues in
+the same cycle no longer counts. The write queue does not report itself empty while a write is held for
+its line, so a drain waits for that write too. The request term carries every
 condition of the sub-word write's insert, so the fill's fields and the pointer move only for a write that
 goes. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
@@ -473,6 +488,13 @@ and the fill itself is due (through ``txq_rq_fill_due``) once its check bytes ar
 write is held back from the scheduler's due rules while it waits for its ECC line or its merge
 (``txq_wq_ecc_wait``), so it cannot hold its bank against the RMW fill or the ECC fill that it waits for.
 Its line is looked up first among the writes.
+
+An inheriting write may itself wait for older reads of its line. ``ard_txq_dep`` keeps, for each write,
+the mask of read entries older than it on its line, and ORs the masks of the inheriting writes into a
+register. One cycle later those reads are handed to ``ard_txq_ecc`` as real-time and late reads, so they
+are looked up first as real-time requests and the fill of their line becomes due, and they reach
+``ard_qos`` through ``txq_rq_fill_due`` once their check bytes are valid, so the scheduler treats them as
+due. The same marks act with ECC off, where the reads are due at once.
 
 Scrub write-backs are never merge targets or forward sources. A stale one is masked by
 ``ard_dp``, so the queue treats it like any other internal write.
@@ -563,14 +585,15 @@ every operating point, then RPPB, a full FAW wait and RCD.
 
 The front-end term holds while the port has at most four real-time reads outstanding, because four read
 entries are kept for real-time reads and each port has a quota of four return-buffer lines. With ECC on,
-no read other than an ECC fill can take those four entries, since every other read leaves what the
-real-time reserve lacks on top of the internal shortfall. ECC fills can still take them, and a real-time
-read then waits at its port for a release, which the bound does not cover. The term also needs a
+every other read leaves what the real-time reserve lacks, and ECC fills have a reserve of their own (section
+"Queues with ECC on"), so a real-time read below four held never waits at its port for an entry, and nor
+does its ECC fill. The term also needs a
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
 The term also takes the read insert to be free. With ECC on, a sub-word write at the write insert holds
-the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rule holds it behind a chain of writes.
+the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rules
+hold it.
 
 A refresh at the postponement limit can close a row that was just opened for the due read. The read then
 pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,
@@ -579,7 +602,9 @@ because the first activate of that row is not counted anywhere else.
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
 writes that write waits for. A late read that waits for a write does the same before it asks for its check
 bytes. No other write inherits, so a write that blocks some other read never holds the due read's bank
-open. With ECC on, a write that inherits and waits for its RMW merge passes the priority on to its RMW
+open. The reads of the line that an inheriting write waits for, because they are older than it, inherit
+one cycle later. They are looked up as real-time reads, the ECC fill of their line inherits the deadline,
+and they are due once their check bytes are valid. With ECC on, a write that inherits and waits for its RMW merge passes the priority on to its RMW
 fill. The fill is then looked up as a real-time read, the ECC fill of its line inherits the deadline as for
 a late read, and the fill is due once its check bytes are valid. The write itself counts as due only once
 it has its ECC line and its merge, so it never holds its bank against the fills it waits for.
@@ -620,6 +645,11 @@ Further terms are added for the cases below.
      - 225 (219)
      - 179 (173)
      - 129 (123)
+   * - ECC on: reads of the line older than the blocking write (K = 47 of them)
+     - 1 + (K - 1) x max(B, CCDL) + RTW
+     - 197
+     - 195
+     - 192
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
@@ -631,11 +661,22 @@ a write-back to free a line. Its fill can still wait for the write-back of its o
 cached with only part of its check bytes valid while that write-back is outstanding. The read waits for
 at most that one write-back, which inherits its priority and is counted in the write-back term.
 
-A new write to a line is held at insert while a read of that line waits for a write, so the chain ahead
-of a real-time read stops growing once any read of the line waits. The blocking-write terms count one
-write. Writes that entered before any read of the line waited, for example while the line's reads were
-forwarded, can stand ahead of the real-time read as a longer chain, and each of them adds its own term,
-which the bound does not cover.
+With ECC on, a write that cannot merge is held at insert while an unissued write to its line is queued,
+so exactly one write can stand ahead of a real-time read, and the blocking-write terms count it. With ECC
+off a new write is held only while a read of its line waits for a write. Writes that entered before any
+read of the line waited, for example while the line's reads were forwarded, can then stand ahead of the
+real-time read as a longer chain, and each of them adds its own term, which the ECC-off bound does not
+cover.
+
+The blocking write cannot issue before the reads of its line that are older than it. They inherit the
+priority (one cycle for the mark), share the ECC line of the real-time read, whose fill the ECC fill
+term counts, and share its row, so each adds one column command, and the write follows the last of them
+after RTW. With ECC on at most 48 read entries hold reads other than ECC fills (every grant leaves the
+fill reserve's shortfall), and one of them is the real-time read itself, so K is at most 47. For a
+sub-word blocking write its own RMW fill holds one more, so K is at most 46, and the read-to-write
+turnaround is already in the merged-write step. Its share, 1 + 46 x max(B, CCDL) = 185 cycles, is below the
+row above, which therefore covers both kinds. With ECC off the same marks act and the reads are due at
+once, but the ECC-off totals above do not count them.
 
 With ECC on, a sub-word blocking write cannot issue before its RMW fill has read the line and the fill
 data is merged, and the RMW fill needs the check bytes of the shared line first. The term for it is the

@@ -577,8 +577,8 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   lost.
 
 Accesses to one ECC line follow the same-address rules of the queues. A fill is never answered from a
-queued write-back, and it waits for the write-back's WR. ECC fills and write-backs use one read entry and
-one write entry that no other traffic may take. Their data never passes through the write buffer: a
+queued write-back, and it waits for the write-back's WR. ECC fills use up to 16 read entries, one for each
+line, and write-backs one write entry, which no other traffic may take. Their data never passes through the write buffer: a
 write-back is sent from one of two write-back buffers in ``ard_ecc``.
 
 Bit tables
@@ -748,10 +748,13 @@ A read of a port whose ``QOS_CFG.CLASS`` is real-time becomes late when its age 
 only once it has its check bytes, so that it cannot hold its bank against the fill that it waits for.
 
 While a late read waits for older writes to its line, those writes and their older writes to the same
-line inherit its priority, and no other write does. With ECC on an inheriting sub-word write passes the
-priority on to its RMW fill. That fill then takes one of the four cache lines kept for real-time reads
-if it needs one, the ECC fill of its line inherits the deadline, and the fill itself is due once its
-check bytes are valid. The write counts as due once it has its ECC line and its merge. The design
+line inherit its priority, and no other write does. The reads of that line which an inheriting write waits
+for, because they are older than it, inherit the priority one cycle later. With ECC on an inheriting
+sub-word write also passes the priority on to its RMW fill. An inheriting read or RMW fill looks up its
+line as a real-time read, so it may take one of the four cache lines kept for real-time reads and its pin
+does not count as a taken line. The ECC fill of its line inherits the deadline, and the read itself is due
+once its check bytes are valid (with ECC off, at once). The write counts as due once it has its ECC line
+and its merge. The design
 document derives the bound that these rules give, in its section "Real-time read bound".
 
 Aging and outstanding reads
@@ -859,9 +862,9 @@ Rules
 #. A write is not issued while an older read of its line is still to issue.
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
-#. A new write is held at insert while any read of its line waits for a write. This bounds the chain of writes ahead of a real-time read. The models find no ordering fault without it.
-#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, so it is held until an internal read entry is free. A sub-word write that is held because a read of its line waits for a write does not hold the read insert, so reads of every port enter ahead of it. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
-#. With ECC on, four read entries are kept for internal reads (ECC fills, RMW fills, scrub reads) and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. A reserve lacks 4 entries less those its reads hold, and never less than 0, except that the internal reserve always lacks at least 1, the entry that only ECC fills may take. A real-time port read is admitted only while more read entries are free than the internal reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the internal and real-time reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
+#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A held write does not hold the read insert, so reads of every port enter ahead of it. With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
+#. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, in the same cycle, so it is held until a read entry is free for the fill. A sub-word write that is held for its line (rule 5) does not hold the read insert. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
+#. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
 With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.
 
