@@ -41,6 +41,7 @@ module ard_txq_dep (
     wr_merge_ok,
     wr_adopt,
     wr_line_waits,
+    wr_rmw_waits,
     rq_dep_valid_q,
     rq_dep_valid_d,
     rq_dep_idx,
@@ -109,6 +110,7 @@ module ard_txq_dep (
   output reg wr_merge_ok;
   output reg wr_adopt;
   output reg wr_line_waits;
+  output reg wr_rmw_waits;
 
   output reg [RQ_N-1:0] rq_dep_valid_q;
   output reg [RQ_N-1:0] rq_dep_valid_d;
@@ -175,12 +177,15 @@ module ard_txq_dep (
   // Decide forward, merge and hold
   // With ECC on a write that cannot merge also waits for the unissued write of its line, so a read
   // never waits behind a chain of writes. ECC write-backs are exempt, because nothing may hold them.
+  // A sub-word write never merges, so its hold skips the merge decision, which keeps that term short
+  // on its way into the read free pointer.
   always @* begin
     rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
     wr_merge_ok = wr_ins_port && !qos_wr_ins_rmw && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
     wr_adopt = |(wr_young_hot & wr_covers_old);
     wr_line_waits = |(wr_line_hot & wq_blocks_q) ||
         (csr_ecc_en && !wr_ins_eline && |(wr_line_hot & ~wr_issue_hot) && !wr_merge_ok);
+    wr_rmw_waits = |(wr_line_hot & wq_blocks_q) || (csr_ecc_en && |(wr_line_hot & ~wr_issue_hot));
   end
 
   // Compute dependency next state

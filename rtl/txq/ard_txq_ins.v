@@ -284,6 +284,7 @@ module ard_txq_ins (
   wire wr_take;
   wire fwd_release;
   wire mrg_release;
+  wire wr_rmw_waits;
 
   // Decode column issues
   always @* begin
@@ -410,6 +411,7 @@ module ard_txq_ins (
       .wr_merge_ok     (wr_merge_ok),
       .wr_adopt        (wr_adopt),
       .wr_line_waits   (wr_line_waits),
+      .wr_rmw_waits    (wr_rmw_waits),
       .rq_dep_valid_q  (rq_dep_valid_q),
       .rq_dep_valid_d  (rq_dep_valid_d),
       .rq_dep_idx      (rq_dep_idx),
@@ -436,7 +438,7 @@ module ard_txq_ins (
   // the read insert goes first, because the sub-word write may be held behind a write that needs
   // that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !wr_line_waits &&
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !wr_rmw_waits &&
       rq_next_valid_q && wq_next_valid_q;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
