@@ -650,6 +650,16 @@ Further terms are added for the cases below.
      - 197
      - 195
      - 192
+   * - ECC off: reads of the line older than the blocking write (K = 63 of them)
+     - 1 + (K - 1) x max(B, CCDL) + RTW
+     - 261
+     - 259
+     - 256
+   * - ECC off: further writes of a same-line chain ahead of the blocking write (31 of them)
+     - 31 x (1 + max(B, CCDMW))
+     - 527
+     - 527
+     - 527
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache
@@ -665,8 +675,11 @@ With ECC on, a write that cannot merge is held at insert while an unissued write
 so exactly one write can stand ahead of a real-time read, and the blocking-write terms count it. With ECC
 off a new write is held only while a read of its line waits for a write. Writes that entered before any
 read of the line waited, for example while the line's reads were forwarded, can then stand ahead of the
-real-time read as a longer chain, and each of them adds its own term, which the ECC-off bound does not
-cover.
+real-time read as a longer chain. Port writes may use all 32 write entries with ECC off, so at most 31
+writes stand ahead of the blocking write. They inherit the priority one step per cycle, and none of them
+waits for a read, because a read of the line that waits for a write stops the chain from growing. Each
+issues on the open row at most max(B, CCDMW) after the one before it (masked writes to one bank), which
+gives the ECC-off chain row.
 
 The blocking write cannot issue before the reads of its line that are older than it. They inherit the
 priority (one cycle for the mark), share the ECC line of the real-time read, whose fill the ECC fill
@@ -676,7 +689,8 @@ fill reserve's shortfall), and one of them is the real-time read itself, so K is
 sub-word blocking write its own RMW fill holds one more, so K is at most 46, and the read-to-write
 turnaround is already in the merged-write step. Its share, 1 + 46 x max(B, CCDL) = 185 cycles, is below the
 row above, which therefore covers both kinds. With ECC off the same marks act and the reads are due at
-once, but the ECC-off totals above do not count them.
+once. There are no reserves, so K is 63, and the reads come before the oldest write of a chain, so the two
+ECC-off rows add up.
 
 With ECC on, a sub-word blocking write cannot issue before its RMW fill has read the line and the fill
 data is merged, and the RMW fill needs the check bytes of the shared line first. The term for it is the
