@@ -1895,6 +1895,35 @@ module tb_txq;
     drain("merge with ECC on");
   endtask
 
+  // Directed, ECC on: a write held for its line must not keep other lines' writes out for long. Two
+  // sub-word writes to one line wait behind an older read that is refused its ECC line, and a write to
+  // another line follows them at the shared write insert.
+  task automatic directed_insert_stall();
+    int n;
+    $display("[%0d] directed: ECC on, writes of other lines behind a write held for its line", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    rmw_mode = 1'b1;
+    refuse_reads = 1'b1;
+    wait_accept_rd(30);
+    wait_accept_wr(30, 64'h0000_0000_0000_00f0);
+    script_wr_q.push_back(30);
+    script_wr_mask_q.push_back(64'h0000_0000_0000_0f00);
+    script_wr_q.push_back(31);
+    script_wr_mask_q.push_back({64{1'b1}});
+    n = 0;
+    while ((script_wr_q.size() > 0 || wr_pend) && n < 200) begin
+      tb_cycle();
+      n++;
+    end
+    check(script_wr_q.size() == 0 && !wr_pend, $sformatf("write to another line still waits after %0d cycles", n));
+    refuse_reads = 1'b0;
+    rmw_mode = 1'b0;
+    p_rsp_ok = 75;
+    drain("insert stall");
+  endtask
+
   // Directed, ECC on: reads that an inheriting write waits for inherit its priority
   task automatic directed_war_inherit();
     int rd_old;
@@ -2123,6 +2152,15 @@ module tb_txq;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    // Run the write insert stall alone, as it is a listed known issue
+    if ($test$plusargs("insert_stall")) begin
+      csr_ecc_en = 1'b1;
+      directed_insert_stall();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_txq failed");
+      $finish;
+    end
 
     // Directed cases
     $display("[%0d] directed: merge, forward and pick orders", cycle);
