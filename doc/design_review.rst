@@ -3,9 +3,12 @@ Ardara-DDRC design review
 
 The architecture was reviewed before design work began by reviewers who had no part in it and were given
 only the requirements and the plan. They worked concrete cases through the plan and reported only faults they
-could show. A second review of the plan followed with the same rules. Every fault below was fixed in the plan,
-and the specification states the resulting rule. The last column names the regression case that covers the
-row, or says that no such case exists yet.
+could show. A second review of the plan followed with the same rules. Every fault of those two reviews was
+fixed in the plan, and the specification states the resulting rule. A third review, under the same rules,
+covered later changes to the architecture: the queue rules with ECC on, the waits for ECC cache lines and
+two races in the row sub-controller. Each change was reviewed from its written proposal before its RTL, and a
+row of that review whose fault is still open says so. The last column names the regression case that covers
+the row, or says that no such case exists yet.
 
 First review
 ------------
@@ -185,3 +188,162 @@ Second review
        of the real-time read, and the bound counts it.
      - ``unit_txq`` (hold rule), and ``top_rt_mid_2r_ab_575`` and ``top_rt_d0_2rd_2r_ab_400``, whose
        saturating ports alternate partial writes and reads on lines that the real-time port also reads.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - ECC on. Internal reads hold four read entries, one of them an ECC fill that waits for its line's
+       write-back, and port reads take the rest down to what the real-time reserve lacks. A real-time read
+       is admitted, but its own ECC fill may not take a real-time entry, so it waits at insert for another
+       line's write-back and fill, which no term of the bound counts.
+     - High
+     - 16 read entries are kept for ECC fills, one for each cache line, and fills never take the real-time
+       reserve. Every grant leaves both shortfalls free, so an ECC fill, and a real-time read while fewer
+       than four hold entries, is always admitted.
+     - ``unit_qos`` (fill reserve and random phases), and the assertions ``a_ecc_fill_rsv``,
+       ``a_ecc_rsv_kept`` and ``a_ecc_fill_max`` in every top-level case
+   * - 23
+     - ECC on. Two sub-word writes to one line arrive behind an older best-effort read of the line that is
+       refused its ECC line. The second write is held in the write insert register until the first one's
+       WR, so the writes of every port wait behind it. Reads stay eligible and the write queue cannot reach
+       its watermark, so only aging drains the first write once its read has a line.
+     - High
+     - Open. The hold is kept, and the lookup rules of rows 27 and 29 now bound the older write's wait,
+       but the stall still reaches every port. A hold per port and a write-mode cause for a held write
+       were not built.
+     - No test yet
+   * - 24
+     - A blocking write waits for every older read of its line, and those reads now inherit the real-time
+       read's priority. The proposed term counted 62 reads at one column command each. With ECC off 63
+       such reads fit, and the write follows the last of them only after RTW, so the term was up to 12
+       cycles short.
+     - Medium
+     - With ECC on the fill reserve leaves room for at most 47 such reads, and the bound adds
+       1 + (K - 1) x max(B, CCDL) + RTW with K = 47 (197, 195 and 192 cycles at 575, 400 and 200 MHz).
+       Open with ECC off, where neither these reads nor a chain of several writes is counted.
+     - ``top_rt_ecc_chain`` (the longest chain is one write). With ECC off, no test yet
+   * - 25
+     - A frequency switch drains the queues while a write is held at insert behind the last queued write to
+       its line. When that write's WR issues, both queues are empty for a cycle, the drain can pass, and
+       the held write enters during the switch.
+     - Medium
+     - The write queue does not report itself empty while a write is held for its line, and a held write
+       enters in the cycle in which the older write's WR issues.
+     - ``unit_txq`` (held write and empty flag). No top-level frequency switch case
+   * - 26
+     - A best-effort read that inherits a real-time read's priority is granted one of the four clean lines
+       while 12 lines are taken. The specification counted a pin by a best-effort read as taken, so a cache
+       checker sees a 13th taken line.
+     - Medium
+     - The pin of a read or RMW fill that inherits counts as a real-time pin, and its line is not taken.
+       The section on real-time deadlines states it. The taken-line rule of the ECC cache section is still
+       to be aligned.
+     - ``unit_txq`` (older read of an inheriting write). ``unit_ecc_cache`` was not run for it
+   * - 27
+     - 12 lines are taken and a line past 12 waits for its write-back. A real-time read that needs a new
+       line is refused every 6 cycles, and general lookups that hit taken lines are granted in between.
+       Each grant cleared the count of refusals, so the drain never started and the write-back waited below
+       the write watermark without limit. Hits of RMW fills cleared it in the same way during a general
+       wait.
+     - High
+     - Only a write-back's WR clears the count, and a refused real-time lookup sets it to its maximum, so
+       the drain starts about 6 cycles after the refusal.
+     - ``unit_ecc_cache`` (the model's count checked in every cycle, drain request phase)
+   * - 28
+     - Eight general sub-word writes hold their lines early while their merges wait, and a late real-time
+       read waits for a ninth sub-word write. The cap of eight writes with a grant held the inheriting
+       write's lookup, and its RMW fill is asked only after that grant, so the read waited for another
+       write's merge and WR.
+     - High
+     - Writes that inherit a late read's priority are exempt from the cap, and so are their early lookups.
+     - The assertion ``a_write_cap``, ``top_rt_ecc_subword``, ``top_rt_ecc_subword_2r`` and the other
+       ``top_rt_ecc_*`` cases
+   * - 29
+     - A best-effort read is refused and becomes the waiting lookup. No other general lookup was asked until
+       it had a line, so every queued read whose check bytes were cached also waited for a whole
+       write-back.
+     - Medium
+     - Lookups that were never refused are asked between the retries of the waiting lookup. After its
+       fourth refusal the other general lookups are held until it is granted, because a stream of hits
+       could otherwise keep every taken line pinned.
+     - ``unit_ecc_cache``. The utilization with ECC on is reported by ``top_ecc_util_rand`` and
+       ``top_ecc_util_seq``
+   * - 30
+     - The write-back term counted one precharge-activate for each of the nine writes ahead of a write-back
+       but none for its own. A write-back started while the other buffer's write-back is queued can also
+       wait for a write entry until that one issues.
+     - Medium
+     - The write-back term takes 10 x PA (867, 635 and 376 cycles at 575, 400 and 200 MHz with all-bank
+       refresh), and the wait for a line counts two write-backs.
+     - No test yet
+   * - 31
+     - While a lookup waits, a real-time read falls late behind a write, and the write takes a line past
+       12. After the read, the count returns to 12 and the waiting lookup is still refused, once more for
+       each such read.
+     - Medium
+     - The worst wait for a line is stated only for a wait in which no real-time read is late or due.
+     - No test yet
+   * - 32
+     - A sub-word write is granted its line before its merge and then waits for an older read of its line
+       that has no line yet, which the waiting lookup can hold back. The liveness argument assumed that no
+       pinned entry waits for an entry without a line.
+     - Low
+     - Liveness is argued from the cap instead. At most eight such writes pin lines, so at least four
+       taken lines are released by reads and write-backs.
+     - No test yet
+   * - 33
+     - The proposed steps of the sub-word term added up to 224 cycles at 575 MHz against a stated total
+       of 227, and the inheritance step left out one cycle.
+     - Low
+     - The inheritance step is 8 cycles and the merge step 7, so the totals stay 225, 179 and 129 cycles
+       (219, 173 and 123 with one rank).
+     - No test yet
+   * - 34
+     - Under a drain the scheduler stays in write mode. A late real-time read waits for its ECC fill, which
+       is the due entry, but the text said only that a due read ends write mode.
+     - Low
+     - Every due entry ends write mode, due ECC fills and RMW fills included, because the picker's due
+       input carries them.
+     - No test yet
+   * - 35
+     - A line is dirtied again while its write-back is queued, and a refusal starts a second write-back of
+       it, so a real-time read's fill would wait for two write-backs.
+     - Medium
+     - None needed. A line whose write-back is outstanding is not idle, so no second write-back of it
+       starts before the first one's WR. The specification now says so.
+     - ``unit_ecc_cache`` (second write-back check and a phase that dirties lines during their
+       write-backs)
+   * - 36
+     - An ACT is chosen in the cycle before a rank's refresh count reaches the postponement limit. The
+       proposed interface rule forbade an ACT from the first cycle at the limit, but the withdrawal uses
+       the registered urgent flag, which rises at least one cycle later, so the ACT issues and a checker
+       at the slot interface fails.
+     - Medium
+     - The rule is stated in the design document against the registered refresh request and urgent
+       flags, and the interface keeps its existing refresh rule.
+     - ``unit_schbnk`` (ACT race with all-bank and per-bank refresh, and a same-cycle check in every test)
+   * - 37
+     - ECC on. A due ECC fill hits an open row, and in the cycle in which it falls due a PRE of its bank is
+       chosen for an aged read of another row. The proposed rule named only port reads falling due.
+     - Low
+     - The withdrawal and the text cover every due entry of the bank summaries, that is due ECC and RMW
+       fills and inheriting writes as well.
+     - ``unit_schbnk`` (a due fill against a chosen PRE). No ECC-on top-level case
+   * - 38
+     - A real-time read loses its own ACT, chosen in the cycle in which it fell due, to the withdrawal. The
+       lost cycle was charged to the pick pipeline term, and the time to serve a bank that was given
+       another row left out FAW.
+     - Low
+     - The cycle is charged to the precharge-activate term, whose write recovery is not paid in that
+       case, and RAS + RPPB + FAW + RCD (59, 41 and 21 cycles) stays below that term.
+     - No test yet
