@@ -218,19 +218,20 @@ Third review
        WR, so the writes of every port wait behind it. Reads stay eligible and the write queue cannot reach
        its watermark, so only aging drains the first write once its read has a line.
      - High
-     - Open. The hold is kept, and the lookup rules of rows 27 and 29 now bound the older write's wait,
-       but the stall still reaches every port. A hold per port and a write-mode cause for a held write
-       were not built.
-     - No test yet
+     - Open, and listed as a known issue. The hold is kept, and the lookup rules of rows 27 and 29 now
+       bound the older write's wait, but the stall still reaches every port. A hold per port and a
+       write-mode cause for a held write were not built.
+     - ``unit_txq_stall``, a known issue
    * - 24
      - A blocking write waits for every older read of its line, and those reads now inherit the real-time
        read's priority. The proposed term counted 62 reads at one column command each. With ECC off 63
        such reads fit, and the write follows the last of them only after RTW, so the term was up to 12
        cycles short.
      - Medium
-     - With ECC on the fill reserve leaves room for at most 47 such reads, and the bound adds
-       1 + (K - 1) x max(B, CCDL) + RTW with K = 47 (197, 195 and 192 cycles at 575, 400 and 200 MHz).
-       Open with ECC off, where neither these reads nor a chain of several writes is counted.
+     - The bound adds 1 + (K - 1) x max(B, CCDL) + RTW. With ECC on the fill reserve leaves room for
+       K = 47 such reads (197, 195 and 192 cycles at 575, 400 and 200 MHz). With ECC off K = 63 (261, 259
+       and 256 cycles), and a same-line chain of up to 31 further writes adds 1 + max(B, CCDMW) for each
+       (527 cycles).
      - ``top_rt_ecc_chain`` (the longest chain is one write). With ECC off, no test yet
    * - 25
      - A frequency switch drains the queues while a write is held at insert behind the last queued write to
@@ -276,8 +277,8 @@ Third review
      - Lookups that were never refused are asked between the retries of the waiting lookup. After its
        fourth refusal the other general lookups are held until it is granted, because a stream of hits
        could otherwise keep every taken line pinned.
-     - ``unit_ecc_cache``. The utilization with ECC on is reported by ``top_ecc_util_rand`` and
-       ``top_ecc_util_seq``
+     - ``unit_ecc_cache``, and ``top_ecc_util_rand`` and ``top_ecc_util_seq``, whose utilization with
+       ECC on did not fall
    * - 30
      - The write-back term counted one precharge-activate for each of the nine writes ahead of a write-back
        but none for its own. A write-back started while the other buffer's write-back is queued can also
