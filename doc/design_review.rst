@@ -348,3 +348,12 @@ Third review
      - The cycle is charged to the precharge-activate term, whose write recovery is not paid in that
        case, and RAS + RPPB + FAW + RCD (59, 41 and 21 cycles) stays below that term.
      - No test yet
+   * - 39
+     - Per-bank refresh at 400 MHz. A due real-time read waits for a blocking write, which waits for 63
+       older reads of its line that are due and hit the open row, while the refresh of that bank pair
+       reaches its limit. Each due hit is let through the refresh's column hold while the bank's
+       precharge timer runs, and each RD extends that timer, so the REFPB comes about 263 cycles after
+       the refresh became urgent, past the next interval end (REFIPB 195), and the owed count exceeds L.
+     - High
+     - Open
+     - No test yet
