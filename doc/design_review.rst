@@ -1,14 +1,14 @@
 Ardara-DDRC design review
 =========================
 
-The architecture was reviewed before design work began by reviewers who had no part in it and were given
-only the requirements and the plan. They worked concrete cases through the plan and reported only faults they
-could show. A second review of the plan followed with the same rules. Every fault of those two reviews was
-fixed in the plan, and the specification states the resulting rule. A third review, under the same rules,
-covered later changes to the architecture: the queue rules with ECC on, the waits for ECC cache lines and
-two races in the row sub-controller. Each change was reviewed from its written proposal before its RTL, and a
-row of that review whose fault is still open says so. The last column names the regression case that covers
-the row, or says that no such case exists yet.
+The architecture was reviewed before design work began by reviewers who had no part in it and were given only
+the requirements and the plan. They worked concrete cases through the plan and reported only faults they could
+show. A second review of the plan followed with the same rules. Every fault of those two reviews was fixed in
+the plan, and the specification states the resulting rule. A third review, under the same rules, covered later
+changes to the architecture: the queue rules with ECC on, the waits for ECC cache lines and two races in the
+row sub-controller. Each change was reviewed from its written proposal, and a later change to the refresh
+column hold from its description. A row of that review whose fault is still open says so. The last column
+names the regression case that covers the row, or says that no such case exists yet.
 
 First review
 ------------
@@ -284,8 +284,9 @@ Third review
        but none for its own. A write-back started while the other buffer's write-back is queued can also
        wait for a write entry until that one issues.
      - Medium
-     - The write-back term takes 10 x PA (867, 635 and 376 cycles at 575, 400 and 200 MHz with all-bank
-       refresh), and the wait for a line counts two write-backs.
+     - The write-back in the worst wait for a line takes 10 x PA (867, 635 and 376 cycles at 575, 400
+       and 200 MHz with all-bank refresh), and that wait counts two write-backs. The real-time addition for
+       a line past 12 counts the same ten (849, 617 and 358 cycles).
      - No test yet
    * - 31
      - While a lookup waits, a real-time read falls late behind a write, and the write takes a line past
@@ -355,5 +356,6 @@ Third review
        precharge timer runs, and each RD extends that timer, so the REFPB comes about 263 cycles after
        the refresh became urgent, past the next interval end (REFIPB 195), and the owed count exceeds L.
      - High
-     - Open
-     - No test yet
+     - The exemption ends RC after the row's ACT, on a timer that column commands do not reload, so the
+       refresh waits at most RC + B + RTP and the pick pipeline after the ACT, then RPPB.
+     - ``unit_schbnk`` (a run of due hits against an urgent per-bank refresh)
