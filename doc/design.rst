@@ -267,8 +267,8 @@ request. The cache keeps no state for a refused request, which ``ard_txq_ecc`` a
 asked for while it waits for an older write, and a write only once it is otherwise eligible or, for a
 sub-word write, once its RMW fill waits for no older write.
 
-A line is taken while a best-effort, low-latency or internal read or a write pins it, while it holds a dirty
-check byte, or while its write-back is outstanding. The count of taken lines is registered from the line
+A line is taken while a best-effort, low-latency or internal read or a write pins it (a read or RMW fill
+that inherits a real-time read's priority pins it as a real-time read), while it holds a dirty check byte, or while its write-back is outstanding. The count of taken lines is registered from the line
 state, so stage two sees it one cycle late and adds the line that the previous cycle's operation took. Only a
 stage-two grant can take a line that was not taken, because check bytes become dirty only under the pin of
 their write, whose last check byte unpins the line in the same cycle as it sets the dirty bit, and a

@@ -568,8 +568,9 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   idle and dirty, its write-back is started, so that a line is freed when that write-back's WR issues.
   The line may still count as taken in the cycle after the WR. The lines that are not taken are clean
   and pinned, if at all, only by real-time reads, so a real-time read finds its line cached or a clean
-  line that is idle or pinned by another real-time read. An RMW fill that inherits a real-time read's
-  priority looks up its line as a real-time read.
+  line that is idle or pinned by another real-time read. A read or an RMW fill that inherits a real-time
+  read's priority looks up its line as a real-time read, and its pin counts as a real-time pin, so it
+  does not make the line taken.
 * A write that inherits a late real-time read's priority looks up its line as real-time. It is granted a
   hit, or an idle invalid or clean line, even while 12 lines are taken, and the line it takes counts as
   taken, so the count may pass 12 by one line for each such write. The late read is looked up after that
