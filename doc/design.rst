@@ -483,10 +483,36 @@ Real-time read bound
 A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
 other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
 of everything else. While it waits, no new WR is issued except its blocker, no PRE or ACT is issued to its
-bank for another row on behalf of other entries, and a refresh goes ahead of it only at the postponement
-limit. The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below.
-Each term is the worst case of one event, and the events are taken to follow one another, so the sum is an
+bank on behalf of an entry that is not due, and a refresh goes ahead of it only at the postponement limit.
+The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below. Each
+term is the worst case of one event, and the events are taken to follow one another, so the sum is an
 upper bound.
+
+These rules hold from the cycle after the read becomes due, which is the cycle after ``qos_rq_due`` is
+first asserted for it. The same holds for every other due entry that the bank summaries of ``ard_sch``
+carry: a due ECC fill or RMW fill (``txq_rq_fill_due``) and a write that inherits a due read's priority.
+A row sub-controller registers its chosen command one cycle before the bank unit issues it, so the
+choice sees the due summaries and the refresh flags of the cycle before the issue. In the issue cycle the
+command is therefore checked once more against the current state and withdrawn if it is one of the
+following:
+
+- an ACT to a bank that the rank's refresh needs while ``ref_req`` and ``ref_urgent`` are set,
+- a PRE or ACT for an entry to a bank that holds a due hit on its open row, or, for an entry that was
+  not due when chosen, to a bank that holds a due miss,
+- a refresh command below the postponement limit to a bank that holds a due entry.
+
+A withdrawn command is not offered to the bank unit, and the sub-controller chooses again in the same
+cycle with the new state. An urgent refresh therefore waits only for rows opened before ``ref_urgent``
+was set.
+
+A row command that issues in the cycle the read becomes due was chosen before, and the bound takes the
+bank as that command leaves it. Each such state needs at most one precharge-activate. A hit whose row is
+closed reopens it in RPPB + FAW + RCD, and a closed bank that is given another row can serve the read
+after RAS + RPPB + FAW + RCD (59, 41 and 21 cycles at 575, 400 and 200 MHz), both below the
+precharge-activate term. An entry that becomes due in the cycle its own row command is chosen can lose
+that command to the check, because its due flag reaches the bank summaries one cycle before its pick key.
+It is chosen again in the next cycle. That cycle is counted in the precharge-activate term, whose write
+recovery part is not paid in this case because the withdrawn command was already legal.
 
 .. list-table:: Terms of the bound (cycles, test plan's timing set)
    :header-rows: 1

@@ -121,7 +121,7 @@ module ard_sch_row (
   input [ARD_CMD_W-1:0] pwr_code;
   input pwr_down;
 
-  output reg row_valid;
+  output row_valid;
   output reg [ARD_CMD_W-1:0] row_code;
   output reg [ARD_BANK_W-1:0] row_bank;
   output reg [ARD_ROW_W-1:0] row_row;
@@ -135,6 +135,7 @@ module ard_sch_row (
   integer e;
   integer k;
   integer slot;
+  integer hb;
   genvar g;
 
   // Banks a pending refresh needs
@@ -342,9 +343,21 @@ module ard_sch_row (
       .pick_key(r2_key)
   );
 
+  // Decode each group winner's bank beside the final pick, for the cancel in the issue cycle
+  reg [GRPS_PAD*ARD_NBANK-1:0] pad_hot;
+  always @* begin
+    pad_hot = {(GRPS_PAD * ARD_NBANK) {1'b0}};
+    for (k = 0; k < GRPS; k = k + 1) begin
+      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
+        pad_hot[k*ARD_NBANK+hb] = r1_bank_q[k*ARD_BANK_W+:ARD_BANK_W] == hb[ARD_BANK_W-1:0];
+      end
+    end
+  end
+
   wire [GRPS_PAD*ARD_BANK_W-1:0] pad_bank = {{((GRPS_PAD - GRPS) * ARD_BANK_W) {1'b0}}, r1_bank_q};
   wire [GRPS_PAD*ARD_ROW_W-1:0] pad_row = {{((GRPS_PAD - GRPS) * ARD_ROW_W) {1'b0}}, r1_row_q};
   wire [ARD_BANK_W-1:0] r2_bank = pad_bank[r2_grp*ARD_BANK_W+:ARD_BANK_W];
+  wire [ARD_NBANK-1:0] r2_hot = pad_hot[r2_grp*ARD_NBANK+:ARD_NBANK];
   wire [ARD_ROW_W-1:0] r2_row = pad_row[r2_grp*ARD_ROW_W+:ARD_ROW_W];
   wire [GRPS_PAD*GRP_W-1:0] pad_idx = {{((GRPS_PAD - GRPS) * GRP_W) {1'b0}}, r1_idx_q};
   wire [ENT_W-1:0] r2_entry = {r2_grp, pad_idx[r2_grp*GRP_W+:GRP_W]};
@@ -405,48 +418,92 @@ module ard_sch_row (
   wire pwr_pre = (pwr_code == ARD_CMD_SRE) && (|(bank_open & all_banks));
 
   // Register the row candidate. A rank in a power state takes only its exit.
+  reg row_valid_q;
+  reg row_act_q;
+  reg row_entry_cmd_q;
+  reg row_early_ref_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_valid  <= 1'b0;
-      row_code   <= ARD_CMD_NOP;
+      row_valid_q <= 1'b0;
+      row_code <= ARD_CMD_NOP;
       row_urgent <= 1'b0;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end else if (pwr_down) begin
-      row_valid  <= pwr_valid;
-      row_code   <= pwr_code;
+      row_valid_q <= pwr_valid;
+      row_code <= pwr_code;
       row_urgent <= 1'b0;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end else if (ref_allowed && ref_urgent && ref_ready) begin
-      row_valid  <= 1'b1;
-      row_code   <= ref_code;
+      row_valid_q <= 1'b1;
+      row_code <= ref_code;
       row_urgent <= 1'b1;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end else if (entry_go) begin
-      row_valid  <= 1'b1;
-      row_code   <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
+      row_valid_q <= 1'b1;
+      row_code <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
       row_urgent <= entry_urgent;
-      row_own    <= !r2_open;
+      row_own <= !r2_open;
+      row_act_q <= !r2_open;
+      row_entry_cmd_q <= 1'b1;
+      row_early_ref_q <= 1'b0;
     end else if (ref_allowed && ref_ready) begin
-      row_valid  <= 1'b1;
-      row_code   <= ref_code;
+      row_valid_q <= 1'b1;
+      row_code <= ref_code;
       row_urgent <= ref_urgent;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b1;
     end else if (idle_valid) begin
-      row_valid  <= 1'b1;
-      row_code   <= ARD_CMD_PRE;
+      row_valid_q <= 1'b1;
+      row_code <= ARD_CMD_PRE;
       row_urgent <= 1'b0;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end else if (pwr_valid && (!pwr_pre || rank_prea_soon)) begin
-      row_valid  <= 1'b1;
-      row_code   <= pwr_pre ? ARD_CMD_PREA : pwr_code;
+      row_valid_q <= 1'b1;
+      row_code <= pwr_pre ? ARD_CMD_PREA : pwr_code;
       row_urgent <= 1'b0;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end else begin
-      row_valid  <= 1'b0;
+      row_valid_q <= 1'b0;
       row_urgent <= 1'b0;
-      row_own    <= 1'b0;
+      row_own <= 1'b0;
+      row_act_q <= 1'b0;
+      row_entry_cmd_q <= 1'b0;
+      row_early_ref_q <= 1'b0;
     end
   end
+
+  reg [ARD_NBANK-1:0] row_hot_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_hot_q <= {ARD_NBANK{1'b0}};
+    else row_hot_q <= r2_hot;
+  end
+
+  // Withdraw the candidate in its issue cycle when the state it was chosen on has moved: an ACT to
+  // a bank of a refresh that has just become urgent, an entry's PRE or ACT to a bank where a read
+  // has just fallen due, or an early refresh of such a bank. Stage two saw the refresh flags and the
+  // due summaries one cycle before the issue, so without this the command would break both rules.
+  wire cancel_ref = row_act_q && ref_req && ref_urgent && |(row_hot_q & ref_need);
+  wire cancel_due = row_entry_cmd_q && (|(row_hot_q & live_due_hit) ||
+      (!row_urgent && |(row_hot_q & bank_due_miss)));
+  wire cancel_early = row_early_ref_q && |((bank_due_hit | bank_due_miss) & ref_need);
+  assign row_valid = row_valid_q && !cancel_ref && !cancel_due && !cancel_early;
 
   // Register the bank, row and entry of the candidate. Power commands use none of them, so these
   // fields follow the other candidates only and the power terms stay off their select path.

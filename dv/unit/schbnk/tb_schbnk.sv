@@ -127,10 +127,18 @@ module tb_schbnk;
 
   always @(posedge clk) wq_lock_late <= late_next;
 
-  // Refresh source
+  // Refresh source. The request flags leave flops on the rising edge, as in ard_ref, so that a
+  // change reaches the scheduler in the cycle after the decision and not half a cycle early.
   logic [1:0] ref_req, ref_urgent;
+  logic [1:0] ref_req_set, ref_urgent_set;
   logic ref_pb;
-  logic [7:0] ref_bank;
+  logic [7:0] ref_bank, ref_bank_set;
+  always @(posedge clk) begin
+    ref_req <= ref_req_set;
+    ref_urgent <= ref_urgent_set;
+    ref_bank <= ref_bank_set;
+  end
+
   int ref_owed[2];
   int ref_timer[2];
   int ref_next_bank[2];
@@ -431,6 +439,52 @@ module tb_schbnk;
     $display("[%0t] ERROR: %s", $time, what);
   endtask
 
+  // Race hooks of the directed cases. Each watches the row picker's second stage and changes the
+  // refresh or due state on the edge that registers the chosen command.
+  int race_ref_rank = -1;
+  int race_due_bank = -1;
+  int race_due_entry = -1;
+  bit race_due_pre;
+  longint race_cyc = -1;
+  bit rq_force_due[NRQ];
+
+  // Banks that a rank's pending refresh covers, as the scheduler sees them
+  function automatic bit ref_covers(input int r, input int b);
+    int rb;
+    rb = ref_bank[r*4+:4];
+    if (!ref_pb) return (csr_bank_org != ARD_ORG_8B) || b < 8;
+    return b == rb || (csr_bank_org != ARD_ORG_8B && b == (rb ^ 8));
+  endfunction
+
+  // Check one row command against the urgent refresh and the due reads of its bank
+  task automatic check_row_rules(input int code, input int r, input int b, input int row);
+    bit served;
+    if (code == ARD_CMD_ACT && ref_req[r] && ref_urgent[r] && ref_covers(r, b))
+      error($sformatf("ACT to rank %0d bank %0d while its refresh is urgent", r, b));
+    if (sch_row_urgent[r]) return;
+    for (int q = 0; q < n_rq; q++) begin
+      if (rq_valid[q] && !rq_issued[q] && rq_due_at[q] >= 0 && rq_rank[q] == r[0] &&
+          (rq_bank[q*4+:4] == b[3:0] || code == ARD_CMD_PREA)) begin
+        if ((code == ARD_CMD_PRE || code == ARD_CMD_PREA) &&
+            bnk_open[r*16+rq_bank[q*4+:4]] &&
+            bnk_open_row[(r*16+rq_bank[q*4+:4])*18+:18] == rq_row[q*18+:18])
+          error($sformatf("PRE closes the open row of due read %0d", q));
+        if (code == ARD_CMD_ACT && rq_row[q*18+:18] != row[17:0]) begin
+          served = 0;
+          for (int k = 0; k < n_rq; k++)
+          if (rq_valid[k] && rq_due[k] && rq_rank[k] == r[0] && rq_bank[k*4+:4] == b[3:0] &&
+              rq_row[k*18+:18] == row[17:0])
+            served = 1;
+          for (int w = 0; w < n_wq; w++)
+          if (wq_valid[w] && wq_blocks[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
+              wq_row[w*18+:18] == row[17:0])
+            served = 1;
+          if (!served) error($sformatf("ACT of another row to the bank of due read %0d", q));
+        end
+      end
+    end
+  endtask
+
   // Command trace for directed checks
   longint last_cmd_cyc[16];
   int trace_code[$];
@@ -629,6 +683,8 @@ module tb_schbnk;
           trace_ap.push_back(bnk_slot_ap[s]);
           trace_cyc.push_back(cyc);
           trace_tag.push_back(bnk_slot_tag[s*9+:9]);
+          if (code == ARD_CMD_ACT || code == ARD_CMD_PRE || code == ARD_CMD_PREA)
+            check_row_rules(code, r, b, bnk_slot_row[s*18+:18]);
           if (code == ARD_CMD_RD || code == ARD_CMD_WR || code == ARD_CMD_MWR)
             col_slot(code, r, b, bnk_slot_row[s*18+:18], bnk_slot_col[s*6+:6], bnk_slot_ap[s],
                      bnk_slot_tag[s*9+:9]);
@@ -694,6 +750,24 @@ module tb_schbnk;
         end
       end
 
+      // Raise the refresh or a due flag on the edge that registers the command the case waits for
+      if (race_ref_rank >= 0 && u_sch.g_rank[0].u_row.entry_go && !u_sch.g_rank[0].u_row.r2_open &&
+          !u_sch.g_rank[0].u_row.ref_urgent && ref_covers(race_ref_rank, u_sch.g_rank[0].u_row.r2_bank))
+      begin
+        ref_owed[race_ref_rank] = ref_limit;
+        race_cyc = cyc;
+        race_ref_rank = -1;
+      end
+      if (race_due_entry >= 0 && u_sch.g_rank[0].u_row.entry_go &&
+          u_sch.g_rank[0].u_row.r2_open == race_due_pre &&
+          u_sch.g_rank[0].u_row.r2_bank == race_due_bank[3:0] &&
+          !(u_sch.g_rank[0].u_row.ref_allowed && u_sch.g_rank[0].u_row.ref_urgent &&
+            u_sch.g_rank[0].u_row.ref_ready)) begin
+        rq_force_due[race_due_entry] = 1;
+        race_cyc = cyc;
+        race_due_entry = -1;
+      end
+
       // Age entries and raise due and aged flags
       rd_dep_wr = 0;
       wq_blocks = '0;
@@ -710,7 +784,8 @@ module tb_schbnk;
             rq_dep_valid[q] = 1;
             rq_dep_idx[q*5+:5] = rq_wait_wr[q][4:0];
           end
-          rq_due[q] = (rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline;
+          rq_due[q] = ((rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline) ||
+              rq_force_due[q];
           if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
           if (rq_due[q] && !rq_issued[q] && rq_age_full[q] - rq_due_at[q] > DUE_BOUND &&
               rq_age_full[q] - rq_due_at[q] == DUE_BOUND + 1)
@@ -722,8 +797,9 @@ module tb_schbnk;
           rq_age[q*8+:8] = (rq_age_full[q] > 255) ? 8'hff : rq_age_full[q][7:0];
         end else begin
           rq_ready[q] = 0;
-          rq_due[q]   = 0;
-          rq_aged[q]  = 0;
+          rq_due[q] = 0;
+          rq_aged[q] = 0;
+          rq_force_due[q] = 0;
         end
       end
       for (int w = 0; w < n_wq; w++) begin
@@ -754,9 +830,9 @@ module tb_schbnk;
         end
         if (ref_owed[r] > max_owed) max_owed = ref_owed[r];
         if (ref_owed[r] > 8) error($sformatf("rank %0d owes %0d refreshes", r, ref_owed[r]));
-        ref_req[r] = ref_owed[r] > 0;
-        ref_urgent[r] = ref_owed[r] >= ref_limit;
-        ref_bank[r*4+:4] = ref_next_bank[r][3:0];
+        ref_req_set[r] = ref_owed[r] > 0;
+        ref_urgent_set[r] = ref_owed[r] >= ref_limit;
+        ref_bank_set[r*4+:4] = ref_next_bank[r][3:0];
       end
 
       // A merge decision sees the busy flags a cycle late, as the queue's own register does
@@ -814,6 +890,7 @@ module tb_schbnk;
       rq_unready[q] = 0;
       rq_issued[q]  = 0;
       rq_due_at[q]  = -1;
+      rq_force_due[q] = 0;
     end
     for (int w = 0; w < n_wq; w++) begin
       wq_wait_rd[w] = -1;
@@ -841,9 +918,9 @@ module tb_schbnk;
     ref_pb = per_bank;
     set_timing();
     clear_queues();
-    ref_req = 0;
-    ref_urgent = 0;
-    ref_bank = 0;
+    ref_req_set = 0;
+    ref_urgent_set = 0;
+    ref_bank_set = 0;
     ref_enable = 0;
     ref_limit = 8;
     max_owed = 0;
@@ -861,6 +938,9 @@ module tb_schbnk;
     drops = 0;
     late_lock = 0;
     late_locks = 0;
+    race_ref_rank = -1;
+    race_due_entry = -1;
+    race_cyc = -1;
     gen_rows = 4;
     rt_percent = 0;
     raw_percent = 0;
@@ -1243,6 +1323,80 @@ module tb_schbnk;
     finish("due_ban");
   endtask
 
+  // Directed: a refresh reaches its limit in the issue cycle of an ACT chosen for one of its banks
+  task automatic test_ref_act_race(input bit per_bank);
+    int q, k_act, k_ref;
+    int bank;
+    $display("TEST refresh urgent in the issue cycle of a chosen ACT, %s", per_bank ? "per-bank" :
+             "all-bank");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, per_bank);
+    ref_limit = 1;
+    ref_next_bank[0] = 3;
+    wait_cycles(4);
+    bank = per_bank ? 11 : 6;
+    race_ref_rank = 0;
+    put_read_now(q, 0, bank, 40, 0, ARD_CLASS_BE);
+    wait_cycles(200);
+    if (race_cyc < 0) error("no ACT was chosen for a bank of the refresh");
+    else begin
+      k_act = find_cmd(ARD_CMD_ACT, 0, bank, race_cyc);
+      k_ref = find_cmd(per_bank ? ARD_CMD_REFPB : ARD_CMD_REFAB, 0, per_bank ? 3 : 0, race_cyc);
+      if (k_ref < 0) error("refresh not issued");
+      else if (k_act >= 0 && trace_cyc[k_act] < trace_cyc[k_ref])
+        error($sformatf("ACT in cycle %0d went ahead of the urgent refresh in cycle %0d",
+                        trace_cyc[k_act] - race_cyc, trace_cyc[k_ref] - race_cyc));
+      else
+        $display("  refresh %0d cycles after it became urgent, then the read's ACT",
+                 trace_cyc[k_ref] - race_cyc);
+      if (!rq_issued[q]) error("read not issued after the refresh");
+    end
+    drain();
+    finish(per_bank ? "ref_act_race_pb" : "ref_act_race_ab");
+  endtask
+
+  // Directed: a read falls due in the cycle in which a PRE (a hit read) or an ACT (a miss to a
+  // closed bank) is chosen for another entry of its bank. The due read may be a real-time read or
+  // any other entry marked due, such as an ECC fill.
+  task automatic test_due_race(input bit pre, input int cls);
+    int q, d, y;
+    int bank;
+    longint id_d;
+    string name;
+    name = pre ? "due_pre_race" : "due_act_race";
+    if (cls != ARD_CLASS_RT) name = {name, "_fill"};
+    $display("TEST read falls due as %s for another entry of its bank is chosen%s",
+             pre ? "a PRE" : "an ACT", cls == ARD_CLASS_RT ? "" : ", due flag of a fill");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    rt_deadline = 100000;
+    age_limit = 1;
+    bank = pre ? 5 : 6;
+    if (pre) begin
+      put_read_now(q, 0, bank, 10, 0, ARD_CLASS_BE);
+      wait_cycles(60);
+    end
+    put_read_now(d, 0, bank, 10, 4, cls);
+    rq_unready[d] = 120;
+    id_d = rq_id[d];
+    race_due_bank = bank;
+    race_due_pre = pre;
+    race_due_entry = d;
+    put_read_now(y, 0, bank, 20, 8, ARD_CLASS_BE);
+    wait_cycles(300);
+    if (race_cyc < 0) error("no command for the other entry was chosen");
+    else if (!id_issue_cyc.exists(id_d)) error("due read not issued");
+    else begin
+      for (int k = 0; k < trace_code.size(); k++) begin
+        if (trace_cyc[k] > race_cyc && trace_cyc[k] < id_issue_cyc[id_d] && trace_bank[k] == bank &&
+            (trace_code[k] == ARD_CMD_PRE || (trace_code[k] == ARD_CMD_ACT && trace_row[k] != 10)))
+          error($sformatf("%s in cycle %0d after the read fell due, before its RD",
+                          trace_code[k] == ARD_CMD_PRE ? "PRE" : "ACT", trace_cyc[k] - race_cyc));
+      end
+      $display("  due read issued %0d cycles after it fell due", id_issue_cyc[id_d] - race_cyc);
+    end
+    drain();
+    finish(name);
+  endtask
+
   // Directed: open, closed and idle-timer page policies
   task automatic test_page_policies();
     int q, k, p;
@@ -1418,6 +1572,13 @@ module tb_schbnk;
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
+    if (only == "all" || only == "race") begin
+      test_ref_act_race(0);
+      test_ref_act_race(1);
+      test_due_race(1, ARD_CLASS_RT);
+      test_due_race(0, ARD_CLASS_RT);
+      test_due_race(1, ARD_CLASS_BE);
+    end
     if (only == "all" || only == "page") test_page_policies();
     if (only == "all" || only == "refresh") begin
       test_refresh(0, 2);
