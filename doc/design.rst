@@ -350,6 +350,13 @@ sent as zero, and a word that is marked poisoned gets its check byte XORed with 
 that is only partly covered is treated the same way, although read-modify-write leaves none with ECC on. A scrub write-back that starts its fetch while ``scrub_wb_stale`` is set goes out with
 every byte masked.
 
+The code is an odd-weight SECDED code. The 64 data columns are the 56 bytes with three bits set, in
+increasing order of their bit positions, followed by the eight rotations of 0x1F, so every check bit covers
+26 data bits. The poison pattern 0x7F has seven bits set, which no column has. A poisoned word alone has
+an odd syndrome that matches no column, and with one flipped bit its syndrome is even, so the decoder
+never corrects it into good data. ``rtl/ecc/gen_ecc_defs.py`` writes both into ``ard_ecc_defs.vh`` and
+refuses a pattern that one flip can turn into a column.
+
 On the read side the check bytes are taken from the head of the check-byte FIFO with beat 0 of each burst
 and held for the later beats. Both words of a beat are decoded in the existing decode stage (+2 in the
 return path above), so ECC on adds no cycle to the return path. The decoder is an XOR tree over each word,

@@ -809,15 +809,19 @@ byte. With read-modify-write, the write entry is locked, an internal read of its
 decoded, and the bytes that the write does not cover are merged into its buffer line before the write is
 issued. The B response of the write is sent when it is inserted, as for every write, so it is OKAY even when
 the fill turns out to be uncorrectable. Each word of such a fill that the write does not cover completely
-is then written with its computed check byte XORed with 0xFF (the poison pattern). Its syndrome is 0xFF,
+is then written with its computed check byte XORed with 0x7F (the poison pattern). Its syndrome is 0x7F,
 which is uncorrectable, so every later read of the word returns SLVERR until a write that covers the whole
 word replaces it. The fill's error is logged with source RMW. Every sub-word write has a fill of its own,
 and each fill decodes its whole access (32 B or 64 B), so an uncorrectable word is counted once by every
 fill of its access, including the fills of writes that do not touch the word. A single-bit error in a fill is corrected before the
 merge, so the word is written back with good data and a valid check byte.
 
-Poison is the same pattern as a double-bit error whose syndrome happens to be 0xFF, so the error log cannot
-tell them apart. A single-bit error in a poisoned word is taken as uncorrectable as well.
+The poison pattern has seven bits set, and every column of the check matrix has one, three or five. A
+poisoned word therefore never decodes as correctable, and one flipped bit anywhere in it (data or check
+byte) gives a syndrome with an even number of bits set, which is also uncorrectable. Such a read returns
+SLVERR and leaves the word as read. A double-bit error also has an even syndrome, so syndrome 0x7F in the
+log means a poisoned word or an error of three or more bits, and a poisoned word with one flipped bit is
+logged like a double-bit error.
 
 Error log
 ~~~~~~~~~
@@ -914,7 +918,7 @@ All runs of ``make model`` take about 10 minutes, compilation included. Two furt
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The message model treats each step (insert, merge decision, copy end, pick, WR or RD issue, fill data) as one atomic message on one line of three bytes in two words. The state does not depend on the port that sent a request, so the ports are not told apart and every interleaving of their requests is covered. It leaves out QoS classes, deadlines and the real-time reserve, per-ID return order, the ECC cache's capacity (one ECC line, with eviction as a free event) and the scheduler's priorities (any eligible write is picked, then issued or dropped). Port reads complete at RD issue and forwards complete at once. Faults flip data words only, one of each kind. A single-bit error in a poisoned word is taken as uncorrectable, which an 8-bit SECDED code cannot guarantee for every bit position.
+The message model treats each step (insert, merge decision, copy end, pick, WR or RD issue, fill data) as one atomic message on one line of three bytes in two words. The state does not depend on the port that sent a request, so the ports are not told apart and every interleaving of their requests is covered. It leaves out QoS classes, deadlines and the real-time reserve, per-ID return order, the ECC cache's capacity (one ECC line, with eviction as a free event) and the scheduler's priorities (any eligible write is picked, then issued or dropped). Port reads complete at RD issue and forwards complete at once. Faults flip data words only, one of each kind. A single-bit error in a poisoned word is taken as uncorrectable, which the poison pattern guarantees for every bit position (section "ECC errors").
 
 The pipeline model has no ECC, RMW or internal traffic. It uses one line of two bytes, so a copy takes two beats, and a stall input holds every copy for a cycle. It has two read entries, three write entries and four buffer lines, one command in flight to ard_bnk (confirmed, dropped or held each cycle) and one column command per cycle. Pick stage one may choose any eligible entry or none.
 
@@ -1515,7 +1519,7 @@ Fields
      - 7:0
      - SYNDROME
      - RO
-     - Syndrome of the logged word (0xFF for a poisoned word)
+     - Syndrome of the logged word (0x7F for a poisoned word)
    * - ERR_INFO
      - 8
      - UE

@@ -348,7 +348,7 @@ fill was uncorrectable.
    * - ``top_ecc_rmw_dbe``, ``top_ecc_rmw_dbe_bl16``
      - A double-bit error met first by the RMW fills of two sub-word writes to one line: B OKAY for both,
        the fills logged with source RMW (once for each fill whose access holds the word), the word stored
-       with its computed check byte XOR 0xFF, SLVERR on every later read of it (behind a further sub-word
+       with its computed check byte XOR 0x7F, SLVERR on every later read of it (behind a further sub-word
        write, and from the device after a flush), the other merged word intact, and a full-word write that
        clears it. A single-bit error in an RMW fill is corrected into the merged line and logged once with
        source RMW. The second case uses BL16 and the continuous map
@@ -452,7 +452,8 @@ fill was uncorrectable.
        double-bit and poison errors, SLVERR per beat, log events, fill and scrub routing, the RMW merge
        under the inverted mask with random write-port stalls
    * - ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
-     - Every single-bit and a sweep of double-bit errors and poison; the error log and its counters against
+     - Every single-bit and a sweep of double-bit errors and poison, every single-bit error of poisoned
+       words against a reference decoder; the error log and its counters against
        a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
        the ECC registers and interrupts, every counter against a cycle model of the counter rules over random
        taps in three windows, the categories' sum, clear and a category wrap; the C header against the

@@ -447,7 +447,9 @@ begin
   undefine line_data[l];
 end;
 
--- decode one word of a DRAM read with the check byte taken at RD issue
+-- decode one word of a DRAM read with the check byte taken at RD issue; a poisoned word is
+-- uncorrectable even with a single-bit error, because the poison pattern has odd weight and no
+-- column of the check matrix has that weight
 function Uncorrectable(w : WordIdx; c : Check) : boolean;
 begin
   if !ECC_ON then return false; endif;

@@ -6,7 +6,7 @@ import sys
 
 DATA_BITS = 64
 CHECK_BITS = 8
-POISON = 0xFF
+POISON = 0x7F
 
 
 def columns():
@@ -20,13 +20,22 @@ def columns():
     return cols[:DATA_BITS]
 
 
+def weight(value):
+    return bin(value).count("1")
+
+
 def check(cols):
-    # Confirm the code is odd-weight and the poison pattern is uncorrectable
+    # Confirm the code is odd-weight and the poison pattern stays uncorrectable under one flip
     units = [1 << b for b in range(CHECK_BITS)]
     every = cols + units
     assert len(set(every)) == DATA_BITS + CHECK_BITS
-    assert all(bin(c).count("1") % 2 == 1 for c in every)
-    assert POISON != 0 and POISON not in every
+    assert all(weight(c) % 2 == 1 for c in every)
+    assert weight(POISON) % 2 == 1 and POISON not in every
+    for col in every:
+        flipped = POISON ^ col
+        assert flipped != 0 and flipped not in every, f"poison with column {col:02x} decodes"
+    print(f"poison {POISON:02x}: uncorrectable as written and under each of "
+          f"{len(every)} single flips", file=sys.stderr)
     for row in range(CHECK_BITS):
         ones = sum((c >> row) & 1 for c in cols)
         print(f"row {row}: {ones} data bits", file=sys.stderr)
@@ -48,7 +57,8 @@ def main():
             tail = "," if start + 8 < DATA_BITS else ""
             handle.write(f"  {group}{tail}\n")
         handle.write("};\n\n")
-        handle.write("// Poisoned word check-byte pattern, even weight so never a column\n")
+        handle.write("// Poisoned word check-byte pattern. Odd weight and no column, so one flipped bit\n")
+        handle.write("// gives an even syndrome and the word stays uncorrectable.\n")
         handle.write(f"localparam [{CHECK_BITS - 1}:0] ARD_ECC_POISON = 8'h{POISON:02X};\n")
     print(f"wrote {out}", file=sys.stderr)
 

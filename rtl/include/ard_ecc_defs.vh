@@ -15,5 +15,6 @@ localparam [511:0] ARD_ECC_HCOL = {
   8'h15, 8'h0d, 8'h83, 8'h43, 8'h23, 8'h13, 8'h0b, 8'h07
 };
 
-// Poisoned word check-byte pattern, even weight so never a column
-localparam [7:0] ARD_ECC_POISON = 8'hFF;
+// Poisoned word check-byte pattern. Odd weight and no column, so one flipped bit
+// gives an even syndrome and the word stays uncorrectable.
+localparam [7:0] ARD_ECC_POISON = 8'h7F;

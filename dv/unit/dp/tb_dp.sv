@@ -13,6 +13,9 @@ module tb_dp;
   localparam [1:0] KIND_FILL = 2'd2;
   localparam [1:0] KIND_INT = 2'd3;
 
+  // Poison pattern of the interface specification
+  localparam [7:0] POISON_SPEC = 8'h7F;
+
   reg clk;
   reg rst_n;
   reg bnk_wr_issue_valid;
@@ -224,7 +227,7 @@ module tb_dp;
         for (int b = 0; b < 16; b++) if (!strb[b]) data[b*8+:8] = 8'h00;
       for (int k = 0; k < 2; k++) begin
         chk[k*8+:8] = model_check(data[k*64+:64]);
-        if (bad[k] || poison[beat*2+k]) chk[k*8+:8] ^= ARD_ECC_POISON;
+        if (bad[k] || poison[beat*2+k]) chk[k*8+:8] ^= POISON_SPEC;
       end
       exp_valid[at] = 1;
       exp_data[at] = data;
@@ -462,8 +465,8 @@ module tb_dp;
           n_double++;
         end
         4: begin
-          chk_sent[word*8+:8] ^= ARD_ECC_POISON;
-          syn[word] = ARD_ECC_POISON;
+          chk_sent[word*8+:8] ^= POISON_SPEC;
+          syn[word] = POISON_SPEC;
           n_poison++;
         end
         default: n_clean++;

@@ -10,6 +10,10 @@ module tb_ecc;
   localparam SINGLE_WORDS = 8;
   localparam DOUBLE_WORDS = 2;
   localparam POISON_WORDS = 1000;
+  localparam POISON_FLIP_WORDS = 16;
+
+  // Poison pattern of the interface specification
+  localparam [7:0] POISON_SPEC = 8'h7F;
 
   reg     [63:0] enc_data;
   wire    [ 7:0] enc_check;
@@ -38,10 +42,42 @@ module tb_ecc;
       .dec_uncorrectable(dec_uncorrectable)
   );
 
+  // Build the reference check matrix from its definition: the 56 weight-3 bytes in increasing
+  // order of their bit positions, then the eight rotations of 8'h1f
+  reg [7:0] ref_col[0:63];
+  task automatic build_reference;
+    integer idx;
+    integer bit_a;
+    integer bit_b;
+    integer bit_c;
+    idx = 0;
+    for (bit_a = 0; bit_a < 8; bit_a = bit_a + 1) begin
+      for (bit_b = bit_a + 1; bit_b < 8; bit_b = bit_b + 1) begin
+        for (bit_c = bit_b + 1; bit_c < 8; bit_c = bit_c + 1) begin
+          ref_col[idx] = (8'd1 << bit_a) | (8'd1 << bit_b) | (8'd1 << bit_c);
+          idx = idx + 1;
+        end
+      end
+    end
+    for (bit_a = 0; bit_a < 8; bit_a = bit_a + 1) begin
+      ref_col[idx] = (8'h1f << bit_a) | (8'h1f >> (8 - bit_a));
+      idx = idx + 1;
+    end
+  endtask
+
   // Column of code bit i: data columns first, then the unit check columns
   function automatic [7:0] code_column(input integer pos);
-    if (pos < 64) code_column = ARD_ECC_HCOL[pos*8+:8];
+    if (pos < 64) code_column = ref_col[pos];
     else code_column = 8'd1 << (pos - 64);
+  endfunction
+
+  // Reference decode of a syndrome: the flipped code bit, or -1 for none or uncorrectable
+  function automatic integer ref_position(input [7:0] syndrome);
+    integer pos;
+    ref_position = -1;
+    for (pos = 0; pos < CODE_W; pos = pos + 1) begin
+      if (syndrome == code_column(pos)) ref_position = pos;
+    end
   endfunction
 
   // Reference check byte: XOR of the columns of the set data bits
@@ -100,17 +136,23 @@ module tb_ecc;
 
     // Check the matrix properties
     $display("tb_ecc: checking the check matrix");
+    build_reference();
+    table_ok = 1'b1;
+    for (pos_a = 0; pos_a < 64; pos_a = pos_a + 1) begin
+      if (ARD_ECC_HCOL[pos_a*8+:8] !== ref_col[pos_a]) table_ok = 1'b0;
+    end
+    check(table_ok, "generated matrix equals the reference matrix");
+    check(ARD_ECC_POISON === POISON_SPEC, "generated poison pattern equals the specified one");
     table_ok = 1'b1;
     for (pos_a = 0; pos_a < CODE_W; pos_a = pos_a + 1) begin
       weight = $countones(code_column(pos_a));
       if (weight % 2 == 0) table_ok = 1'b0;
-      if (code_column(pos_a) == ARD_ECC_POISON) table_ok = 1'b0;
+      if (code_column(pos_a) == POISON_SPEC) table_ok = 1'b0;
       for (pos_b = pos_a + 1; pos_b < CODE_W; pos_b = pos_b + 1) begin
         if (code_column(pos_a) == code_column(pos_b)) table_ok = 1'b0;
       end
     end
-    check(table_ok && ARD_ECC_POISON != 8'd0,
-          "matrix columns distinct and odd, poison not a column");
+    check(table_ok && POISON_SPEC != 8'd0, "matrix columns distinct and odd, poison not a column");
 
     // Clean words
     $display("tb_ecc: %0d error-free words", RANDOM_WORDS);
@@ -158,9 +200,26 @@ module tb_ecc;
     $display("tb_ecc: %0d poisoned words", POISON_WORDS);
     for (word_idx = 0; word_idx < POISON_WORDS; word_idx = word_idx + 1) begin
       word = random_word(word_idx);
-      apply(word, model_check(word) ^ ARD_ECC_POISON, 72'd0);
-      check(dec_syndrome === ARD_ECC_POISON && !dec_corrected && dec_uncorrectable,
-            "poisoned word uncorrectable");
+      apply(word, model_check(word) ^ POISON_SPEC, 72'd0);
+      check(dec_syndrome === POISON_SPEC && !dec_corrected && dec_uncorrectable &&
+            dec_data_fixed === word, "poisoned word uncorrectable");
+    end
+
+    // Every single-bit error in a poisoned word. The reference decode must find no column in the
+    // syndrome, and the decoder must leave the word as read.
+    $display("tb_ecc: single-bit errors in %0d poisoned words", POISON_FLIP_WORDS);
+    for (word_idx = 0; word_idx < POISON_FLIP_WORDS; word_idx = word_idx + 1) begin
+      word   = random_word(word_idx);
+      golden = model_check(word) ^ POISON_SPEC;
+      for (pos_a = 0; pos_a < CODE_W; pos_a = pos_a + 1) begin
+        flip = 72'd1 << pos_a;
+        apply(word, golden, flip);
+        check(ref_position(POISON_SPEC ^ code_column(pos_a)) < 0 &&
+              (POISON_SPEC ^ code_column(pos_a)) != 8'd0, "reference finds the flipped poison bad");
+        check(dec_syndrome === (POISON_SPEC ^ code_column(pos_a)) && !dec_corrected &&
+              dec_uncorrectable && dec_data_fixed === (word ^ flip[63:0]),
+              "single-bit error in a poisoned word uncorrectable");
+      end
     end
 
     // Column sweep of the decoder's own table against the model
