@@ -351,7 +351,7 @@ that is only partly covered is treated the same way, although read-modify-write 
 every byte masked.
 
 The code is an odd-weight SECDED code. The 64 data columns are the 56 bytes with three bits set, in
-increasing order of their bit positions, followed by the eight rotations of 0x1F, so every check bit covers
+lexicographic order of their bit positions, followed by the eight rotations of 0x1F, so every check bit covers
 26 data bits. The poison pattern 0x7F has seven bits set, which no column has. A poisoned word alone has
 an odd syndrome that matches no column, and with one flipped bit its syndrome is even, so the decoder
 never corrects it into good data. ``rtl/ecc/gen_ecc_defs.py`` writes both into ``ard_ecc_defs.vh`` and
@@ -483,6 +483,62 @@ Its line is looked up first among the writes.
 
 Scrub write-backs are never merge targets or forward sources. A stale one is masked by
 ``ard_dp``, so the queue treats it like any other internal write.
+
+Sequential reads with ECC on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``top_ecc_util_seq`` four ports read 64 B lines in address order on the interleaved map, with per-bank
+refresh. One ECC line covers eight data lines, so one read in eight needs a fill. A port holds at most four
+unfinished bursts, so the four ports keep 16 reads in flight, the data of two ECC lines. A read asks for
+its check bytes only after its insert, so every fill is on the path of the reads behind it. The fill goes
+to the ECC region's row in a bank where the data stream has its own row open, and it needs a PRE, an ACT
+and a RD before its data reaches the cache. The table gives the idle causes of the counters over the case's
+25,000-cycle window, before and after the change described below. The case prints only the utilization,
+and the split was read from the counter categories of ``ard_csr`` over the same window.
+
+.. list-table:: Data-bus cycles of ``top_ecc_util_seq``, seed 1, in the simulator
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Category
+     - Before
+     - After
+   * - Read data (the utilization)
+     - 44.1%
+     - 72.5%
+   * - Refresh
+     - 15.9%
+     - 8.5%
+   * - Command bus
+     - 39.8%
+     - 18.9%
+   * - Bank conflict
+     - 0.3%
+     - 0.1%
+   * - Mean cycles from a fill's insert to its PRE
+     - 71.5
+     - 8.1
+   * - Mean cycles between successive fills
+     - 81.7
+     - 49.7
+
+The command-bus cycles are those in which reads with an open row wait for their check bytes. Refresh
+cycles are idle cycles inside a REFPB window, which the counters charge to refresh ahead of every other
+cause. With ECC off the other banks cover those windows, and with ECC on they fall into the same fill
+waits.
+
+Most of the wait was a fault of the row picker. It held a miss's PRE while any entry hit the open row of its
+bank. The reads of the data stream in that bank were such hits, but they were not ready, because they waited
+for their check bytes, often from the very fill that needed the bank. The fill's PRE then waited until
+other fills had made those reads ready. Now only a ready hit holds a bank against a ready miss, and a due
+or aged miss may still close it as before. A hit that is not ready can now lose its row to a ready miss.
+With ECC off these are mainly reads that wait for a write and writes that wait for their data
+(``top_util_rand`` measured 67.3% after the change, against 67.1% before).
+
+The rest is the latency of a fill that 16 reads in flight cannot hide. A fill takes about 50 cycles from its
+insert to the ready flags of its reads (the precharge timers of the data row, then RPPB, RCD, the read
+latency and the fill pipeline), against 32 cycles of data per ECC line. Only fills requested ahead of the reads that need
+them, or ECC lines placed away from the banks of the data stream, would shorten it.
 
 Real-time read bound
 --------------------

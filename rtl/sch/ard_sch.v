@@ -212,6 +212,7 @@ module ard_sch (
   // Split the rank and bank of every entry into bit planes
   wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
+  wire [ENT_N-1:0] ent_ready = {txq_wq_ready, txq_rq_ready};
   // Hold column commands to the banks of a refresh at its postponement limit. Each column command
   // restarts the bank's precharge timers, so a stream of row hits would otherwise keep the refresh
   // waiting past the next interval. Each rank's row sub-controller names the banks its refresh needs.
@@ -325,6 +326,7 @@ module ard_sch (
   wire [NRB*ENT_PAD-1:0] bank_hit_vec;
   wire [NRB-1:0] bank_due_hit;
   wire [NRB-1:0] bank_due_miss;
+  wire [NRB-1:0] bank_ready_hit;
   wire [NRB-1:0] bank_pend;
   generate
     for (g = 0; g < NRB; g = g + 1) begin : g_bank_sum
@@ -336,6 +338,7 @@ module ard_sch (
       assign bank_hit_vec[g*ENT_PAD+:ENT_PAD] = {{(ENT_PAD - ENT_N) {1'b0}}, match & ent_hit};
       assign bank_due_hit[g] = |(match & ent_due & ent_hit);
       assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
+      assign bank_ready_hit[g] = |(match & ent_hit & ent_ready);
       assign bank_pend[g] = |match;
     end
   endgenerate
@@ -358,6 +361,7 @@ module ard_sch (
   reg [NRB-1:0] bank_hit_multi_q;
   reg [NRB-1:0] bank_due_hit_q;
   reg [NRB-1:0] bank_due_miss_q;
+  reg [NRB-1:0] bank_ready_hit_q;
   reg [NRB-1:0] bank_pend_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,6 +369,7 @@ module ard_sch (
       bank_hit_multi_q <= {NRB{1'b0}};
       bank_due_hit_q <= {NRB{1'b0}};
       bank_due_miss_q <= {NRB{1'b0}};
+      bank_ready_hit_q <= {NRB{1'b0}};
       bank_pend_q <= {NRB{1'b0}};
       due_rd_any_q <= 1'b0;
     end else begin
@@ -372,6 +377,7 @@ module ard_sch (
       bank_hit_multi_q <= bank_hit_multi;
       bank_due_hit_q <= bank_due_hit;
       bank_due_miss_q <= bank_due_miss;
+      bank_ready_hit_q <= bank_ready_hit;
       bank_pend_q <= bank_pend;
       due_rd_any_q <= |(txq_rq_valid & qos_rq_due);
     end
@@ -558,6 +564,7 @@ module ard_sch (
           .sch_due_rd_any(due_any),
           .sch_wr_pref(wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_ready_hit(bank_ready_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_pend(bank_pend_q[g*ARD_NBANK+:ARD_NBANK]),

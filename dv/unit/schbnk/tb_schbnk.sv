@@ -1397,6 +1397,52 @@ module tb_schbnk;
     finish(name);
   endtask
 
+  // Directed: a hit that is not ready does not hold its row against a ready miss, while a ready hit
+  // does until the miss ages
+  task automatic test_unready_hit();
+    int q, h, y;
+    int k_pre;
+    longint t0;
+    $display("TEST hits that are not ready and a ready miss to another row");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit = 200;
+    put_read_now(q, 0, 7, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_read_now(h, 0, 7, 10, 2, ARD_CLASS_BE);
+    rq_unready[h] = 150;
+    put_read_now(y, 0, 7, 20, 4, ARD_CLASS_BE);
+    t0 = cyc;
+    wait_cycles(100);
+    k_pre = find_cmd(ARD_CMD_PRE, 0, 7, t0);
+    if (k_pre < 0 || !rq_issued[y]) error("ready miss held behind a hit that is not ready");
+    else $display("  PRE %0d cycles after the miss arrived", trace_cyc[k_pre] - t0);
+    drain();
+
+    put_read_now(q, 0, 9, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_write_now(h, 0, 9, 10, 2, 0);
+    wq_lock_left[h] = 120;
+    put_read_now(y, 0, 9, 20, 4, ARD_CLASS_BE);
+    put_read_now(q, 0, 9, 10, 6, ARD_CLASS_BE);
+    rq_unready[q] = 150;
+    t0 = cyc;
+    wait_cycles(100);
+    if (find_cmd(ARD_CMD_PRE, 0, 9, t0) < 0) error("ready miss held behind a locked write");
+    drain();
+
+    put_read_now(q, 0, 11, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_read_now(h, 0, 11, 10, 2, ARD_CLASS_BE);
+    put_read_now(y, 0, 11, 20, 4, ARD_CLASS_BE);
+    t0 = cyc;
+    wait_cycles(40);
+    k_pre = find_cmd(ARD_CMD_PRE, 0, 11, t0);
+    if (!rq_issued[h]) error("ready hit not issued");
+    else if (k_pre >= 0 && trace_cyc[k_pre] < rq_issue_cyc[h]) error("ready hit lost its row to a miss");
+    drain();
+    finish("unready_hit");
+  endtask
+
   // Directed: open, closed and idle-timer page policies
   task automatic test_page_policies();
     int q, k, p;
@@ -1572,6 +1618,7 @@ module tb_schbnk;
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
+    if (only == "all" || only == "unready_hit") test_unready_hit();
     if (only == "all" || only == "race") begin
       test_ref_act_race(0);
       test_ref_act_race(1);
