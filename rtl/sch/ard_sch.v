@@ -357,6 +357,19 @@ module ard_sch (
     end
   endgenerate
 
+  // Let a due hit read its open row while the urgent refresh waits for that row's tRAS anyway.
+  // Holding it there would close the row it was just opened for and add tRAS, tRPab, tRFCab and
+  // tRCD to the due read. Once the precharge timer has run out the hold applies again, so a due
+  // read delays the refresh by at most B + tRTP.
+  reg [NRB-1:0] ref_hold_rd_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_hold_rd_q <= {NRB{1'b0}};
+    end else begin
+      ref_hold_rd_q <= ref_hold & ~(bank_due_hit & ~bnk_pre_soon);
+    end
+  end
+
   reg [NRB-1:0] bank_hit_any_q;
   reg [NRB-1:0] bank_hit_multi_q;
   reg [NRB-1:0] bank_due_hit_q;
@@ -503,7 +516,7 @@ module ard_sch (
       .qos_rq_aged(qos_rq_aged),
       .qos_wq_age(qos_wq_age),
       .qos_wq_aged(qos_wq_aged),
-      .bnk_rd_soon(bnk_rd_soon & ~ref_hold_q),
+      .bnk_rd_soon(bnk_rd_soon & ~ref_hold_rd_q),
       .bnk_wr_soon(bnk_wr_soon & ~ref_hold_q),
       .bnk_col_issue_valid(bnk_col_issue_valid),
       .bnk_col_issue_wr(bnk_col_issue_wr),

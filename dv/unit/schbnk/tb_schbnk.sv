@@ -1354,6 +1354,40 @@ module tb_schbnk;
     finish(per_bank ? "ref_act_race_pb" : "ref_act_race_ab");
   endtask
 
+  // Directed: a refresh becomes urgent just after a due read's ACT. The read still reads its row,
+  // which the refresh could not close before tRAS anyway, and the refresh is not held past that.
+  task automatic test_due_hit_ref();
+    int d, k_act, k_ref;
+    longint t_urgent;
+    $display("TEST refresh urgent just after the ACT of a due read");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    ref_limit = 1;
+    rt_deadline = 0;
+    wait_cycles(4);
+    put_read_now(d, 0, 6, 30, 0, ARD_CLASS_RT);
+    k_act = -1;
+    for (int n = 0; n < 50 && k_act < 0; n++) begin
+      wait_cycles(1);
+      k_act = find_cmd(ARD_CMD_ACT, 0, 6, 0);
+    end
+    wait_cycles(2);
+    ref_owed[0] = ref_limit;
+    t_urgent = cyc;
+    wait_cycles(300);
+    k_ref = find_cmd(ARD_CMD_REFAB, 0, 0, t_urgent);
+    if (k_act < 0 || k_ref < 0) error("ACT or REFAB missing");
+    else if (!rq_issued[d]) error("due read not issued");
+    else begin
+      $display("  RD %0d and REFAB %0d cycles after the ACT (tRAS %0d)", rq_issue_cyc[d] - trace_cyc[k_act],
+               trace_cyc[k_ref] - trace_cyc[k_act], TIM575[ARD_T_RAS]);
+      if (rq_issue_cyc[d] > trace_cyc[k_ref]) error("due read held behind the refresh that closed its row");
+      if (trace_cyc[k_ref] - trace_cyc[k_act] > TIM575[ARD_T_RAS] + TIM575[ARD_T_RPAB] + 12)
+        error("refresh held past the row's tRAS");
+    end
+    drain();
+    finish("due_hit_ref");
+  endtask
+
   // Directed: a read falls due in the cycle in which a PRE (a hit read) or an ACT (a miss to a
   // closed bank) is chosen for another entry of its bank. The due read may be a real-time read or
   // any other entry marked due, such as an ECC fill.
@@ -1625,6 +1659,7 @@ module tb_schbnk;
       test_due_race(1, ARD_CLASS_RT);
       test_due_race(0, ARD_CLASS_RT);
       test_due_race(1, ARD_CLASS_BE);
+      test_due_hit_ref();
     end
     if (only == "all" || only == "page") test_page_policies();
     if (only == "all" || only == "refresh") begin
