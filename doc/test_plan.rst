@@ -435,7 +435,10 @@ fill was uncorrectable.
        at every cycle offset, the youngest-merge case, full queues, the hold rule, random traffic
    * - ``unit_schbnk``
      - ard_sch with ard_bnk against a timing checker written from the specification: direction rules, rank
-       groups, due real-time reads, page policies, refresh, random mixes in every organization
+       groups, due real-time reads, page policies, refresh, random mixes in every organization. Every row
+       command is checked against the urgent refresh and the due reads of its bank, and directed cases
+       make a refresh urgent, or a read or fill due, in the issue cycle of a chosen ACT or PRE, make a
+       refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
