@@ -662,14 +662,15 @@ The term also takes the read insert to be free. With ECC on, a sub-word write at
 the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rule holds it behind a chain of writes.
 
 Column commands to the banks of a refresh at the postponement limit are held, so that a stream of row hits
-cannot keep the refresh waiting. A due read that hits the open row of such a bank is let through while the
-row's precharge timer still runs, because the refresh has to wait for that timer anyway. Its RD then comes
-RCD after its ACT, inside the row's RAS, and the refresh closes the row only after the RD. A due read delays
-the refresh by at most B + RTP and the pick pipeline this way, and once the timer has run out the hold
-applies to every entry again. A refresh can still close a row that was just opened for the due read when a
-blocking write's WR and turnaround push the RD past RAS. The read then pays the remaining RAS or write
-recovery, RPPB and RCD once more, which the precharge-activate term covers, because the first activate of
-that row is not counted anywhere else.
+cannot keep the refresh waiting. A due read that hits the open row of such a bank is let through within RC
+of the row's ACT, because the refresh has to wait for the row's RAS anyway. Its RD then comes RCD after its
+ACT, inside the row's RAS, and the refresh closes the row only after the RD. Column commands do not extend
+that window, so even a run of due hits delays the refresh by at most RC + B + RTP and the pick pipeline from
+the ACT, after which the hold applies to every entry again. A hit on a row opened earlier is held as before,
+and the refresh closes it at once. A refresh can still close a row that was just opened for the due read
+when a blocking write's WR and turnaround push the RD past RAS. The read then pays the remaining RAS or
+write recovery, RPPB and RCD once more, which the precharge-activate term covers, because the first activate
+of that row is not counted anywhere else.
 
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
 writes that write waits for. A late read that waits for a write does the same before it asks for its check

@@ -359,14 +359,14 @@ module ard_sch (
 
   // Let a due hit read its open row while the urgent refresh waits for that row's tRAS anyway.
   // Holding it there would close the row it was just opened for and add tRAS, tRPab, tRFCab and
-  // tRCD to the due read. Once the precharge timer has run out the hold applies again, so a due
-  // read delays the refresh by at most B + tRTP.
+  // tRCD to the due read. The window is the row's tRC from its ACT, which column commands do not
+  // extend, so a run of due hits delays the refresh by at most tRC + B + tRTP from that ACT.
   reg [NRB-1:0] ref_hold_rd_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_hold_rd_q <= {NRB{1'b0}};
     end else begin
-      ref_hold_rd_q <= ref_hold & ~(bank_due_hit & ~bnk_pre_soon);
+      ref_hold_rd_q <= ref_hold & ~(bank_due_hit & ~bnk_rowtmr_soon);
     end
   end
 

@@ -1388,6 +1388,41 @@ module tb_schbnk;
     finish("due_hit_ref");
   endtask
 
+  // Directed: a per-bank refresh becomes urgent just after an ACT, and due hits to that row keep
+  // arriving every four cycles. They may read the row only within its tRC, so the refresh is not
+  // pushed out by the run.
+  task automatic test_due_hit_run();
+    int d, k_act, k_ref;
+    int limit;
+    $display("TEST run of due hits to the bank of an urgent per-bank refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 1);
+    ref_limit = 1;
+    rt_deadline = 0;
+    ref_next_bank[0] = 2;
+    wait_cycles(4);
+    put_read_now(d, 0, 2, 30, 0, ARD_CLASS_RT);
+    k_act = -1;
+    for (int n = 0; n < 50 && k_act < 0; n++) begin
+      wait_cycles(1);
+      k_act = find_cmd(ARD_CMD_ACT, 0, 2, 0);
+    end
+    ref_owed[0] = ref_limit;
+    for (int n = 1; n <= 16; n++) begin
+      put_read_now(d, 0, 2, 30, 2 * n, ARD_CLASS_RT);
+      wait_cycles(4);
+    end
+    wait_cycles(300);
+    k_ref = find_cmd(ARD_CMD_REFPB, 0, 2, 0);
+    limit = TIM575[ARD_T_RC] + 4 + TIM575[ARD_T_RTP] + TIM575[ARD_T_RPPB] + 8;
+    if (k_act < 0 || k_ref < 0) error("ACT or REFPB missing");
+    else begin
+      $display("  REFPB %0d cycles after the ACT, limit %0d", trace_cyc[k_ref] - trace_cyc[k_act], limit);
+      if (trace_cyc[k_ref] - trace_cyc[k_act] > limit) error("run of due hits held the urgent refresh");
+    end
+    drain();
+    finish("due_hit_run");
+  endtask
+
   // Directed: a read falls due in the cycle in which a PRE (a hit read) or an ACT (a miss to a
   // closed bank) is chosen for another entry of its bank. The due read may be a real-time read or
   // any other entry marked due, such as an ECC fill.
@@ -1660,6 +1695,7 @@ module tb_schbnk;
       test_due_race(0, ARD_CLASS_RT);
       test_due_race(1, ARD_CLASS_BE);
       test_due_hit_ref();
+      test_due_hit_run();
     end
     if (only == "all" || only == "page") test_page_policies();
     if (only == "all" || only == "refresh") begin
