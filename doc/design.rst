@@ -414,6 +414,13 @@ sent as zero, and a word that is marked poisoned gets its check byte XORed with 
 that is only partly covered is treated the same way, although read-modify-write leaves none with ECC on. A scrub write-back that starts its fetch while ``scrub_wb_stale`` is set goes out with
 every byte masked.
 
+The code is an odd-weight SECDED code. The 64 data columns are the 56 bytes with three bits set, in
+lexicographic order of their bit positions, followed by the eight rotations of 0x1F, so every check bit covers
+26 data bits. The poison pattern 0x7F has seven bits set, which no column has. A poisoned word alone has
+an odd syndrome that matches no column, and with one flipped bit its syndrome is even, so the decoder
+never corrects it into good data. ``rtl/ecc/gen_ecc_defs.py`` writes both into ``ard_ecc_defs.vh`` and
+refuses a pattern that one flip can turn into a column.
+
 On the read side the check bytes are taken from the head of the check-byte FIFO with beat 0 of each burst
 and held for the later beats. Both words of a beat are decoded in the existing decode stage (+2 in the
 return path above), so ECC on adds no cycle to the return path. The decoder is an XOR tree over each word,
@@ -581,16 +588,98 @@ due. The same marks act with ECC off, where the reads are due at once.
 Scrub write-backs are never merge targets or forward sources. A stale one is masked by
 ``ard_dp``, so the queue treats it like any other internal write.
 
+Sequential reads with ECC on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``top_ecc_util_seq`` four ports read 64 B lines in address order on the interleaved map, with per-bank
+refresh. One ECC line covers eight data lines, so one read in eight needs a fill. A port holds at most four
+unfinished bursts, so the four ports keep 16 reads in flight, the data of two ECC lines. A read asks for
+its check bytes only after its insert, so every fill is on the path of the reads behind it. The fill goes
+to the ECC region's row in a bank where the data stream has its own row open, and it needs a PRE, an ACT
+and a RD before its data reaches the cache. The table gives the idle causes of the counters over the case's
+25,000-cycle window, before and after the change described below. The case prints only the utilization,
+and the split was read from the counter categories of ``ard_csr`` over the same window.
+
+.. list-table:: Data-bus cycles of ``top_ecc_util_seq``, seed 1, in the simulator
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Category
+     - Before
+     - After
+   * - Read data (the utilization)
+     - 44.1%
+     - 72.5%
+   * - Refresh
+     - 15.9%
+     - 8.5%
+   * - Command bus
+     - 39.8%
+     - 18.9%
+   * - Bank conflict
+     - 0.3%
+     - 0.1%
+   * - Mean cycles from a fill's insert to its PRE
+     - 71.5
+     - 8.1
+   * - Mean cycles between successive fills
+     - 81.7
+     - 49.7
+
+The command-bus cycles are those in which reads with an open row wait for their check bytes. Refresh
+cycles are idle cycles inside a REFPB window, which the counters charge to refresh ahead of every other
+cause. With ECC off the other banks cover those windows, and with ECC on they fall into the same fill
+waits.
+
+Most of the wait was a fault of the row picker. It held a miss's PRE while any entry hit the open row of its
+bank. The reads of the data stream in that bank were such hits, but they were not ready, because they waited
+for their check bytes, often from the very fill that needed the bank. The fill's PRE then waited until
+other fills had made those reads ready. Now only a ready hit holds a bank against a ready miss, and a due
+or aged miss may still close it as before. A hit that is not ready can now lose its row to a ready miss.
+With ECC off these are mainly reads that wait for a write and writes that wait for their data
+(``top_util_rand`` measured 67.3% after the change, against 67.1% before).
+
+The rest is the latency of a fill that 16 reads in flight cannot hide. A fill takes about 50 cycles from its
+insert to the ready flags of its reads (the precharge timers of the data row, then RPPB, RCD, the read
+latency and the fill pipeline), against 32 cycles of data per ECC line. Only fills requested ahead of the reads that need
+them, or ECC lines placed away from the banks of the data stream, would shorten it.
+
 Real-time read bound
 --------------------
 
 A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
 other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
 of everything else. While it waits, no new WR is issued except its blocker, no PRE or ACT is issued to its
-bank for another row on behalf of other entries, and a refresh goes ahead of it only at the postponement
-limit. The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below.
-Each term is the worst case of one event, and the events are taken to follow one another, so the sum is an
+bank on behalf of an entry that is not due, and a refresh goes ahead of it only at the postponement limit.
+The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below. Each
+term is the worst case of one event, and the events are taken to follow one another, so the sum is an
 upper bound.
+
+These rules hold from the cycle after the read becomes due, which is the cycle after ``qos_rq_due`` is
+first asserted for it. The same holds for every other due entry that the bank summaries of ``ard_sch``
+carry: a due ECC fill or RMW fill (``txq_rq_fill_due``) and a write that inherits a due read's priority.
+A row sub-controller registers its chosen command one cycle before the bank unit issues it, so the
+choice sees the due summaries and the refresh flags of the cycle before the issue. In the issue cycle the
+command is therefore checked once more against the current state and withdrawn if it is one of the
+following:
+
+- an ACT to a bank that the rank's refresh needs while ``ref_req`` and ``ref_urgent`` are set,
+- a PRE or ACT for an entry to a bank that holds a due hit on its open row, or, for an entry that was
+  not due when chosen, to a bank that holds a due miss,
+- a refresh command below the postponement limit to a bank that holds a due entry.
+
+A withdrawn command is not offered to the bank unit, and the sub-controller chooses again in the same
+cycle with the new state. An urgent refresh therefore waits only for rows opened before ``ref_urgent``
+was set.
+
+A row command that issues in the cycle the read becomes due was chosen before, and the bound takes the
+bank as that command leaves it. Each such state needs at most one precharge-activate. A hit whose row is
+closed reopens it in RPPB + FAW + RCD, and a closed bank that is given another row can serve the read
+after RAS + RPPB + FAW + RCD (59, 41 and 21 cycles at 575, 400 and 200 MHz), both below the
+precharge-activate term. An entry that becomes due in the cycle its own row command is chosen can lose
+that command to the check, because its due flag reaches the bank summaries one cycle before its pick key.
+It is chosen again in the next cycle. That cycle is counted in the precharge-activate term, whose write
+recovery part is not paid in this case because the withdrawn command was already legal.
 
 .. list-table:: Terms of the bound (cycles, test plan's timing set)
    :header-rows: 1
@@ -677,9 +766,16 @@ The term also takes the read insert to be free. With ECC on, a sub-word write at
 the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rules
 hold it.
 
-A refresh at the postponement limit can close a row that was just opened for the due read. The read then
-pays the remaining RAS or write recovery, RPPB and RCD once more, which the precharge-activate term covers,
-because the first activate of that row is not counted anywhere else.
+Column commands to the banks of a refresh at the postponement limit are held, so that a stream of row hits
+cannot keep the refresh waiting. A due read that hits the open row of such a bank is let through within RC
+of the row's ACT, because the refresh has to wait for the row's RAS anyway. Its RD then comes RCD after its
+ACT, inside the row's RAS, and the refresh closes the row only after the RD. Column commands do not extend
+that window, so even a run of due hits delays the refresh by at most RC + B + RTP and the pick pipeline from
+the ACT, after which the hold applies to every entry again. A hit on a row opened earlier is held as before,
+and the refresh closes it at once. A refresh can still close a row that was just opened for the due read
+when a blocking write's WR and turnaround push the RD past RAS. The read then pays the remaining RAS or
+write recovery, RPPB and RCD once more, which the precharge-activate term covers, because the first activate
+of that row is not counted anywhere else.
 
 A due read passes its priority to the write it waits for and, one step per cycle, to the older same-line
 writes that write waits for. A late read that waits for a write does the same before it asks for its check

@@ -361,7 +361,7 @@ fill was uncorrectable.
    * - ``top_ecc_rmw_dbe``, ``top_ecc_rmw_dbe_bl16``
      - A double-bit error met first by the RMW fills of two sub-word writes to one line: B OKAY for both,
        the fills logged with source RMW (once for each fill whose access holds the word), the word stored
-       with its computed check byte XOR 0xFF, SLVERR on every later read of it (behind a further sub-word
+       with its computed check byte XOR 0x7F, SLVERR on every later read of it (behind a further sub-word
        write, and from the device after a flush), the other merged word intact, and a full-word write that
        clears it. A single-bit error in an RMW fill is corrected into the merged line and logged once with
        source RMW. The second case uses BL16 and the continuous map
@@ -448,7 +448,10 @@ fill was uncorrectable.
        at every cycle offset, the youngest-merge case, full queues, the hold rule, random traffic
    * - ``unit_schbnk``
      - ard_sch with ard_bnk against a timing checker written from the specification: direction rules, rank
-       groups, due real-time reads, page policies, refresh, random mixes in every organization
+       groups, due real-time reads, page policies, refresh, random mixes in every organization. Every row
+       command is checked against the urgent refresh and the due reads of its bank, and directed cases
+       make a refresh urgent, or a read or fill due, in the issue cycle of a chosen ACT or PRE, make a
+       refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
@@ -465,7 +468,8 @@ fill was uncorrectable.
        double-bit and poison errors, SLVERR per beat, log events, fill and scrub routing, the RMW merge
        under the inverted mask with random write-port stalls
    * - ``unit_ecc``, ``unit_csr``, ``unit_csr_header``
-     - Every single-bit and a sweep of double-bit errors and poison; the error log and its counters against
+     - Every single-bit and a sweep of double-bit errors and poison, every single-bit error of poisoned
+       words against a reference decoder; the error log and its counters against
        a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
        the ECC registers and interrupts, every counter against a cycle model of the counter rules over random
        taps in three windows, the categories' sum, clear and a category wrap; the C header against the
