@@ -15,3 +15,7 @@ ard_ecc_scrub_sva.sv
 ard_ddrc_cover.sv
 ard_sch_due_sva.sv
 ard_sch_due_bind.sv
+ard_sch_open_sva.sv
+ard_sch_open_bind.sv
+ard_txq_order_sva.sv
+ard_txq_order_bind.sv

@@ -535,8 +535,9 @@ module fv_sch #(
 
   generate
     if (REF_ON == 0) begin : g_hit
-      // Deadline progress of a due read on an open row
-      ard_sch_fv_sva #(
+      // Deadline progress of a due read on an open row. A model entry stays empty for a cycle
+      // before it takes a new read, so the checker needs no allocation input here.
+      ard_sch_open_sva #(
           .RQ_N (ARD_RQ_N),
           .CHK  (QN),
           .LIMIT(LIMIT)
@@ -547,6 +548,8 @@ module fv_sch #(
           .txq_rq_ready(txq_rq_valid),
           .txq_rq_hit(txq_rq_hit),
           .qos_rq_due(qos_rq_due),
+          .txq_rd_alloc_valid(1'b0),
+          .txq_rd_alloc_idx(6'd0),
           .bnk_col_issue_valid(bnk_col_issue_valid),
           .bnk_col_issue_wr(bnk_col_issue_wr),
           .bnk_col_issue_idx(bnk_col_issue_idx)

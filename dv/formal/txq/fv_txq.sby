@@ -13,7 +13,7 @@ smtbmc yices
 
 [script]
 read_slang --top fv_txq -I . ard_txq_free.v ard_txq_hit.v ard_txq_ecc.v ard_txq_ins.v ard_txq_dep.v \
-  ard_txq_rq.v ard_txq_wq.v ard_txq.v ard_txq_fv_sva.sv fv_txq.sv
+  ard_txq_rq.v ard_txq_wq.v ard_txq.v ard_txq_order_sva.sv fv_txq.sv
 prep -top fv_txq
 
 [files]
@@ -26,5 +26,5 @@ prep -top fv_txq
 ../../../rtl/txq/ard_txq_rq.v
 ../../../rtl/txq/ard_txq_wq.v
 ../../../rtl/txq/ard_txq.v
-ard_txq_fv_sva.sv
+../../sva/ard_txq_order_sva.sv
 fv_txq.sv

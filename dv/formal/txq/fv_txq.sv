@@ -311,7 +311,7 @@ module fv_txq (
   end
 
   // Ordering rules over the first eight entries, which are the only ones used
-  ard_txq_fv_sva #(
+  ard_txq_order_sva #(
       .RQ_N  (ARD_RQ_N),
       .WQ_N  (ARD_WQ_N),
       .RQ_CHK(8),

@@ -1,6 +1,6 @@
 // Same-line ordering checker
 
-module ard_txq_fv_sva #(
+module ard_txq_order_sva #(
     parameter int RQ_N   = 64,
     parameter int WQ_N   = 32,
     parameter int RQ_CHK = RQ_N,

@@ -1,6 +1,6 @@
-// Same-line ordering checker binding
+// Same-line ordering checker, top level
 
-bind ard_txq ard_txq_fv_sva u_fv_sva (
+bind ard_txq ard_txq_order_sva u_txq_order_sva (
     .clk(clk),
     .rst_n(rst_n),
     .qos_rd_ins_laddr(qos_rd_ins_laddr),
