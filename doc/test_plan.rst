@@ -574,68 +574,69 @@ checker next to it, which the unit testbench also runs.
    * - ard_sch with ard_bnk, real-time bound
      - Every due real-time read issues its RD within the bound below; no refresh that is not urgent is
        chosen while a read in a bank it covers has been due for 3 cycles
-     - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time,
-       all-bank or per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule bounded at depth 16 (job
-       ``rt_ref``)
+     - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
+       that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
+       per-bank refresh within a postponement limit of 0 to 2
+     - bounded, depth 34 (job ``rt_bmc``, bound only, short timing set, BL16); the refresh rule bounded
+       at depth 16 (job ``rt_ref``)
 
 The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
 proof with symbolic timing values did not finish.
 
 The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
-read becomes due to the cycle its RD issues, with the terms that fall in that span. With the harness's set
-(RCD 2, RPPB 2, RAS 4, FAW 9, CCDL 4, WTRL 3, WR 3, RFCAB 8, RFCPB 5, WDLAT 2) and B = 4 for BL32:
+read becomes due to the cycle its RD issues, with the terms that fall in that span. Its jobs ``rt_bmc`` and
+``rt_cover`` use a short timing set of their own, defined in the harness, with every timer at 1 to 3 cycles
+(RCD 1, RPPB 1, RAS 1, FAW 1, CCDL 2, WTRL 1, WR 1, RFCAB 3, RFCPB 2, WDLAT 1), and run with BL16 (B = 2).
+The harness computes the terms from these values and asserts that the checker adds up the same ones.
 
-.. list-table:: Bound in the harness (cycles)
+.. list-table:: Bound in the harness, short set, BL16 (cycles)
    :header-rows: 1
 
    * - Term
      - Formula
-     - BL32
-     - BL16
+     - Cycles
    * - Pick pipeline and slot
-     - 4
      - 4
      - 4
    * - Column commands in the pipeline
      - 2 x max(B, CCDL)
-     - 8
-     - 8
+     - 4
    * - One refresh
      - RFCAB (RFCPB per bank)
-     - 8 (5)
-     - 8 (5)
+     - 3 (2)
    * - One precharge-activate
      - (WDLAT + B + WR) + RPPB + FAW + RCD
-     - 22
-     - 20
+     - 7
    * - One write-to-read turnaround
      - WDLAT + B + WTRL
-     - 9
-     - 7
+     - 4
    * - **Total, one due read**
      -
-     - **51 (48)**
-     - **47 (44)**
+     - **22 (21)**
    * - Each other read that is due before it issues
      - RAS + RPPB
-     - 6
-     - 6
+     - 2
+   * - A write that the read waits for
+     - WDLAT + B + WTRL
+     - 4
 
 Every other read that is already due, or falls due during the wait, adds its term, whichever its bank,
-because the harness does not tell older from younger due reads. The harness has no rank switch and no
-blocking write, so those terms are zero. Refresh credits come from a free tick at least 64 cycles apart,
-longer than any bound checked, in the way that a real refresh interval is far longer than the bound, and the
-credit starts anywhere within the limit. A read can first be due in step 4, so a trace can break the bound
-no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, BL32). Depth 21, which
-``make formal`` ran in 391 s of wall time on a shared machine (a depth-64 run passed step 20 after about 12
-minutes under heavier load), is shorter than that, so ``rt_bmc`` checks the harness and the refresh credit
-model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
-due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
-16 cycles was still undecided at step 20 after 9 minutes, and again after 10 minutes on an idle machine, so
-``make formal`` does not run ``rt_cover``. The ``rt_ref`` job first found a refresh that was
-not urgent chosen ahead of a read due in its bank; the rank sub-controller now holds such a refresh back,
-and the job passes at depth 16.
+because the harness does not tell older from younger due reads. A new read can be made to wait for a
+queued write, whose bank and row it then takes. The queue model marks that write as blocking a read until it
+issues and holds the read not ready meanwhile. It builds no chains of writes, which the bound does not
+cover. Refresh credits come from a free tick, and the credit starts anywhere within the limit, so a refresh
+can be urgent from the first cycle. Ticks are at least 32 cycles apart (the longest bound plus one RFCAB
+plus one), so that no wait sees a second refresh, as with a real interval that is far longer than the bound.
+
+The longest bound in the harness is 28 cycles (all-bank refresh, a blocking write and one other due read).
+A read can first be due in step 4, and it is late once its wait passes the bound, so a trace breaks the
+bound no later than step 33 if it breaks it for the first read that falls due. Depth 34 therefore holds the
+whole bound of that read, and of any read that falls due by step 5 with a bound of 27 cycles or less. Reads
+that fall due later are checked for as much of their wait as the depth holds. The ``rt_cover`` job reaches
+two reads due at once, an urgent refresh while a read waits, an RD of a read that waited for a write and an
+RD after a wait of 8 cycles, within depth 16. The ``rt_ref`` job keeps the fixed set of the other proofs.
+It first found a refresh that was not urgent chosen ahead of a read due in its bank; the rank sub-controller
+now holds such a refresh back, and the job passes at depth 16.
 
 The same two properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
 and the ``unit_schbnk`` testbench. There the bound is computed from the programmed timing set, adds the

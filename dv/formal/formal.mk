@@ -12,10 +12,8 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:bmc \
   sch/fv_sch.sby:cover \
   sch/fv_sch.sby:rt_bmc \
-  sch/fv_sch.sby:rt_ref
-
-# The rt_cover job of fv_sch is left out: its long-wait cover stays undecided after ten minutes at step 20.
-# Run it by hand with FORMAL_JOBS=sch/fv_sch.sby:rt_cover.
+  sch/fv_sch.sby:rt_ref \
+  sch/fv_sch.sby:rt_cover
 
 # Known failures, each in the README's known issues
 FORMAL_KNOWN :=

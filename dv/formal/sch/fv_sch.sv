@@ -6,7 +6,11 @@ module fv_sch #(
     parameter int DUE_N = 1,
     parameter int REF_ON = 0,
     parameter int TICK_MIN = 64,
-    parameter int REF_RULE = 1
+    parameter int REF_RULE = 1,
+    parameter int SHORT_SET = 0,
+    parameter int DEP_ON = 0,
+    parameter int LONG_WAIT = 16,
+    parameter int BL32_ON = 1
 ) (
     clk,
     fv_policy,
@@ -19,6 +23,8 @@ module fv_sch #(
     fv_rd_ins_idx,
     fv_rd_ins_bank,
     fv_rd_ins_row,
+    fv_rd_ins_dep,
+    fv_rd_ins_dep_idx,
     fv_wr_ins,
     fv_wr_ins_idx,
     fv_wr_ins_bank,
@@ -49,6 +55,8 @@ module fv_sch #(
   input [1:0] fv_rd_ins_idx;
   input [1:0] fv_rd_ins_bank;
   input fv_rd_ins_row;
+  input fv_rd_ins_dep;
+  input [1:0] fv_rd_ins_dep_idx;
   input fv_wr_ins;
   input [1:0] fv_wr_ins_idx;
   input [1:0] fv_wr_ins_bank;
@@ -99,11 +107,108 @@ module fv_sch #(
     assume (ref_limit_q <= 2'd2);
     assume (org_q != 2'd3);
     assume (wr_lo_q < wr_hi_q);
+    assume (BL32_ON != 0 || !bl32_q);
   end
 
   // One small timing set in which every rule can bind
   `include "fv_timing.vh"
-  wire [ARD_TIM_BUS_W-1:0] fv_tim = {{(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, FV_TIMING_SET};
+
+  // Short set of the real-time jobs, with timers of 1 to 3 cycles so that the bound fits the depth
+  localparam [ARD_TIM_W-1:0] RT_RCD = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RPPB = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RPAB = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_RAS = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RC = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_RRDL = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RRDS = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_FAW = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_CCDL = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_CCDS = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_WTRL = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_WTRS = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RTW = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_WR = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RTP = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_CCDMW = 16'd3;
+  localparam [ARD_TIM_W-1:0] RT_RKRD = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RKWR = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RFCAB = 16'd3;
+  localparam [ARD_TIM_W-1:0] RT_RFCPB = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_PBR2PBR = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_REFI = 16'd3;
+  localparam [ARD_TIM_W-1:0] RT_REFIPB = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_XP = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_XSR = 16'd3;
+  localparam [ARD_TIM_W-1:0] RT_SR = 16'd2;
+  localparam [ARD_TIM_W-1:0] RT_MRW = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_MRD = 16'd1;
+  localparam [ARD_TIM_W-1:0] RT_RDLAT = 16'd3;
+  localparam [ARD_TIM_W-1:0] RT_WDLAT = 16'd1;
+  localparam [30*ARD_TIM_W-1:0] RT_TIMING_SET = {
+    RT_WDLAT,
+    RT_RDLAT,
+    RT_MRD,
+    RT_MRW,
+    RT_SR,
+    RT_XSR,
+    RT_XP,
+    RT_REFIPB,
+    RT_REFI,
+    RT_PBR2PBR,
+    RT_RFCPB,
+    RT_RFCAB,
+    RT_RKWR,
+    RT_RKRD,
+    RT_CCDMW,
+    RT_RTP,
+    RT_WR,
+    RT_RTW,
+    RT_WTRS,
+    RT_WTRL,
+    RT_CCDS,
+    RT_CCDL,
+    RT_FAW,
+    RT_RRDS,
+    RT_RRDL,
+    RT_RC,
+    RT_RAS,
+    RT_RPAB,
+    RT_RPPB,
+    RT_RCD
+  };
+  wire [ARD_TIM_BUS_W-1:0] fv_tim = {
+    {(ARD_TIM_BUS_W - 30 * ARD_TIM_W) {1'b0}}, (SHORT_SET != 0) ? RT_TIMING_SET : FV_TIMING_SET
+  };
+
+  // Bound of one due read in the short set, term by term as the design document derives it, from
+  // the cycle the read falls due to its RD. Front end, deadline, read latency and return path fall
+  // outside that span, and one rank has no rank switch.
+  localparam int BOUND_PICK = 4;
+  localparam int BOUND_COLUMNS_BL16 = 2 * ((RT_CCDL > 2) ? RT_CCDL : 2);
+  localparam int BOUND_COLUMNS_BL32 = 2 * ((RT_CCDL > 4) ? RT_CCDL : 4);
+  localparam int BOUND_PRE_ACT_BL16 = RT_WDLAT + 2 + RT_WR + RT_RPPB + RT_FAW + RT_RCD;
+  localparam int BOUND_PRE_ACT_BL32 = RT_WDLAT + 4 + RT_WR + RT_RPPB + RT_FAW + RT_RCD;
+  localparam int BOUND_TURN_BL16 = RT_WDLAT + 2 + RT_WTRL;
+  localparam int BOUND_TURN_BL32 = RT_WDLAT + 4 + RT_WTRL;
+  localparam int BOUND_OTHER = RT_RAS + RT_RPPB;
+
+  // Worst case in the harness: all-bank refresh, a blocking write and DUE_N - 1 other due reads
+  localparam int BOUND_MAX = (BL32_ON != 0) ?
+      BOUND_PICK + BOUND_COLUMNS_BL32 + RT_RFCAB + BOUND_PRE_ACT_BL32 + 2 * BOUND_TURN_BL32 +
+      (DUE_N - 1) * BOUND_OTHER :
+      BOUND_PICK + BOUND_COLUMNS_BL16 + RT_RFCAB + BOUND_PRE_ACT_BL16 + 2 * BOUND_TURN_BL16 +
+      (DUE_N - 1) * BOUND_OTHER;
+
+  // Space refresh ticks by more than the longest wait plus one refresh, as a real interval is far
+  // longer than the bound. A closer tick would put a second refresh in one wait, which the bound
+  // does not cover.
+  localparam int TICK_GAP = (SHORT_SET != 0) ? BOUND_MAX + RT_RFCAB + 1 : TICK_MIN;
+
+  wire [11:0] bound_columns = bl32_q ? BOUND_COLUMNS_BL32 : BOUND_COLUMNS_BL16;
+  wire [11:0] bound_refresh = ref_pb_q ? RT_RFCPB[11:0] : RT_RFCAB[11:0];
+  wire [11:0] bound_pre_act = bl32_q ? BOUND_PRE_ACT_BL32 : BOUND_PRE_ACT_BL16;
+  wire [11:0] bound_turn = bl32_q ? BOUND_TURN_BL32 : BOUND_TURN_BL16;
+  wire [11:0] bound_one = BOUND_PICK + bound_columns + bound_refresh + bound_pre_act + bound_turn;
 
   // Bank and scheduler outputs
   wire [1:0] bnk_slot_valid;
@@ -168,7 +273,10 @@ module fv_sch #(
   reg [1:0] rq_bank_q[0:QN-1];
   reg [QN-1:0] rq_row_q;
   reg [7:0] rq_age_q[0:QN-1];
+  reg [QN-1:0] rq_dep_q;
+  reg [1:0] rq_dep_idx_q[0:QN-1];
   reg [QN-1:0] wq_valid_q;
+  reg [QN-1:0] wq_blocks_q;
   reg [QN-1:0] wq_hit_q;
   reg [1:0] wq_bank_q[0:QN-1];
   reg [QN-1:0] wq_row_q;
@@ -213,6 +321,15 @@ module fv_sch #(
   wire wr_ins_ok = fv_live && fv_wr_ins && fv_wr_ins_idx < QN && !wq_valid_q[fv_wr_ins_idx];
   integer e;
 
+  // Let a new read wait for a queued write of its line, which it takes the bank and row of. The
+  // write must not issue in the same cycle, because the queue would not record the wait then.
+  wire wr_issue_now = bnk_col_issue_valid && bnk_col_issue_wr;
+  wire rd_ins_dep = DEP_ON != 0 && fv_rd_ins_dep && fv_rd_ins_dep_idx < QN &&
+      wq_valid_q[fv_rd_ins_dep_idx] &&
+      !(wr_issue_now && bnk_col_issue_idx == {4'd0, fv_rd_ins_dep_idx});
+  wire [1:0] rd_ins_bank = rd_ins_dep ? wq_bank_q[fv_rd_ins_dep_idx] : fv_rd_ins_bank;
+  wire rd_ins_row = rd_ins_dep ? wq_row_q[fv_rd_ins_dep_idx] : fv_rd_ins_row;
+
   // Let only real-time reads fall due, at most DUE_N at a time
   reg [QN-1:0] rq_rt;
   reg [3:0] due_cnt;
@@ -231,7 +348,9 @@ module fv_sch #(
       rq_due_q   <= {QN{1'b0}};
       rq_hit_q   <= {QN{1'b0}};
       rq_aged_q  <= {QN{1'b0}};
+      rq_dep_q   <= {QN{1'b0}};
       wq_valid_q <= {QN{1'b0}};
+      wq_blocks_q <= {QN{1'b0}};
       wq_hit_q   <= {QN{1'b0}};
       wq_aged_q  <= {QN{1'b0}};
       for (e = 0; e < QN; e = e + 1) begin
@@ -252,18 +371,24 @@ module fv_sch #(
           rq_valid_q[e] <= 1'b0;
           rq_due_q[e]   <= 1'b0;
         end
-        if (bnk_col_issue_valid && bnk_col_issue_wr && bnk_col_issue_idx == e)
-          wq_valid_q[e] <= 1'b0;
+        if (wr_issue_now && bnk_col_issue_idx == e) begin
+          wq_valid_q[e]  <= 1'b0;
+          wq_blocks_q[e] <= 1'b0;
+        end
+        if (wr_issue_now && bnk_col_issue_idx == {4'd0, rq_dep_idx_q[e]}) rq_dep_q[e] <= 1'b0;
       end
       if (rd_ins_ok) begin
         rq_valid_q[fv_rd_ins_idx] <= 1'b1;
         rq_due_q[fv_rd_ins_idx]   <= 1'b0;
         rq_aged_q[fv_rd_ins_idx]  <= 1'b0;
         rq_class_q[fv_rd_ins_idx] <= (REF_ON != 0) ? fv_rd_ins_class : ARD_CLASS_RT;
-        rq_bank_q[fv_rd_ins_idx]  <= fv_rd_ins_bank;
-        rq_row_q[fv_rd_ins_idx]   <= fv_rd_ins_row;
+        rq_bank_q[fv_rd_ins_idx]  <= rd_ins_bank;
+        rq_row_q[fv_rd_ins_idx]   <= rd_ins_row;
         rq_age_q[fv_rd_ins_idx]   <= 8'd0;
-        rq_hit_q[fv_rd_ins_idx]   <= hit_at_insert(fv_rd_ins_bank, fv_rd_ins_row);
+        rq_hit_q[fv_rd_ins_idx]   <= hit_at_insert(rd_ins_bank, rd_ins_row);
+        rq_dep_q[fv_rd_ins_idx]   <= rd_ins_dep;
+        rq_dep_idx_q[fv_rd_ins_idx] <= fv_rd_ins_dep_idx;
+        if (rd_ins_dep) wq_blocks_q[fv_rd_ins_dep_idx] <= 1'b1;
       end
       if (wr_ins_ok) begin
         wq_valid_q[fv_wr_ins_idx] <= 1'b1;
@@ -318,9 +443,18 @@ module fv_sch #(
   wire [ARD_WQ_N-1:0] txq_wq_hit = {{(ARD_WQ_N - QN) {1'b0}}, wq_hit_q};
   wire [ARD_RQ_N-1:0] qos_rq_aged = {{(ARD_RQ_N - QN) {1'b0}}, rq_aged_q};
   wire [ARD_WQ_N-1:0] qos_wq_aged = {{(ARD_WQ_N - QN) {1'b0}}, wq_aged_q};
+  wire [ARD_RQ_N-1:0] txq_rq_ready = {{(ARD_RQ_N - QN) {1'b0}}, rq_valid_q & ~rq_dep_q};
+  wire [ARD_RQ_N-1:0] txq_rq_dep_valid = {{(ARD_RQ_N - QN) {1'b0}}, rq_dep_q};
+  wire [ARD_WQ_N-1:0] txq_wq_blocks_rd = {{(ARD_WQ_N - QN) {1'b0}}, wq_blocks_q};
+  wire txq_rd_dep_wr = |(rq_valid_q & rq_dep_q);
+  reg [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
+  always @(*) begin
+    txq_rq_dep_idx = {(ARD_RQ_N * ARD_WQ_W) {1'b0}};
+    for (e = 0; e < QN; e = e + 1) txq_rq_dep_idx[e*ARD_WQ_W+:2] = rq_dep_idx_q[e];
+  end
 
   // Refresh source: one credit per tick, urgent at the postponement limit, early requests free.
-  // Ticks are kept TICK_MIN cycles apart, longer than any bound checked here, because a real
+  // Ticks are kept TICK_GAP cycles apart, longer than any bound checked here, because a real
   // refresh interval is far longer than the bound. The credit starts anywhere within the limits.
   reg ref_req_q;
   reg ref_urgent_q;
@@ -347,7 +481,7 @@ module fv_sch #(
     end
   end
 
-  wire ref_tick = REF_ON != 0 && fv_live && fv_ref_tick && ref_gap_q >= TICK_MIN;
+  wire ref_tick = REF_ON != 0 && fv_live && fv_ref_tick && ref_gap_q >= TICK_GAP;
   wire signed [3:0] ref_limit = $signed({2'b00, ref_limit_q});
   wire signed [3:0] ref_credit_nx = ref_credit_q - $signed({2'b00, ref_done}) +
       $signed({3'b000, ref_tick});
@@ -389,7 +523,7 @@ module fv_sch #(
       .csr_bank_org(org_q),
       .csr_bl32(bl32_q),
       .txq_rq_valid(txq_rq_valid),
-      .txq_rq_ready(txq_rq_valid),
+      .txq_rq_ready(txq_rq_ready),
       .txq_rq_hit(txq_rq_hit),
       .txq_rq_rank({ARD_RQ_N{1'b0}}),
       .txq_rq_bank(txq_rq_bank),
@@ -407,13 +541,13 @@ module fv_sch #(
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl({ARD_WQ_N * ARD_WBL_W{1'b0}}),
       .txq_wq_mask(txq_wq_mask),
-      .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
+      .txq_wq_blocks_rd(txq_wq_blocks_rd),
       .txq_wq_ecc_wait({ARD_WQ_N{1'b0}}),
-      .txq_rq_dep_valid({ARD_RQ_N{1'b0}}),
-      .txq_rq_dep_idx({(ARD_RQ_N * ARD_WQ_W) {1'b0}}),
+      .txq_rq_dep_valid(txq_rq_dep_valid),
+      .txq_rq_dep_idx(txq_rq_dep_idx),
       .txq_wq_pred_valid({ARD_WQ_N{1'b0}}),
       .txq_wq_pred_idx({(ARD_WQ_N * ARD_WQ_W) {1'b0}}),
-      .txq_rd_dep_wr(1'b0),
+      .txq_rd_dep_wr(txq_rd_dep_wr),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
       .qos_rq_late(qos_rq_due),
@@ -545,7 +679,7 @@ module fv_sch #(
           .clk(clk),
           .rst_n(rst_n),
           .txq_rq_valid(txq_rq_valid),
-          .txq_rq_ready(txq_rq_valid),
+          .txq_rq_ready(txq_rq_ready),
           .txq_rq_hit(txq_rq_hit),
           .qos_rq_due(qos_rq_due),
           .txq_rd_alloc_valid(1'b0),
@@ -580,14 +714,14 @@ module fv_sch #(
           .csr_two_ranks(1'b0),
           .csr_bank_org(org_q),
           .txq_rq_valid(txq_rq_valid),
-          .txq_rq_ready(txq_rq_valid),
+          .txq_rq_ready(txq_rq_ready),
           .txq_rq_rank({ARD_RQ_N{1'b0}}),
           .txq_rq_bank(txq_rq_bank),
           .qos_rq_due(qos_rq_due),
           .txq_wq_valid(txq_wq_valid),
           .txq_wq_ready(txq_wq_valid),
           .txq_wq_lock({ARD_WQ_N{1'b0}}),
-          .txq_wq_blocks_rd({ARD_WQ_N{1'b0}}),
+          .txq_wq_blocks_rd(txq_wq_blocks_rd),
           .bnk_col_issue_valid(bnk_col_issue_valid),
           .bnk_col_issue_wr(bnk_col_issue_wr),
           .bnk_col_issue_idx(bnk_col_issue_idx),
@@ -597,15 +731,28 @@ module fv_sch #(
           .sch_row_urgent(sch_row_urgent)
       );
 
-      // Reach two due reads, an urgent refresh during a wait, and a long wait
+      // Check that the checker adds up the same terms as the harness
+      always @(*) begin
+        if (rst_n && SHORT_SET != 0) begin
+          a_bound_terms :
+          assert (u_due.base == bound_one && u_due.per_other == BOUND_OTHER &&
+                  u_due.turn == bound_turn);
+        end
+      end
+
+      // Reach two due reads, an urgent refresh during a wait, a read that waited for a write, and a
+      // long wait
       always @(*) begin
         if (rst_n) begin
           c_two_due : cover (u_due.wait_q[0] && u_due.wait_q[1]);
           c_urgent_ref :
           cover (u_due.wait_q[0] && bnk_ev_valid[0] && bnk_ev_code[3:0] == ARD_CMD_REFAB);
+          c_blocked_read :
+          cover (u_due.blocked_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+                 bnk_col_issue_idx == 6'd0);
           c_long_wait :
           cover (u_due.wait_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
-                 bnk_col_issue_idx == 6'd1 && u_due.age_q[1] >= 12'd16);
+                 bnk_col_issue_idx == 6'd1 && u_due.age_q[1] >= LONG_WAIT);
         end
       end
     end
