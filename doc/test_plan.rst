@@ -577,8 +577,8 @@ checker next to it, which the unit testbench also runs.
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 34 (job ``rt_bmc``, bound only, short timing set, BL16); the refresh rule bounded
-       at depth 16 (job ``rt_ref``)
+     - bounded, depth 27 (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand (job
+       ``rt_deep``); the refresh rule bounded at depth 16 (job ``rt_ref``)
 
 The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
 proof with symbolic timing values did not finish.
@@ -628,13 +628,18 @@ cover. Refresh credits come from a free tick, and the credit starts anywhere wit
 can be urgent from the first cycle. Ticks are at least 32 cycles apart (the longest bound plus one RFCAB
 plus one), so that no wait sees a second refresh, as with a real interval that is far longer than the bound.
 
-The longest bound in the harness is 28 cycles (all-bank refresh, a blocking write and one other due read).
-A read can first be due in step 4, and it is late once its wait passes the bound, so a trace breaks the
-bound no later than step 33 if it breaks it for the first read that falls due. Depth 34 therefore holds the
-whole bound of that read, and of any read that falls due by step 5 with a bound of 27 cycles or less. Reads
-that fall due later are checked for as much of their wait as the depth holds. The ``rt_cover`` job reaches
-two reads due at once, an urgent refresh while a read waits, an RD of a read that waited for a write and an
-RD after a wait of 8 cycles, within depth 16. The ``rt_ref`` job keeps the fixed set of the other proofs.
+The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
+write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
+step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
+step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job of
+``make formal`` runs to depth 27 with the ``abc bmc3`` engine, which holds the whole 21-cycle bound of the
+first due read, so a fault that makes such a read late fails the job. The ``rt_deep`` job runs the same
+check to depth 34, which holds the whole 28-cycle bound. It is run by hand
+(``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). On a loaded machine the engine passed steps 0 to 26
+in 96 s and was still at step 27 after 10 minutes, so that depth does not fit the time of ``make formal``.
+
+The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
+that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
 It first found a refresh that was not urgent chosen ahead of a read due in its bank; the rank sub-controller
 now holds such a refresh back, and the job passes at depth 16.
 

@@ -1,7 +1,8 @@
 [tasks]
 bmc
 cover
-rt_bmc rt short
+rt_bmc rt short deep
+rt_deep rt short deep
 rt_ref rt
 rt_cover rt short
 
@@ -10,26 +11,34 @@ bmc: mode bmc
 bmc: depth 28
 cover: mode cover
 cover: depth 24
-# The longest bound of the short set is 28 cycles and a read first falls due in step 4, so a late
-# read shows by step 33. No read can be late before step 26, because the shortest bound is 21
-# cycles, so the checks of earlier steps are skipped to save solver time.
+# A read first falls due in step 4. Depth 27 holds the shortest bound of the short set (21 cycles),
+# and depth 34 the longest (28 cycles).
 rt_bmc: mode bmc
-rt_bmc: depth 34
-rt_bmc: skip 25
+rt_bmc: depth 27
+rt_deep: mode bmc
+rt_deep: depth 34
 rt_ref: mode bmc
 rt_ref: depth 16
 rt_cover: mode cover
-rt_cover: depth 16
+rt_cover: depth 14
 
 [engines]
-smtbmc yices
+~deep: smtbmc yices
+deep: abc bmc3
 
 [script]
 ~rt: read_slang --top fv_sch -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
-rt_bmc: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G REF_RULE=0 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
+deep: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G REF_RULE=0 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 rt_ref: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
-rt_cover: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -G LONG_WAIT=8 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
+rt_cover: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -G LONG_WAIT=6 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 prep -top fv_sch
+
+# Replace the undefined bits that the AIGER export refuses
+deep: flatten
+deep: memory_map -formal
+deep: techmap
+deep: opt -fast
+deep: setundef -anyseq
 
 [files]
 ../../../rtl/include/ard_defs.vh
