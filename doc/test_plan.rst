@@ -583,6 +583,11 @@ checker next to it, which the unit testbench also runs.
 The timer proof and the scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``), because the
 proof with symbolic timing values did not finish.
 
+The hazard-order proof of ``ard_txq`` stays bounded. Run as an unbounded proof with ``abc pdr``, with
+constant registers removed first, it proved one of its five assertions and left the other four open after 30
+minutes. Depth 10 covers the first ten cycles after reset, not the whole life of an entry, which the
+scheduler model can hold for any number of cycles.
+
 The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
 read becomes due to the cycle its RD issues, with the terms that fall in that span. Its jobs ``rt_bmc`` and
 ``rt_cover`` use a short timing set of their own, defined in the harness, with every timer at 1 to 3 cycles
@@ -660,6 +665,15 @@ later fixes changed their lines, and a second draw with another fixed source add
 Eleven more rows are aimed at logic that was added after those draws. For each, the script is given a short
 line range and draws one line of it with ``shuf`` (``--region``), so the fault still comes from the operator
 list.
+
+Rows M60 to M64 (status ``aimed``) show that the formal jobs can fail. Each was chosen by hand on a line that
+one job checks, with its fault taken from the operator list, and its test names the job as
+``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``), M61 (the merge cover of ``fv_txq cover``) and
+M64 (a refresh that is not urgent ahead of a due read in ``fv_sch rt_ref``) were applied by hand to a copy of
+the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row, ``fv_sch bmc``)
+and M63 (no activate, ``fv_sch rt_bmc``) have not yet been run to a verdict. The two cover jobs of
+``fv_sch`` have no row. A fault that keeps every read from being picked left the issue cover of ``cover``
+unreached, and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
 
 ``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
 of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion
