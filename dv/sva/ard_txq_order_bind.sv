@@ -3,6 +3,7 @@
 bind ard_txq ard_txq_order_sva u_txq_order_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .csr_ecc_en(csr_ecc_en),
     .qos_rd_ins_laddr(qos_rd_ins_laddr),
     .qos_wr_ins_laddr(qos_wr_ins_laddr),
     .txq_rd_alloc_valid(txq_rd_alloc_valid),

@@ -8,6 +8,7 @@ module ard_txq_order_sva #(
 ) (
     input            clk,
     input            rst_n,
+    input            csr_ecc_en,
     input [    27:0] qos_rd_ins_laddr,
     input [    27:0] qos_wr_ins_laddr,
     input            txq_rd_alloc_valid,
@@ -159,15 +160,19 @@ module ard_txq_order_sva #(
   // A read and a write of one line never become entries in the same cycle
   wire same_cycle_bad = txq_rd_alloc_valid && txq_wr_alloc_valid && rd_line_q == wr_line_q;
 
+  // Check with ECC off only. With ECC on an RMW fill and its sub-word write, and the check-byte
+  // accesses, follow rules of their own that this model does not hold.
+  wire check_off = !rst_n || csr_ecc_en;
+
   a_entries_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) !live_bad);
+  assert property (@(posedge clk) disable iff (check_off) !live_bad);
   a_one_line_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !same_cycle_bad);
+  assert property (@(posedge clk) disable iff (check_off) !same_cycle_bad);
   a_raw_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !raw_bad);
+  assert property (@(posedge clk) disable iff (check_off) !raw_bad);
   a_war_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !war_bad);
+  assert property (@(posedge clk) disable iff (check_off) !war_bad);
   a_waw_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !waw_bad);
+  assert property (@(posedge clk) disable iff (check_off) !waw_bad);
 
 endmodule

@@ -319,6 +319,7 @@ module fv_txq (
   ) u_fv_sva (
       .clk(clk),
       .rst_n(rst_n),
+      .csr_ecc_en(1'b0),
       .qos_rd_ins_laddr(rd_laddr),
       .qos_wr_ins_laddr(wr_laddr),
       .txq_rd_alloc_valid(txq_rd_alloc_valid),
