@@ -654,6 +654,12 @@ rank-switch term with two ranks and the blocking-write term when a write that bl
 the wait, and stops counting while the read waits for a write that the queue does not yet offer (its data
 has not arrived or the queue locks it).
 
+The open-row progress checker (``dv/sva/ard_sch_open_sva.sv``) and the same-line order checker
+(``dv/sva/ard_txq_order_sva.sv``) are bound into the top level as well. At the top level the open-row checker
+allows 512 cycles, because refreshes and other due reads are not held off there, and it restarts its count
+when an entry is allocated again. The order checker is disabled while ECC is on, because RMW fills and
+check-byte accesses follow rules that it does not model.
+
 Mutants
 -------
 
