@@ -637,11 +637,13 @@ The bound in the harness lies between 21 cycles (per-bank refresh, no other due 
 write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
 step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
 step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job of
-``make formal`` runs to depth 27 with the ``abc bmc3`` engine, which holds the whole 21-cycle bound of the
-first due read, so a fault that makes such a read late fails the job. The ``rt_deep`` job runs the same
-check to depth 34, which holds the whole 28-cycle bound. It is run by hand
-(``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). On a loaded machine the engine passed steps 0 to 26
-in 96 s and was still at step 27 after 10 minutes, so that depth does not fit the time of ``make formal``.
+``make formal`` runs to depth 27, which holds the whole 21-cycle bound of the first due read, so a fault that
+makes such a read late fails the job. The ``rt_deep`` job runs the same check to depth 34, which holds the
+whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
+smtbmc engine with yices, which reached step 19 of the deeper check after about 20 minutes on a loaded
+machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
+and was still at step 27 after 10 minutes. Inside SymbiYosys it needs the undefined bits of the model
+replaced before the AIGER export, and the replacement tried so far gave a false failure at step 1.
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.

@@ -23,8 +23,7 @@ rt_cover: mode cover
 rt_cover: depth 14
 
 [engines]
-~deep: smtbmc yices
-deep: abc bmc3
+smtbmc yices
 
 [script]
 ~rt: read_slang --top fv_sch -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
@@ -32,13 +31,6 @@ deep: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G REF_RULE=0 -G SH
 rt_ref: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 rt_cover: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -G LONG_WAIT=6 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 prep -top fv_sch
-
-# Replace the undefined bits that the AIGER export refuses
-deep: flatten
-deep: memory_map -formal
-deep: techmap
-deep: opt -fast
-deep: setundef -anyseq
 
 [files]
 ../../../rtl/include/ard_defs.vh
