@@ -640,7 +640,7 @@ step 26, and no later than step 33 if it breaks it for the first read that falls
 ``make formal`` runs to depth 27, which holds the whole 21-cycle bound of the first due read, so a fault that
 makes such a read late fails the job. The ``rt_deep`` job runs the same check to depth 34, which holds the
 whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
-smtbmc engine with yices, which reached step 19 of the deeper check after about 20 minutes on a loaded
+smtbmc engine with yices, which reached step 18 of the deeper check after about 20 minutes on a loaded
 machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
 and was still at step 27 after 10 minutes. Inside SymbiYosys it needs the undefined bits of the model
 replaced before the AIGER export, and the replacement tried so far gave a false failure at step 1.
