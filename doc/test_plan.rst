@@ -631,10 +631,11 @@ checker next to it, which the unit testbench also runs.
    * - ard_sch with ard_bnk, real-time bound
      - Every due real-time read issues its RD within the bound below; no refresh that is not urgent is
        chosen while a read in a bank it covers has been due for 3 cycles
-     - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time,
-       all-bank or per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 21 (job ``rt_bmc``, bound only); the refresh rule bounded at depth 16 (job
-       ``rt_ref``)
+     - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
+       that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
+       per-bank refresh within a postponement limit of 0 to 2
+     - bounded, depth 27 (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand (job
+       ``rt_deep``); the refresh rule bounded at depth 16 (job ``rt_ref``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
 unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
@@ -663,66 +664,84 @@ The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/a
 the same modules that the proofs instantiate, and ``sva.f`` binds them into the top-level testbench, where
 they check two ranks and 16 banks under the programmed sets.
 
-The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
-read becomes due to the cycle its RD issues, with the terms that fall in that span. With the harness's set
-(RCD 2, RPPB 2, RAS 4, FAW 9, CCDL 4, WTRL 3, WR 3, RFCAB 8, RFCPB 5, WDLAT 2) and B = 4 for BL32:
+The hazard-order proof of ``ard_txq`` stays bounded. Run as an unbounded proof with ``abc pdr``, with
+constant registers removed first, it proved one of its five assertions and left the other four open after 30
+minutes. Depth 10 covers the first ten cycles after reset, not the whole life of an entry, which the
+scheduler model can hold for any number of cycles.
 
-.. list-table:: Bound in the harness (cycles)
+The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
+read becomes due to the cycle its RD issues, with the terms that fall in that span. Its jobs ``rt_bmc`` and
+``rt_cover`` use a short timing set of their own, defined in the harness, with every timer at 1 to 3 cycles
+(RCD 1, RPPB 1, RAS 1, FAW 1, CCDL 2, WTRL 1, WR 1, RFCAB 3, RFCPB 2, WDLAT 1), and run with BL16 (B = 2).
+The harness computes the terms from these values and asserts that the checker adds up the same ones.
+
+.. list-table:: Bound in the harness, short set, BL16 (cycles)
    :header-rows: 1
 
    * - Term
      - Formula
-     - BL32
-     - BL16
+     - Cycles
    * - Pick pipeline and slot
-     - 4
      - 4
      - 4
    * - Column commands in the pipeline
      - 2 x max(B, CCDL)
-     - 8
-     - 8
+     - 4
    * - One refresh
      - RFCAB (RFCPB per bank)
-     - 8 (5)
-     - 8 (5)
+     - 3 (2)
    * - One precharge-activate
      - (WDLAT + B + WR) + RPPB + FAW + RCD
-     - 22
-     - 20
+     - 7
    * - One write-to-read turnaround
      - WDLAT + B + WTRL
-     - 9
-     - 7
+     - 4
    * - **Total, one due read**
      -
-     - **51 (48)**
-     - **47 (44)**
+     - **22 (21)**
    * - Each other read that is due before it issues
      - RAS + RPPB
-     - 6
-     - 6
+     - 2
+   * - A write that the read waits for
+     - WDLAT + B + WTRL
+     - 4
 
 Every other read that is already due, or falls due during the wait, adds its term, whichever its bank,
-because the harness does not tell older from younger due reads. The harness has no rank switch and no
-blocking write, so those terms are zero. Refresh credits come from a free tick at least 64 cycles apart,
-longer than any bound checked, in the way that a real refresh interval is far longer than the bound, and the
-credit starts anywhere within the limit. A read can first be due in step 4, so a trace can break the bound
-no earlier than step 49 (per-bank refresh, BL16) or step 56 (all-bank refresh, BL32). Depth 21, which
-``make formal`` ran in 391 s of wall time on a shared machine (a depth-64 run passed step 20 after about 12
-minutes under heavier load), is shorter than that, so ``rt_bmc`` checks the harness and the refresh credit
-model but cannot yet reach a violation of the bound. The ``rt_cover`` job reaches two reads
-due at once (step 6) and an urgent refresh while a read waits (step 5). Its cover of an RD after a wait of
-16 cycles was still undecided at step 20 after 9 minutes, and again after 10 minutes on an idle machine, so
-``make formal`` does not run ``rt_cover``. The ``rt_ref`` job first found a refresh that was
-not urgent chosen ahead of a read due in its bank; the rank sub-controller now holds such a refresh back,
-and the job passes at depth 16.
+because the harness does not tell older from younger due reads. A new read can be made to wait for a
+queued write, whose bank and row it then takes. The queue model marks that write as blocking a read until it
+issues and holds the read not ready meanwhile. It builds no chains of writes, which the bound does not
+cover. Refresh credits come from a free tick, and the credit starts anywhere within the limit, so a refresh
+can be urgent from the first cycle. Ticks are at least 32 cycles apart (the longest bound plus one RFCAB
+plus one), so that no wait sees a second refresh, as with a real interval that is far longer than the bound.
+
+The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
+write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
+step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
+step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job of
+``make formal`` runs to depth 27, which holds the whole 21-cycle bound of the first due read, so a fault that
+makes such a read late fails the job. The ``rt_deep`` job runs the same check to depth 34, which holds the
+whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
+smtbmc engine with yices, which reached step 18 of the deeper check after about 20 minutes on a loaded
+machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
+and was still at step 27 after 10 minutes. Inside SymbiYosys it needs the undefined bits of the model
+replaced before the AIGER export, and the replacement tried so far gave a false failure at step 1.
+
+The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
+that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
+It first found a refresh that was not urgent chosen ahead of a read due in its bank; the rank sub-controller
+now holds such a refresh back, and the job passes at depth 16.
 
 The same two properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
 and the ``unit_schbnk`` testbench. There the bound is computed from the programmed timing set, adds the
 rank-switch term with two ranks and the blocking-write term when a write that blocks a read is queued during
 the wait, and stops counting while the read waits for a write that the queue does not yet offer (its data
 has not arrived or the queue locks it).
+
+The open-row progress checker (``dv/sva/ard_sch_open_sva.sv``) and the same-line order checker
+(``dv/sva/ard_txq_order_sva.sv``) are bound into the top level as well. At the top level the open-row checker
+allows 512 cycles, because refreshes and other due reads are not held off there, and it restarts its count
+when an entry is allocated again. The order checker is disabled while ECC is on, because RMW fills and
+check-byte accesses follow rules that it does not model.
 
 Mutants
 -------
@@ -737,6 +756,15 @@ line range and draws one line of it with ``shuf`` (``--region``), so the fault s
 list. A third draw gave one row to each RTL file that had none (M70 to M101), again with ``--region`` over
 the whole file, so the table covers every unit as it is now. Three files take no operator from the list
 (``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row.
+
+Rows M60 to M64 (status ``aimed``) show that the formal jobs can fail. Each was chosen by hand on a line that
+one job checks, with its fault taken from the operator list, and its test names the job as
+``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``), M61 (the merge cover of ``fv_txq cover``) and
+M64 (a refresh that is not urgent ahead of a due read in ``fv_sch rt_ref``) were applied by hand to a copy of
+the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row, ``fv_sch bmc``)
+and M63 (no activate, ``fv_sch rt_bmc``) have not yet been run to a verdict. The two cover jobs of
+``fv_sch`` have no row. A fault that keeps every read from being picked left the issue cover of ``cover``
+unreached, and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
 
 ``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
 of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion

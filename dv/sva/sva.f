@@ -19,3 +19,7 @@ ard_bnk_timing_sva.sv
 ard_bnk_timing_bind.sv
 ard_ref_bound_sva.sv
 ard_ref_bound_bind.sv
+ard_sch_open_sva.sv
+ard_sch_open_bind.sv
+ard_txq_order_sva.sv
+ard_txq_order_bind.sv

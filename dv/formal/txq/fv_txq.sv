@@ -311,7 +311,7 @@ module fv_txq (
   end
 
   // Ordering rules over the first eight entries, which are the only ones used
-  ard_txq_fv_sva #(
+  ard_txq_order_sva #(
       .RQ_N  (ARD_RQ_N),
       .WQ_N  (ARD_WQ_N),
       .RQ_CHK(8),
@@ -319,6 +319,7 @@ module fv_txq (
   ) u_fv_sva (
       .clk(clk),
       .rst_n(rst_n),
+      .csr_ecc_en(1'b0),
       .qos_rd_ins_laddr(rd_laddr),
       .qos_wr_ins_laddr(wr_laddr),
       .txq_rd_alloc_valid(txq_rd_alloc_valid),
