@@ -5,6 +5,8 @@
   longint watch_write_t[int];
   longint watch_read_t[int];
   int watch_read_wb[int];
+  int watch_write_n[int];
+  int watch_read_n[int];
   int ecc_write_count;
 
   // Real-time reads of port 0 in flight, per ID
@@ -15,9 +17,13 @@
     int data_key;
     int ecc_key;
     int wb_at_ar;
+    int writes_at_ar;
   } rt_read_t;
   rt_read_t rt_flight[256][$];
   int rt_bound_now;
+
+  // Bound of reads to particular lines, which takes the place of rt_bound_now at their AR handshake
+  int rt_line_bound[longint];
 
   // Results per real-time read
   int rt_count;
@@ -28,6 +34,8 @@
   int rt_filled;
   int rt_wb_ahead_max;
   int rt_fill_wait_max;
+  int rt_chain_max;
+  int rt_chained;
 
   // Device key of the 32-byte unit of a system address
   function automatic int unit_key(input longint a);
@@ -49,6 +57,8 @@
       watch_write_t[keys[i]] = -1;
       watch_read_t[keys[i]]  = -1;
       watch_read_wb[keys[i]] = 0;
+      watch_write_n[keys[i]] = 0;
+      watch_read_n[keys[i]]  = 0;
     end
   endfunction
 
@@ -75,8 +85,10 @@
           if (code == ARD_CMD_RD) begin
             watch_read_t[key]  = cycle;
             watch_read_wb[key] = ecc_write_count;
+            watch_read_n[key]++;
           end else begin
             watch_write_t[key] = cycle;
+            watch_write_n[key]++;
           end
         end
       end
@@ -92,10 +104,11 @@
         rt_read_t entry;
         entry.t_ar = cycle;
         entry.line = longint'(s_araddr[32:0]) & ~longint'(63);
-        entry.bound = rt_bound_now;
+        entry.bound = rt_line_bound.exists(entry.line) ? rt_line_bound[entry.line] : rt_bound_now;
         entry.data_key = unit_key(entry.line);
         entry.ecc_key = unit_key(ecc_line_of(entry.line));
         entry.wb_at_ar = ecc_write_count;
+        entry.writes_at_ar = watch_write_n.exists(entry.data_key) ? watch_write_n[entry.data_key] : 0;
         rt_flight[s_arid[7:0]].push_back(entry);
       end
       if (s_rvalid[0] && s_rready[0] && s_rlast[0] && rt_flight[s_rid[7:0]].size() > 0)
@@ -111,8 +124,11 @@
     rt_count++;
     if (latency > rt_worst_all) rt_worst_all = latency;
     if (waited) begin
+      int chain = watch_write_n[entry.data_key] - entry.writes_at_ar;
       rt_waited++;
       if (latency > rt_worst_waited) rt_worst_waited = latency;
+      if (chain > rt_chain_max) rt_chain_max = chain;
+      if (chain > 1) rt_chained++;
     end
 
     // Count the ECC write-backs issued between the AR handshake and the read's own fill

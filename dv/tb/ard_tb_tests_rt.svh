@@ -73,6 +73,23 @@
     return (pick % lines) * 64;
   endfunction
 
+  // Bank that port 0 and half of the other ports' lines fall in, or -1 for lines anywhere
+  int rt_bank = -1;
+
+  // Pick a random 64 B line in one bank, on the interleaved map with 64 B bursts
+  function automatic longint bank_line(input int bank);
+    longint rows = data_limit >> 15;
+    longint row = {$urandom(), $urandom()};
+    if (row < 0) row = -row;
+    return ((row % rows) << 15) | (longint'($urandom_range(31)) << 10) | (longint'(bank) << 6);
+  endfunction
+
+  // Pick a line for the saturating ports, half of them in the real-time bank when one is set
+  function automatic longint traffic_line();
+    if (rt_bank >= 0 && $urandom_range(1) == 0) return bank_line(rt_bank);
+    return random_line();
+  endfunction
+
   // Lines that several ports write and read in chains, spread over banks and rows
   function automatic longint chain_line(input int i);
     return 64'h80_0000 + longint'(i) * 64'h1_0840;
@@ -91,11 +108,11 @@
         post_read(p, line, 3, 4, ARD_AXI_INCR, id);
         post_write(p, line + 16 * $urandom_range(3), 0, $urandom_range(4), ARD_AXI_INCR, id);
       end else if (kind < 30) begin
-        post_write(p, random_line(), 3, 4, ARD_AXI_INCR, id, 0, $urandom_range(20, 95));
+        post_write(p, traffic_line(), 3, 4, ARD_AXI_INCR, id, 0, $urandom_range(20, 95));
       end else if (kind < 50) begin
-        post_write(p, random_line(), 3, 4, ARD_AXI_INCR, id);
+        post_write(p, traffic_line(), 3, 4, ARD_AXI_INCR, id);
       end else begin
-        post_read(p, random_line(), 3, 4, ARD_AXI_INCR, id);
+        post_read(p, traffic_line(), 3, 4, ARD_AXI_INCR, id);
       end
       k++;
     end
@@ -106,6 +123,7 @@
     int k = 0;
     while (!traffic_stop) begin
       longint line = (shared && $urandom_range(3) == 0) ? chain_line($urandom_range(63)) : random_line();
+      if (rt_bank >= 0) line = bank_line(rt_bank);
       post_read(0, line, 3, 4, ARD_AXI_INCR, k % 4);
       k++;
       repeat ($urandom_range(30)) @(posedge clk);
@@ -134,6 +152,7 @@
     cfg_page = ARD_PAGE_OPEN;
     ecc = $test$plusargs("rt_ecc");
     modes = $test$plusargs("rt_modes");
+    if (!$value$plusargs("rt_bank=%d", rt_bank)) rt_bank = -1;
 
     // Let the seed choose the modes of the mixed case, whose traffic never touches the chain lines
     if (modes) begin
@@ -185,6 +204,7 @@
     $display("real-time reads %0d, worst %0d cycles at cycle %0d, bound %0d, over the bound %0d",
              rt_reads, rt_worst, rt_worst_t, rt_bound, rt_over);
     $display("rank 0 owed at most %0d refreshes during the run, limit %0d", rt_owed_peak, limit);
+    if (rt_bank >= 0) rt_race_report();
     check(rt_reads >= 50, $sformatf("%0d real-time reads measured", rt_reads));
     check(u_dram.n_cmd[cfg_ref_pb ? ARD_CMD_REFPB : ARD_CMD_REFAB] > 0, "refreshes issued during the run");
     if (rt_bound > 0) figure("rt_worst_latency", rt_worst, "cycles", "<=", rt_bound);

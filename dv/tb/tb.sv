@@ -935,6 +935,7 @@ module tb;
   `include "ard_tb_tests_ecc.svh"
   `include "ard_tb_tests_ecc_rt.svh"
   `include "ard_tb_tests_ecc_rt2.svh"
+  `include "ard_tb_tests_rt_corner.svh"
   `include "ard_tb_tests_cnt.svh"
   `include "ard_tb_tests_axi.svh"
 
@@ -1010,6 +1011,7 @@ module tb;
         bit known;
         run_ecc_test(test_name, known);
         if (!known) run_ecc_rt2_test(test_name, known);
+        if (!known) run_rt_corner_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
