@@ -276,6 +276,44 @@ fill was uncorrectable.
        ECC-on bound at deadline 0. The worst latency, the longest wait from the AR handshake to the fill's RD
        and the largest number of ECC write-backs issued in that wait are printed. After a flush the check
        bytes of the written lines must match their data
+   * - ``top_rt_chain``, ``top_rt_ecc_chain``
+     - One rank, all-bank refresh, 575 MHz, ECC off and on. Ports 3 to 7 saturate the controller. For
+       each new line, port 1 writes the whole line twice with a read of the line from port 2 after each
+       write, so that the second write finds the first locked by a forward and does not merge, and then
+       one or two narrow writes (sub-word writes with ECC on) follow from ports 1 and 2. Once every B
+       response of the chain has arrived, port 0 reads the line. The phases run at deadline 0 and 128.
+       Each read is checked against the bound with its blocking-write term, and the testbench counts the
+       WR commands of the line that issue after the read's AR handshake. At least 10 reads must wait for
+       two or more of them, and the longest chain is printed
+   * - ``top_rt_ecc_evict_rmw``, ``top_rt_ecc_evict_rmw_2r``
+     - The ``top_rt_ecc_subword`` sequence with ports 2 to 6 saturating. When the RMW fill of the
+       sub-word write issues its RD, port 7 reads 16 lines in 16 other ECC lines, so that the shared ECC
+       line can be evicted before the merged write is granted. Every read is checked against the ECC-on
+       bound with the sub-word term, and the reads whose ECC line was filled twice are counted
+   * - ``top_rt_ecc_fills_d0_4rd_575``, ``top_rt_ecc_fills_mid_2rd_400``
+     - The ``top_rt_ecc_*`` settings with the other ports reading random lines only, each in an ECC line
+       that is not cached, while port 0 keeps four (two) real-time reads outstanding. The ECC fills of
+       these misses compete with the real-time reads for read entries
+   * - ``top_rt_ecc_inherit_lines``
+     - ECC on, one rank, 575 MHz, deadline 0 (``+rt_deadline``). Ports 5 to 7 write parts of random lines
+       and read random lines, which keeps 12 ECC lines taken. Each of 60 rounds (``+rt_rounds``) makes
+       one sub-word write from each of ports 1 to 4 to four new lines in four new ECC lines, then port 0
+       reads these four lines and four further lines in new ECC lines, with four reads outstanding. The
+       late reads make their writes inherit, which can take lines past 12. The reads behind a write are
+       checked against the bound for four outstanding reads with the sub-word term, and the other reads
+       against the same bound without it
+   * - ``top_rt_race_d0_ab_575_lim1``, ``top_rt_race_d0_pb_575_lim1``, ``top_rt_race_d8_pb_400``
+     - The ``top_rt_*`` traffic with port 0 reading lines of one bank (``+rt_bank``) and half of the
+       other ports' lines in the same bank at random rows, so that activates and precharges for other
+       entries meet the real-time read in that bank. The refresh limit is 1 in the first two cases, so
+       every refresh is urgent as soon as it is owed. The testbench requires at least one row of that bank
+       closed after its ACT before any column command, one precharge and one refresh while a real-time
+       read waited, and checks every read against the ECC-off bound
+   * - ``top_ecc_poison_flip``
+     - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
+       data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is
+       restored. Every read must return SLVERR, because a single-bit error in a poisoned word is
+       uncorrectable
    * - ``top_rand_modes``
      - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
        or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes
@@ -323,7 +361,11 @@ fill was uncorrectable.
      - ECC on: the random traffic of ``top_rand_all`` on all eight ports, the same with every write covering
        whole 64-bit words, and full-line writes from all eight ports without pause, read back. ECC-region
        reads and writes must reach the device, and after a flush every stored check byte of the checked
-       regions must match its data
+       regions must match its data. In the first two cases port 0 is low-latency, and the
+       first R beat of every best-effort and low-latency read is checked against the worst wait of the
+       interface specification, computed from AGE and ECC_CTRL.DRAIN_AFTER as read back, with the
+       additions for older accesses of the port and for RREADY low. The worst wait of each class is
+       printed beside its bound
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)

@@ -273,7 +273,10 @@
 
   task automatic test_ecc_rand();
     ecc_bring_up();
+    wait_low_latency_port0();
+    wait_start();
     test_rand_all(300, 0);
+    wait_finish();
     $display("cycle %0d: device saw %0d reads and %0d writes of the ECC region", cycle,
              u_dram.n_ecc_rd, u_dram.n_ecc_wr);
     check(u_dram.n_ecc_rd > 0 && u_dram.n_ecc_wr > 0, "ECC fills and write-backs reached the device");
@@ -285,6 +288,8 @@
   // Random traffic whose writes cover whole 64-bit words, so that no write needs read-modify-write
   task automatic test_ecc_rand_words(input int per_port);
     ecc_bring_up();
+    wait_low_latency_port0();
+    wait_start();
     random_knobs();
     $display("cycle %0d: %0d random whole-word transactions per port", cycle, per_port);
     for (int p = 0; p < NPORT; p++) begin
@@ -305,6 +310,7 @@
     end
     wait fork;
     wait_idle(200000, "random whole-word traffic");
+    wait_finish();
     ecc_flush("random whole-word traffic");
     audit_check_bytes(64'h40_0000, 64'h40_4000, "shared region");
   endtask

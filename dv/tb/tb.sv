@@ -933,6 +933,7 @@ module tb;
   `include "ard_tb_tests_modes.svh"
   `include "ard_tb_tests_pwr.svh"
   `include "ard_tb_tests_ecc.svh"
+  `include "ard_tb_tests_ecc_wait.svh"
   `include "ard_tb_tests_ecc_rt.svh"
   `include "ard_tb_tests_ecc_rt2.svh"
   `include "ard_tb_tests_rt_corner.svh"
