@@ -262,7 +262,7 @@ fill was uncorrectable.
        least 10 reads of each phase must wait. Every read is checked against the ECC-on bound of the design
        document as the testbench computes it for the deadline of the phase, and each phase prints its worst
        latency and the bound. The bound is the design document's ECC-on bound for one outstanding read with
-       its sub-word write term, 704 cycles at deadline 0 and 832 at deadline 128. After a flush the check bytes of the written lines must match their data
+       its sub-word write term and the term for older reads of the line, 901 cycles at deadline 0 and 1,029 at deadline 128. After a flush the check bytes of the written lines must match their data
    * - ``top_rt_ecc_subword_2r``
      - The same with two ranks at 400 MHz. The lines are in rank 0 and the ECC region in rank 1, so every
        ECC fill switches rank

@@ -15,7 +15,8 @@
 
   // Return the design document's bound for the programmed burst size and ECC state, or 0 where the
   // document gives none. With ECC on it adds one ECC fill and one write-back that the fill waits on, and
-  // with a blocking write the RMW fill and merged write of a sub-word blocking write.
+  // with a blocking write the RMW fill and merged write of a sub-word blocking write and the older reads
+  // of its line.
   function automatic int rt_bound_of_mode(input int set, input int deadline, input bit per_bank,
                                           input bit two_ranks, input int reads,
                                           input bit blocking_write, input bit ecc);
@@ -28,6 +29,7 @@
     int rmw_fill;
     int merged_write;
     int sub_word = 0;
+    int older_reads = 0;
     int total;
 
     // Leave 32 B bursts unchecked, because the bound is stated for a 64 B read in one burst
@@ -54,10 +56,13 @@
           rank_switch + tset[set][ARD_T_RDLAT] + b;
       merged_write = 4 + columns + tset[set][ARD_T_RTW] + precharge_activate;
       sub_word = 3 + rmw_fill + 12 + merged_write;
-      total += sub_word;
+
+      // Older reads of the line that the blocking write waits for, at most 47 with ECC on
+      older_reads = 1 + 46 * max_int(b, tset[set][ARD_T_CCDL]) + tset[set][ARD_T_RTW];
+      total += sub_word + older_reads;
     end
-    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, total with ECC on %0d",
-             fill, write_back, sub_word, total);
+    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, total with ECC on %0d",
+             fill, write_back, sub_word, older_reads, total);
     return total;
   endfunction
 
