@@ -283,8 +283,9 @@ fill was uncorrectable.
        one or two narrow writes (sub-word writes with ECC on) follow from ports 1 and 2. Once every B
        response of the chain has arrived, port 0 reads the line. The phases run at deadline 0 and 128.
        Each read is checked against the bound with its blocking-write term, and the testbench counts the
-       WR commands of the line that issue after the read's AR handshake. At least 10 reads must wait for
-       two or more of them, and the longest chain is printed
+       WR commands of the line that issue between the read's AR handshake and the line's last RD. With
+       ECC off at least 10 reads must wait for two or more of them, and the longest chain is printed. With
+       ECC on a read waits for at most one write, so at least 10 reads must wait and none may see two
    * - ``top_rt_ecc_evict_rmw``, ``top_rt_ecc_evict_rmw_2r``
      - The ``top_rt_ecc_subword`` sequence with ports 2 to 6 saturating. When the RMW fill of the
        sub-word write issues its RD, port 7 reads 16 lines in 16 other ECC lines, so that the shared ECC

@@ -531,10 +531,10 @@
   endtask
 
   // Errors in RMW fills. A single-bit error is corrected into the merged word. A double-bit error leaves
-  // the word poisoned in the DRAM (computed check byte XOR 0xFF), with B OKAY for the sub-word write,
+  // the word poisoned in the DRAM (computed check byte XOR 0x7F), with B OKAY for the sub-word write,
   // SLVERR on every later read, forwarded or not, until a full-word write clears it.
   task automatic test_ecc_rmw_dbe();
-    localparam logic [7:0] POISON_PATTERN = 8'hFF;
+    localparam logic [7:0] POISON_PATTERN = 8'h7F;
     longint access;
     ecc_bring_up();
     access = cfg_bl32 ? 64 : 32;

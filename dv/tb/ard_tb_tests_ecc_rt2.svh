@@ -7,6 +7,7 @@
   int watch_read_wb[int];
   int watch_write_n[int];
   int watch_read_n[int];
+  int watch_write_at_read[int];
   int ecc_write_count;
 
   // Real-time reads of port 0 in flight, per ID
@@ -59,6 +60,7 @@
       watch_read_wb[keys[i]] = 0;
       watch_write_n[keys[i]] = 0;
       watch_read_n[keys[i]]  = 0;
+      watch_write_at_read[keys[i]] = 0;
     end
   endfunction
 
@@ -86,6 +88,7 @@
             watch_read_t[key]  = cycle;
             watch_read_wb[key] = ecc_write_count;
             watch_read_n[key]++;
+            watch_write_at_read[key] = watch_write_n[key];
           end else begin
             watch_write_t[key] = cycle;
             watch_write_n[key]++;
@@ -124,7 +127,7 @@
     rt_count++;
     if (latency > rt_worst_all) rt_worst_all = latency;
     if (waited) begin
-      int chain = watch_write_n[entry.data_key] - entry.writes_at_ar;
+      int chain = watch_write_at_read[entry.data_key] - entry.writes_at_ar;
       rt_waited++;
       if (latency > rt_worst_waited) rt_worst_waited = latency;
       if (chain > rt_chain_max) rt_chain_max = chain;

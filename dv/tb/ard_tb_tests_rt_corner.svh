@@ -112,9 +112,10 @@
   // Write chains ahead of a real-time read
   //------------------------------------------------------------------
 
-  // Ports 1 and 2 write one line two to four times at once, with reads that are forwarded from the queued
-  // writes in between, so that a write finds the older one locked by a forward and does not merge. Port 0
-  // then reads the line.
+  // Ports 1 and 2 write one line three or four times at once, with reads that are forwarded from the
+  // queued writes in between, so that a write finds the older one locked by a forward and does not merge.
+  // Port 0 then reads the line. The chain is the number of WRs of the line between the read's AR and the
+  // line's last RD.
   task automatic test_rt_chain(input bit ecc);
     int deadlines[2] = '{0, 128};
     int phase_cycles;
@@ -163,8 +164,15 @@
     corner_stop();
     $display("real-time reads %0d, %0d behind a write, %0d behind a chain, longest chain %0d writes, %0d over the bound",
              rt_count, rt_waited, rt_chained, rt_chain_max, rt_late);
-    report_figure("rt_longest_chain", rt_chain_max, "writes");
-    check(rt_chained >= 10, $sformatf("%0d real-time reads waited for a chain of two or more writes", rt_chained));
+
+    // With ECC on a read waits for at most one write, so the chain must not form
+    if (ecc) begin
+      check(rt_waited >= 10, $sformatf("%0d real-time reads waited for a write", rt_waited));
+      figure("rt_longest_chain", rt_chain_max, "writes", "<=", 1);
+    end else begin
+      report_figure("rt_longest_chain", rt_chain_max, "writes");
+      check(rt_chained >= 10, $sformatf("%0d real-time reads waited for a chain of two or more writes", rt_chained));
+    end
     if (ecc) rt2_wrap_up(lines);
     else watch_on = 0;
   endtask
