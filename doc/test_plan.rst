@@ -407,8 +407,10 @@ fill was uncorrectable.
    * - ``top_ecc_lat_idle``, ``top_ecc_util_seq``, ``top_ecc_util_rand``
      - The three target measurements with ECC on. Their figures are reported and not held to the ECC-off
        targets (design review row 14)
-   * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``
-     - Random traffic on all eight ports, one rank and two ranks with per-bank refresh. The counters are
+   * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``, ``top_cnt_rand_ecc``
+     - Random traffic on all eight ports, one rank and two ranks with per-bank refresh, and one rank with
+       ECC on (port 0 low-latency, every best-effort and low-latency read checked against its worst wait as
+       in ``top_ecc_rand``). The counters are
        cleared under FREEZE, run over two windows that open and close in mid-traffic and are read frozen.
        CNT_TOTAL must equal the window cycles given by the CNT_CTRL access phases, the seven categories must
        sum to it, CNT_RD_DATA and CNT_WR_DATA must equal the busy cycles of the RD and WR or MWR commands

@@ -514,8 +514,8 @@
     check(v.idle[1] <= turn_open, $sformatf("idle turnaround %0d, only %0d cycles inside turnaround windows",
                                             v.idle[1], turn_open));
     if (!cnt_quiesce_seen) cnt_check_states(v);
-    check(v.ecc_ce == 0 && v.ecc_ue == 0, $sformatf("ECC counters %0d and %0d with ECC off", v.ecc_ce,
-                                                    v.ecc_ue));
+    check(v.ecc_ce == 0 && v.ecc_ue == 0, $sformatf("ECC counters %0d and %0d with no error placed",
+                                                    v.ecc_ce, v.ecc_ue));
   endtask
 
   // Start random traffic on every port
@@ -544,7 +544,13 @@
     cnt_mon_on = 1;
     cfg_two_ranks = $test$plusargs("two_ranks");
     cfg_ref_pb = $test$plusargs("per_bank");
-    bring_up();
+    if ($test$plusargs("cnt_ecc")) begin
+      ecc_bring_up();
+      wait_low_latency_port0();
+      wait_start();
+    end else begin
+      bring_up();
+    end
     cnt_start();
 
     // Start traffic, then check the running total against the read setup cycles
@@ -577,6 +583,7 @@
     cnt_freeze();
     cnt_read_all(v);
     cnt_check_windows(v);
+    if (cfg_ecc) wait_finish();
 
     // Clear under freeze; the bound registers keep their value
     apb_write(ARD_REG_CNT_RT_BOUND_BASE, 32'd1234);

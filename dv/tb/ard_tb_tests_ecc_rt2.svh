@@ -149,7 +149,7 @@
            entry.line,
            latency,
            entry.bound,
-           waited ? ", behind a sub-word write" : "",
+           waited ? ", behind a write to its line" : "",
            filled ? ", with an ECC fill" : ""
            ));
     end
