@@ -262,7 +262,7 @@ fill was uncorrectable.
        least 10 reads of each phase must wait. Every read is checked against the ECC-on bound of the design
        document as the testbench computes it for the deadline of the phase, and each phase prints its worst
        latency and the bound. The bound is the design document's ECC-on bound for one outstanding read with
-       its sub-word write term and the term for older reads of the line, 901 cycles at deadline 0 and 1,029 at deadline 128. After a flush the check bytes of the written lines must match their data
+       its sub-word write term, the term for older reads of the line and the term for a line past the limit of 12, 1,750 cycles at deadline 0 and 1,878 at deadline 128. After a flush the check bytes of the written lines must match their data
    * - ``top_rt_ecc_subword_2r``
      - The same with two ranks at 400 MHz. The lines are in rank 0 and the ECC region in rank 1, so every
        ECC fill switches rank
@@ -362,11 +362,10 @@ fill was uncorrectable.
      - ECC on: the random traffic of ``top_rand_all`` on all eight ports, the same with every write covering
        whole 64-bit words, and full-line writes from all eight ports without pause, read back. ECC-region
        reads and writes must reach the device, and after a flush every stored check byte of the checked
-       regions must match its data. In the first two cases port 0 is low-latency, and the
-       first R beat of every best-effort and low-latency read is checked against the worst wait of the
-       interface specification, computed from AGE and ECC_CTRL.DRAIN_AFTER as read back, with the
-       additions for older accesses of the port and for RREADY low. The worst wait of each class is
-       printed beside its bound
+       regions must match its data. In the first two cases every port is best-effort, and
+       the first R beat of every read is checked against the best-effort worst wait of the interface
+       specification, computed from AGE and ECC_CTRL.DRAIN_AFTER as read back, with the additions for
+       older accesses of the port and for RREADY low. The worst wait is printed beside its bound
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)
@@ -409,8 +408,8 @@ fill was uncorrectable.
        targets (design review row 14)
    * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``, ``top_cnt_rand_ecc``
      - Random traffic on all eight ports, one rank and two ranks with per-bank refresh, and one rank with
-       ECC on (port 0 low-latency, every best-effort and low-latency read checked against its worst wait as
-       in ``top_ecc_rand``). The counters are
+       ECC on. In ``top_cnt_rand_ecc`` every port is low-latency and every read is checked against the
+       low-latency worst wait as in ``top_ecc_rand``. The counters are
        cleared under FREEZE, run over two windows that open and close in mid-traffic and are read frozen.
        CNT_TOTAL must equal the window cycles given by the CNT_CTRL access phases, the seven categories must
        sum to it, CNT_RD_DATA and CNT_WR_DATA must equal the busy cycles of the RD and WR or MWR commands

@@ -546,7 +546,7 @@
     cfg_ref_pb = $test$plusargs("per_bank");
     if ($test$plusargs("cnt_ecc")) begin
       ecc_bring_up();
-      wait_low_latency_port0();
+      wait_set_class(ARD_CLASS_LL);
       wait_start();
     end else begin
       bring_up();

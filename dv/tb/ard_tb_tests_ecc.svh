@@ -273,7 +273,7 @@
 
   task automatic test_ecc_rand();
     ecc_bring_up();
-    wait_low_latency_port0();
+    wait_set_class(ARD_CLASS_BE);
     wait_start();
     test_rand_all(300, 0);
     wait_finish();
@@ -288,7 +288,7 @@
   // Random traffic whose writes cover whole 64-bit words, so that no write needs read-modify-write
   task automatic test_ecc_rand_words(input int per_port);
     ecc_bring_up();
-    wait_low_latency_port0();
+    wait_set_class(ARD_CLASS_BE);
     wait_start();
     random_knobs();
     $display("cycle %0d: %0d random whole-word transactions per port", cycle, per_port);

@@ -15,8 +15,8 @@
 
   // Return the design document's bound for the programmed burst size and ECC state, or 0 where the
   // document gives none. With ECC on it adds one ECC fill and one write-back that the fill waits on, and
-  // with a blocking write the RMW fill and merged write of a sub-word blocking write and the older reads
-  // of its line.
+  // with a blocking write the RMW fill and merged write of a sub-word blocking write, the older reads of
+  // its line and the write-back of a line past the limit, which only inheriting writes can take.
   function automatic int rt_bound_of_mode(input int set, input int deadline, input bit per_bank,
                                           input bit two_ranks, input int reads,
                                           input bit blocking_write, input bit ecc);
@@ -30,6 +30,7 @@
     int merged_write;
     int sub_word = 0;
     int older_reads = 0;
+    int past_limit = 0;
     int total;
 
     // Leave 32 B bursts unchecked, because the bound is stated for a 64 B read in one burst
@@ -59,10 +60,14 @@
 
       // Older reads of the line that the blocking write waits for, at most 47 with ECC on
       older_reads = 1 + 46 * max_int(b, tset[set][ARD_T_CCDL]) + tset[set][ARD_T_RTW];
-      total += sub_word + older_reads;
+
+      // A line past the limit of 12, which only a write that inherits a late read's priority can take
+      past_limit = 17 + 10 * precharge_activate +
+          (per_bank ? tset[set][ARD_T_RFCPB] : tset[set][ARD_T_RFCAB]) + tset[set][ARD_T_RTW] + columns;
+      total += sub_word + older_reads + past_limit;
     end
-    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, total with ECC on %0d",
-             fill, write_back, sub_word, older_reads, total);
+    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, total with ECC on %0d",
+             fill, write_back, sub_word, older_reads, past_limit, total);
     return total;
   endfunction
 

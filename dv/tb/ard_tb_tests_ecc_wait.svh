@@ -124,11 +124,11 @@
         tset[0][ARD_T_RPPB] + tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
     deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
     scheduled = age + 63 * tset[0][ARD_T_RC] + deadline0;
-    write_back = 11 + 6 * drain + 9 * precharge_activate +
+    write_back = 11 + 6 * drain + 10 * precharge_activate +
         (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
         2 * max_int(b, tset[0][ARD_T_CCDL]);
     fill = 12 + scheduled + write_back;
-    hold = fill + scheduled + write_back;
+    hold = 6 * 4 + fill + scheduled + 2 * write_back;
     wait_queue_bound = scheduled + fill + 128 * hold;
     wait_be_bound = 2 * wait_queue_bound;
     wait_ll_bound = 2 * wait_queue_bound - age;
@@ -153,7 +153,9 @@
     check(wait_reads[0] + wait_reads[1] > 0, "best-effort or low-latency reads measured");
   endtask
 
-  // Make port 0 low-latency, because the worst waits hold only while no real-time read falls due
-  task automatic wait_low_latency_port0();
-    apb_write(ARD_REG_QOS_BASE + ARD_QOS_CFG, ARD_CLASS_LL);
+  // Give every port one class. The worst waits hold only while no real-time read is late, and the
+  // best-effort one only while no low-latency read waits at the insert arbiter.
+  task automatic wait_set_class(input int class_of_all);
+    for (int p = 0; p < NPORT; p++)
+      apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, class_of_all);
   endtask
