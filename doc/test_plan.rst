@@ -301,8 +301,8 @@ fill was uncorrectable.
        one sub-word write from each of ports 1 to 4 to four new lines in four new ECC lines, then port 0
        reads these four lines and four further lines in new ECC lines, with four reads outstanding. The
        late reads make their writes inherit, which can take lines past 12. The reads behind a write are
-       checked against the bound for four outstanding reads with the sub-word term, and the other reads
-       against the same bound without it
+       checked against the bound for four outstanding reads with the blocking-write terms, and the other
+       reads against the bound for four outstanding reads with the term for a line past the limit of 12
    * - ``top_rt_race_d0_ab_575_lim1``, ``top_rt_race_d0_pb_575_lim1``, ``top_rt_race_d8_pb_400``
      - The ``top_rt_*`` traffic with port 0 reading lines of one bank (``+rt_bank``) and half of the
        other ports' lines in the same bank at random rows, so that activates and precharges for other

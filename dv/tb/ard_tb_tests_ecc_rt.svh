@@ -61,14 +61,22 @@
       // Older reads of the line that the blocking write waits for, at most 47 with ECC on
       older_reads = 1 + 46 * max_int(b, tset[set][ARD_T_CCDL]) + tset[set][ARD_T_RTW];
 
-      // A line past the limit of 12, which only a write that inherits a late read's priority can take
-      past_limit = 17 + 10 * precharge_activate +
-          (per_bank ? tset[set][ARD_T_RFCPB] : tset[set][ARD_T_RFCAB]) + tset[set][ARD_T_RTW] + columns;
+      past_limit = rt_past_limit_term(set, per_bank);
       total += sub_word + older_reads + past_limit;
     end
     $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, total with ECC on %0d",
              fill, write_back, sub_word, older_reads, past_limit, total);
     return total;
+  endfunction
+
+  // Write-back of a line past the limit of 12, which only a write that inherits a late read's priority
+  // can take, and which a real-time miss may then wait for
+  function automatic int rt_past_limit_term(input int set, input bit per_bank);
+    int b = 4;
+    int precharge_activate = max_int(tset[set][ARD_T_RAS], tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WR]) +
+        tset[set][ARD_T_RPPB] + tset[set][ARD_T_FAW] + tset[set][ARD_T_RCD];
+    return 17 + 10 * precharge_activate + (per_bank ? tset[set][ARD_T_RFCPB] : tset[set][ARD_T_RFCAB]) +
+        tset[set][ARD_T_RTW] + 2 * max_int(b, tset[set][ARD_T_CCDL]);
   endfunction
 
   // Choose the run-time modes of the mixed case from the seed, so that seeds 1 to 4 take one and two

@@ -273,8 +273,10 @@
     corner_bring_up(0, 0, 1, 0);
     set_knobs(0, 0, 0, 0, 100, 100, 4);
 
-    // Reads behind a sub-word write carry its term, plain misses do not
+    // Reads behind a sub-word write carry its terms, and a plain miss may wait for the write-back of a line
+    // that an inheriting write took past the limit
     corner_deadline(deadline, 4, 1'b0);
+    rt_bound_now += rt_past_limit_term(0, 1'b0);
     miss_bound = rt_bound_now;
     late_bound = rt_bound_of_mode(0, deadline, 1'b0, 1'b0, 4, 1'b1, 1'b1);
     $display("bound of a read behind a sub-word write %0d, of a plain miss %0d", late_bound, miss_bound);
