@@ -289,8 +289,8 @@ fill was uncorrectable.
    * - ``top_rt_ecc_evict_rmw``, ``top_rt_ecc_evict_rmw_2r``
      - The ``top_rt_ecc_subword`` sequence with ports 2 to 6 saturating. When the RMW fill of the
        sub-word write issues its RD, port 7 reads 16 lines in 16 other ECC lines, so that the shared ECC
-       line can be evicted before the merged write is granted. Every read is checked against the ECC-on
-       bound with the sub-word term, and the reads whose ECC line was filled twice are counted
+       line would be evicted if the merged write did not hold it. Every read is checked against the ECC-on
+       bound with its blocking-write terms, and the reads whose ECC line was filled twice are counted
    * - ``top_rt_ecc_fills_d0_4rd_575``, ``top_rt_ecc_fills_mid_2rd_400``
      - The ``top_rt_ecc_*`` settings with the other ports reading random lines only, each in an ECC line
        that is not cached, while port 0 keeps four (two) real-time reads outstanding. The ECC fills of
