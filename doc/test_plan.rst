@@ -270,7 +270,7 @@ fill was uncorrectable.
        least 10 reads of each phase must wait. Every read is checked against the ECC-on bound of the design
        document as the testbench computes it for the deadline of the phase, and each phase prints its worst
        latency and the bound. The bound is the design document's ECC-on bound for one outstanding read with
-       its sub-word write term, 704 cycles at deadline 0 and 832 at deadline 128. After a flush the check bytes of the written lines must match their data
+       its sub-word write term, the term for older reads of the line and the term for a line past the limit of 12, 1,750 cycles at deadline 0 and 1,878 at deadline 128. After a flush the check bytes of the written lines must match their data
    * - ``top_rt_ecc_subword_2r``
      - The same with two ranks at 400 MHz. The lines are in rank 0 and the ECC region in rank 1, so every
        ECC fill switches rank
@@ -284,6 +284,45 @@ fill was uncorrectable.
        ECC-on bound at deadline 0. The worst latency, the longest wait from the AR handshake to the fill's RD
        and the largest number of ECC write-backs issued in that wait are printed. After a flush the check
        bytes of the written lines must match their data
+   * - ``top_rt_chain``, ``top_rt_ecc_chain``
+     - One rank, all-bank refresh, 575 MHz, ECC off and on. Ports 3 to 7 saturate the controller. For
+       each new line, port 1 writes the whole line twice with a read of the line from port 2 after each
+       write, so that the second write finds the first locked by a forward and does not merge, and then
+       one or two narrow writes (sub-word writes with ECC on) follow from ports 1 and 2. Once every B
+       response of the chain has arrived, port 0 reads the line. The phases run at deadline 0 and 128.
+       Each read is checked against the bound with its blocking-write term, and the testbench counts the
+       WR commands of the line that issue between the read's AR handshake and the line's last RD. With
+       ECC off at least 10 reads must wait for two or more of them, and the longest chain is printed. With
+       ECC on a read waits for at most one write, so at least 10 reads must wait and none may see two
+   * - ``top_rt_ecc_evict_rmw``, ``top_rt_ecc_evict_rmw_2r``
+     - The ``top_rt_ecc_subword`` sequence with ports 2 to 6 saturating. When the RMW fill of the
+       sub-word write issues its RD, port 7 reads 16 lines in 16 other ECC lines, so that the shared ECC
+       line would be evicted if the merged write did not hold it. Every read is checked against the ECC-on
+       bound with its blocking-write terms, and the reads whose ECC line was filled twice are counted
+   * - ``top_rt_ecc_fills_d0_4rd_575``, ``top_rt_ecc_fills_mid_2rd_400``
+     - The ``top_rt_ecc_*`` settings with the other ports reading random lines only, each in an ECC line
+       that is not cached, while port 0 keeps four (two) real-time reads outstanding. The ECC fills of
+       these misses compete with the real-time reads for read entries
+   * - ``top_rt_ecc_inherit_lines``
+     - ECC on, one rank, 575 MHz, deadline 0 (``+rt_deadline``). Ports 5 to 7 write parts of random lines
+       and read random lines, which keeps 12 ECC lines taken. Each of 60 rounds (``+rt_rounds``) makes
+       one sub-word write from each of ports 1 to 4 to four new lines in four new ECC lines, then port 0
+       reads these four lines and four further lines in new ECC lines, with four reads outstanding. The
+       late reads make their writes inherit, which can take lines past 12. The reads behind a write are
+       checked against the bound for four outstanding reads with the blocking-write terms, and the other
+       reads against the bound for four outstanding reads with the term for a line past the limit of 12
+   * - ``top_rt_race_d0_ab_575_lim1``, ``top_rt_race_d0_pb_575_lim1``, ``top_rt_race_d8_pb_400``
+     - The ``top_rt_*`` traffic with port 0 reading lines of one bank (``+rt_bank``) and half of the
+       other ports' lines in the same bank at random rows, so that activates and precharges for other
+       entries meet the real-time read in that bank. The refresh limit is 1 in the first two cases, so
+       every refresh is urgent as soon as it is owed. The testbench requires at least one row of that bank
+       closed after its ACT before any column command, one precharge and one refresh while a real-time
+       read waited, and checks every read against the ECC-off bound
+   * - ``top_ecc_poison_flip``
+     - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
+       data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is
+       restored. Every read must return SLVERR, because a single-bit error in a poisoned word is
+       uncorrectable
    * - ``top_rand_modes``
      - Random traffic on all eight ports in a configuration that the seed chooses: bank organization, one
        or two ranks, map, page policy, burst size, refresh mode, timing set and one of three class mixes
@@ -336,7 +375,10 @@ fill was uncorrectable.
      - ECC on: the random traffic of ``top_rand_all`` on all eight ports, the same with every write covering
        whole 64-bit words, and full-line writes from all eight ports without pause, read back. ECC-region
        reads and writes must reach the device, and after a flush every stored check byte of the checked
-       regions must match its data
+       regions must match its data. In the first two cases every port is best-effort, and
+       the first R beat of every read is checked against the best-effort worst wait of the interface
+       specification, computed from AGE and ECC_CTRL.DRAIN_AFTER as read back, with the additions for
+       older accesses of the port and for RREADY low. The worst wait is printed beside its bound
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)
@@ -377,8 +419,10 @@ fill was uncorrectable.
    * - ``top_ecc_lat_idle``, ``top_ecc_util_seq``, ``top_ecc_util_rand``
      - The three target measurements with ECC on. Their figures are reported and not held to the ECC-off
        targets (design review row 14)
-   * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``
-     - Random traffic on all eight ports, one rank and two ranks with per-bank refresh. The counters are
+   * - ``top_cnt_rand``, ``top_cnt_rand_2r_pb``, ``top_cnt_rand_ecc``
+     - Random traffic on all eight ports, one rank and two ranks with per-bank refresh, and one rank with
+       ECC on. In ``top_cnt_rand_ecc`` every port is low-latency and every read is checked against the
+       low-latency worst wait as in ``top_ecc_rand``. The counters are
        cleared under FREEZE, run over two windows that open and close in mid-traffic and are read frozen.
        CNT_TOTAL must equal the window cycles given by the CNT_CTRL access phases, the seven categories must
        sum to it, CNT_RD_DATA and CNT_WR_DATA must equal the busy cycles of the RD and WR or MWR commands
