@@ -76,6 +76,8 @@ module ard_sch_due_sva #(
   wire [CNT_W-1:0] t_rfcab = csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:CNT_W];
   wire [CNT_W-1:0] t_rfcpb = csr_tim_act[ARD_T_RFCPB*ARD_TIM_W+:CNT_W];
   wire [CNT_W-1:0] t_wdlat = csr_tim_act[ARD_T_WDLAT*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rtw = csr_tim_act[ARD_T_RTW*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_ccdmw = csr_tim_act[ARD_T_CCDMW*ARD_TIM_W+:CNT_W];
 
   wire [CNT_W-1:0] burst = csr_bl32 ? 12'd4 : 12'd2;
   wire [CNT_W-1:0] col_slot = (burst > t_ccdl) ? burst : t_ccdl;
@@ -85,6 +87,12 @@ module ard_sch_due_sva #(
   wire [CNT_W-1:0] rank_switch = csr_two_ranks ? burst + t_rkrd : 12'd0;
   wire [CNT_W-1:0] base = 12'd4 + col_slot + col_slot + refresh + pre_act + turn + rank_switch;
   wire [CNT_W-1:0] per_other = t_ras + t_rppb;
+
+  // Blocking write with the older reads of its line and, with ECC off, a same-line write chain
+  wire [CNT_W-1:0] mask_slot = (burst > t_ccdmw) ? burst : t_ccdmw;
+  wire [CNT_W-1:0] older_reads = 12'd1 + 12'd62 * col_slot + t_rtw;
+  wire [CNT_W-1:0] write_chain = 12'd31 * (12'd1 + mask_slot);
+  wire [CNT_W-1:0] blocking = turn + older_reads + write_chain;
 
   // Mark the read whose RD is reported this cycle
   reg [RQ_N-1:0] issue_rd;
@@ -178,7 +186,7 @@ module ard_sch_due_sva #(
     late_idx = {ARD_RQ_W{1'b0}};
     late_bound = {1'b0, base};
     for (e = CHK - 1; e >= 0; e = e - 1) begin
-      bound = {1'b0, base} + {1'b0, extra_q[e]} + {1'b0, blocked_q[e] ? turn : 12'd0};
+      bound = {1'b0, base} + {1'b0, extra_q[e]} + {1'b0, blocked_q[e] ? blocking : 12'd0};
       if (wait_q[e] && {1'b0, age_q[e]} > bound) begin
         late = 1'b1;
         late_idx = e[ARD_RQ_W-1:0];

@@ -40,7 +40,7 @@
     end
 
     total = rt_bound_of(set, deadline, per_bank, two_ranks, reads, blocking_write, 1);
-    if (!ecc) return total;
+    if (!ecc) return total + (blocking_write ? rt_off_chain_term(set) : 0);
 
     // Add the ECC terms in the document's order
     precharge_activate = max_int(tset[set][ARD_T_RAS], tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WR]) +

@@ -65,6 +65,15 @@
     return total;
   endfunction
 
+  // Add the ECC-off terms of a blocking write: the 63 older reads of its line and a chain of 31 writes
+  function automatic int rt_off_chain_term(input int set);
+    int b = 4;
+    int older_reads = 1 + 62 * max_int(b, tset[set][ARD_T_CCDL]) + tset[set][ARD_T_RTW];
+    int write_chain = 31 * (1 + max_int(b, tset[set][ARD_T_CCDMW]));
+    $display("bound terms: ECC off, older reads %0d, write chain %0d", older_reads, write_chain);
+    return older_reads + write_chain;
+  endfunction
+
   // Pick a random 64 B line below the data limit
   function automatic longint random_line();
     longint lines = data_limit / 64;
@@ -166,7 +175,8 @@
              set, deadline, reads, cfg_two_ranks ? 2 : 1, cfg_ref_pb ? "per-bank" : "all-bank", limit,
              shared ? ", reads of chain lines" : "");
     if (ecc || modes) rt_bound = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, ecc);
-    else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1);
+    else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1) +
+        (shared ? rt_off_chain_term(0) : 0);
 
     if (ecc) ecc_bring_up();
     else bring_up();
