@@ -678,8 +678,9 @@ Rows M60 to M64 (status ``aimed``) show that the formal jobs can fail. Each was 
 one job checks, with its fault taken from the operator list, and its test names the job as
 ``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``), M61 (the merge cover of ``fv_txq cover``) and
 M64 (a refresh that is not urgent ahead of a due read in ``fv_sch rt_ref``) were applied by hand to a copy of
-the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row, ``fv_sch bmc``)
-and M63 (no activate, ``fv_sch rt_bmc``) have not yet been run to a verdict. The two cover jobs of
+the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row) survives: with it
+applied, ``fv_sch bmc`` still passed at depth 28. M63 (no activate, ``fv_sch rt_bmc``) has not yet been run
+to a verdict. The two cover jobs of
 ``fv_sch`` have no row. A fault that keeps every read from being picked left the issue cover of ``cover``
 unreached, and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
 
