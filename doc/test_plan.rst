@@ -637,8 +637,9 @@ The bound in the harness lies between 21 cycles (per-bank refresh, no other due 
 write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
 step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
 step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job of
-``make formal`` runs to depth 27, which holds the whole 21-cycle bound of the first due read, so a fault that
-makes such a read late fails the job. The ``rt_deep`` job runs the same check to depth 34, which holds the
+``make formal`` runs to depth 27, which by this count holds the whole 21-cycle bound of the first due read.
+Mutant M63, which stops every activate, still passed at that depth, so the count or the harness is off by at
+least one step and the job is not yet shown able to fail. The ``rt_deep`` job runs the same check to depth 34, which holds the
 whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
 smtbmc engine with yices, which reached step 18 of the deeper check after about 20 minutes on a loaded
 machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
@@ -679,8 +680,8 @@ one job checks, with its fault taken from the operator list, and its test names 
 ``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``), M61 (the merge cover of ``fv_txq cover``) and
 M64 (a refresh that is not urgent ahead of a due read in ``fv_sch rt_ref``) were applied by hand to a copy of
 the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row) survives: with it
-applied, ``fv_sch bmc`` still passed at depth 28. M63 (no activate, ``fv_sch rt_bmc``) has not yet been run
-to a verdict. The two cover jobs of
+applied, ``fv_sch bmc`` still passed at depth 28. M63 (no activate) also survives: ``fv_sch rt_bmc``
+still passed at depth 27, although a due read on a closed bank can then never issue. Neither has been analyzed. The two cover jobs of
 ``fv_sch`` have no row. A fault that keeps every read from being picked left the issue cover of ``cover``
 unreached, and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
 
