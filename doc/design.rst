@@ -388,7 +388,8 @@ after the drain, the rotation and the waiting lookup were built.
 
 Letting lookups that were never refused go on during the first retries keeps the ECC-on utilization
 figures: ``top_ecc_util_rand`` reports 45.8% before and 46.4% after, and ``top_ecc_util_seq`` 44.1% both
-times (``make test``, simulator, seed 1).
+times (``make test``, simulator, seed 1). Both figures were taken before the change to the row hold of
+section "Sequential reads with ECC on", which raises the sequential figure.
 
 A read's RD issues at least WDLAT + B + WTR cycles after the WR of any older write to its words, and the
 write's check bytes reach the cache within WDLAT + B cycles of that WR, so the capture at RD issue always sees
