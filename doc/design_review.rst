@@ -61,7 +61,8 @@ First review
        bound includes every step.
      - ``unit_schbnk`` for the write blocker. For the ECC fill and the RMW fill, the ``top_rt_ecc_*`` cases
        (chain lines in ``top_rt_ecc_d0_2rd_2r_ab_400`` and ``top_rt_ecc_mid_2r_ab_575``).
-       ``top_rt_ecc_d0_2rd_2r_ab_400`` still misses the ECC-on bound and is listed as a known issue.
+       ``top_rt_ecc_d0_2rd_2r_ab_400`` meets the ECC-on bound on seeds 1 to 4 since the one-write rule and
+       the inheritance of the older reads (rows 22 to 24).
    * - 6
      - An evicted dirty ECC line's write-back waits below the high watermark. A real-time read misses on that
        line and its fill waits for the write-back, which nothing promotes.
@@ -232,7 +233,8 @@ Third review
        K = 47 such reads (197, 195 and 192 cycles at 575, 400 and 200 MHz). With ECC off K = 63 (261, 259
        and 256 cycles), and a same-line chain of up to 31 further writes adds 1 + max(B, CCDMW) for each
        (527 cycles).
-     - ``top_rt_ecc_chain`` (the longest chain is one write). With ECC off, no test yet
+     - ``top_rt_ecc_chain`` (the longest chain is one write). With ECC off, ``top_rt_chain``, whose bound
+       adds both ECC-off terms
    * - 25
      - A frequency switch drains the queues while a write is held at insert behind the last queued write to
        its line. When that write's WR issues, both queues are empty for a cycle, the drain can pass, and
@@ -287,14 +289,16 @@ Third review
      - The write-back in the worst wait for a line takes 10 x PA (867, 635 and 376 cycles at 575, 400
        and 200 MHz with all-bank refresh), and that wait counts two write-backs. The real-time addition for
        a line past 12 counts the same ten (849, 617 and 358 cycles).
-     - No test yet
+     - The worst-wait checks of ``top_ecc_rand``, ``top_ecc_rand_words`` and ``top_cnt_rand_ecc``, and the
+       bound of ``top_rt_ecc_inherit_lines``, compute the corrected terms
    * - 31
      - While a lookup waits, a real-time read falls late behind a write, and the write takes a line past
        12. After the read, the count returns to 12 and the waiting lookup is still refused, once more for
        each such read.
      - Medium
      - The worst wait for a line is stated only for a wait in which no real-time read is late or due.
-     - No test yet
+     - ``top_ecc_rand`` and ``top_ecc_rand_words`` run every port best-effort, and ``top_cnt_rand_ecc``
+       every port low-latency, so no real-time read is late during their waits
    * - 32
      - A sub-word write is granted its line before its merge and then waits for an older read of its line
        that has no line yet, which the waiting lookup can hold back. The liveness argument assumed that no
@@ -309,7 +313,7 @@ Third review
      - Low
      - The inheritance step is 8 cycles and the merge step 7, so the totals stay 225, 179 and 129 cycles
        (219, 173 and 123 with one rank).
-     - No test yet
+     - ``top_rt_ecc_subword`` and ``top_rt_ecc_subword_2r`` compute the bound with these totals
    * - 34
      - Under a drain the scheduler stays in write mode. A late real-time read waits for its ECC fill, which
        is the due entry, but the text said only that a due read ends write mode.
