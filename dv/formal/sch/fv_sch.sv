@@ -516,6 +516,7 @@ module fv_sch #(
       .seq_running(1'b1),
       .csr_page_policy(policy_q),
       .csr_page_timer({12'd0, timer_q}),
+      .ecc_wb_drain(1'b0),
       .csr_wr_hi({3'd0, wr_hi_q}),
       .csr_wr_lo({3'd0, wr_lo_q}),
       .csr_rank_group(8'd4),

@@ -187,6 +187,7 @@ module tb_schbnk;
       .seq_running(seq_running),
       .csr_page_policy(csr_page_policy),
       .csr_page_timer(csr_page_timer),
+      .ecc_wb_drain(1'b0),
       .csr_wr_hi(csr_wr_hi),
       .csr_wr_lo(csr_wr_lo),
       .csr_rank_group(csr_rank_group),
