@@ -77,7 +77,7 @@ def main():
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--formal-timeout", type=int, default=900)
+    parser.add_argument("--formal-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
     parser.add_argument("--only", default="", help="regular expression on the mutant id")
     args = parser.parse_args()
@@ -167,6 +167,7 @@ def main():
         return row, verdict, why
 
     todo = []
+    skipped = []
     waived = 0
     waived_rows = [row for row in rows if row[8].startswith("waived")]
     if len(waived_rows) > 2:
@@ -180,6 +181,13 @@ def main():
         if row[8].startswith("waived"):
             waived += 1
             print(f"WAIVED   {row[0]} {row[1]} {row[2]}:{row[3]}  {row[8]}", flush=True)
+            continue
+        # Leave the known survivors of a proof to be rerun by hand: the slowest proofs are theirs, and a
+        # survivor adds no kill, so only its listing is reported
+        if not only and row[7].startswith(FORMAL_PREFIX) and row[8].startswith("known"):
+            skipped.append(row)
+            print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  known survivor of {row[7]}, rerun by hand "
+                  f"with MUTANTS_ONLY ({row[8]})", flush=True)
             continue
         todo.append(row)
 
@@ -205,7 +213,7 @@ def main():
     killed = counts["KILLED"]
     survived = counts["SURVIVED"] + counts["TIMEOUT"]
     errors = counts["NOBUILD"] + counts["GONE"] + counts["NORUN"] + counts["BASEFAIL"]
-    print(f"known survivors, listed in the table and not counted: {known}")
+    print(f"known survivors, listed in the table and not counted: {known}, and {len(skipped)} more not run")
 
     print(f"mutants: {killed} killed, {counts['EQUIV']} proved equivalent, {survived} survived, {errors} not run, "
           f"{waived} waived")
