@@ -118,7 +118,8 @@ pnr:
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
-	  --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
+	  --build $(BUILD)/mutants --jobs $(JOBS) --formal-summary $(FORMAL_BUILD)/summary.txt \
+	  $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
 
 include dv/model/model.mk
 include dv/formal/formal.mk

@@ -80,6 +80,7 @@ def main():
     parser.add_argument("--formal-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
     parser.add_argument("--only", default="", help="regular expression on the mutant id")
+    parser.add_argument("--formal-summary", default="", help="summary of a make formal run on this tree")
     args = parser.parse_args()
     if args.jobs <= 0:
         args.jobs = len(os.sched_getaffinity(0))
@@ -110,8 +111,25 @@ def main():
                 logs += handle.read()
         return proc, logs
 
+    # Take the unmutated proofs from make formal when its summary is newer than every source it reads
+    formal_passed = set()
+    if args.formal_summary and os.path.exists(args.formal_summary):
+        stamp = os.path.getmtime(args.formal_summary)
+        sources = [os.path.join(top, name) for folder in ("rtl", os.path.join("dv", "formal"))
+                   for top, _, names in os.walk(folder) for name in names]
+        if all(os.path.getmtime(path) < stamp for path in sources):
+            with open(args.formal_summary) as handle:
+                formal_passed = {line.split()[0] for line in handle if len(line.split()) > 1
+                                 and line.split()[1] == "PASS"}
+
+    def formal_job_name(test):
+        _, sby_path, task = test.split(":", 2)
+        return os.path.basename(sby_path)[:-4] + "_" + task
+
     # Run each named test once on the unmutated tree. A test that already fails there cannot kill.
     def run_base(test):
+        if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
+            return test, True, "taken from the make formal run"
         work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
         if test.startswith(FORMAL_PREFIX):
