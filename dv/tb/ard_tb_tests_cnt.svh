@@ -125,6 +125,7 @@
   bit cnt_in_pd[2];
   bit cnt_in_sr[2];
   longint cnt_sre_at[2];
+  longint cnt_col_last[2];
   bit cnt_down[longint];
   longint cnt_power_at[2][4][$];
   longint cnt_ack_at[$];
@@ -183,6 +184,7 @@
             automatic logic [3:0] code = phy_cmd_code[s*4+:4];
             automatic int r = phy_cmd_rank[s];
             case (code)
+              ARD_CMD_RD, ARD_CMD_WR, ARD_CMD_MWR: cnt_col_last[r] = cycle;
               ARD_CMD_PDE: begin
                 cnt_in_pd[r] = 1;
                 cnt_power_at[r][0].push_back(cycle);
@@ -773,13 +775,18 @@
     longint limit = idle_from + pd_idle + tset[cnt_set][ARD_T_RC] + 20;
     longint pde_at = -1;
 
+    // The idle count starts when the last access leaves the queue at its column command, so the PDE can
+    // come before that access's RLAST, once the data bus is idle
+    longint queued_until = cnt_col_last[0];
+
     // Wait for power-down, due PD_IDLE cycles after the last access once its bank timers have run out
     while (!cnt_in_pd[0] && !cnt_in_sr[0] && cycle < limit + sr_idle + 9 * tset[cnt_set][ARD_T_RFCAB])
       @(posedge clk);
     for (int i = 0; i < cnt_power_at[0][0].size(); i++)
-    if (pde_at < 0 && cnt_power_at[0][0][i] > idle_from) pde_at = cnt_power_at[0][0][i];
-    $display("cycle %0d: rank 0 idle from cycle %0d, PDE at %0d, due by %0d, %s", cycle, idle_from, pde_at,
-             limit, cnt_in_pd[0] ? "in power-down" : cnt_in_sr[0] ? "in self-refresh" : "awake");
+    if (pde_at < 0 && cnt_power_at[0][0][i] > queued_until) pde_at = cnt_power_at[0][0][i];
+    $display("cycle %0d: rank 0 idle from cycle %0d (last column command at %0d), PDE at %0d, due by %0d, %s",
+             cycle, idle_from, queued_until, pde_at, limit,
+             cnt_in_pd[0] ? "in power-down" : cnt_in_sr[0] ? "in self-refresh" : "awake");
     check(pde_at > 0 && pde_at <= limit, $sformatf(
           "rank 0 idle from cycle %0d (PD_IDLE %0d, RC %0d) enters power-down by cycle %0d, PDE seen at %0d",
           idle_from, pd_idle, tset[cnt_set][ARD_T_RC], limit, pde_at));
