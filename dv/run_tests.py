@@ -310,6 +310,8 @@ def main():
             if coverage:
                 data = os.path.join(coverage, "dat", f"{case['name']}.s{case['seed']}.dat")
                 cmd.append(f"+verilator+coverage+file+{data}")
+        # Run the cases below the Verilator builds, whose longest compile is the critical path of the list
+        cmd = ["nice", "-n", "10"] + cmd
         code, output, timed_out, secs = run(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
         ok, why = judge(code, output, timed_out)
         if ok and data and not os.path.exists(data):

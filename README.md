@@ -107,13 +107,15 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.1% (66.3% in Verilator) | `top_util_rand` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.3% | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 425 cycles (517 in Verilator) | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 565 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Real-time read behind a sub-word write, ECC on | 704 cycles at deadline 0 and 832 at deadline 128, the ECC-on bound in `doc/design.rst` with its sub-word write term | 409 and 515 cycles (370 and 526 in Verilator) | `top_rt_ecc_subword` |
-| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 44.1% | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 45.8% (46.3% in Verilator) | `top_ecc_util_rand` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.5% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 46.2% | `top_ecc_util_rand` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification (3,140,496 cycles in this case's setting) | 5,371 cycles (7,814 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 8,175 cycles | `top_cnt_rand_ecc` |
+| Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
 with row-missing reads, full and partial writes and same-line chains. The testbench computes the bound of
