@@ -5,6 +5,8 @@ module tb_txq;
   localparam RQ_N = 64;
   localparam WQ_N = 32;
   localparam NBUF = 128;
+  // Buffer lines from 64 up have bit 6 set, the scrub bit of an internal read tag
+  localparam SCRUB_LINES = 64;
   localparam NLINE = 256;
   localparam RAND_LINES = 8;
   localparam DRAIN_LIMIT = 20000;
@@ -515,6 +517,18 @@ module tb_txq;
     return -1;
   endfunction
 
+  // Find a free read buffer line whose number has the scrub bit set
+  function automatic int find_free_scrub();
+    int start;
+    start = rnd(SCRUB_LINES);
+    for (int k = 0; k < SCRUB_LINES; k++) begin
+      int b;
+      b = SCRUB_LINES + (start + k) % SCRUB_LINES;
+      if (!rbl_used[b]) return b;
+    end
+    return -1;
+  endfunction
+
   // Choose a write mask from the usual shapes
   function automatic bit [63:0] pick_mask();
     bit [63:0] m;
@@ -535,7 +549,16 @@ module tb_txq;
   // Start a read access: reserve its line and record what it must return
   task automatic make_read(input int line);
     int b;
+    rd_pend_kind = KIND_PORT;
+    if (ecc_mix) begin
+      int k;
+      k = rnd(100);
+      if (k < 15) rd_pend_kind = KIND_FILL;
+      else if (k < 30) rd_pend_kind = KIND_INT;
+    end
+    if (force_rd_kind >= 0) rd_pend_kind = force_rd_kind;
     b = find_free(1'b0);
+
     // A forced ECC fill names its cache line in the low payload bits
     if (force_rd_kind == KIND_FILL) begin
       for (int k = 0; k < 8; k++) begin
@@ -545,16 +568,17 @@ module tb_txq;
         end
       end
     end
+
+    // Tag an internal read as a scrub read, as the ECC unit does
+    // An internal read without the scrub bit is an RMW fill, whose payload names its parent write.
+    if (rd_pend_kind == KIND_INT) begin
+      int s;
+      s = find_free_scrub();
+      if (s >= 0) b = s;
+      else rd_pend_kind = KIND_PORT;
+    end
     rbl_used[b] = 1'b1;
     rd_pend = 1'b1;
-    rd_pend_kind = KIND_PORT;
-    if (ecc_mix) begin
-      int k;
-      k = rnd(100);
-      if (k < 15) rd_pend_kind = KIND_FILL;
-      else if (k < 30) rd_pend_kind = KIND_INT;
-    end
-    if (force_rd_kind >= 0) rd_pend_kind = force_rd_kind;
     rd_pend_line = (rd_pend_kind == KIND_FILL) ? ELINE_BASE + line : line;
     rd_pend_rbl = b;
     rd_pend_class = rnd(3);
@@ -2191,9 +2215,9 @@ module tb_txq;
     csr_bl32 = 1'b0;
     random_phase("random BL16 ECC on, internal traffic", 8000, RAND_LINES);
     rmw_mode = 1'b1;
-    random_phase("random BL16 ECC on, RMW", 8000, RAND_LINES);
+    random_phase("random BL16 ECC on, RMW", 12000, RAND_LINES);
     csr_bl32 = 1'b1;
-    random_phase("random BL32 ECC on, RMW", 12000, RAND_LINES);
+    random_phase("random BL32 ECC on, RMW", 16000, RAND_LINES);
     rmw_mode = 1'b0;
     inherit_mode = 1'b0;
     qos_rq_late = 64'h0;
