@@ -540,7 +540,9 @@ waiting lookup is granted cannot take its place.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill
-into a read entry with kind INTERNAL and the parent's write-entry index as payload. The fill takes the
+into a read entry with kind INTERNAL and the parent's write-entry index as payload. The only other read of
+kind INTERNAL is a scrub read, which ``ard_ecc`` tags with bit 6 of the payload set, and ``ard_txq_ecc``
+takes every INTERNAL entry with that bit clear for an RMW fill. The fill takes the
 parent's youngest older write as its dependency, which orders it as if it had been inserted just before
 the parent. The fill uses the read free pointer, so the read insert is held in a cycle in which the
 sub-word write can go (``rmw_block``). While the same-line rule holds the write (``wr_line_waits``), reads

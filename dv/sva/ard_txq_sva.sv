@@ -171,6 +171,10 @@ module ard_txq_sva (
   a_fill_no_fwd :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_rd_ins_valid && txq_rd_ins_ready && qos_rd_ins_kind != 2'd0 |=> !txq_fwd_valid);
+  // An internal read at the insert port is a scrub read, because the queue writes RMW fills itself
+  a_int_read_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qos_rd_ins_valid && qos_rd_ins_kind == 2'd3 |-> qos_rd_ins_rbl[6]);
   a_fwd_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
     fwd_active_q && txq_wq_valid[fwd_idx_q] |-> txq_wq_lock[fwd_idx_q]);
