@@ -308,6 +308,7 @@ top-level test and the start from unknown values have not been run.
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 2,093,250 cycles from the AR handshake to the first beat at 575 MHz with the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words` and `top_cnt_rand_ecc` can only catch a hang. It also holds only while no real-time read is late or due during the wait. The measured worst waits are in `doc/design.rst` |
 | Write insert stall with ECC on (`unit_txq_stall`) | A write held at the write insert behind an unissued write to its line keeps the writes of every other line out of the queue until that write issues, and the older write can wait long for an older best-effort read's ECC line and for write mode. A per-port hold and a write-mode cause for a write held at insert are not built. The case is in `dv/tests/cases/known_issues.txt` |
+| Waiting write lookup and the cap of eight writes (found by reasoning, no case) | With ECC on, a waiting general lookup that is a write cannot be asked while eight writes hold a grant or a lookup. The cap can fill with sub-word writes granted early that wait for older reads of their lines, and if those reads were refused before, they are marked and not asked while a lookup waits, so after four refusals no lookup is asked and the cap never frees. The specification permits this sequence; no case builds it, and no RTL change was made without one |
 | ECC switched off with a refused write queued | If CFG.ECC_EN is cleared while a write that was refused its ECC line is still queued, that write's waiting mark can stay set and hold back the lookups of other writes. The interface specification asks you to flush the cache and quiesce before ECC_EN changes; no case tests the other order |
 | Same-line order checker with ECC on | The top-level twin of the hazard-order proof (`ard_txq_order_sva`) is switched off while ECC is on, because it fired on write-after-read and one-line-per-cycle checks in `top_ecc_rand` and `top_rt_ecc_subword`, where the scoreboard stayed clean. Whether these are ECC-line entries that the checker does not tell apart or a real ordering fault was not analysed |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
