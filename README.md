@@ -174,17 +174,22 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run, on the design before the last change to the ECC cache's
-lookup of writes (one register and one gate in stage two).
+describes the reports. The figures below are those of the last run, on the present RTL.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +8 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -42.1 ps (see known issues) |
-| Cells, of which registers | 468,675, of which 78,256 |
-| Cell area, macros included | 70,272 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +62 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -95.7 ps (see known issues) |
+| Cells, of which registers | 481,451, of which 78,828 |
+| Cell area, macros included | 71,635 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 7.8 minutes on two threads, on a shared machine |
+| Run time | 37.5 minutes on two threads, at a low priority beside a full CI run |
+
+The worst path of each unit that misses with an ideal clock in that run, in ps: `u_txq` -95.7 (the ECC
+lookup pick of `ard_txq_ecc`, from the write request count to the write rotation pointer), `u_axi` -47.6
+(a write port's spare count into the write buffer's byte masks), `u_ecc` -33.5 (stage one of the ECC cache
+lookup into the full flag), `u_bnk` -23.0 (the activate timers), `u_qos` -20.5 (the RMW wait into the
+token buckets) and `u_sch` -3.1 (the row pick). `u_csr` is +53.7 and every other unit above +178.
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -312,7 +317,7 @@ top-level test and the start from unknown values have not been run.
 | ECC switched off with a refused write queued | If CFG.ECC_EN is cleared while a write that was refused its ECC line is still queued, that write's waiting mark can stay set and hold back the lookups of other writes. The interface specification asks you to flush the cache and quiesce before ECC_EN changes; no case tests the other order |
 | Same-line order checker with ECC on | The top-level twin of the hazard-order proof (`ard_txq_order_sva`) is switched off while ECC is on, because it fired on write-after-read and one-line-per-cycle checks in `top_ecc_rand` and `top_rt_ecc_subword`, where the scoreboard stayed clean. Whether these are ECC-line entries that the checker does not tell apart or a real ordering fault was not analysed |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+8 ps in the last run, whose worst path runs from the QoS read insert register into the read free pointer of `ard_txq`). With an ideal clock and wires by fan-out, the last run misses in the R burst load of `ard_axi_rport` (-42.1 ps, port 6; earlier runs after its rework +14.3 and -5.1 ps). The eight read ports are the same RTL, and in one run their worst paths ranged from -5.1 ps to +124.1 ps. The misses and the paths under +30 ps run from the slot live bits through the pick of the oldest burst to the burst fields and the line register. The load path has no margin against the buffers that synthesis chooses for the pick selects, and needs a shorter pick, for example the oldest ready and the oldest allowed burst picked side by side. The column picker of `ard_sch` met at +1.8 ps in the last run (+105.7 and +44.3 before), with no margin. Earlier runs also missed in the write port's spare FIFO count (-38.8 ps), in the write port into the write buffer's byte masks (-80.3 to +52.2 ps) and in the ECC cache (-31.5 to +20.8 ps; +42.9 in the last run). The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+62 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in six units: the ECC lookup pick of `ard_txq_ecc` added with the lookup rotation (-95.7 ps), the write port's path into the write buffer's byte masks (-47.6 ps), the ECC cache lookup (-33.5 ps), the activate timers of `ard_bnk` (-23.0 ps), the QoS RMW wait into the token buckets (-20.5 ps) and the row pick of `ard_sch_row` (-3.1 ps). The R burst load of `ard_axi_rport` no longer is the worst path of `u_axi`. The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run |
 | Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set at depth 27, meant to hold its 21-cycle shortest case. Mutant M63 (no activate) still passes it, so the job is not yet shown able to fail, and the step count or the harness is in doubt. The job `rt_deep` (depth 34, the 28-cycle longest case) runs by hand and has not reached a verdict. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16 |
