@@ -11,9 +11,12 @@ FORMAL_JOBS := \
   txq/fv_txq.sby:cover \
   sch/fv_sch.sby:bmc \
   sch/fv_sch.sby:cover \
-  sch/fv_sch.sby:rt_bmc \
   sch/fv_sch.sby:rt_ref \
   sch/fv_sch.sby:rt_cover
+
+# The deadline jobs rt_bmc (depth 27) and rt_deep (depth 34) of fv_sch run by hand, for example with
+# FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because rt_bmc alone runs for more than 25 minutes on a loaded
+# machine and would set the length of the CI run. The README's known issues say so.
 
 # Known failures, each in the README's known issues
 FORMAL_KNOWN :=

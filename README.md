@@ -319,7 +319,7 @@ top-level test and the start from unknown values have not been run.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+62 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in six units: the ECC lookup pick of `ard_txq_ecc` added with the lookup rotation (-95.7 ps), the write port's path into the write buffer's byte masks (-47.6 ps), the ECC cache lookup (-33.5 ps), the activate timers of `ard_bnk` (-23.0 ps), the QoS RMW wait into the token buckets (-20.5 ps) and the row pick of `ard_sch_row` (-3.1 ps). The R burst load of `ard_axi_rport` no longer is the worst path of `u_axi`. The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
-| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set at depth 27, meant to hold its 21-cycle shortest case. Mutant M63 (no activate) still passes it, so the job is not yet shown able to fail, and the step count or the harness is in doubt. The job `rt_deep` (depth 34, the 28-cycle longest case) runs by hand and has not reached a verdict. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
+| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set at depth 27, meant to hold its 21-cycle shortest case, but it is not run by `make formal`: alone on a machine loaded by other runs it took more than 25 minutes and had not reached a verdict, which would set the length of the CI run. It runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc`. Mutant M63 (no activate) still passed it when run by hand, so the job is not shown able to fail, and the step count or the harness is in doubt. The job `rt_deep` (depth 34, the 28-cycle longest case) has not reached a verdict either. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16 |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
