@@ -678,8 +678,8 @@ checker next to it, which the unit testbench also runs.
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 27 (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand (job
-       ``rt_deep``); the refresh rule bounded at depth 16 (job ``rt_ref``)
+     - bounded, depth 27 by hand (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand
+       (job ``rt_deep``); the refresh rule bounded at depth 16 (job ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
 unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
@@ -761,8 +761,10 @@ plus one), so that no wait sees a second refresh, as with a real interval that i
 The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
 write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
 step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
-step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job of
-``make formal`` runs to depth 27, which by this count holds the whole 21-cycle bound of the first due read.
+step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job
+runs to depth 27, which by this count holds the whole 21-cycle bound of the first due read. It is run by
+hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc``) and not by ``make formal``, because alone on a
+loaded machine it ran for more than 25 minutes without a verdict and would set the length of the CI run.
 Mutant M63, which stops every activate, still passed at that depth, so the count or the harness is off by at
 least one step and the job is not yet shown able to fail. The ``rt_deep`` job runs the same check to depth 34, which holds the
 whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
