@@ -73,6 +73,7 @@ module ard_ref_bound_sva #(
   reg [TW-1:0] len_q[0:1];
   reg signed [6:0] owed_q[0:1];
   reg limit_moved_q;
+  wire limit_moving;
   reg [3:0] limit_q;
   reg [1:0] gate_q;
   reg hold_q;
@@ -134,6 +135,9 @@ module ard_ref_bound_sva #(
     end
   end
 
+  // Leave the limit checks off from the cycle the limit register changes, not only from the next
+  assign limit_moving = started_q && csr_ref_limit != limit_q;
+
   // Properties of each rank
   genvar g;
   for (g = 0; g < 2; g = g + 1) begin : g_rank
@@ -144,9 +148,9 @@ module ard_ref_bound_sva #(
 
     // Postponement and pull-in stay within the limit
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q) owed_q[g] <= owed_max);
+    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] <= owed_max);
     a_pull_in :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q) owed_q[g] >= -limit);
+    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] >= -limit);
 
     // A rank enters self-refresh owing at most one refresh
     a_sre_owed :

@@ -165,6 +165,34 @@ their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with
 | `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 340 / 339 / 320 / 327 | not run |
 | `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 439 / 418 / 413 | not run |
 
+## Proofs
+
+`make formal` runs the SymbiYosys jobs of `dv/formal` at one rank, four banks and four entries per queue.
+Each property is also a concurrent assertion bound at the top level (`dv/sva`). The table gives the result,
+depth and run time of each job on the present RTL, measured in two runs beside other work on the same
+machine (load 20 to 40 on eight cores), so an idle machine takes less.
+
+| Job | What it proves | Result | Depth | Run time |
+|---|---|---|---|---|
+| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 349 s |
+| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 169 s |
+| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 294 s |
+| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 232 s |
+| `fv_txq bmc` | Same-line hazard order of the queues | pass | bounded, 10 | 234 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 157 s |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | FV_SCH_BMC |
+| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 630 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles | pass | 16 | 573 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh and an RD after a 6-cycle wait are reachable | pass | 14 | 206 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | no verdict | 27 | more than 25 min |
+
+Eight of the jobs have a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69), which
+`make mutants` applies to a copy and runs against its job. The bank, refresh and queue jobs and `rt_ref`
+catch theirs. The faults aimed at `fv_sch bmc` (M62) and `rt_bmc` (M63) survived when run by hand, so those
+two jobs are not yet shown able to fail, and `make mutants` does not rerun them (see known issues).
+`fv_sch cover` and `rt_cover` have no row; each failed by hand with a fault applied that stops every read
+pick or every activate.
+
 ## Synthesis
 
 `make synth` synthesizes the full-size design from `rtl/ard_ddrc_syn.f` for ASAP7 at the slow corner (SS
