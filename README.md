@@ -180,7 +180,7 @@ machine (load 20 to 40 on eight cores), so an idle machine takes less.
 | `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 232 s |
 | `fv_txq bmc` | Same-line hazard order of the queues | pass | bounded, 10 | 234 s |
 | `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 157 s |
-| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | FV_SCH_BMC |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 1,179 s |
 | `fv_sch cover` | Picks after waits are reachable | pass | 24 | 630 s |
 | `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles | pass | 16 | 573 s |
 | `fv_sch rt_cover` | Two due reads, an urgent refresh and an RD after a 6-cycle wait are reachable | pass | 14 | 206 s |
