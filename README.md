@@ -124,46 +124,46 @@ reads, and with ECC off a same-line write chain; with ECC on the sub-word write,
 write-back of a line past 12) where the case sends writes to the real-time read's lines, and each case
 fails on any read that exceeds it. The due-read checker bound into the scheduler checks the same terms
 from the cycle a read falls due. The table gives the worst latency from the AR handshake to the last R
-beat in `make test`, seeds 1 to 4 (seeds 1 and 3 for `top_rt_ecc_modes`, whose
+beat in `make test` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose
 seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
 their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line write.
 
 | Case | Settings | Bound (cycles) | Worst, simulator | Worst, Verilator |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 236 / 245 / 241 / 248 | not run |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 200 / 161 / 177 / 163 | not run |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 218 / 174 / 185 / 187 | not run |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 237 / 262 / 242 / 256 | not run |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 367 / 363 / 375 / 342 | not run |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 235 / 256 / 249 / 245 | not run |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 367 / 390 / 353 / 373 | not run |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 239 / 251 / 252 / 253 | not run |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 280 / 252 / 284 / 246 | not run |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 409 / 410 / 443 / 418 | not run |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 235 / 235 / 235 | not run |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 153 / 151 / 151 / 155 | not run |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 126 / 124 / 123 / 124 | not run |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 319 / 305 / 301 / 291 | not run |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 278 / 248 / 237 / 253 | not run |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 266 / 297 / 303 / 225 | not run |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 270 / 252 / 251 / 291 | not run |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 331 / 377 / 332 / 355 | not run |
-| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 315 / 309 / 314 / 308 | not run |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 227 / 159 | not run |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 313 / 431 / 240 / 340 | not run |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 520 / 531 / 516 / 514 | not run |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 280 / 291 / 282 / 262 | not run |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 395 / 418 / 405 / 403 | not run |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 154 / 158 / 151 / 141 | not run |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 241 / 302 / 264 / 402 | not run |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 482 / 418 / 312 / 383 | not run |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 347 / 382 / 379 / 348 | not run |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 526 / 516 / 559 / 505 | not run |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 262 / 272 | not run |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 329 / 445 | not run |
-| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 373 / 337 / 354 / 322 | not run |
-| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 340 / 339 / 320 / 327 | not run |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 439 / 418 / 413 | not run |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 236 / 245 / 241 / 248 | 248 / 253 / 263 / 244 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 200 / 161 / 177 / 163 | 182 / 179 / 189 / 219 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 218 / 174 / 185 / 187 | 213 / 188 / 179 / 201 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 237 / 262 / 242 / 256 | 247 / 243 / 249 / 253 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 367 / 363 / 375 / 342 | 325 / 343 / 365 / 248 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 235 / 256 / 249 / 245 | 247 / 245 / 245 / 246 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 367 / 390 / 353 / 373 | 391 / 384 / 397 / 390 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 239 / 251 / 252 / 253 | 210 / 250 / 223 / 237 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 280 / 252 / 284 / 246 | 246 / 251 / 261 / 267 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 409 / 410 / 443 / 418 | 404 / 399 / 413 / 434 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 235 / 235 / 235 | 235 / 235 / 235 / 244 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 153 / 151 / 151 / 155 | 155 / 151 / 153 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 126 / 124 / 123 / 124 | 123 / 124 / 123 / 129 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 319 / 305 / 301 / 291 | 320 / 295 / 313 / 296 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 278 / 248 / 237 / 253 | 238 / 259 / 258 / 227 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 266 / 297 / 303 / 225 | 285 / 246 / 241 / 244 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 270 / 252 / 251 / 291 | 281 / 263 / 259 / 273 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 331 / 377 / 332 / 355 | 366 / 307 / 341 / 338 |
+| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 315 / 309 / 314 / 308 | 302 / 312 / 307 / 290 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 227 / 159 | 230 / 146 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 313 / 431 / 240 / 340 | 315 / 357 / 261 / 373 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 520 / 531 / 516 / 514 | 460 / 468 / 527 / 471 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 280 / 291 / 282 / 262 | 302 / 253 / 270 / 280 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 395 / 418 / 405 / 403 | 376 / 370 / 394 / 416 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 154 / 158 / 151 / 141 | 164 / 157 / 162 / 164 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 241 / 302 / 264 / 402 | 362 / 258 / 238 / 300 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 482 / 418 / 312 / 383 | 505 / 497 / 387 / 422 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 347 / 382 / 379 / 348 | 375 / 381 / 407 / 432 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 526 / 516 / 559 / 505 | 504 / 507 / 492 / 462 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 262 / 272 / 289 / 283 | 338 / 239 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 329 / 445 / 436 / 359 | 372 / 391 |
+| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 373 / 337 / 354 / 322 | 338 / 340 / 356 / 357 |
+| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 340 / 339 / 320 / 327 | 306 / 330 / 320 / 346 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 439 / 418 / 413 | 415 / 432 / 411 / 396 |
 
 ## Proofs
 
