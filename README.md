@@ -124,7 +124,8 @@ reads, and with ECC off a same-line write chain; with ECC on the sub-word write,
 write-back of a line past 12) where the case sends writes to the real-time read's lines, and each case
 fails on any read that exceeds it. The due-read checker bound into the scheduler checks the same terms
 from the cycle a read falls due. The table gives the worst latency from the AR handshake to the last R
-beat in `make test` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose
+beat in `make test` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 2 in Verilator for
+`top_rt_ecc_evict_rmw_2r`, whose seeds 3 and 4 were added after that run; seeds 1 and 3 for `top_rt_ecc_modes`, whose
 seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
 their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line write.
 
@@ -353,4 +354,5 @@ top-level test and the start from unknown values have not been run.
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 and M63 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
+| CI run time | The target of about 30 minutes for `.ci/run` on eight cores is not met. A whole run on the merged design, a few test and script fixes before the final commit, spent 49 s on lint, 3 s on elab, 55 minutes on `make test` (the first Verilator build of the top-level bench alone took 27 minutes with coverage at -O0) and 13 s on `make coverage`, on a machine that was also running a synthesis and proofs; it was stopped in the proofs. The final `.ci/run` starts the proofs beside the regression, runs the regression's cases below the Verilator builds in priority and takes the unmutated proofs of `make mutants` from `make formal`, none of which was timed in a whole run. Its CPU time over two cores is printed and compared with 100 minutes, and a miss is reported rather than failing the run |
 | File size | `ard_axi_rport.v` holds 667 lines without blanks and comments and `ard_bnk.v` 601, past the house limit of about 600 lines of logic; neither is split further. `ard_ddrc.v` (1,297) is the top level's instances and wiring only |
