@@ -194,6 +194,18 @@ two jobs are not yet shown able to fail, and `make mutants` does not rerun them 
 `fv_sch cover` and `rt_cover` have no row; each failed by hand with a fault applied that stops every read
 pick or every activate.
 
+## Coverage and mutants
+
+`make coverage` on the merged design read the Verilator leg of `make test` (227 passing runs): 99.7% of
+the RTL's lines (4,476 of 4,490) and 98.7% of its branch arms (1,781 of 1,804) are hit, and all 85 cover
+points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal, the
+inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE and
+SRX per rank, due, late and aged entries, an empty token bucket, the outstanding-read limit and the seven
+counter categories) are hit. That run failed only because three runs of cases since fixed or listed had
+failed. The mutant table holds 101 rows. The rows drawn over every RTL file that had none (M70 to M101)
+were each run against their test once when drawn: 23 killed, M101 proved equivalent by eqy and 8 listed as
+survivors. A whole `make mutants` over the final table was not completed in this round.
+
 ## Synthesis
 
 `make synth` synthesizes the full-size design from `rtl/ard_ddrc_syn.f` for ASAP7 at the slow corner (SS
