@@ -202,7 +202,7 @@ points of `dv/sva` (every event of the ECC cache's table, the write-back started
 inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE and
 SRX per rank, due, late and aged entries, an empty token bucket, the outstanding-read limit and the seven
 counter categories) are hit. That run failed only because three runs of cases since fixed or listed had
-failed. The mutant table holds 101 rows. The rows drawn over every RTL file that had none (M70 to M101)
+failed. The mutant table holds 82 rows, M02 to M101. The rows drawn over every RTL file that had none (M70 to M101)
 were each run against their test once when drawn: 23 killed, M101 proved equivalent by eqy and 8 listed as
 survivors. A whole `make mutants` over the final table was not completed in this round.
 
