@@ -17,9 +17,12 @@ import time
 RESULT_RE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FIGURE_RE = re.compile(r"^\s*FIGURE\s+(.*)$")
 MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-VL_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
+VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
+VL_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
+INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
 SOURCE_DIRS = ("rtl", "dv/tb", "dv/sva", "dv/unit")
 
 
@@ -124,6 +127,36 @@ def run(cmd, log_path, timeout, cwd):
 
 def bench_key(bench, top):
     return bench.replace("/", "_").replace(".f", "") + "__" + top
+
+
+def initial_share(path):
+    # Return the share of a source's lines that belong to initial processes
+    lines = initial = 0
+    inside = False
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if FUNCTION_RE.match(line):
+                inside = INITIAL_RE.match(line) is not None
+            lines += 1
+            initial += inside
+    return initial / lines if lines else 0.0
+
+
+def compile_command(mdir, top, jobs):
+    # Compile the model optimized, but the sources of the test sequences at -O0
+    # Verilator inlines every task into the initial process, so these sources hold most of the
+    # C++ and the optimizer's time on them, while they run once per case.
+    prefix = f"V{top}"
+    sequences = [name[:-4] for name in sorted(os.listdir(mdir))
+                 if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
+                 and initial_share(os.path.join(mdir, name)) > 0.5]
+    with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
+        for name in sequences:
+            # Include the plain header, because the precompiled one was made at the other level
+            handle.write(f"{name}.o: OPT_FAST = -O0\n")
+            handle.write(f"{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+    return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
+        f"{name}={value}" for name, value in VL_OPT.items()]
 
 
 def compiled_sources(mdir, root):
@@ -278,10 +311,14 @@ def main():
         mdir = os.path.join(vl_dir, key)
         os.makedirs(mdir, exist_ok=True)
         cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
-            "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs,
-            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+            "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs]
         code, output, timed_out, secs = run(cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
+        if ok:
+            code, output, timed_out, compile_secs = run(
+                compile_command(mdir, top, build_jobs), os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
+            ok = code == 0 and not timed_out
+            secs += compile_secs
         print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
         sources = compiled_sources(mdir, root) if ok else set()
         return item, (os.path.join(mdir, "vsim") if ok else None), sources
