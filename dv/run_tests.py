@@ -109,20 +109,39 @@ def judge(returncode, output, timed_out):
 
 
 def run(cmd, log_path, timeout, cwd):
+    code, output, timed_out, secs, _ = run_measured(cmd, log_path, timeout, cwd)
+    return code, output, timed_out, secs
+
+
+def run_measured(cmd, log_path, timeout, cwd):
+    # Run one command and return its CPU time (user and system, with its children) as well
     start = time.time()
     timed_out = False
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in cmd) + "\n")
         log.flush()
+        proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=cwd,
+                                text=True, errors="replace")
+
+        # Kill the command at the time-out from a timer, because the output is read to its end below
+        def expire():
+            nonlocal timed_out
+            timed_out = True
+            proc.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  timeout=timeout, cwd=cwd, text=True, errors="replace")
-            output, code = proc.stdout, proc.returncode
-        except subprocess.TimeoutExpired as exc:
-            output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-            code, timed_out = -1, True
+            output = proc.stdout.read()
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+            proc.stdout.close()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
         log.write(output)
-    return code, output, timed_out, time.time() - start
+    if timed_out:
+        code = -1
+    return code, output, timed_out, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def bench_key(bench, top):
@@ -228,7 +247,7 @@ class Scheduler:
             try:
                 result = self.work(job)
             except Exception as exc:  # report a runner fault as a failed case instead of hanging
-                result = (job, False, f"runner error: {exc}", 0.0, [], None)
+                result = (job, False, f"runner error: {exc}", 0.0, 0.0, [], None)
             with self.lock:
                 self.done.append(result)
                 self.lock.notify_all()
@@ -312,14 +331,17 @@ def main():
         os.makedirs(mdir, exist_ok=True)
         cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
             "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs]
-        code, output, timed_out, secs = run(cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
+        code, output, timed_out, secs, cpu = run_measured(
+            cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
         if ok:
-            code, output, timed_out, compile_secs = run(
+            code, output, timed_out, compile_secs, compile_cpu = run_measured(
                 compile_command(mdir, top, build_jobs), os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
             ok = code == 0 and not timed_out
             secs += compile_secs
-        print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+            cpu += compile_cpu
+        build_cpu[key] = round(cpu, 1)
+        print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s, {cpu:.0f} s CPU)", flush=True)
         sources = compiled_sources(mdir, root) if ok else set()
         return item, (os.path.join(mdir, "vsim") if ok else None), sources
 
@@ -340,7 +362,7 @@ def main():
         else:
             binary = vl_builds.get((case["bench"], case["top"]))
             if binary is None:
-                return job, False, "Verilator build failed", 0.0, [], None
+                return job, False, "Verilator build failed", 0.0, 0.0, [], None
             cmd = [binary] + plus
             if "random_start" in case["flags"]:
                 cmd += [f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"]
@@ -349,12 +371,12 @@ def main():
                 cmd.append(f"+verilator+coverage+file+{data}")
         # Run the cases below the Verilator builds, whose longest compile is the critical path of the list
         cmd = ["nice", "-n", "10"] + cmd
-        code, output, timed_out, secs = run(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
+        code, output, timed_out, secs, cpu = run_measured(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
         ok, why = judge(code, output, timed_out)
         if ok and data and not os.path.exists(data):
             ok, why = False, "passed but wrote no coverage data"
         figures = [match.group(1) for match in map(FIGURE_RE.match, output.splitlines()) if match]
-        return job, ok, why, secs, figures, data
+        return job, ok, why, secs, cpu, figures, data
 
     jobs = []
     for case in cases:
@@ -368,6 +390,7 @@ def main():
 
     # Start the simulator runs at once and each bench's Verilator runs when its build is done
     vl_builds = {}
+    build_cpu = {}
     bench_sources = {}
     scheduler = Scheduler(jobs_n, run_case)
     vl_jobs = {}
@@ -408,11 +431,13 @@ def main():
     data_files = []
     measured = set()
     times = dict(history)
+    run_cpu = {}
     print(f"running {len(jobs)} cases with {jobs_n} jobs", flush=True)
-    for job, ok, why, secs, figures, data in scheduler.results():
+    for job, ok, why, secs, cpu, figures, data in scheduler.results():
         case, sim = job
         tag = f"{case['name']} seed {case['seed']} [{sim}]"
         times[f"{case['name']}.s{case['seed']}.{sim}"] = round(secs, 1)
+        run_cpu[f"{case['name']}.s{case['seed']}.{sim}"] = round(cpu, 1)
         reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
         for figure in figures:
             figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
@@ -439,6 +464,8 @@ def main():
 
     with open(history_path, "w") as handle:
         json.dump(times, handle, indent=0, sort_keys=True)
+    with open(os.path.join(build, "cpu.json"), "w") as handle:
+        json.dump({"builds": build_cpu, "runs": run_cpu}, handle, indent=0, sort_keys=True)
     with open(os.path.join(build, "figures.txt"), "w") as handle:
         handle.write("\n".join(figures_all) + ("\n" if figures_all else ""))
 
@@ -458,6 +485,11 @@ def main():
         print("measured figures:")
         for line in figures_all:
             print("  " + line)
+    # Give the CPU time of each leg, which the CI budget counts
+    for sim in sims:
+        total = sum(value for key, value in run_cpu.items() if key.endswith("." + sim))
+        builds = f"builds {sum(build_cpu.values()):.0f} s, " if sim == "vl" else ""
+        print(f"CPU time of the {sim} leg: {builds}runs {total:.0f} s")
     if failures:
         print("failed: " + ", ".join(failures))
     print(f"known issues that failed as listed (not counted): {known_failed}")
