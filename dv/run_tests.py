@@ -23,6 +23,7 @@ VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-W
 VL_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
+INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
 SOURCE_DIRS = ("rtl", "dv/tb", "dv/sva", "dv/unit")
 
 
@@ -150,10 +151,22 @@ def bench_key(bench, top):
 
 def initial_share(path):
     # Return the share of a source's lines that belong to initial processes
-    lines = initial = 0
-    inside = False
+    # A grouped source (vm_classes) only includes others, which are read in its place.
+    folder = os.path.dirname(path)
     with open(path, errors="replace") as handle:
-        for line in handle:
+        text = handle.read().splitlines()
+    parts = [match.group(1) for match in map(INCLUDE_RE.match, text) if match]
+    if parts:
+        texts = []
+        for name in parts:
+            with open(os.path.join(folder, name), errors="replace") as handle:
+                texts.append(handle.read().splitlines())
+    else:
+        texts = [text]
+    lines = initial = 0
+    for lines_of_part in texts:
+        inside = False
+        for line in lines_of_part:
             if FUNCTION_RE.match(line):
                 inside = INITIAL_RE.match(line) is not None
             lines += 1
