@@ -123,8 +123,11 @@ def run_measured(cmd, log_path, timeout, cwd):
         log.flush()
         proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=cwd,
                                 text=True, errors="replace")
+        chunks = []
+        reader = threading.Thread(target=lambda: chunks.extend(proc.stdout), daemon=True)
+        reader.start()
 
-        # Kill the command at the time-out from a timer, because the output is read to its end below
+        # Kill the command at the time-out from a timer, and reap it here to read its CPU time
         def expire():
             nonlocal timed_out
             timed_out = True
@@ -133,12 +136,14 @@ def run_measured(cmd, log_path, timeout, cwd):
         timer = threading.Timer(timeout, expire)
         timer.start()
         try:
-            output = proc.stdout.read()
             _, status, usage = os.wait4(proc.pid, 0)
         finally:
             timer.cancel()
-            proc.stdout.close()
         proc.returncode = code = os.waitstatus_to_exitcode(status)
+
+        # Stop reading soon after a time-out, because a child of the killed command can hold the pipe
+        reader.join(10 if timed_out else None)
+        output = "".join(chunks[:])
         log.write(output)
     if timed_out:
         code = -1
