@@ -17,9 +17,13 @@ import time
 RESULT_RE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FIGURE_RE = re.compile(r"^\s*FIGURE\s+(.*)$")
 MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-VL_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
+VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
+VL_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
+INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
+INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
 SOURCE_DIRS = ("rtl", "dv/tb", "dv/sva", "dv/unit")
 
 
@@ -106,24 +110,90 @@ def judge(returncode, output, timed_out):
 
 
 def run(cmd, log_path, timeout, cwd):
+    code, output, timed_out, secs, _ = run_measured(cmd, log_path, timeout, cwd)
+    return code, output, timed_out, secs
+
+
+def run_measured(cmd, log_path, timeout, cwd):
+    # Run one command and return its CPU time (user and system, with its children) as well
     start = time.time()
     timed_out = False
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in cmd) + "\n")
         log.flush()
+        proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=cwd,
+                                text=True, errors="replace")
+        chunks = []
+        reader = threading.Thread(target=lambda: chunks.extend(proc.stdout), daemon=True)
+        reader.start()
+
+        # Kill the command at the time-out from a timer, and reap it here to read its CPU time
+        def expire():
+            nonlocal timed_out
+            timed_out = True
+            proc.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  timeout=timeout, cwd=cwd, text=True, errors="replace")
-            output, code = proc.stdout, proc.returncode
-        except subprocess.TimeoutExpired as exc:
-            output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-            code, timed_out = -1, True
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
+
+        # Stop reading soon after a time-out, because a child of the killed command can hold the pipe
+        reader.join(10 if timed_out else None)
+        output = "".join(chunks[:])
         log.write(output)
-    return code, output, timed_out, time.time() - start
+    if timed_out:
+        code = -1
+    return code, output, timed_out, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def bench_key(bench, top):
     return bench.replace("/", "_").replace(".f", "") + "__" + top
+
+
+def initial_share(path):
+    # Return the share of a source's lines that belong to initial processes
+    # A grouped source (vm_classes) only includes others, which are read in its place.
+    folder = os.path.dirname(path)
+    with open(path, errors="replace") as handle:
+        text = handle.read().splitlines()
+    parts = [match.group(1) for match in map(INCLUDE_RE.match, text) if match]
+    if parts:
+        texts = []
+        for name in parts:
+            with open(os.path.join(folder, name), errors="replace") as handle:
+                texts.append(handle.read().splitlines())
+    else:
+        texts = [text]
+    lines = initial = 0
+    for lines_of_part in texts:
+        inside = False
+        for line in lines_of_part:
+            if FUNCTION_RE.match(line):
+                inside = INITIAL_RE.match(line) is not None
+            lines += 1
+            initial += inside
+    return initial / lines if lines else 0.0
+
+
+def compile_command(mdir, top, jobs):
+    # Compile the model optimized, but the sources of the test sequences at -O0
+    # Verilator inlines every task into the initial process, so these sources hold most of the
+    # C++ and the optimizer's time on them, while they run once per case.
+    prefix = f"V{top}"
+    sequences = [name[:-4] for name in sorted(os.listdir(mdir))
+                 if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
+                 and initial_share(os.path.join(mdir, name)) > 0.5]
+    with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
+        for name in sequences:
+            # Include the plain header, because the precompiled one was made at the other level
+            handle.write(f"{name}.o: OPT_FAST = -O0\n")
+            handle.write(f"{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+    return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
+        f"{name}={value}" for name, value in VL_OPT.items()]
 
 
 def compiled_sources(mdir, root):
@@ -195,7 +265,7 @@ class Scheduler:
             try:
                 result = self.work(job)
             except Exception as exc:  # report a runner fault as a failed case instead of hanging
-                result = (job, False, f"runner error: {exc}", 0.0, [], None)
+                result = (job, False, f"runner error: {exc}", 0.0, 0.0, [], None)
             with self.lock:
                 self.done.append(result)
                 self.lock.notify_all()
@@ -278,11 +348,18 @@ def main():
         mdir = os.path.join(vl_dir, key)
         os.makedirs(mdir, exist_ok=True)
         cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
-            "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs,
-            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-        code, output, timed_out, secs = run(cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
+            "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs]
+        code, output, timed_out, secs, cpu = run_measured(
+            cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
-        print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        if ok:
+            code, output, timed_out, compile_secs, compile_cpu = run_measured(
+                compile_command(mdir, top, build_jobs), os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
+            ok = code == 0 and not timed_out
+            secs += compile_secs
+            cpu += compile_cpu
+        build_cpu[key] = round(cpu, 1)
+        print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s, {cpu:.0f} s CPU)", flush=True)
         sources = compiled_sources(mdir, root) if ok else set()
         return item, (os.path.join(mdir, "vsim") if ok else None), sources
 
@@ -303,7 +380,7 @@ def main():
         else:
             binary = vl_builds.get((case["bench"], case["top"]))
             if binary is None:
-                return job, False, "Verilator build failed", 0.0, [], None
+                return job, False, "Verilator build failed", 0.0, 0.0, [], None
             cmd = [binary] + plus
             if "random_start" in case["flags"]:
                 cmd += [f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"]
@@ -312,12 +389,12 @@ def main():
                 cmd.append(f"+verilator+coverage+file+{data}")
         # Run the cases below the Verilator builds, whose longest compile is the critical path of the list
         cmd = ["nice", "-n", "10"] + cmd
-        code, output, timed_out, secs = run(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
+        code, output, timed_out, secs, cpu = run_measured(cmd, os.path.join(build, tag + ".log"), args.timeout, root)
         ok, why = judge(code, output, timed_out)
         if ok and data and not os.path.exists(data):
             ok, why = False, "passed but wrote no coverage data"
         figures = [match.group(1) for match in map(FIGURE_RE.match, output.splitlines()) if match]
-        return job, ok, why, secs, figures, data
+        return job, ok, why, secs, cpu, figures, data
 
     jobs = []
     for case in cases:
@@ -331,6 +408,7 @@ def main():
 
     # Start the simulator runs at once and each bench's Verilator runs when its build is done
     vl_builds = {}
+    build_cpu = {}
     bench_sources = {}
     scheduler = Scheduler(jobs_n, run_case)
     vl_jobs = {}
@@ -371,11 +449,13 @@ def main():
     data_files = []
     measured = set()
     times = dict(history)
+    run_cpu = {}
     print(f"running {len(jobs)} cases with {jobs_n} jobs", flush=True)
-    for job, ok, why, secs, figures, data in scheduler.results():
+    for job, ok, why, secs, cpu, figures, data in scheduler.results():
         case, sim = job
         tag = f"{case['name']} seed {case['seed']} [{sim}]"
         times[f"{case['name']}.s{case['seed']}.{sim}"] = round(secs, 1)
+        run_cpu[f"{case['name']}.s{case['seed']}.{sim}"] = round(cpu, 1)
         reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
         for figure in figures:
             figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
@@ -402,6 +482,8 @@ def main():
 
     with open(history_path, "w") as handle:
         json.dump(times, handle, indent=0, sort_keys=True)
+    with open(os.path.join(build, "cpu.json"), "w") as handle:
+        json.dump({"builds": build_cpu, "runs": run_cpu}, handle, indent=0, sort_keys=True)
     with open(os.path.join(build, "figures.txt"), "w") as handle:
         handle.write("\n".join(figures_all) + ("\n" if figures_all else ""))
 
@@ -421,6 +503,11 @@ def main():
         print("measured figures:")
         for line in figures_all:
             print("  " + line)
+    # Give the CPU time of each leg, which the CI budget counts
+    for sim in sims:
+        total = sum(value for key, value in run_cpu.items() if key.endswith("." + sim))
+        builds = f"builds {sum(build_cpu.values()):.0f} s, " if sim == "vl" else ""
+        print(f"CPU time of the {sim} leg: {builds}runs {total:.0f} s")
     if failures:
         print("failed: " + ", ".join(failures))
     print(f"known issues that failed as listed (not counted): {known_failed}")
