@@ -1,7 +1,9 @@
 # Tool commands for the project Makefile
 
 # Simulator: compile and run in one step
-SIM_RUN = poppy sim --stop-after-errors 20
+# Keep each run to one simulation thread and one build thread. The regression runs one case per core, and
+# the default extra threads spent about 40% more CPU for the same result (top_rand_all seed 1).
+SIM_RUN = poppy sim --stop-after-errors 20 --threads 1 --build-threads 1
 SIM_TOP_OPT = --top
 SIM_FILE_OPT = -F
 SIM_CACHE_OPT = --cache
