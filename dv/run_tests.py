@@ -224,6 +224,7 @@ def main():
     parser.add_argument("--coverage", default="", help="build Verilator with coverage and keep its data here")
     args = parser.parse_args()
 
+    started = time.time()
     root = os.getcwd()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
@@ -371,11 +372,13 @@ def main():
     data_files = []
     measured = set()
     times = dict(history)
+    results = []
     print(f"running {len(jobs)} cases with {jobs_n} jobs", flush=True)
     for job, ok, why, secs, figures, data in scheduler.results():
         case, sim = job
         tag = f"{case['name']} seed {case['seed']} [{sim}]"
         times[f"{case['name']}.s{case['seed']}.{sim}"] = round(secs, 1)
+        results.append(f"{case['name']} {case['seed']} {sim} {'PASS' if ok else 'FAIL'}\n")
         reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
         for figure in figures:
             figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
@@ -404,6 +407,9 @@ def main():
         json.dump(times, handle, indent=0, sort_keys=True)
     with open(os.path.join(build, "figures.txt"), "w") as handle:
         handle.write("\n".join(figures_all) + ("\n" if figures_all else ""))
+    with open(os.path.join(build, "results.txt"), "w") as handle:
+        handle.write(f"# started {started:.0f}\n")
+        handle.writelines(sorted(results))
 
     # Record the coverage data of the passing Verilator runs for make coverage
     if digest:
