@@ -119,6 +119,7 @@ mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --formal-summary $(FORMAL_BUILD)/summary.txt \
+	  --test-results $(BUILD)/test/results.txt \
 	  $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
 
 include dv/model/model.mk

@@ -81,6 +81,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
     parser.add_argument("--only", default="", help="regular expression on the mutant id")
     parser.add_argument("--formal-summary", default="", help="summary of a make formal run on this tree")
+    parser.add_argument("--test-results", default="", help="results of a make test run on this tree")
     args = parser.parse_args()
     if args.jobs <= 0:
         args.jobs = len(os.sched_getaffinity(0))
@@ -122,6 +123,30 @@ def main():
                 formal_passed = {line.split()[0] for line in handle if len(line.split()) > 1
                                  and line.split()[1] == "PASS"}
 
+    # Take the unmutated tests from make test when every seed passed in the simulator and the run started
+    # after the last change to any source it reads
+    test_passed = set()
+    if args.test_results and os.path.exists(args.test_results):
+        with open(args.test_results) as handle:
+            lines = handle.read().splitlines()
+        started = float(lines[0].split()[-1]) if lines and lines[0].startswith("# started") else 0.0
+        sources = [os.path.join(top, name) for folder in ("rtl", "dv", "tools")
+                   for top, dirs, names in os.walk(folder) for name in names if "__pycache__" not in top]
+        if started and all(os.path.getmtime(path) < started for path in sources + ["Makefile"]):
+            outcome = {}
+            for line in lines[1:]:
+                name, seed, sim, verdict = line.split()
+                if sim == "sim":
+                    outcome[(name, int(seed))] = verdict
+            seeds = {}
+            with open(os.path.join("dv", "tests", "cases", "regress.txt")) as handle:
+                for line in handle:
+                    words = line.split("#", 1)[0].split()
+                    if len(words) >= 5:
+                        seeds.setdefault(words[0], []).extend(int(seed) for seed in words[4].split(","))
+            test_passed = {name for name, numbers in seeds.items()
+                           if all(outcome.get((name, seed)) == "PASS" for seed in numbers)}
+
     def formal_job_name(test):
         _, sby_path, task = test.split(":", 2)
         return os.path.basename(sby_path)[:-4] + "_" + task
@@ -130,6 +155,8 @@ def main():
     def run_base(test):
         if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
             return test, True, "taken from the make formal run"
+        if test in test_passed:
+            return test, True, "taken from the make test run"
         work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
         if test.startswith(FORMAL_PREFIX):
