@@ -102,10 +102,27 @@ def main():
                 shutil.copy(item, os.path.join(work, item))
 
     def run_test(work, test):
-        cmd = ["python3", "dv/run_tests.py", "--list", "dv/tests/cases/regress.txt", "--known", "/dev/null",
-               "--build", "build/test", "--jobs", "2", "--sims", "sim", "--only", f"^{test}$",
-               "--timeout", str(args.timeout)]
-        proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        # Run the test's seeds one at a time and stop at the first failure, which already decides the row
+        with open(os.path.join(work, "dv", "tests", "cases", "regress.txt")) as handle:
+            entries = [line.split("#", 1)[0].split() for line in handle]
+        lines = [" ".join(words[:4] + [seed] + words[5:]) + "\n" for words in entries
+                 if len(words) >= 5 and words[0] == test for seed in words[4].split(",")]
+        seed_list = os.path.join(work, "build", "seed_list.txt")
+        os.makedirs(os.path.dirname(seed_list), exist_ok=True)
+        output = ""
+        returncode = 1
+        for line in lines or ["\n"]:
+            with open(seed_list, "w") as handle:
+                handle.write(line)
+            cmd = ["python3", "dv/run_tests.py", "--list", os.path.abspath(seed_list), "--known", "/dev/null",
+                   "--build", "build/test", "--jobs", "1", "--sims", "sim", "--only", f"^{test}$",
+                   "--timeout", str(args.timeout)]
+            step = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            output += step.stdout
+            returncode = step.returncode
+            if returncode != 0:
+                break
+        proc = subprocess.CompletedProcess(cmd, returncode, output)
         logs = ""
         for log in glob.glob(os.path.join(work, "build", "test", "*.log")):
             with open(log, errors="replace") as handle:
