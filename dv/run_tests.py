@@ -294,6 +294,7 @@ def main():
     parser.add_argument("--coverage", default="", help="build Verilator with coverage and keep its data here")
     args = parser.parse_args()
 
+    started = time.time()
     root = os.getcwd()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
@@ -450,12 +451,14 @@ def main():
     measured = set()
     times = dict(history)
     run_cpu = {}
+    results = []
     print(f"running {len(jobs)} cases with {jobs_n} jobs", flush=True)
     for job, ok, why, secs, cpu, figures, data in scheduler.results():
         case, sim = job
         tag = f"{case['name']} seed {case['seed']} [{sim}]"
         times[f"{case['name']}.s{case['seed']}.{sim}"] = round(secs, 1)
         run_cpu[f"{case['name']}.s{case['seed']}.{sim}"] = round(cpu, 1)
+        results.append(f"{case['name']} {case['seed']} {sim} {'PASS' if ok else 'FAIL'}\n")
         reason = known.get((case["name"], sim)) or known.get((case["name"], "both"))
         for figure in figures:
             figures_all.append(f"{case['name']} seed {case['seed']} [{sim}]: {figure}")
@@ -486,6 +489,9 @@ def main():
         json.dump({"builds": build_cpu, "runs": run_cpu}, handle, indent=0, sort_keys=True)
     with open(os.path.join(build, "figures.txt"), "w") as handle:
         handle.write("\n".join(figures_all) + ("\n" if figures_all else ""))
+    with open(os.path.join(build, "results.txt"), "w") as handle:
+        handle.write(f"# started {started:.0f}\n")
+        handle.writelines(sorted(results))
 
     # Record the coverage data of the passing Verilator runs for make coverage
     if digest:

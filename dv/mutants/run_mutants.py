@@ -81,6 +81,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=0, help="parallel mutants, 0 for one per core")
     parser.add_argument("--only", default="", help="regular expression on the mutant id")
     parser.add_argument("--formal-summary", default="", help="summary of a make formal run on this tree")
+    parser.add_argument("--test-results", default="", help="results of a make test run on this tree")
     args = parser.parse_args()
     if args.jobs <= 0:
         args.jobs = len(os.sched_getaffinity(0))
@@ -101,10 +102,27 @@ def main():
                 shutil.copy(item, os.path.join(work, item))
 
     def run_test(work, test):
-        cmd = ["python3", "dv/run_tests.py", "--list", "dv/tests/cases/regress.txt", "--known", "/dev/null",
-               "--build", "build/test", "--jobs", "2", "--sims", "sim", "--only", f"^{test}$",
-               "--timeout", str(args.timeout)]
-        proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        # Run the test's seeds one at a time and stop at the first failure, which already decides the row
+        with open(os.path.join(work, "dv", "tests", "cases", "regress.txt")) as handle:
+            entries = [line.split("#", 1)[0].split() for line in handle]
+        lines = [" ".join(words[:4] + [seed] + words[5:]) + "\n" for words in entries
+                 if len(words) >= 5 and words[0] == test for seed in words[4].split(",")]
+        seed_list = os.path.join(work, "build", "seed_list.txt")
+        os.makedirs(os.path.dirname(seed_list), exist_ok=True)
+        output = ""
+        returncode = 1
+        for line in lines or ["\n"]:
+            with open(seed_list, "w") as handle:
+                handle.write(line)
+            cmd = ["python3", "dv/run_tests.py", "--list", os.path.abspath(seed_list), "--known", "/dev/null",
+                   "--build", "build/test", "--jobs", "1", "--sims", "sim", "--only", f"^{test}$",
+                   "--timeout", str(args.timeout)]
+            step = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            output += step.stdout
+            returncode = step.returncode
+            if returncode != 0:
+                break
+        proc = subprocess.CompletedProcess(cmd, returncode, output)
         logs = ""
         for log in glob.glob(os.path.join(work, "build", "test", "*.log")):
             with open(log, errors="replace") as handle:
@@ -122,6 +140,30 @@ def main():
                 formal_passed = {line.split()[0] for line in handle if len(line.split()) > 1
                                  and line.split()[1] == "PASS"}
 
+    # Take the unmutated tests from make test when every seed passed in the simulator and the run started
+    # after the last change to any source it reads
+    test_passed = set()
+    if args.test_results and os.path.exists(args.test_results):
+        with open(args.test_results) as handle:
+            lines = handle.read().splitlines()
+        started = float(lines[0].split()[-1]) if lines and lines[0].startswith("# started") else 0.0
+        sources = [os.path.join(top, name) for folder in ("rtl", "dv", "tools")
+                   for top, dirs, names in os.walk(folder) for name in names if "__pycache__" not in top]
+        if started and all(os.path.getmtime(path) < started for path in sources + ["Makefile"]):
+            outcome = {}
+            for line in lines[1:]:
+                name, seed, sim, verdict = line.split()
+                if sim == "sim":
+                    outcome[(name, int(seed))] = verdict
+            seeds = {}
+            with open(os.path.join("dv", "tests", "cases", "regress.txt")) as handle:
+                for line in handle:
+                    words = line.split("#", 1)[0].split()
+                    if len(words) >= 5:
+                        seeds.setdefault(words[0], []).extend(int(seed) for seed in words[4].split(","))
+            test_passed = {name for name, numbers in seeds.items()
+                           if all(outcome.get((name, seed)) == "PASS" for seed in numbers)}
+
     def formal_job_name(test):
         _, sby_path, task = test.split(":", 2)
         return os.path.basename(sby_path)[:-4] + "_" + task
@@ -130,6 +172,8 @@ def main():
     def run_base(test):
         if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
             return test, True, "taken from the make formal run"
+        if test in test_passed:
+            return test, True, "taken from the make test run"
         work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
         if test.startswith(FORMAL_PREFIX):
