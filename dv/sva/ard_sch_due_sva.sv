@@ -6,7 +6,9 @@ module ard_sch_due_sva #(
     parameter int CHK   = RQ_N,
     parameter int SEEN  = 3,
     parameter int CNT_W = 12,
-    parameter int REF_RULE = 1
+    parameter int REF_RULE = 1,
+    parameter int REF_PICK = 4,
+    parameter int DUE_PICK = 6
 ) (
     clk,
     rst_n,
@@ -22,8 +24,12 @@ module ard_sch_due_sva #(
     qos_rq_due,
     txq_wq_valid,
     txq_wq_ready,
+    txq_wq_rank,
     txq_wq_lock,
     txq_wq_blocks_rd,
+    ref_req,
+    bnk_ev_valid,
+    bnk_ev_rank,
     bnk_col_issue_valid,
     bnk_col_issue_wr,
     bnk_col_issue_idx,
@@ -51,8 +57,12 @@ module ard_sch_due_sva #(
   input [RQ_N-1:0] qos_rq_due;
   input [WQ_N-1:0] txq_wq_valid;
   input [WQ_N-1:0] txq_wq_ready;
+  input [WQ_N-1:0] txq_wq_rank;
   input [WQ_N-1:0] txq_wq_lock;
   input [WQ_N-1:0] txq_wq_blocks_rd;
+  input [ARD_NRANK-1:0] ref_req;
+  input [1:0] bnk_ev_valid;
+  input [1:0] bnk_ev_rank;
   input bnk_col_issue_valid;
   input bnk_col_issue_wr;
   input [ARD_RQ_W-1:0] bnk_col_issue_idx;
@@ -78,6 +88,17 @@ module ard_sch_due_sva #(
   wire [CNT_W-1:0] t_wdlat = csr_tim_act[ARD_T_WDLAT*ARD_TIM_W+:CNT_W];
   wire [CNT_W-1:0] t_rtw = csr_tim_act[ARD_T_RTW*ARD_TIM_W+:CNT_W];
   wire [CNT_W-1:0] t_ccdmw = csr_tim_act[ARD_T_CCDMW*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rpab = csr_tim_act[ARD_T_RPAB*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rc = csr_tim_act[ARD_T_RC*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rtp = csr_tim_act[ARD_T_RTP*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_pbr2pbr = csr_tim_act[ARD_T_PBR2PBR*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_xp = csr_tim_act[ARD_T_XP*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_xsr = csr_tim_act[ARD_T_XSR*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_mrw = csr_tim_act[ARD_T_MRW*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_mrd = csr_tim_act[ARD_T_MRD*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rrdl = csr_tim_act[ARD_T_RRDL*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_sr = csr_tim_act[ARD_T_SR*ARD_TIM_W+:CNT_W];
+  wire [CNT_W-1:0] t_rkwr = csr_tim_act[ARD_T_RKWR*ARD_TIM_W+:CNT_W];
 
   wire [CNT_W-1:0] burst = csr_bl32 ? 12'd4 : 12'd2;
   wire [CNT_W-1:0] col_slot = (burst > t_ccdl) ? burst : t_ccdl;
@@ -235,5 +256,101 @@ module ard_sch_due_sva #(
   a_refresh_urgent_only :
   assert property (@(posedge clk) disable iff (!rst_n) REF_RULE == 0 || !early_ref)
   else $error("refresh that is not urgent chosen ahead of a due read");
+
+  // Take the longest timer that one command can start before the next command of its rank may follow:
+  // a write or a read with auto-precharge and its precharge, a row cycle, a turnaround, a refresh, a
+  // power state or a mode-register command
+  function [CNT_W-1:0] longer;
+    input [CNT_W-1:0] first;
+    input [CNT_W-1:0] second;
+    begin
+      longer = (first > second) ? first : second;
+    end
+  endfunction
+
+  wire [CNT_W-1:0] settle_col = longer(longer(t_wdlat + burst + t_wr + t_rppb, t_rtp + burst + t_rppb),
+      longer(longer(turn, t_rtw), longer(col_slot, mask_slot)));
+  wire [CNT_W-1:0] settle_row = longer(longer(t_ras + t_rppb, t_rc), longer(longer(t_rcd, t_faw),
+      longer(t_rrdl, t_rpab)));
+  wire [CNT_W-1:0] settle_ref = longer(longer(t_rfcab, t_rfcpb), longer(t_pbr2pbr, burst + longer(t_rkrd, t_rkwr)));
+  wire [CNT_W-1:0] settle_pwr = longer(longer(t_xp, t_xsr), longer(t_sr, longer(t_mrw, t_mrd)));
+  wire [CNT_W-1:0] settle = longer(longer(settle_col, settle_row), longer(settle_ref, settle_pwr));
+
+  // Mark the ranks that hold a queued read or write
+  reg [ARD_NRANK-1:0] rank_busy;
+  always @(*) begin
+    rank_busy = {ARD_NRANK{1'b0}};
+    for (j = 0; j < RQ_N; j = j + 1) if (txq_rq_valid[j]) rank_busy[txq_rq_rank[j]] = 1'b1;
+    for (j = 0; j < WQ_N; j = j + 1) if (txq_wq_valid[j]) rank_busy[txq_wq_rank[j]] = 1'b1;
+  end
+
+  // Count per rank the cycles since its last command, and the cycles that a refresh request of an
+  // idle rank has gone without a refresh or precharge offer. The quiet count starts saturated,
+  // because reset leaves every bank timer expired.
+  reg [CNT_W-1:0] quiet_q[0:ARD_NRANK-1];
+  reg [CNT_W-1:0] ref_wait_q[0:ARD_NRANK-1];
+  reg [ARD_NRANK-1:0] ref_offer;
+  reg [ARD_NRANK-1:0] ref_idle_late;
+  reg [ARD_CMD_W-1:0] offer_code;
+  integer r;
+  always @(*) begin
+    for (r = 0; r < ARD_NRANK; r = r + 1) begin
+      offer_code = sch_row_code[r*ARD_CMD_W+:ARD_CMD_W];
+      ref_offer[r] = sch_row_valid[r] && (offer_code == ARD_CMD_REFAB ||
+          offer_code == ARD_CMD_REFPB || offer_code == ARD_CMD_PREA || offer_code == ARD_CMD_PRE);
+      ref_idle_late[r] = ref_req[r] && !rank_busy[r] && !ref_offer[r] &&
+          ref_wait_q[r] >= REF_PICK && quiet_q[r] > settle + 12'd2;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < ARD_NRANK; r = r + 1) begin
+        quiet_q[r] <= CNT_MAX;
+        ref_wait_q[r] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      for (r = 0; r < ARD_NRANK; r = r + 1) begin
+        if ((bnk_ev_valid[0] && bnk_ev_rank[0] == r[0]) || (bnk_ev_valid[1] && bnk_ev_rank[1] == r[0]))
+          quiet_q[r] <= {CNT_W{1'b0}};
+        else if (quiet_q[r] != CNT_MAX) quiet_q[r] <= quiet_q[r] + 1'b1;
+        if (ref_req[r] && !rank_busy[r] && !ref_offer[r]) begin
+          if (ref_wait_q[r] != CNT_MAX) ref_wait_q[r] <= ref_wait_q[r] + 1'b1;
+        end else begin
+          ref_wait_q[r] <= {CNT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  a_refresh_idle_served :
+  assert property (@(posedge clk) disable iff (!rst_n) REF_RULE == 0 || !(|ref_idle_late))
+  else $error("refresh requested on an idle, settled rank not offered within %0d cycles", REF_PICK);
+
+  // Count the cycles that a ready due read has waited with no command issued and no refresh
+  // requested. With every timer expired, its PRE, ACT or RD must issue within DUE_PICK cycles.
+  reg [CNT_W-1:0] quiet_all_q;
+  reg [CNT_W-1:0] due_idle_q;
+  wire due_ready_any = |(txq_rq_valid & txq_rq_ready & qos_rq_due);
+  wire due_idle = due_ready_any && !(|ref_req) && !(|bnk_ev_valid);
+  wire due_idle_late = due_idle && due_idle_q >= DUE_PICK && quiet_all_q > settle + 12'd2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_all_q <= CNT_MAX;
+      due_idle_q  <= {CNT_W{1'b0}};
+    end else begin
+      if (|bnk_ev_valid) quiet_all_q <= {CNT_W{1'b0}};
+      else if (quiet_all_q != CNT_MAX) quiet_all_q <= quiet_all_q + 1'b1;
+      if (due_idle) begin
+        if (due_idle_q != CNT_MAX) due_idle_q <= due_idle_q + 1'b1;
+      end else begin
+        due_idle_q <= {CNT_W{1'b0}};
+      end
+    end
+  end
+
+  a_due_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n) REF_RULE == 0 || !due_idle_late)
+  else $error("ready due read on a settled controller without a command for %0d cycles", DUE_PICK);
 
 endmodule
