@@ -674,12 +674,15 @@ checker next to it, which the unit testbench also runs.
      - bounded, depth 28
    * - ard_sch with ard_bnk, real-time bound
      - Every due real-time read issues its RD within the bound below; no refresh that is not urgent is
-       chosen while a read in a bank it covers has been due for 3 cycles
+       chosen while a read in a bank it covers has been due for 3 cycles; on a settled controller a
+       refresh requested for a rank with no queued access is offered within 4 cycles, and a ready due
+       read gets a command within 6 cycles when no refresh is requested
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
      - bounded, depth 27 by hand (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand
-       (job ``rt_deep``); the refresh rule bounded at depth 16 (job ``rt_ref``, in ``make formal``)
+       (job ``rt_deep``); the refresh and service rules bounded at depth 16 (job ``rt_ref``, in ``make
+       formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
 unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
@@ -775,10 +778,24 @@ replaced before the AIGER export, and the replacement tried so far gave a false 
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
-It first found a refresh that was not urgent chosen ahead of a read due in its bank; the rank sub-controller
-now holds such a refresh back, and the job passes at depth 16.
+It first found a refresh that was not urgent chosen ahead of a read due in its bank. The rank sub-controller
+now holds such a refresh back at its choice, and withdraws it in the issue cycle if a read in its banks has
+fallen due since. That second check alone keeps the due-read rule, so a fault in the first one (M64) changes
+no command that the rule can see. It only stops the refreshes below the limit that the rank would otherwise
+serve.
 
-The same two properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
+The job therefore has two service rules besides. A rank is settled once no command has been issued to it for
+longer than the longest timer that one command starts (RFCAB, RC, a write with its auto-precharge, XSR and
+the like, taken from the programmed set), and the controller is settled once no rank has had a command for as
+long. A refresh requested for a settled rank with no queued access must be offered (REFAB, REFPB, PREA or PRE)
+within 4 cycles. A ready due read must get some command within 6 cycles on a settled controller while no
+refresh is requested. Both counts cover the pick pipeline and the registered queue summaries, and nothing
+else can hold the command back on a settled rank. The job passes at depth 16. With M64 applied it fails at
+step 8, on an early refresh of an idle rank that is never offered, and with M63 applied it fails at step 11,
+on a due read whose bank is never activated. The clocked assertions report a failure one step after the
+cycle that breaks them.
+
+The same properties run in the simulator from ``dv/sva/ard_sch_due_sva.sv``, bound into the top level
 and the ``unit_schbnk`` testbench. There the bound is computed from the programmed timing set, adds the
 rank-switch term with two ranks and the blocking-write term when a write that blocks a read is queued during
 the wait, and stops counting while the read waits for a write that the queue does not yet offer (its data
@@ -806,13 +823,18 @@ the whole file, so the table covers every unit as it is now. Three files take no
 
 Rows M60 to M64 (status ``aimed``) show that the formal jobs can fail. Each was chosen by hand on a line that
 one job checks, with its fault taken from the operator list, and its test names the job as
-``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``), M61 (the merge cover of ``fv_txq cover``) and
-M64 (a refresh that is not urgent ahead of a due read in ``fv_sch rt_ref``) were applied by hand to a copy of
-the tree, and each made its job end in FAIL. M62 (other entries may close a due read's row) survives: with it
-applied, ``fv_sch bmc`` still passed at depth 28. M63 (no activate) also survives: ``fv_sch rt_bmc``
-still passed at depth 27, although a due read on a closed bank can then never issue. Neither has been analyzed. The two cover jobs of
-``fv_sch`` have no row. A fault that keeps every read from being picked left the issue cover of ``cover``
-unreached, and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
+``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``) and M61 (the merge cover of ``fv_txq cover``)
+made their jobs end in FAIL. M64 (a refresh that is not urgent chosen ahead of a due read) and M63 (no
+activate) are caught by ``fv_sch rt_ref`` at steps 8 and 11, through its two service rules, as described
+above. M63 was first aimed at ``rt_bmc``, which still passed at depth 27, because the first read falls due
+in step 4, passes its shortest bound of 21 cycles in step 26, and the clocked assertion reports that in step
+27. M62 (other entries may close a due read's row) survives ``fv_sch bmc`` at depth 28. Stage two of the row
+pick and the issue cycle both check the same ban again, so the fault never lets a PRE or ACT through. It only
+lets a banned entry win the first stage of its group of eight and be refused in stage two, which delays the
+other entries of that group while the due read waits. The due read wins its group on its due bit, so the
+fault changes timing only, and no proof or simulation check measures that. The two cover jobs of ``fv_sch``
+have no row. A fault that keeps every read from being picked left the issue cover of ``cover`` unreached,
+and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
 
 ``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
 of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion
