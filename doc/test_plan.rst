@@ -680,7 +680,7 @@ checker next to it, which the unit testbench also runs.
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 27 by hand (job ``rt_bmc``, bound only, short timing set, BL16), depth 34 by hand
+     - bounded, depth 28 by hand (job ``rt_bmc``, bound only, short timing set, BL16), depth 35 by hand
        (job ``rt_deep``); the refresh and service rules bounded at depth 16 (job ``rt_ref``, in ``make
        formal``)
 
@@ -764,13 +764,13 @@ plus one), so that no wait sees a second refresh, as with a real interval that i
 The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
 write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
 step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
-step 26, and no later than step 33 if it breaks it for the first read that falls due. The ``rt_bmc`` job
-runs to depth 27, which by this count holds the whole 21-cycle bound of the first due read. It is run by
-hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc``) and not by ``make formal``, because alone on a
-loaded machine it ran for more than 25 minutes without a verdict and would set the length of the CI run.
-Mutant M63, which stops every activate, still passed at that depth, so the count or the harness is off by at
-least one step and the job is not yet shown able to fail. The ``rt_deep`` job runs the same check to depth 34, which holds the
-whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
+step 26, and no later than step 33 if it breaks it for the first read that falls due. The clocked assertion
+reports a break one step later, so the ``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound
+of the first due read. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc``) and not by
+``make formal``, because alone on a loaded machine it ran for more than 25 minutes at depth 27 without a
+verdict and would set the length of the CI run. At depth 27 it still passed with mutant M63 (no activate),
+which is the missing step. The job has not been run at depth 28. The ``rt_deep`` job runs the same check to
+depth 35, which holds the whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
 smtbmc engine with yices, which reached step 18 of the deeper check after about 20 minutes on a loaded
 machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
 and was still at step 27 after 10 minutes. Inside SymbiYosys it needs the undefined bits of the model

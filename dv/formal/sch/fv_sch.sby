@@ -11,12 +11,12 @@ bmc: mode bmc
 bmc: depth 28
 cover: mode cover
 cover: depth 24
-# A read first falls due in step 4. Depth 27 holds the shortest bound of the short set (21 cycles),
-# and depth 34 the longest (28 cycles).
+# A read first falls due in step 4, and a clocked assertion reports a break one step late. Depth 28
+# holds the shortest bound of the short set (21 cycles), and depth 35 the longest (28 cycles).
 rt_bmc: mode bmc
-rt_bmc: depth 27
+rt_bmc: depth 28
 rt_deep: mode bmc
-rt_deep: depth 34
+rt_deep: depth 35
 rt_ref: mode bmc
 rt_ref: depth 16
 rt_cover: mode cover
