@@ -969,7 +969,7 @@ A rank requests a refresh when its credit is above zero, or when it has no queue
 above -L. The request is urgent once the credit reaches L and is above zero, and the row sub-controller then
 serves it ahead of the rank's other row commands, within one interval. A request below the limit comes after
 the rank's entries. It is served only while no entry waits in the banks it covers, or while those banks are
-closed and the entry picked for a row command needs none of them, and never while a read is due in them. On
+closed and the entry picked for a row command needs none of them, and never while a due entry waits in them. On
 a rank with no queued access it is served as soon as the bank timers allow. In per-bank mode the rotation pointer
 names the next bank pair and moves to the pair after the one that was refreshed. The pointer is not reset by
 a restart of the count. The specification's per-pair window follows from the bound on the credit and the
