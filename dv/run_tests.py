@@ -20,7 +20,8 @@ MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
-VL_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+VL_OPT_TOP = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
 INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
@@ -179,21 +180,23 @@ def initial_share(path):
     return initial / lines if lines else 0.0
 
 
-def compile_command(mdir, top, jobs):
-    # Compile the model optimized, but the sources of the test sequences at -O0
+def compile_command(mdir, top, jobs, levels):
+    # Compile the model at the given levels, but the sources of the test sequences at -O0
     # Verilator inlines every task into the initial process, so these sources hold most of the
     # C++ and the optimizer's time on them, while they run once per case.
     prefix = f"V{top}"
-    sequences = [name[:-4] for name in sorted(os.listdir(mdir))
-                 if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
-                 and initial_share(os.path.join(mdir, name)) > 0.5]
+    sequences = []
+    if levels["OPT_FAST"] != "-O0":
+        sequences = [name[:-4] for name in sorted(os.listdir(mdir))
+                     if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
+                     and initial_share(os.path.join(mdir, name)) > 0.5]
     with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
         for name in sequences:
             # Include the plain header, because the precompiled one was made at the other level
             handle.write(f"{name}.o: OPT_FAST = -O0\n")
             handle.write(f"{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
-        f"{name}={value}" for name, value in VL_OPT.items()]
+        f"{name}={value}" for name, value in levels.items()]
 
 
 def compiled_sources(mdir, root):
@@ -352,9 +355,12 @@ def main():
         code, output, timed_out, secs, cpu = run_measured(
             cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
+        # Optimize the top-level bench only, whose runs take most of the leg's time
+        # A unit bench's runs are shorter than the optimizer's time on its model.
         if ok:
             code, output, timed_out, compile_secs, compile_cpu = run_measured(
-                compile_command(mdir, top, build_jobs), os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
+                compile_command(mdir, top, build_jobs, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT),
+                os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
             ok = code == 0 and not timed_out
             secs += compile_secs
             cpu += compile_cpu
