@@ -192,8 +192,9 @@ def compile_command(mdir, top, jobs, levels):
                      and initial_share(os.path.join(mdir, name)) > 0.5]
     with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
         for name in sequences:
-            # Include the plain header, because the precompiled one was made at the other level
-            handle.write(f"{name}.o: OPT_FAST = -O0\n")
+            # Override the level given on the command line, and include the plain header, because
+            # the precompiled one was made at the other level
+            handle.write(f"{name}.o: override OPT_FAST = -O0\n")
             handle.write(f"{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
         f"{name}={value}" for name, value in levels.items()]
