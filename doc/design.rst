@@ -160,6 +160,50 @@ burst is in the queue and visible to later reads. When a WR is placed in a slot,
 beats from the write buffer, applies the masks and presents each beat WDLAT cycles after the command, then
 frees the line.
 
+Write hold
+~~~~~~~~~~
+
+A write that the same-line rules hold at insert leaves the write insert register, so that it holds back
+only the later writes of its own port. ``ard_txq`` reports the hold (``txq_wr_ins_held``) with the
+youngest unissued write of the line (``txq_wr_ins_wait_idx``, valid with ``txq_wr_ins_wait_valid``).
+``ard_qos`` registers the report, and if the port write is still not taken in the next cycle it moves
+into its port's hold register while a new grant loads the insert register in the same cycle. The move
+uses only the registered flag, so nothing is added behind ``txq_wr_ins_ready``. Internal writes are not
+moved.
+
+.. list-table:: Hold register of each port
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - Valid
+     - The port's oldest write waits here. The port is not offered new writes, and neither is it in the
+       cycle in which its write moves.
+   * - Request
+     - The fields of the insert register (133 bits)
+   * - Awaited entry
+     - Write entry whose WR ends the hold
+   * - Retry
+     - Set by a WR of the awaited entry, in the move cycle too, or at the move when no entry was named
+   * - Age
+     - One bit per other hold register, set for the holds that were valid when this one was loaded
+
+A hold register with its retry flag set is offered to the write arbiter ahead of every new port write,
+oldest first. Its token, its write entry and, for a sub-word write, the read entry of its RMW fill were
+taken at its first grant, so the retry grant takes none of them again, does not pop the port and does
+not need ``seq_running``. The request then goes through the whole insert check once more. If another
+write of the line entered first, it is held again behind that write. A returned request that is refused
+for another cause stays in the insert register until it is taken, like any other. An urgent ECC fill or
+write-back still parks a request that is refused but not moving, and a parked request returns before
+any grant.
+
+While a hold register waits for an entry that ``txq_wq_ready`` shows ready, ``qos_wr_drain`` is raised
+and ORed with ``ecc_wb_drain`` at the scheduler, and ``qos_wq_aged`` marks that entry. A write that
+still waits for an older read of its line raises neither, so the drain never keeps write mode against
+the read that the awaited write needs. A held scrub or initialization write stays in the insert
+register and holds every port's writes, but its awaited write raises the drain in the same way.
+
 Write-buffer write port
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -550,7 +594,8 @@ of every port are inserted ahead of it, and the write keeps its place. With ECC 
 merge is also held while an unissued write to its data line is queued (ECC write-backs excepted), so a
 read waits for at most one write and an RMW fill never waits for an older write. A write that issues in
 the same cycle no longer counts. The write queue does not report itself empty while a write is held for
-its line, so a drain waits for that write too. The request term carries every
+its line, in the insert register or in a hold register of ``ard_qos`` (``qos_wr_hold_busy``), so a drain
+waits for that write too. The request term carries every
 condition of the sub-word write's insert, so the fill's fields and the pointer move only for a write that
 goes. An ECC
 fill waiting at the read insert goes ahead of a sub-word write (``rd_ins_fill``), because the write may be
@@ -864,7 +909,10 @@ cached with only part of its check bytes valid while that write-back is outstand
 at most that one write-back, which inherits its priority and is counted in the write-back term.
 
 With ECC on, a write that cannot merge is held at insert while an unissued write to its line is queued,
-so exactly one write can stand ahead of a real-time read, and the blocking-write terms count it. With ECC
+so exactly one write can stand ahead of a real-time read, and the blocking-write terms count it. A held
+port write waits in a hold register of ``ard_qos`` (section "Write hold") and enters the write queue only
+through the insert check, so the hold register does not change that count. The drain that a held write
+raises ends at every due entry, as the ECC write-back drain does, so it adds no term. With ECC
 off a new write is held only while a read of its line waits for a write. Writes that entered before any
 read of the line waited, for example while the line's reads were forwarded, can then stand ahead of the
 real-time read as a longer chain. Port writes may use all 32 write entries with ECC off, so at most 31

@@ -608,8 +608,12 @@ The cache counts refused lookups from one write-back WR to the next. A refused r
 the count to its maximum. While the count is at least ECC_CTRL.DRAIN_AFTER and a write-back is
 outstanding, the scheduler takes both write watermarks as 0, so it enters write mode as soon as a
 write can issue and stays in it while one can, and a write-back (low-latency) goes ahead of the
-best-effort writes. Every due entry (a due real-time read, a due ECC fill or a due RMW fill) still ends
-write mode at once.
+best-effort writes. It does the same while a write that a write held at insert waits for (rule 5 of
+"Same-address outcomes") is ready to issue, that is, it waits for no older read of its line and, with ECC
+on, holds its ECC line. That write is picked as an aged write. A held write therefore waits for the older
+reads of that write's line, for its ECC line and then for one write turnaround and the aged writes ahead
+of it, and never for the write queue to reach its watermark. Every due entry (a due real-time read, a due ECC fill or a due
+RMW fill) still ends write mode at once.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
 holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
@@ -944,7 +948,7 @@ Rules
 #. A write is not issued while an older read of its line is still to issue.
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
-#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A held write does not hold the read insert, so reads of every port enter ahead of it. With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
+#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and the writes of the other ports enter ahead of it. It is checked again at insert once the youngest write of its line at the time of the hold has issued. Held writes are checked again oldest first and ahead of every new port write, and one that is held again waits for the write that entered before it. A held scrub or initialization write still holds the writes of every port. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
 #. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, in the same cycle, so it is held until a read entry is free for the fill. A sub-word write that is held for its line (rule 5) does not hold the read insert. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
 #. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 

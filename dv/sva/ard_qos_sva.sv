@@ -37,7 +37,10 @@ module ard_qos_sva (
     input         rd_park,
     input         wr_park,
     input         rd_ins_urgent,
-    input         wr_ins_urgent
+    input         wr_ins_urgent,
+    input         wr_held_q,
+    input [  7:0] hold_valid_q,
+    input [  7:0] wr_grant
 );
 
   function automatic logic [2:0] onehot_index(input logic [7:0] v);
@@ -92,7 +95,7 @@ module ard_qos_sva (
     qos_rd_ins_valid && !txq_rd_ins_ready |-> qos_rd_ready == 8'd0);
   a_wr_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready |-> qos_wr_ready == 8'd0);
+    qos_wr_ins_valid && !txq_wr_ins_ready && !wr_held_q |-> qos_wr_ready == 8'd0);
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_rd_ins_valid && !txq_rd_ins_ready && !qos_ird_ready |=> qos_rd_ins_valid && $stable(
@@ -102,7 +105,7 @@ module ard_qos_sva (
   ));
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready && !qos_iwr_ready |=> qos_wr_ins_valid && $stable(
+    qos_wr_ins_valid && !txq_wr_ins_ready && !qos_iwr_ready && !wr_held_q |=> qos_wr_ins_valid && $stable(
       qos_wr_ins_port
   ) && $stable(
       wr_ins_data
@@ -114,13 +117,13 @@ module ard_qos_sva (
     qos_rd_ins_valid && !txq_rd_ins_ready && qos_ird_ready |-> ecc_ird_rsv && !rd_park && !rd_ins_urgent);
   a_wr_pass_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready && qos_iwr_ready |-> ecc_iwr_rsv && !wr_park && !wr_ins_urgent);
+    qos_wr_ins_valid && !txq_wr_ins_ready && !wr_held_q && qos_iwr_ready |-> ecc_iwr_rsv && !wr_park && !wr_ins_urgent);
   a_rd_park :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_rd_ins_valid && !txq_rd_ins_ready && qos_ird_ready |=> rd_park);
   a_wr_park :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready && qos_iwr_ready |=> wr_park);
+    qos_wr_ins_valid && !txq_wr_ins_ready && !wr_held_q && qos_iwr_ready |=> wr_park);
   a_rd_park_first :
   assert property (@(posedge clk) disable iff (!rst_n) rd_park |-> qos_rd_ready == 8'd0);
   a_wr_park_first :
@@ -131,6 +134,22 @@ module ard_qos_sva (
   a_wr_park_return :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_park && (!qos_wr_ins_valid || txq_wr_ins_ready) && !qos_iwr_ready |=> qos_wr_ins_valid && !wr_park);
+
+  // Per-port write hold
+  // A write held for its line moves to its port's hold, which returns it before any new write of
+  // that port and never pops the port for it.
+  a_hold_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_held_q && !txq_wr_ins_ready |=> hold_valid_q[$past(qos_wr_ins_port)]);
+  a_hold_port_src :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_held_q |-> qos_wr_ins_valid && qos_wr_ins_src == 2'd0);
+  a_hold_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) (qos_wr_ready & hold_valid_q) == 8'd0);
+  a_hold_moving_port :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_held_q |-> !qos_wr_ready[qos_wr_ins_port]);
+  a_hold_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_grant & hold_valid_q) != 8'd0 |=> qos_wr_ins_valid && qos_wr_ins_port == $past(onehot_index(wr_grant)));
 
   // Queue credits
   a_rq_free_range :
@@ -159,9 +178,10 @@ module ard_qos_sva (
   assert property (@(posedge clk) disable iff (!rst_n) qos_ird_ready |-> ecc_ird_valid);
   a_iwr_valid :
   assert property (@(posedge clk) disable iff (!rst_n) qos_iwr_ready |-> ecc_iwr_valid);
+  // With ECC on a scrub read leaves what both reserves lack, which can be nothing
   a_ird_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_ird_ready |-> rq_free_q > (ecc_ird_rsv ? 7'd0 : 7'd1));
+    qos_ird_ready |-> rq_free_q > (ecc_ird_rsv ? 7'd0 : (csr_ecc_en ? keep_shared : 7'd1)));
   a_iwr_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_iwr_ready |-> wq_free_q > (ecc_iwr_rsv ? 6'd0 : 6'd1));
@@ -247,7 +267,10 @@ bind ard_qos ard_qos_sva u_sva (
     .rd_park         (rd_park),
     .wr_park         (wr_park),
     .rd_ins_urgent   (rd_ins_urgent),
-    .wr_ins_urgent   (wr_ins_urgent)
+    .wr_ins_urgent   (wr_ins_urgent),
+    .wr_held_q       (wr_held_q),
+    .hold_valid_q    (hold_valid_q),
+    .wr_grant        (wr_grant)
 );
 
 // Token-bucket checker

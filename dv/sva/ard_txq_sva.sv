@@ -78,7 +78,8 @@ module ard_txq_sva (
   end
 
   // Insert handshakes
-  // A held request stays until taken, unless an ECC fill or write-back passes it
+  // A held request stays until taken, unless an ECC fill or write-back passes it. A write that was
+  // held for its line in the cycle before may also leave for its port's hold in the insert arbiter.
   a_rd_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && (($stable(qos_rd_ins_laddr)
@@ -86,7 +87,8 @@ module ard_txq_sva (
       (qos_rd_ins_kind == 2'd2 && $past(qos_rd_ins_kind) != 2'd2)));
   a_wr_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready |=> qos_wr_ins_valid && (($stable(qos_wr_ins_laddr)
+    qos_wr_ins_valid && !txq_wr_ins_ready && !$past(qos_wr_ins_valid && wr_line_waits) |=>
+      qos_wr_ins_valid && (($stable(qos_wr_ins_laddr)
       && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask)) ||
       (qos_wr_ins_src == 2'd1 && $past(qos_wr_ins_src) != 2'd1)));
 

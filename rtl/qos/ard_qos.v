@@ -53,6 +53,10 @@ module ard_qos (
     input  [     5:0] map_iwr_col,
     input             txq_rd_ins_ready,
     input             txq_wr_ins_ready,
+    input             txq_wr_ins_held,
+    input             txq_wr_ins_wait_valid,
+    input  [     4:0] txq_wr_ins_wait_idx,
+    input  [    31:0] txq_wq_ready,
     input             txq_rd_alloc_valid,
     input  [     5:0] txq_rd_alloc_idx,
     input  [     2:0] txq_rd_alloc_port,
@@ -102,7 +106,9 @@ module ard_qos (
     output [    63:0] qos_rq_late,
     output [    63:0] qos_rq_aged,
     output [32*8-1:0] qos_wq_age,
-    output [    31:0] qos_wq_aged
+    output [    31:0] qos_wq_aged,
+    output            qos_wr_hold_busy,
+    output reg        qos_wr_drain
 );
 
   // Only part of the shared definitions is used here
@@ -180,12 +186,33 @@ module ard_qos (
   wire    [          RD_DATA_W-1:0] rd_ins_data;
   wire    [          WR_DATA_W-1:0] wr_ins_data;
   wire    [        ARD_RQ_N*12-1:0] rq_age_next;
+  wire    [           ARD_WQ_N-1:0] wq_age_aged;
+  reg                               wr_held_q;
+  reg     [           ARD_WQ_W-1:0] wr_held_wait_q;
+  reg                               wr_held_wait_valid_q;
+  wire                              wr_move;
+  wire                              wr_retry_grant;
+  wire                              wr_issue;
+  reg     [          ARD_NPORT-1:0] hold_valid_q;
+  reg     [          ARD_NPORT-1:0] hold_retry_q;
+  reg     [ARD_NPORT*ARD_WQ_W-1:0] hold_wait_q;
+  reg     [ARD_NPORT*WR_DATA_W-1:0] hold_data_q;
+  reg     [          ARD_NPORT-1:0] hold_port_busy;
+  reg     [ARD_NPORT*ARD_NPORT-1:0] hold_older_q;
+  reg     [          ARD_NPORT-1:0] retry_first;
+  wire                              retry_any;
+  reg                               ins_held_q;
+  reg     [           ARD_WQ_N-1:0] wait_ready;
+  reg                               ins_from_hold_q;
+  reg     [           ARD_WQ_N-1:0] hold_aged_q;
+  reg     [           ARD_WQ_N-1:0] hold_aged_d;
   // Write entries carry no deadline, so their next age is not read
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [        ARD_WQ_N*12-1:0] wq_age_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer                           port;
+  integer                           column;
   integer                           word;
   genvar gport;
 
@@ -199,7 +226,8 @@ module ard_qos (
     end else begin
       rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} - {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} +
                    {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
-      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, |ins_wr_grant} + {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
+      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, (|ins_wr_grant) && !wr_retry_grant} +
+                   {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
     end
   end
 
@@ -342,7 +370,7 @@ module ard_qos (
           .rst_n        (rst_n),
           .csr_rate     (csr_qos_rate[gport*16+:16]),
           .csr_depth    (csr_qos_depth[gport*8+:8]),
-          .bucket_charge({1'b0, rd_grant[gport]} + {1'b0, wr_grant[gport]}),
+          .bucket_charge({1'b0, rd_grant[gport]} + {1'b0, wr_grant[gport] && !hold_valid_q[gport]}),
           .bucket_ok    (bucket_ok[gport])
       );
     end
@@ -350,13 +378,13 @@ module ard_qos (
 
   // Offer eligible ports. The arbiters take the late insert-register load last.
   assign rd_load = (!qos_rd_ins_valid || txq_rd_ins_ready) && !rd_park;
-  assign wr_load = (!qos_wr_ins_valid || txq_wr_ins_ready) && !wr_park;
+  assign wr_load = (!qos_wr_ins_valid || txq_wr_ins_ready || wr_held_q) && !wr_park;
 
   // Let ECC fills and write-backs pass a held request
   // A port write held by the same-line rule may wait for a write whose ECC line needs a write-back,
   // so a reserved request parks the held one instead of waiting behind it.
   assign rd_urgent_load = !qos_rd_ins_valid || txq_rd_ins_ready || (!rd_park && !rd_ins_urgent);
-  assign wr_urgent_load = !qos_wr_ins_valid || txq_wr_ins_ready || (!wr_park && !wr_ins_urgent);
+  assign wr_urgent_load = !qos_wr_ins_valid || txq_wr_ins_ready || wr_held_q || (!wr_park && !wr_ins_urgent);
 
   // Grant internal requests ahead of every port
   assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_fill) : (rd_load && rq_free_int));
@@ -392,8 +420,9 @@ module ard_qos (
       rd_offer[port] = seq_running && !ird_first && axi_rd_valid[port] && bucket_ok[port] &&
                        rd_limit_ok[port] &&
                        (rt_ports[port] ? rq_free_rt : rq_free_shared);
-      wr_offer[port] = seq_running && !ecc_iwr_valid && axi_wr_valid[port] && bucket_ok[port] &&
-                       wq_free_port && (!wr_rmw[port] || rq_free_rmw);
+      wr_offer[port] = !ecc_iwr_valid && (retry_any ? retry_first[port] :
+                       (seq_running && axi_wr_valid[port] && bucket_ok[port] && !hold_valid_q[port] &&
+                        !hold_port_busy[port] && wq_free_port && (!wr_rmw[port] || rq_free_rmw)));
     end
   end
 
@@ -416,10 +445,10 @@ module ard_qos (
   );
 
   assign qos_rd_ready = rd_grant;
-  assign qos_wr_ready = wr_grant;
+  assign qos_wr_ready = wr_grant & ~hold_valid_q;
   assign qos_ird_ready = int_rd_grant;
   assign qos_iwr_ready = int_wr_grant;
-  assign rmw_grant = |(wr_grant & wr_rmw);
+  assign rmw_grant = |(wr_grant & wr_rmw & ~hold_valid_q);
 
   // Load an internal request through the port 0 slot of the insert register
   assign ins_rd_grant = int_rd_grant ? {{(ARD_NPORT - 1) {1'b0}}, 1'b1} : rd_grant;
@@ -450,6 +479,9 @@ module ard_qos (
         axi_wr_wbl[port*ARD_WBL_W+:ARD_WBL_W],
         axi_wr_mask[port*ARD_MASK_W+:ARD_MASK_W]
       };
+      if (hold_valid_q[port]) begin
+        wr_data_in[port*WR_DATA_W+:WR_DATA_W] = hold_data_q[port*WR_DATA_W+:WR_DATA_W];
+      end
     end
     if (int_rd_grant) begin
       rd_data_in[0+:RD_DATA_W] = {
@@ -489,6 +521,7 @@ module ard_qos (
       .ins_urgent  (int_rd_grant && ecc_ird_rsv),
       .ins_data_in (rd_data_in),
       .ins_ready   (txq_rd_ins_ready),
+      .ins_drop    (1'b0),
       .ins_valid   (qos_rd_ins_valid),
       .ins_port    (qos_rd_ins_port),
       .ins_data    (rd_ins_data),
@@ -505,6 +538,7 @@ module ard_qos (
       .ins_urgent  (int_wr_grant && ecc_iwr_rsv),
       .ins_data_in (wr_data_in),
       .ins_ready   (txq_wr_ins_ready),
+      .ins_drop    (wr_held_q),
       .ins_valid   (qos_wr_ins_valid),
       .ins_port    (qos_wr_ins_port),
       .ins_data    (wr_ins_data),
@@ -573,8 +607,123 @@ module ard_qos (
       .alloc_idx    (txq_wr_alloc_idx),
       .csr_age_limit(csr_age_limit),
       .age_view     (qos_wq_age),
-      .age_aged     (qos_wq_aged),
+      .age_aged     (wq_age_aged),
       .age_next     (wq_age_next)
   );
+
+  // Move a port write held for its line out of the insert register
+  // The queue's held flag is registered, so the move adds nothing behind the queue's ready. Only
+  // a request that the insert register keeps is marked, and internal writes are never moved.
+  assign wr_move = wr_held_q && !txq_wr_ins_ready;
+  assign wr_retry_grant = |(wr_grant & hold_valid_q);
+  assign wr_issue = bnk_col_issue_valid && bnk_col_issue_wr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_held_q            <= 1'b0;
+      wr_held_wait_q       <= {ARD_WQ_W{1'b0}};
+      wr_held_wait_valid_q <= 1'b0;
+    end else begin
+      wr_held_q            <= txq_wr_ins_held && (qos_wr_ins_src == ARD_WSRC_PORT) && !wr_held_q && !int_wr_grant;
+      wr_held_wait_q       <= txq_wr_ins_wait_idx;
+      wr_held_wait_valid_q <= txq_wr_ins_wait_valid;
+    end
+  end
+
+  // Keep the moving port off the arbiter, so its writes stay in order
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      hold_port_busy[port] = wr_held_q && (qos_wr_ins_port == port[ARD_PORT_W-1:0]);
+    end
+  end
+
+  // Return held writes oldest first and ahead of every new port write
+  // A new write of the line could otherwise enter first and hold the returning write again, and
+  // strict class priority would let one busy port do that on every round.
+  assign retry_any = |(hold_valid_q & hold_retry_q);
+
+  always @(*) begin
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      retry_first[port] = hold_valid_q[port] && hold_retry_q[port] &&
+          !(|(hold_valid_q & hold_retry_q & hold_older_q[port*ARD_NPORT+:ARD_NPORT]));
+    end
+  end
+
+  // Hold one write per port until the youngest write of its line issues
+  // A retry goes through the insert check again, so a write of the line that another port placed
+  // meanwhile holds it once more.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= {ARD_NPORT{1'b0}};
+      hold_retry_q <= {ARD_NPORT{1'b0}};
+      hold_wait_q  <= {(ARD_NPORT * ARD_WQ_W) {1'b0}};
+      hold_data_q  <= {(ARD_NPORT * WR_DATA_W) {1'b0}};
+      hold_older_q <= {(ARD_NPORT * ARD_NPORT) {1'b0}};
+    end else begin
+      for (port = 0; port < ARD_NPORT; port = port + 1) begin
+        for (column = 0; column < ARD_NPORT; column = column + 1) begin
+          if (wr_move && qos_wr_ins_port == column[ARD_PORT_W-1:0]) begin
+            hold_older_q[port*ARD_NPORT+column] <= 1'b0;
+          end
+        end
+        if (wr_move && qos_wr_ins_port == port[ARD_PORT_W-1:0]) begin
+          hold_older_q[port*ARD_NPORT+:ARD_NPORT] <= hold_valid_q;
+          hold_valid_q[port] <= 1'b1;
+          hold_retry_q[port] <= !wr_held_wait_valid_q ||
+              (wr_issue && bnk_col_issue_idx[ARD_WQ_W-1:0] == wr_held_wait_q);
+          hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W] <= wr_held_wait_q;
+          hold_data_q[port*WR_DATA_W+:WR_DATA_W] <= wr_ins_data;
+        end else if (wr_grant[port] && hold_valid_q[port]) begin
+          hold_valid_q[port] <= 1'b0;
+          hold_retry_q[port] <= 1'b0;
+        end else if (wr_issue && bnk_col_issue_idx[ARD_WQ_W-1:0] == hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W]) begin
+          hold_retry_q[port] <= hold_valid_q[port];
+        end
+      end
+    end
+  end
+
+  // Mark the writes that held writes wait for
+  always @(*) begin
+    hold_aged_d = {ARD_WQ_N{1'b0}};
+    for (port = 0; port < ARD_NPORT; port = port + 1) begin
+      if (hold_valid_q[port] && !hold_retry_q[port]) begin
+        hold_aged_d[hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Find the awaited writes that are ready to issue
+  always @(*) begin
+    wait_ready = hold_aged_d;
+    if (ins_held_q && wr_held_wait_valid_q) begin
+      wait_ready[wr_held_wait_q] = 1'b1;
+    end
+    wait_ready = wait_ready & txq_wq_ready;
+  end
+
+  // Drain writes while a write that a held write waits for is ready
+  // That write is also picked as an aged write, so the held write's wait ends with its WR. The
+  // drain waits while that write still waits for older reads of its line, which need read mode.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_aged_q     <= {ARD_WQ_N{1'b0}};
+      qos_wr_drain    <= 1'b0;
+      ins_held_q      <= 1'b0;
+      ins_from_hold_q <= 1'b0;
+    end else begin
+      hold_aged_q  <= hold_aged_d;
+      qos_wr_drain <= |wait_ready;
+      ins_held_q   <= txq_wr_ins_held;
+      if (|ins_wr_grant) begin
+        ins_from_hold_q <= wr_retry_grant;
+      end else if (txq_wr_ins_ready || wr_held_q) begin
+        ins_from_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign qos_wq_aged = wq_age_aged | hold_aged_q;
+  assign qos_wr_hold_busy = (|hold_valid_q) || (qos_wr_ins_valid && ins_from_hold_q);
 
 endmodule

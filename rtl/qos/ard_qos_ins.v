@@ -9,6 +9,7 @@ module ard_qos_ins #(
     input                     ins_urgent,
     input      [8*DATA_W-1:0] ins_data_in,
     input                     ins_ready,
+    input                     ins_drop,
     output reg                ins_valid,
     output reg [         2:0] ins_port,
     output reg [  DATA_W-1:0] ins_data,
@@ -41,10 +42,10 @@ module ard_qos_ins #(
     end
   end
 
-  assign ins_free = !ins_valid || ins_ready;
+  assign ins_free = !ins_valid || ins_ready || ins_drop;
 
-  // Load on a grant, hold until taken
-  // An urgent grant may find a request that the queue holds back. That request moves to the park
+  // Load on a grant, hold until taken or dropped
+  // A dropped request has been copied out by the caller. An urgent grant may find a request that the queue holds back. That request moves to the park
   // register and returns to the insert register, ahead of any new grant, once the urgent one is taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,7 +63,7 @@ module ard_qos_ins #(
       ins_port     <= park_port;
       ins_data     <= park_data;
       ins_urgent_q <= 1'b0;
-    end else if (ins_ready) begin
+    end else if (ins_ready || ins_drop) begin
       ins_valid <= 1'b0;
     end
   end

@@ -312,10 +312,16 @@ module ard_ddrc (
   wire [ARD_RQ_N-1:0] qos_rq_aged;
   wire [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
   wire [ARD_WQ_N-1:0] qos_wq_aged;
+  wire qos_wr_hold_busy;
+  wire qos_wr_drain;
+  wire sch_wr_drain;
 
   // Queues
   wire txq_rd_ins_ready;
   wire txq_wr_ins_ready;
+  wire txq_wr_ins_held;
+  wire txq_wr_ins_wait_valid;
+  wire [ARD_WQ_W-1:0] txq_wr_ins_wait_idx;
   wire txq_rd_alloc_valid;
   wire [ARD_RQ_W-1:0] txq_rd_alloc_idx;
   wire [ARD_PORT_W-1:0] txq_rd_alloc_port;
@@ -817,6 +823,10 @@ module ard_ddrc (
       .csr_age_limit      (csr_age_limit),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
+      .txq_wr_ins_held    (txq_wr_ins_held),
+      .txq_wr_ins_wait_valid(txq_wr_ins_wait_valid),
+      .txq_wr_ins_wait_idx(txq_wr_ins_wait_idx),
+      .txq_wq_ready       (txq_wq_ready),
       .txq_rd_alloc_valid (txq_rd_alloc_valid),
       .txq_rd_alloc_idx   (txq_rd_alloc_idx),
       .txq_rd_alloc_port  (txq_rd_alloc_port),
@@ -854,7 +864,9 @@ module ard_ddrc (
       .qos_rq_due         (qos_rq_due),
       .qos_rq_aged        (qos_rq_aged),
       .qos_wq_age         (qos_wq_age),
-      .qos_wq_aged        (qos_wq_aged)
+      .qos_wq_aged        (qos_wq_aged),
+      .qos_wr_hold_busy   (qos_wr_hold_busy),
+      .qos_wr_drain       (qos_wr_drain)
   );
 
   // Read and write queues
@@ -930,8 +942,12 @@ module ard_ddrc (
       .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
+      .qos_wr_hold_busy   (qos_wr_hold_busy),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
+      .txq_wr_ins_held    (txq_wr_ins_held),
+      .txq_wr_ins_wait_valid(txq_wr_ins_wait_valid),
+      .txq_wr_ins_wait_idx(txq_wr_ins_wait_idx),
       .txq_rd_alloc_valid (txq_rd_alloc_valid),
       .txq_rd_alloc_idx   (txq_rd_alloc_idx),
       .txq_rd_alloc_port  (txq_rd_alloc_port),
@@ -1074,8 +1090,11 @@ module ard_ddrc (
       .sch_wq_due         (sch_wq_due),
       .sch_pipe_busy      (sch_pipe_busy),
       .sch_row_hit_any    (sch_row_hit_any),
-      .ecc_wb_drain       (ecc_wb_drain)
+      .ecc_wb_drain       (sch_wr_drain)
   );
+
+  // Drain writes for a waiting ECC write-back or a write held at insert
+  assign sch_wr_drain = ecc_wb_drain || qos_wr_drain;
 
   // Bank state, timers and slot fill
   ard_bnk u_bnk (

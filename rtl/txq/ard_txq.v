@@ -46,6 +46,7 @@ module ard_txq (
     sch_wq_due,
     axi_merge_done,
     axi_fwd_done,
+    qos_wr_hold_busy,
     ecc_rsp_valid,
     ecc_rsp_wr,
     ecc_rsp_idx,
@@ -60,6 +61,9 @@ module ard_txq (
     qos_rq_late,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
+    txq_wr_ins_held,
+    txq_wr_ins_wait_valid,
+    txq_wr_ins_wait_idx,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
@@ -189,6 +193,7 @@ module ard_txq (
   input [WQ_N-1:0] sch_wq_due;
   input axi_merge_done;
   input axi_fwd_done;
+  input qos_wr_hold_busy;
   input ecc_rsp_valid;
   input ecc_rsp_wr;
   input [ARD_ECC_REQ_IDX_W-1:0] ecc_rsp_idx;
@@ -204,6 +209,9 @@ module ard_txq (
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
+  output txq_wr_ins_held;
+  output txq_wr_ins_wait_valid;
+  output [WQ_W-1:0] txq_wr_ins_wait_idx;
   output txq_rd_alloc_valid;
   output [RQ_W-1:0] txq_rd_alloc_idx;
   output [ARD_PORT_W-1:0] txq_rd_alloc_port;
@@ -381,6 +389,7 @@ module ard_txq (
       .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
+      .qos_wr_hold_busy   (qos_wr_hold_busy),
       .rq_valid_q         (rq_valid_q),
       .rq_valid_d         (rq_valid_d),
       .rq_eline_q         (rq_eline_q),
@@ -437,6 +446,9 @@ module ard_txq (
       .copy_lock          (copy_lock),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
+      .txq_wr_ins_held    (txq_wr_ins_held),
+      .txq_wr_ins_wait_valid(txq_wr_ins_wait_valid),
+      .txq_wr_ins_wait_idx(txq_wr_ins_wait_idx),
       .txq_rd_alloc_valid (txq_rd_alloc_valid),
       .txq_rd_alloc_idx   (txq_rd_alloc_idx),
       .txq_rd_alloc_port  (txq_rd_alloc_port),

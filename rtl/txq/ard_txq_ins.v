@@ -38,6 +38,7 @@ module ard_txq_ins (
     sch_wq_due,
     axi_merge_done,
     axi_fwd_done,
+    qos_wr_hold_busy,
     rq_valid_q,
     rq_valid_d,
     rq_eline_q,
@@ -94,6 +95,9 @@ module ard_txq_ins (
     copy_lock,
     txq_rd_ins_ready,
     txq_wr_ins_ready,
+    txq_wr_ins_held,
+    txq_wr_ins_wait_valid,
+    txq_wr_ins_wait_idx,
     txq_rd_alloc_valid,
     txq_rd_alloc_idx,
     txq_rd_alloc_port,
@@ -172,6 +176,7 @@ module ard_txq_ins (
   input [WQ_N-1:0] sch_wq_due;
   input axi_merge_done;
   input axi_fwd_done;
+  input qos_wr_hold_busy;
 
   input [RQ_N-1:0] rq_valid_q;
   input [RQ_N-1:0] rq_valid_d;
@@ -233,6 +238,9 @@ module ard_txq_ins (
 
   output txq_rd_ins_ready;
   output txq_wr_ins_ready;
+  output txq_wr_ins_held;
+  output txq_wr_ins_wait_valid;
+  output [WQ_W-1:0] txq_wr_ins_wait_idx;
   output reg txq_rd_alloc_valid;
   output reg [RQ_W-1:0] txq_rd_alloc_idx;
   output reg [ARD_PORT_W-1:0] txq_rd_alloc_port;
@@ -446,6 +454,11 @@ module ard_txq_ins (
   assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
       !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
 
+  // Report a write held for its line and the youngest write it waits for
+  assign txq_wr_ins_held = qos_wr_ins_valid && wr_line_waits;
+  assign txq_wr_ins_wait_valid = |wr_young_hot;
+  assign txq_wr_ins_wait_idx = wr_young_idx;
+
   assign rd_take = qos_rd_ins_valid && txq_rd_ins_ready;
   assign wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
   assign rd_do_fwd = rd_take && rd_fwd_ok;
@@ -555,7 +568,7 @@ module ard_txq_ins (
       txq_free_valid <= wr_do_merge && wr_adopt;
       txq_free_wbl <= young_wbl;
       txq_rq_empty <= !(|rq_valid_d) && !fwd_active_d;
-      txq_wq_empty <= !(|wq_valid_d) && !mrg_active_d && !(qos_wr_ins_valid && wr_line_waits);
+      txq_wq_empty <= !(|wq_valid_d) && !mrg_active_d && !(qos_wr_ins_valid && wr_line_waits) && !qos_wr_hold_busy;
       txq_rank_pending <= rq_rank_pending | wq_rank_pending;
       txq_rd_dep_wr <= |(rq_valid_d & rq_dep_valid_d);
     end

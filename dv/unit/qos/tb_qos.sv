@@ -109,6 +109,12 @@ module tb_qos;
   logic [        63:0] txq_rq_fill_due;
   logic [        63:0] qos_rq_late;
   logic [        63:0] txq_rq_ecc_wait;
+  logic                txq_wr_ins_held;
+  logic                txq_wr_ins_wait_valid;
+  logic [         4:0] txq_wr_ins_wait_idx;
+  logic [        31:0] txq_wq_ready;
+  logic                qos_wr_hold_busy;
+  logic                qos_wr_drain;
 
   ard_qos dut (.*);
 
@@ -188,6 +194,27 @@ module tb_qos;
   bit m_wq_aged[WQ_N];
   int exp_rd_grant;
   int exp_wr_grant;
+
+  // Model of the per-port write hold
+  bit m_held;
+  int m_held_wait;
+  bit m_held_wait_valid;
+  bit m_hold_valid[NPORT];
+  int m_hold_seq[NPORT];
+  int hold_seq = 0;
+  bit m_ins_held;
+  bit m_hold_retry[NPORT];
+  int m_hold_wait[NPORT];
+  logic [132:0] m_hold_data[NPORT];
+  bit m_from_hold;
+  bit m_wq_hold_aged[WQ_N];
+  bit m_drain;
+  bit exp_retry;
+  int held_pct = 0;
+  int hold_port = -1;
+  bit hold_line = 1'b0;
+  int hold_moves = 0;
+  int hold_retries = 0;
 
   // Environment state standing in for the port logic and the queues
   bit rq_used[RQ_N];
@@ -276,8 +303,14 @@ module tb_qos;
     int keep_rt;
     int keep_shared;
     bit ird_first;
+    int retry_first;
+    retry_first = -1;
+    for (int q = 0; q < NPORT; q++) begin
+      if (m_hold_valid[q] && m_hold_retry[q] && (retry_first < 0 || m_hold_seq[q] < m_hold_seq[retry_first]))
+        retry_first = q;
+    end
     m_rd_free = !m_rd_ins_valid || txq_rd_ins_ready;
-    m_wr_free = !m_wr_ins_valid || txq_wr_ins_ready;
+    m_wr_free = !m_wr_ins_valid || txq_wr_ins_ready || m_held;
     // A parked request goes back before any new grant
     rd_load = m_rd_free && !m_rd_park_valid;
     wr_load = m_wr_free && !m_wr_park_valid;
@@ -307,16 +340,28 @@ module tb_qos;
       credit = m_rq_free > keep;
       rd_offer[p] = seq_running && rd_load && !ird_first && axi_rd_valid[p] && token_ok(p) &&
           m_lim_ok[p] && credit;
-      wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
-          m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) && (!wr_rmw(p) || m_rq_free > keep_shared + 1);
+      // A held write returns once its awaited write issued, without a new token or entry, oldest
+      // first and ahead of new writes. The port of a write that leaves the insert register for its
+      // hold waits too.
+      if (retry_first >= 0) begin
+        wr_offer[p] = wr_load && !ecc_iwr_valid && p == retry_first;
+      end else if (m_hold_valid[p]) begin
+        wr_offer[p] = 0;
+      end else begin
+        wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
+            !(m_held && m_wr_ins_port == p) && m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) &&
+            (!wr_rmw(p) || m_rq_free > keep_shared + 1);
+      end
     end
     exp_rd_grant = pick(rd_offer, m_rd_ptr);
     exp_wr_grant = pick(wr_offer, m_wr_ptr);
-    exp_rmw = exp_wr_grant >= 0 && wr_rmw(exp_wr_grant);
+    exp_retry = exp_wr_grant >= 0 && m_hold_valid[exp_wr_grant];
+    exp_rmw = exp_wr_grant >= 0 && !exp_retry && wr_rmw(exp_wr_grant);
   endtask
 
   task automatic model_commit();
     int p;
+    bit held_old;
     // Regulators
     for (p = 0; p < NPORT; p++) begin
       int cap;
@@ -328,7 +373,7 @@ module tb_qos;
         m_level[p] = m_level[p] + rate_of(p);
         if (m_level[p] > cap) m_level[p] = cap;
         if (exp_rd_grant == p) m_level[p] -= 256;
-        if (exp_wr_grant == p) m_level[p] -= 256;
+        if (exp_wr_grant == p && !exp_retry) m_level[p] -= 256;
       end
       if (exp_rd_grant == p) m_out[p]++;
       if (axi_rd_done[p]) m_out[p]--;
@@ -386,7 +431,54 @@ module tb_qos;
     end else if (txq_rd_ins_ready) begin
       m_rd_ins_valid = 0;
     end
-    if (exp_wr_grant >= 0) begin
+    // Hold state: a write held in the previous cycle and not taken now moves to its port's hold
+    held_old = m_held;
+    begin
+      bit held_next;
+      bit issue_wr;
+      issue_wr = bnk_col_issue_valid && bnk_col_issue_wr;
+      held_next = txq_wr_ins_held && m_wr_ins_valid && m_wr_ins[132:131] == 2'd0 && !m_held && !exp_iwr_grant;
+      for (int e = 0; e < WQ_N; e++) m_wq_hold_aged[e] = 0;
+      for (int q = 0; q < NPORT; q++) begin
+        if (m_hold_valid[q] && !m_hold_retry[q]) m_wq_hold_aged[m_hold_wait[q]] = 1;
+      end
+      // Drain while an awaited write is ready
+      m_drain = 0;
+      for (int e = 0; e < WQ_N; e++) if (m_wq_hold_aged[e] && txq_wq_ready[e]) m_drain = 1;
+      if (m_ins_held && m_held_wait_valid && txq_wq_ready[m_held_wait]) m_drain = 1;
+      m_ins_held = txq_wr_ins_held;
+      if (m_held && !txq_wr_ins_ready) begin
+        m_hold_valid[m_wr_ins_port] = 1;
+        m_hold_seq[m_wr_ins_port] = hold_seq++;
+        m_hold_data[m_wr_ins_port] = m_wr_ins;
+        m_hold_wait[m_wr_ins_port] = m_held_wait;
+        m_hold_retry[m_wr_ins_port] = !m_held_wait_valid || (issue_wr && int'(bnk_col_issue_idx[4:0]) == m_held_wait);
+        hold_moves++;
+      end
+      for (int q = 0; q < NPORT; q++) begin
+        if (q == exp_wr_grant && exp_retry) begin
+          m_hold_valid[q] = 0;
+          m_hold_retry[q] = 0;
+          hold_retries++;
+        end else if (m_hold_valid[q] && !(m_held && !txq_wr_ins_ready && q == m_wr_ins_port) && issue_wr &&
+                     int'(bnk_col_issue_idx[4:0]) == m_hold_wait[q]) begin
+          m_hold_retry[q] = 1;
+        end
+      end
+      if (exp_wr_grant >= 0 || exp_iwr_grant) m_from_hold = exp_retry;
+      else if (txq_wr_ins_ready || m_held) m_from_hold = 0;
+      m_held = held_next;
+      m_held_wait = int'(txq_wr_ins_wait_idx);
+      m_held_wait_valid = txq_wr_ins_wait_valid;
+    end
+    if (exp_retry) begin
+      p = exp_wr_grant;
+      m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
+      m_wr_ins_valid = 1;
+      m_wr_ins_port = p;
+      m_wr_ins_urgent = 0;
+      m_wr_ins = m_hold_data[p];
+    end else if (exp_wr_grant >= 0) begin
       p = exp_wr_grant;
       m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
       m_wr_ins_valid = 1;
@@ -432,7 +524,7 @@ module tb_qos;
       m_wr_ins_port = m_wr_park_port;
       m_wr_ins_urgent = 0;
       m_wr_park_valid = 0;
-    end else if (txq_wr_ins_ready) begin
+    end else if (txq_wr_ins_ready || held_old) begin
       m_wr_ins_valid = 0;
     end
     // Credits
@@ -443,7 +535,7 @@ module tb_qos;
     m_rt_held = m_rt_held + int'(exp_rd_grant >= 0 && port_class(exp_rd_grant) == CLASS_RT) - rel_rt;
     m_rmw_wait = 0;
     for (int q = 0; q < NPORT; q++) if (axi_wr_valid[q] && wr_rmw(q)) m_rmw_wait = 1;
-    m_wq_free = m_wq_free - ((exp_wr_grant >= 0 || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
+    m_wq_free = m_wq_free - (((exp_wr_grant >= 0 && !exp_retry) || exp_iwr_grant) ? 1 : 0) + int'(txq_wr_rel_cnt);
     // Entry ages
     for (int e = 0; e < RQ_N; e++) begin
       if (txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e) begin
@@ -463,7 +555,7 @@ module tb_qos;
     for (int e = 0; e < WQ_N; e++) begin
       if (txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e) m_wq_age[e] = 0;
       else if (m_wq_age[e] < AGE_MAX) m_wq_age[e]++;
-      m_wq_aged[e] = m_wq_age[e] >= int'(csr_age_limit);
+      m_wq_aged[e] = m_wq_age[e] >= int'(csr_age_limit) || m_wq_hold_aged[e];
     end
   endtask
 
@@ -471,7 +563,9 @@ module tb_qos;
     logic [NPORT-1:0] exp_rd_ready;
     logic [NPORT-1:0] exp_wr_ready;
     exp_rd_ready = (exp_rd_grant >= 0) ? (8'd1 << exp_rd_grant) : 8'd0;
-    exp_wr_ready = (exp_wr_grant >= 0) ? (8'd1 << exp_wr_grant) : 8'd0;
+    exp_wr_ready = (exp_wr_grant >= 0 && !exp_retry) ? (8'd1 << exp_wr_grant) : 8'd0;
+    check(dut.wr_grant == ((exp_wr_grant >= 0) ? (8'd1 << exp_wr_grant) : 8'd0), $sformatf(
+          "write arbiter grant %b, model port %0d", dut.wr_grant, exp_wr_grant));
     check(qos_ird_ready == exp_ird_grant && qos_iwr_ready == exp_iwr_grant, $sformatf(
           "internal grants %b%b, model %b%b", qos_ird_ready, qos_iwr_ready, exp_ird_grant,
           exp_iwr_grant));
@@ -487,6 +581,13 @@ module tb_qos;
           "read insert fields");
     end
     check(qos_wr_ins_valid == m_wr_ins_valid, "write insert valid");
+    begin
+      bit busy;
+      busy = m_wr_ins_valid && m_from_hold;
+      for (int q = 0; q < NPORT; q++) if (m_hold_valid[q]) busy = 1;
+      check(qos_wr_hold_busy == busy && qos_wr_drain == m_drain, $sformatf(
+            "hold busy %b drain %b, model %b %b", qos_wr_hold_busy, qos_wr_drain, busy, m_drain));
+    end
     if (m_wr_ins_valid) begin
       check(
           int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
@@ -708,6 +809,7 @@ module tb_qos;
     if (!issue_pend && $urandom_range(0, 3) == 0) begin
       bnk_col_issue_valid = 1;
       bnk_col_issue_wr = 1;
+      bnk_col_issue_idx = 6'($urandom_range(0, 3));
     end
     txq_rq_ecc_wait = '0;
     txq_rq_fill_due = '0;
@@ -731,6 +833,19 @@ module tb_qos;
     // A sub-word write at the write insert holds the read insert until it goes in
     txq_rd_ins_ready = ($urandom_range(0, 99) < ready_pct) && !(qos_wr_ins_valid && qos_wr_ins_rmw);
     txq_wr_ins_ready = ($urandom_range(0, 99) < ready_pct);
+    // The queue holds a write for its line now and then, and names the write it waits for
+    txq_wr_ins_held = qos_wr_ins_valid && !txq_wr_ins_ready && ($urandom_range(0, 99) < held_pct);
+    txq_wr_ins_wait_valid = $urandom_range(0, 9) != 0;
+    txq_wr_ins_wait_idx = 5'($urandom_range(0, 3));
+    txq_wq_ready = $urandom() & $urandom();
+    if (hold_port >= 0) begin
+      txq_wr_ins_ready = !(qos_wr_ins_valid && hold_line && int'(qos_wr_ins_port) == hold_port);
+      txq_wr_ins_held = !txq_wr_ins_ready;
+      txq_wr_ins_wait_valid = 1'b1;
+      txq_wr_ins_wait_idx = 5'd9;
+      txq_wq_ready[9] = 1'b1;
+      if (bnk_col_issue_wr) bnk_col_issue_idx = 6'd10;
+    end
   endtask
 
   // Run cycles with the model checking every output
@@ -765,7 +880,7 @@ module tb_qos;
       iwr_taken = qos_iwr_ready;
       if (ird_taken) ird_grants++;
       if (iwr_taken) iwr_grants++;
-      if (ird_taken && !ecc_ird_rsv) check(m_rq_free > 1, "scrub read took the ECC reserve");
+      if (ird_taken && !ecc_ird_rsv) check(m_rq_free > (csr_ecc_en ? m_keep_shared : 1), "scrub read took the ECC reserve");
       if (iwr_taken && !ecc_iwr_rsv) check(m_wq_free > 1, "scrub write took the ECC reserve");
       for (int p = 0; p < NPORT; p++) begin
         if (rd_taken[p]) rd_grants[p]++;
@@ -829,6 +944,11 @@ module tb_qos;
     axi_wr_valid = '0;
   endtask
 
+  function automatic bit any_hold();
+    any_hold = 0;
+    for (int q = 0; q < NPORT; q++) if (m_hold_valid[q]) any_hold = 1;
+  endfunction
+
   // Drain the queues and outstanding reads between phases
   task automatic drain();
     int saved_req;
@@ -843,6 +963,8 @@ module tb_qos;
     done_pct = 50;
     ready_pct = 100;
     run(300);
+    for (int k = 0; k < 20 && any_hold(); k++) run(100);
+    check(!any_hold(), "held writes return in a drain");
     req_pct = saved_req;
     int_pct = saved_int;
   endtask
@@ -904,6 +1026,23 @@ module tb_qos;
     m_wr_ins_urgent = 0;
     m_rd_park_valid = 0;
     m_wr_park_valid = 0;
+    m_held = 0;
+    m_ins_held = 0;
+    txq_wq_ready = '0;
+    m_held_wait = 0;
+    m_held_wait_valid = 0;
+    m_from_hold = 0;
+    m_drain = 0;
+    txq_wr_ins_held = 1'b0;
+    txq_wr_ins_wait_valid = 1'b0;
+    txq_wr_ins_wait_idx = '0;
+    for (int q = 0; q < NPORT; q++) begin
+      m_hold_valid[q] = 0;
+      m_hold_retry[q] = 0;
+      m_hold_wait[q] = 0;
+      m_hold_data[q] = '0;
+    end
+    for (int e = 0; e < WQ_N; e++) m_wq_hold_aged[e] = 0;
     for (int e = 0; e < RQ_N; e++) begin
       m_rq_age[e]  = 0;
       m_rq_port[e] = 0;
@@ -943,11 +1082,13 @@ module tb_qos;
       fwd_pct = $urandom_range(0, 40);
       queues_hold = allow_stall && ($urandom_range(0, 3) == 0);
       seq_running = !allow_stall || ($urandom_range(0, 7) != 0);
-      $display("tb_qos: random round, requests %0d%%, ready %0d%%, releases %0d per mille, queues held %0d, running %0d",
-               req_pct, ready_pct, rel_pct, queues_hold, seq_running);
+      held_pct = $urandom_range(0, 40);
+      $display("tb_qos: random round, requests %0d%%, ready %0d%%, releases %0d per mille, queues held %0d, running %0d, writes held %0d%%",
+               req_pct, ready_pct, rel_pct, queues_hold, seq_running, held_pct);
       run(1500);
       seq_running = 1'b1;
       fwd_pct = 0;
+      held_pct = 0;
       drain();
     end
     $display("tb_qos: random traffic against the model done, %0d forwards, %0d failed so far", forwards, n_fail);
@@ -1321,6 +1462,69 @@ module tb_qos;
     $display("tb_qos: ECC fill reserve done");
   endtask
 
+  // A write held for its line leaves the insert register for its port's hold. The other ports'
+  // writes go on, the held port gets nothing new, and the held write returns after its awaited WR.
+  task automatic phase_hold();
+    int others;
+    int own;
+    bit seen_held;
+    bit back;
+    logic [132:0] held_data;
+    reset_all();
+    seq_running = 1'b1;
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    req_pct = 100;
+    ready_pct = 100;
+    rel_pct = 300;
+    done_pct = 100;
+    queues_hold = 0;
+    hold_port = 3;
+    hold_line = 1'b1;
+    others = 0;
+    own = 0;
+    seen_held = 0;
+    for (int c = 0; c < 400; c++) begin
+      run(1);
+      // The aged mark follows the hold by a cycle
+      if (seen_held) begin
+        for (int p = 0; p < NPORT; p++) begin
+          if (qos_wr_ready[p] && p != 3) others++;
+          if (qos_wr_ready[p] && p == 3) own++;
+        end
+        check(qos_wr_drain, "writes drained while a write is held");
+        check(qos_wq_aged[9], "awaited write scheduled as aged");
+      end
+      if (m_hold_valid[3] && !seen_held) begin
+        seen_held = 1;
+        held_data = m_hold_data[3];
+      end
+    end
+    check(seen_held, "port write moved to its hold");
+    check(others > 150, $sformatf("other ports' writes granted while a write is held: %0d", others));
+    check(own == 0, "held port gets no new write");
+    // Issue the awaited write, then the held write enters first of its port
+    hold_line = 1'b0;
+    back = 0;
+    for (int c = 0; c < 40 && !back; c++) begin
+      if (c == 2) begin
+        bnk_col_issue_valid = 1'b1;
+        bnk_col_issue_wr = 1'b1;
+        bnk_col_issue_idx = 6'd9;
+      end
+      run(1);
+      if (qos_wr_ins_valid && qos_wr_ins_port == 3) begin
+        back = 1;
+        check({qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank,
+               qos_wr_ins_row, qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} == held_data,
+              "held write returns with its fields");
+      end
+    end
+    check(back, "held write returns after its awaited write issued");
+    hold_port = -1;
+    $display("tb_qos: write hold done, %0d writes of other ports granted while port 3 was held", others);
+    drain();
+  endtask
+
   task automatic phase_ecc_random(input int rounds);
     csr_ecc_en = 1'b1;
     for (int r = 0; r < rounds; r++) begin
@@ -1339,6 +1543,8 @@ module tb_qos;
     $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted, %0d RMW writes",
              ird_grants, iwr_grants, rmw_grants);
     $display("tb_qos: %0d held reads and %0d held writes parked for a fill or write-back", rd_parks, wr_parks);
+    $display("tb_qos: %0d writes moved to a port hold, %0d returned", hold_moves, hold_retries);
+    check(hold_moves > 20 && hold_retries > 20, "writes held per port and returned");
     check(rmw_grants > 20, "RMW writes granted");
     check(rd_parks > 10 && wr_parks > 10, "held requests parked for fills and write-backs");
     check(inherit_cycles > 50, $sformatf("late reads waiting for check bytes seen in %0d entry cycles",
@@ -1453,6 +1659,7 @@ module tb_qos;
     phase_ecc_fill_reserve();
     phase_ecc_random(4);
     csr_ecc_en = 1'b0;
+    phase_hold();
     phase_credits();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");

@@ -76,10 +76,14 @@ module tb_txq;
   reg [31:0] sch_wq_busy;
   reg axi_merge_done;
   reg axi_fwd_done;
+  reg qos_wr_hold_busy;
 
   // DUT outputs
   wire txq_rd_ins_ready;
   wire txq_wr_ins_ready;
+  wire txq_wr_ins_held;
+  wire txq_wr_ins_wait_valid;
+  wire [4:0] txq_wr_ins_wait_idx;
   wire txq_rd_alloc_valid;
   wire [5:0] txq_rd_alloc_idx;
   wire [2:0] txq_rd_alloc_port;
@@ -206,8 +210,12 @@ module tb_txq;
       .sch_wq_due         (sch_wq_due),
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
+      .qos_wr_hold_busy   (qos_wr_hold_busy),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
+      .txq_wr_ins_held    (txq_wr_ins_held),
+      .txq_wr_ins_wait_valid(txq_wr_ins_wait_valid),
+      .txq_wr_ins_wait_idx(txq_wr_ins_wait_idx),
       .txq_rd_alloc_valid (txq_rd_alloc_valid),
       .txq_rd_alloc_idx   (txq_rd_alloc_idx),
       .txq_rd_alloc_port  (txq_rd_alloc_port),
@@ -333,6 +341,25 @@ module tb_txq;
   int wr_credit;
   int rd_rel_seen = 0;
   int wr_rel_seen = 0;
+
+  // Write hold of the insert arbiter: a port write held for its line for two cycles leaves the
+  // insert register and returns once the write it waits for has issued
+  bit hold_model = 1'b0;
+  bit held_seen;
+  bit held_wait_valid;
+  int held_wait;
+  bit hold_valid = 1'b0;
+  bit hold_retry;
+  bit hold_from;
+  int hold_wait;
+  int hold_line;
+  int hold_wbl;
+  int hold_src;
+  int hold_class;
+  bit hold_rmw;
+  bit [63:0] hold_mask;
+  int hold_port;
+  int hold_moves = 0;
 
   // Pending inserts (held until accepted)
   bit rd_pend;
@@ -1353,6 +1380,47 @@ module tb_txq;
     rd_credit_floor = rmw_mode ? 4 : 0;
   endfunction
 
+  // Move a held write out of the insert register, and bring it back
+  task automatic save_hold();
+    hold_valid = 1'b1;
+    hold_wait = held_wait;
+    hold_retry = !held_wait_valid ||
+        (bnk_col_issue_valid && bnk_col_issue_wr && int'(bnk_col_issue_idx[4:0]) == held_wait);
+    hold_line = wr_pend_line;
+    hold_wbl = wr_pend_wbl;
+    hold_src = wr_pend_src;
+    hold_class = wr_pend_class;
+    hold_rmw = wr_pend_rmw;
+    hold_mask = wr_pend_mask;
+    hold_port = qos_wr_ins_port;
+    wr_pend = 1'b0;
+    hold_moves++;
+  endtask
+
+  task automatic restore_hold();
+    hold_valid = 1'b0;
+    hold_from = 1'b1;
+    wr_pend = 1'b1;
+    wr_pend_line = hold_line;
+    wr_pend_wbl = hold_wbl;
+    wr_pend_src = hold_src;
+    wr_pend_class = hold_class;
+    wr_pend_rmw = hold_rmw;
+    wr_pend_mask = hold_mask;
+    qos_wr_ins_valid = 1'b1;
+    qos_wr_ins_src = 2'(hold_src);
+    qos_wr_ins_port = 3'(hold_port);
+    qos_wr_ins_class = 2'(hold_class);
+    qos_wr_ins_laddr = line_laddr(hold_line);
+    qos_wr_ins_rank = line_rank(hold_line);
+    qos_wr_ins_bank = line_bank(hold_line);
+    qos_wr_ins_row = line_row(hold_line);
+    qos_wr_ins_col = 6'(hold_line);
+    qos_wr_ins_wbl = 7'(hold_wbl);
+    qos_wr_ins_mask = hold_mask;
+    qos_wr_ins_rmw = hold_rmw;
+  endtask
+
   // Offer new inserts
   task automatic step_inserts();
     if (!rd_pend) begin
@@ -1363,7 +1431,9 @@ module tb_txq;
         make_read(rnd(rand_lines));
       end
     end
-    if (!wr_pend) begin
+    if (!wr_pend && hold_valid && hold_retry) begin
+      restore_hold();
+    end else if (!wr_pend) begin
       qos_wr_ins_valid = 1'b0;
       if (script_mode) begin
         if (script_wr_q.size() > 0 && wr_credit > 0)
@@ -1446,7 +1516,22 @@ module tb_txq;
       wr_ins_count++;
       if (wr_pend_src == SRC_PORT) port_wr_ins_count++;
       wr_accepted_cycle = cycle;
+      hold_from = 1'b0;
     end
+
+    // Follow the write hold of the insert arbiter
+    if (hold_valid && bnk_col_issue_valid && bnk_col_issue_wr && int'(bnk_col_issue_idx[4:0]) == hold_wait) begin
+      hold_retry = 1'b1;
+    end
+    if (hold_model && wr_pend && held_seen && !txq_wr_ins_ready && wr_pend_src == SRC_PORT) begin
+      save_hold();
+      held_seen = 1'b0;
+    end else begin
+      held_seen = hold_model && wr_pend && txq_wr_ins_held;
+    end
+    held_wait_valid = txq_wr_ins_wait_valid;
+    held_wait = txq_wr_ins_wait_idx;
+    qos_wr_hold_busy = hold_valid || (wr_pend && hold_from);
   endtask
 
   function automatic int version_of(input int b, input int i);
@@ -1919,29 +2004,62 @@ module tb_txq;
     drain("merge with ECC on");
   endtask
 
-  // Directed, ECC on: a write held for its line must not keep other lines' writes out for long. Two
-  // sub-word writes to one line wait behind an older read that is refused its ECC line, and a write to
-  // another line follows them at the shared write insert.
+  // Directed, ECC on: a write held for its line must not keep other lines' writes out. Two sub-word
+  // writes to one line wait behind an older read that is refused its ECC line, and a write to another
+  // line follows them. The insert arbiter moves the held write out of the insert register, the queue
+  // names the write it waits for, and the held write enters after that write's WR.
   task automatic directed_insert_stall();
     int n;
+    int w1;
+    int held_cycles;
+    int empty_cycles;
     $display("[%0d] directed: ECC on, writes of other lines behind a write held for its line", cycle);
     script_mode = 1'b1;
     pick_en = 1'b0;
     p_rsp_ok = 100;
     rmw_mode = 1'b1;
     refuse_reads = 1'b1;
+    hold_model = 1'b1;
     wait_accept_rd(30);
     wait_accept_wr(30, 64'h0000_0000_0000_00f0);
+    w1 = last_wr_alloc_idx;
     script_wr_q.push_back(30);
     script_wr_mask_q.push_back(64'h0000_0000_0000_0f00);
     script_wr_q.push_back(31);
     script_wr_mask_q.push_back({64{1'b1}});
     n = 0;
+    held_cycles = 0;
     while ((script_wr_q.size() > 0 || wr_pend) && n < 200) begin
       tb_cycle();
+      if (txq_wr_ins_held) begin
+        held_cycles++;
+        check(txq_wr_ins_wait_valid && int'(txq_wr_ins_wait_idx) == w1, $sformatf(
+              "held write names the write it waits for: %0d/%0d, expected %0d", txq_wr_ins_wait_valid,
+              txq_wr_ins_wait_idx, w1));
+      end
       n++;
     end
+    check(held_cycles > 0 && hold_moves > 0, "second sub-word write held and moved out of the insert register");
     check(script_wr_q.size() == 0 && !wr_pend, $sformatf("write to another line still waits after %0d cycles", n));
+    check(hold_valid && wq_known[w1], "held write still waits for the first one");
+
+    // Let the first write issue, then the held write enters after its WR
+    refuse_reads = 1'b0;
+    pick_en = 1'b1;
+    n = 0;
+    empty_cycles = 0;
+    while ((hold_valid || wr_pend) && n < 2000) begin
+      tb_cycle();
+      if (hold_valid && txq_wq_empty) empty_cycles++;
+      if (wr_pend && !hold_valid && qos_wr_ins_valid && txq_wr_ins_ready) begin
+        check(!wq_known[w1], "held write enters only after the write it waits for");
+      end
+      n++;
+    end
+    check(!hold_valid && !wr_pend, $sformatf("held write entered within %0d cycles", n));
+    check(empty_cycles == 0, $sformatf("write queue reported empty in %0d cycles while a write was held",
+                                       empty_cycles));
+    hold_model = 1'b0;
     refuse_reads = 1'b0;
     rmw_mode = 1'b0;
     p_rsp_ok = 75;
@@ -2159,6 +2277,9 @@ module tb_txq;
     sch_wq_due = 32'h0;
     axi_merge_done = 1'b0;
     axi_fwd_done = 1'b0;
+    qos_wr_hold_busy = 1'b0;
+    held_seen = 1'b0;
+    hold_from = 1'b0;
     rd_credit = RQ_N;
     wr_credit = WQ_N;
     for (int l = 0; l < nline; l++) begin
