@@ -612,8 +612,8 @@ best-effort writes. It does the same while a write that a write held at insert w
 "Same-address outcomes") is ready to issue, that is, it waits for no older read of its line and, with ECC
 on, holds its ECC line. That write is picked as an aged write. A held write therefore waits for the older
 reads of that write's line, for its ECC line and then for one write turnaround and the aged writes ahead
-of it, and never for the write queue to reach its watermark. Every due entry (a due real-time read, a due ECC fill or a due
-RMW fill) still ends write mode at once.
+of it, and never for the write queue to reach its watermark. Every due entry (a due real-time read, a due
+ECC fill or a due RMW fill) still ends write mode at once.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
 holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
