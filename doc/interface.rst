@@ -611,8 +611,10 @@ write can issue and stays in it while one can, and a write-back (low-latency) go
 best-effort writes. It does the same while a write that a write held at insert waits for (rule 5 of
 "Same-address outcomes") is ready to issue, that is, it waits for no older read of its line and, with ECC
 on, holds its ECC line. That write is picked as an aged write. A held write therefore waits for the older
-reads of that write's line, for its ECC line and then for one write turnaround and the aged writes ahead
-of it, and never for the write queue to reach its watermark. Every due entry (a due real-time read, a due
+reads of that write's line, for its ECC line and RMW merge, and then for one write turnaround and the
+aged writes ahead of it, and never for the write queue to reach its high watermark. Note that those
+reads and the RMW fill need read mode, which is not entered while the writes of other ports keep the
+write queue above its low watermark, so a held write can wait as long as such a write stream lasts. Every due entry (a due real-time read, a due
 ECC fill or a due RMW fill) still ends write mode at once.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
