@@ -7,8 +7,11 @@ show. A second review of the plan followed with the same rules. Every fault of t
 the plan, and the specification states the resulting rule. A third review, under the same rules, covered later
 changes to the architecture: the queue rules with ECC on, the waits for ECC cache lines and two races in the
 row sub-controller. Each change was reviewed from its written proposal, and a later change to the refresh
-column hold from its description. A row of that review whose fault is still open says so. The last column
-names the regression case that covers the row, or says that no such case exists yet.
+column hold from its description. A fourth review, under the same rules, covered two later changes from
+their written proposals: a hold register per port for a write held at the write insert, and the lookup
+rules for a waiting write under the cap of eight writes, with the lookup state when ECC is switched off.
+A row of the third or fourth review whose fault is still open says so. The last column names the
+regression case that covers the row, or says that no such case exists yet.
 
 First review
 ------------
@@ -219,10 +222,11 @@ Third review
        WR, so the writes of every port wait behind it. Reads stay eligible and the write queue cannot reach
        its watermark, so only aging drains the first write once its read has a line.
      - High
-     - Open, and listed as a known issue. The hold is kept, and the lookup rules of rows 27 and 29 now
-       bound the older write's wait, but the stall still reaches every port. A hold per port and a
-       write-mode cause for a held write were not built.
-     - ``unit_txq_stall``, a known issue
+     - Open at the third review, and listed as a known issue. The hold is kept, and the lookup rules of
+       rows 27 and 29 bound the older write's wait. The fourth review covers the hold register per port
+       and the write-mode cause that replace the stall of every port (rows 40 to 43 and 46).
+     - ``unit_txq_stall``, and ``top_ecc_wr_stall``, which measures the writes of other ports beside a
+       held write
    * - 24
      - A blocking write waits for every older read of its line, and those reads now inherit the real-time
        read's priority. The proposed term counted 62 reads at one column command each. With ECC off 63
@@ -363,3 +367,97 @@ Third review
      - The exemption ends RC after the row's ACT, on a timer that column commands do not reload, so the
        refresh waits at most RC + B + RTP and the pick pipeline after the ACT, then RPPB.
      - ``unit_schbnk`` (a run of due hits against an urgent per-bank refresh)
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 40
+     - Four ports stream best-effort writes. Port 1 reads line L, port 3 then writes W1 to L, which waits
+       for that read, and W2 to L, which is held in port 3's hold register. The proposal took both write
+       watermarks to 0 while any write was held, so write mode lasted as long as any write was available.
+       The read never issued, so W1 never issued and the drain never ended, and every read that was not
+       due waited for the write traffic to pause. ECC on or off, and the same for a held scrub write.
+     - High
+     - The drain is raised only while a write that a held write waits for is ready to issue, with no older
+       read of its line left, its ECC line held and no lock. That write is picked as aged. Its older reads
+       get read mode and the aging bound.
+     - ``unit_qos`` (drain against the ready flags of the awaited writes, random phases). No top-level
+       case streams writes against such a read yet.
+   * - 41
+     - W1's WR issues in the cycle in which W2 of its line is found held, because W1's read-blocking mark
+       clears only a cycle later. The youngest unissued write then names no entry. In the next cycle W2 is
+       refused for another cause, for example a read of the line at the read insert, and moves to its hold
+       register to wait for the WR of entry 0, which may never come. The port's writes stop.
+     - High
+     - The queue reports whether the awaited entry is valid. A write moved with no valid entry, or whose
+       awaited WR issues in the move cycle, is retried at once. A spurious retry only repeats the insert
+       check.
+     - ``unit_qos`` (retry flag against the model, with random validity and WR timing), and
+       ``unit_txq_stall`` for the entry that the queue names
+   * - 42
+     - A best-effort port holds W2 for line L while a low-latency port writes L now and then. After each WR
+       that W2 waits for, the other port's write reaches the insert first, by class or by timing, and W2 is
+       held again. The held port's writes, to every line, wait as long as the other port writes L.
+     - Medium
+     - Held writes are retried oldest first and ahead of every new port write, so a later held write never
+       passes an earlier one. Open as a low residual: in each round up to two new writes of the line that
+       reach the insert in the cycle of the awaited WR still enter first, so the number of rounds is not
+       bounded.
+     - No test yet
+   * - 43
+     - A held port write is parked by an ECC write-back in the cycle in which its hold is registered. Had
+       the registered flag outlived the swap, the load term would have let a port grant overwrite the
+       write-back in the next cycle whenever it was refused for a cycle, and the write-back, whose dirty
+       bits were already cleared, would be lost.
+     - Medium
+     - The held flag is set only for a port write that the insert register keeps, never in the cycle after
+       a move or an internal grant, and a parked request still returns before any new grant.
+     - ``unit_qos`` (held flag and load against the model, internal writes in the random phases), and
+       ``a_hold_move`` and ``a_hold_return`` of the ``ard_qos`` checker
+   * - 44
+     - ECC on. Write X is the waiting lookup and is locked by a forward copy. Meanwhile reads of eight
+       other lines are refused and marked, and eight sub-word writes younger than them are granted their
+       lines early and fill the cap of eight writes. When the copy ends the cap keeps X from being asked,
+       so its wait never ends, and the eight writes wait for the marked reads, which the wait holds back.
+       The queues never drain. The liveness argument of row 32 holds for a waiting read only.
+     - High
+     - While a write waits, other general writes are asked only while it has a lookup in flight, so after
+       its answer at most seven general writes hold lines and it always has room. Marks of writes hold back
+       the lookups that were never refused only while the cap has room.
+     - ``unit_txq_lookwait``. The same stall without a waiting lookup (a marked write kept out by a full
+       cap) has no directed case.
+   * - 45
+     - A quiesce or a frequency switch drains the queues with RUNNING at 0, so a CFG write may change
+       ECC_EN while accesses are queued. A request in flight at the change left its entry busy and the
+       cap count raised, and stale marks could hold every general lookup once ECC was on again. Cleared in
+       mid-RMW, the fill returns unmerged and the sub-word write stays locked, so the drain never ends and
+       acknowledged data is never written. Set under queued accesses allocated with ECC off, reads decode
+       with the check bytes of an earlier use of their entry, and writes store theirs into that line.
+     - High
+     - The lookup marks, the waiting lookup, busy flags and the count are cleared while ECC_EN is 0. Open
+       for queued accesses: a CFG write that changes ECC_EN is still accepted while accesses are queued.
+       Refusing it unless the controller is quiesced or not yet initialized would close the case.
+     - No test yet
+   * - 46
+     - ECC on, in read mode, with eight general writes granted and ready below the high watermark, so the
+       cap has no room. A port writes a sub-word word of a line and then reads the line. The write is
+       never asked for its line, so it is not available, and the read that waits for it does not enter
+       write mode. With no refused lookup there is no drain, and while other ports keep reading the
+       eight writes wait for the watermark, so the read waits without limit. A write held at insert
+       behind such a write waits the same way, with its port's writes. The argument for row 44 had taken
+       each granted write to issue within S, the aging bound of a read, but aging does not enter write
+       mode.
+     - High
+     - Open. A read or a held write that waits for a write which is otherwise eligible, has no line and is
+       kept out by the cap should raise the write drain, because the writes that hold the cap are then
+       ready or waiting only for their merges.
+     - No test yet
