@@ -443,9 +443,10 @@ Fourth review
        acknowledged data is never written. Set under queued accesses allocated with ECC off, reads decode
        with the check bytes of an earlier use of their entry, and writes store theirs into that line.
      - High
-     - The lookup marks, the waiting lookup, busy flags and the count are cleared while ECC_EN is 0. Open
-       for queued accesses: a CFG write that changes ECC_EN is still accepted while accesses are queued.
-       Refusing it unless the controller is quiesced or not yet initialized would close the case.
+     - The specification allows a change of ECC_EN only with no access queued, before initialization or
+       while STATUS.QUIESCED is 1, and says what goes wrong otherwise. While ECC_EN is 0 no entry asks for
+       a line, and the marks and the waiting lookup are cleared. Open in the hardware: the register block
+       still accepts the write while accesses are queued.
      - No test yet
    * - 46
      - ECC on, in read mode, with eight general writes granted and ready below the high watermark, so the
