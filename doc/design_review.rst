@@ -224,7 +224,7 @@ Third review
      - High
      - Open at the third review, and listed as a known issue. The hold is kept, and the lookup rules of
        rows 27 and 29 bound the older write's wait. The fourth review covers the hold register per port
-       and the write-mode cause that replace the stall of every port (rows 40 to 43 and 46).
+       and the write-mode cause that replace the stall of every port (rows 40 to 43, 46 and 47).
      - ``unit_txq_stall``, and ``top_ecc_wr_stall``, which measures the writes of other ports beside a
        held write
    * - 24
@@ -458,7 +458,21 @@ Fourth review
        each granted write to issue within S, the aging bound of a read, but aging does not enter write
        mode.
      - High
-     - Open. A read or a held write that waits for a write which is otherwise eligible, has no line and is
-       kept out by the cap should raise the write drain, because the writes that hold the cap are then
-       ready or waiting only for their merges.
+     - Open. Either a read or a held write that waits for a write which is otherwise eligible, has no line
+       and is kept out by the cap raises the write drain, or an aged ready write enters write mode (row
+       47). The writes that hold the cap are then ready or waiting only for their merges, so either rule
+       frees room without waiting for a read.
      - No test yet
+   * - 47
+     - With the hold per port, writes of other ports are no longer throttled by a held write. In
+       ``top_ecc_wr_stall``, seed 1 in the simulator, three ports keep the write queue above its low
+       watermark, so write mode never ends, and reads of four other ports waited up to 35,676 cycles
+       against the 2,745 that the aging bound gives at 575 MHz. The held port waited 41,465 cycles,
+       because the RMW fill of the write it waits for is one of those reads. Aging does not end write
+       mode.
+     - High
+     - Open. An aged read, RMW fill or ECC fill is to end write mode after the command in flight, and an
+       aged ready write to enter it. Due entries keep their priority, and each aged switch adds one
+       turnaround to the bounds.
+     - ``top_ecc_wr_stall`` prints the read waits but checks only the writes of other ports. No case
+       checks reads against the aging bound under write load yet.
