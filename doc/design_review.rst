@@ -433,8 +433,8 @@ Fourth review
      - While a write waits, other general writes are asked only while it has a lookup in flight, so after
        its answer at most seven general writes hold lines and it always has room. Marks of writes hold back
        the lookups that were never refused only while the cap has room.
-     - ``unit_txq_lookwait``. The same stall without a waiting lookup (a marked write kept out by a full
-       cap) has no directed case.
+     - ``unit_txq_lookwait``, also run within ``unit_txq``. The same stall without a waiting lookup (a
+       marked write kept out by a full cap) has no directed case.
    * - 45
      - A quiesce or a frequency switch drains the queues with RUNNING at 0, so a CFG write may change
        ECC_EN while accesses are queued. A request in flight at the change left its entry busy and the
@@ -447,7 +447,8 @@ Fourth review
        while STATUS.QUIESCED is 1, and says what goes wrong otherwise. While ECC_EN is 0 no entry asks for
        a line, and the marks and the waiting lookup are cleared. Open in the hardware: the register block
        still accepts the write while accesses are queued.
-     - No test yet
+     - ``unit_txq`` (lookup marks dropped while ECC is off, with the queues empty at the change). No case
+       changes ECC_EN with accesses queued.
    * - 46
      - ECC on, in read mode, with eight general writes granted and ready below the high watermark, so the
        cap has no room. A port writes a sub-word word of a line and then reads the line. The write is
