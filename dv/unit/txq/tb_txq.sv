@@ -423,6 +423,7 @@ module tb_txq;
   bit inherit_mode = 1'b0;
   bit force_rsp_ready = 1'b0;
   bit refuse_reads = 1'b0;
+  bit [WQ_N-1:0] refuse_wr_mask = '0;
   bit [63:0] war_allow = 64'h0;
   bit force_rsp_ready_val;
   int force_rd_kind = -1;
@@ -968,7 +969,7 @@ module tb_txq;
       ecc_rsp_valid = 1'b1;
       ecc_rsp_wr = wr;
       ecc_rsp_idx = 6'(idx);
-      ecc_rsp_ok = rnd(100) < p_rsp_ok && !(refuse_reads && !wr);
+      ecc_rsp_ok = rnd(100) < p_rsp_ok && !(refuse_reads && !wr) && !(wr && refuse_wr_mask[idx]);
       ecc_rsp_ready = force_rsp_ready ? force_rsp_ready_val : (rnd(2) == 0);
       ecc_rsp_line = 4'(rnd(16));
       if (ecc_rsp_ok) ecc_ok_count++;
@@ -2076,6 +2077,75 @@ module tb_txq;
     drain("write line cap");
   endtask
 
+  // Directed, ECC on: a waiting write kept out by the cap of eight writes that wait for marked reads.
+  // The waiting write is locked by a forward copy while early sub-word writes take the cap, and their
+  // older reads were refused during the wait. Every request is then granted, and the queues must drain.
+  task automatic directed_lookup_cap();
+    int x;
+    int x_asks;
+    int pins;
+    int n;
+    bit [63:0] sub_mask;
+    $display("[%0d] directed: ECC on, waiting write behind the cap of eight writes", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    rmw_mode = 1'b1;
+    force_rd_class = 0;
+    sub_mask = 64'h0000_0000_0000_00f0;
+
+    // Refuse the write twice so that it becomes the waiting lookup
+    refuse_wr_mask = '1;
+    wait_accept_wr(60, {64{1'b1}});
+    x = last_wr_alloc_idx;
+    refuse_wr_mask = '0;
+    refuse_wr_mask[x] = 1'b1;
+    x_asks = 0;
+    n = 0;
+    while (x_asks < 2 && n < 100) begin
+      tb_cycle();
+      if (txq_ecc_req_valid && txq_ecc_req_wr && txq_ecc_req_idx == 6'(x)) x_asks++;
+      n++;
+    end
+    check(x_asks == 2, $sformatf("waiting write asked %0d times", x_asks));
+
+    // Lock it with a long forward copy to a read of its line
+    copy_delay_fixed = 400;
+    wait_accept_rd(60);
+    check(last_rd_fwd, "read of the waiting write's line forwarded");
+
+    // Queue reads that are refused and marked, then sub-word writes of their lines
+    refuse_reads = 1'b1;
+    for (int i = 0; i < 8; i++) script_rd_q.push_back(61 + i);
+    run_cycles(40);
+    for (int i = 0; i < 8; i++) begin
+      script_wr_q.push_back(61 + i);
+      script_wr_mask_q.push_back(sub_mask);
+    end
+    n = 0;
+    pins = 0;
+    while (pins < 8 && n < 200) begin
+      tb_cycle();
+      pins = 0;
+      for (int w = 0; w < wq_n; w++) if (wq_known[w] && m_wpin[w] && wq_line_of[w] != 60) pins++;
+      n++;
+    end
+    check(pins == 8 && !m_granted[x] && fwd_busy,
+          $sformatf("setup: %0d sub-word writes hold lines, waiting write granted %0d, copy busy %0d", pins,
+                    m_granted[x], fwd_busy));
+
+    // Let the copy end, then grant every request
+    while (fwd_busy) tb_cycle();
+    run_cycles(20);
+    refuse_reads = 1'b0;
+    refuse_wr_mask = '0;
+    copy_delay_fixed = 0;
+    force_rd_class = -1;
+    rmw_mode = 1'b0;
+    p_rsp_ok = 75;
+    drain("waiting write behind the cap");
+  endtask
+
   // Random traffic phase
   task automatic random_phase(input string name, input int cycles, input int lines);
     script_mode = 1'b0;
@@ -2176,6 +2246,15 @@ module tb_txq;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    // Run the waiting write behind the cap of eight writes alone
+    if ($test$plusargs("lookup_cap")) begin
+      csr_ecc_en = 1'b1;
+      directed_lookup_cap();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_txq failed");
+      $finish;
+    end
 
     // Run the write insert stall alone, as it is a listed known issue
     if ($test$plusargs("insert_stall")) begin
