@@ -282,8 +282,9 @@ module ard_txq_ecc_sva (
     input [31:0] wq_ok_q,
     input [31:0] wq_busy_q,
     input [31:0] wq_pin_q,
-    input [ 5:0] wr_pin_cnt_q,
-    input [ 5:0] wr_req_cnt_q,
+    input [ 5:0] wr_held_cnt_q,
+    input        wr_room_q,
+    input        ecc_en,
     input        pick_valid_q,
     input        pick_wr_q,
     input [ 5:0] pick_idx_q,
@@ -303,7 +304,8 @@ module ard_txq_ecc_sva (
     input        wait_q,
     input        wait_wr_q,
     input [ 5:0] wait_idx_q,
-    input [ 2:0] wait_tries_q
+    input [ 2:0] wait_tries_q,
+    input        wait_flight_q
 );
 
   logic [63:0] rq_rmw_fill;
@@ -356,16 +358,32 @@ module ard_txq_ecc_sva (
   logic [ 5:0] wr_held_prev;
   always_ff @(posedge clk) begin
     wq_inherit_prev <= wq_inherit;
-    wr_held_prev <= wr_pin_cnt_q + wr_req_cnt_q;
+    wr_held_prev <= wr_held_cnt_q;
   end
   a_write_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && pick_wr_q && !wq_inherit_prev[pick_idx_q[4:0]] |-> wr_held_prev < 6'd8);
-  a_write_pin_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_pin_cnt_q) == $countones(wq_pin_q));
-  a_write_req_count :
+  a_write_held_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(wr_req_cnt_q) == $countones(wq_busy_q));
+    32'(wr_held_cnt_q) == $countones(wq_pin_q) + $countones(wq_busy_q));
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_room_q == (wr_held_cnt_q < 6'd8));
+
+  // Track the waiting write's request in flight
+  logic        wait_q_prev;
+  logic        wait_busy_prev;
+  always_ff @(posedge clk) begin
+    wait_q_prev <= wait_q;
+    wait_busy_prev <= wq_busy_q[wait_idx_q[4:0]];
+  end
+  a_wait_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_flight_q |-> wait_q && wait_wr_q && wq_busy_q[wait_idx_q[4:0]]);
+
+  // With ECC off nothing is picked and no lookup waits
+  a_ecc_off_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ecc_en |=> !pick_valid_q && !wait_q);
 
   // Only ECC fills and inheriting RMW fills are due through the queue, and only with their check bytes
   a_fill_due_kind :
@@ -404,6 +422,12 @@ module ard_txq_ecc_sva (
       (pick_wr_q ? (wq_inherit_prev[pick_idx_q[4:0]] || (wait_wr_prev && wait_idx_prev[4:0] == pick_idx_q[4:0])) :
                    (rd_free_prev[pick_idx_q] || (!wait_wr_prev && wait_idx_prev == pick_idx_q))));
 
+  // A general write beside a waiting write is picked only while the waiting one is in flight
+  a_wait_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && pick_wr_q && wait_q_prev && wait_wr_prev && !wq_inherit_prev[pick_idx_q[4:0]] &&
+      pick_idx_q[4:0] != wait_idx_prev[4:0] |-> wait_busy_prev);
+
   // Only eligible writes, and parents whose RMW fill waits for no older write, ask for a grant
   a_write_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,8 +454,9 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .wq_ok_q          (wq_ok_q),
     .wq_busy_q        (wq_busy_q),
     .wq_pin_q         (wq_pin_q),
-    .wr_pin_cnt_q     (wr_pin_cnt_q),
-    .wr_req_cnt_q     (wr_req_cnt_q),
+    .wr_held_cnt_q    (wr_held_cnt_q),
+    .wr_room_q        (wr_room_q),
+    .ecc_en           (ecc_en),
     .pick_valid_q     (pick_valid_q),
     .pick_wr_q        (pick_wr_q),
     .pick_idx_q       (pick_idx_q),
@@ -451,5 +476,6 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .wait_q           (wait_q),
     .wait_wr_q        (wait_wr_q),
     .wait_idx_q       (wait_idx_q),
-    .wait_tries_q     (wait_tries_q)
+    .wait_tries_q     (wait_tries_q),
+    .wait_flight_q    (wait_flight_q)
 );

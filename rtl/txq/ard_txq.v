@@ -466,6 +466,7 @@ module ard_txq (
   ard_txq_ecc u_ecc (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ecc_en           (csr_ecc_en),
       .rd_alloc         (rq_alloc),
       .rd_alloc_idx     (rq_next_idx_q),
       .rd_alloc_needs   (csr_ecc_en && (rmw_take || !rd_ins_eline)),

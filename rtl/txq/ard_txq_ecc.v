@@ -3,6 +3,7 @@
 module ard_txq_ecc (
     clk,
     rst_n,
+    ecc_en,
     rd_alloc,
     rd_alloc_idx,
     rd_alloc_needs,
@@ -57,6 +58,8 @@ module ard_txq_ecc (
 
   // Cap on lines held by writes that wait for their WR, so reads keep lines under write load
   localparam WR_PIN_MAX = 8;
+  localparam [CNT_W-1:0] HELD_MAX = WR_PIN_MAX;
+  localparam [CNT_W-1:0] HELD_LAST = WR_PIN_MAX - 1;
 
   // Retries of the waiting lookup after which no other general lookup is asked
   localparam WAIT_TRIES = 4;
@@ -64,6 +67,7 @@ module ard_txq_ecc (
 
   input clk;
   input rst_n;
+  input ecc_en;
 
   input rd_alloc;
   input [RQ_W-1:0] rd_alloc_idx;
@@ -122,10 +126,11 @@ module ard_txq_ecc (
   reg [WQ_N-1:0] wq_ok_q;
   reg [WQ_N-1:0] wq_busy_q;
   reg [WQ_N-1:0] wq_pin_q;
-  reg [CNT_W-1:0] wr_pin_cnt_q;
-  reg [CNT_W-1:0] wr_req_cnt_q;
-  wire wr_room;
+  reg [CNT_W-1:0] wr_held_cnt_q;
+  reg wr_room_q;
+  wire [CNT_W-1:0] wr_held_base;
   wire wr_rsp_ok;
+  wire wr_rsp_refused;
   wire wr_unpin;
 
   // Pick stage
@@ -148,6 +153,12 @@ module ard_txq_ecc (
   reg [WQ_W-1:0] wr_first;
   reg [RQ_W-1:0] rd_gen_first;
   reg [WQ_W-1:0] wr_gen_first;
+  reg [RQ_W-1:0] rd_gen_ptr;
+  reg [WQ_W-1:0] wr_gen_ptr;
+  reg [RQ_W:0] rd_gen_pick;
+  reg [RQ_W:0] wr_gen_pick;
+  reg rd_pick_wait;
+  reg wr_pick_wait;
   reg rd_any;
   reg wr_any;
   reg rd_pick_gen;
@@ -166,6 +177,7 @@ module ard_txq_ecc (
   reg wait_wr_q;
   reg [REQ_W-1:0] wait_idx_q;
   reg [TRY_W-1:0] wait_tries_q;
+  reg wait_flight_q;
   wire refused_any;
   wire wait_frozen;
   reg rsp_general;
@@ -208,7 +220,8 @@ module ard_txq_ecc (
   end
 
   // Find the first candidate at or after a rotation pointer
-  function automatic [RQ_W:0] first_rd;
+  // Write vectors are passed zero-extended to the read width, so one pick serves both queues.
+  function automatic [RQ_W:0] first_cand;
     input [RQ_N-1:0] cand;
     input [RQ_W-1:0] start;
     reg [RQ_N-1:0] upper;
@@ -218,26 +231,9 @@ module ard_txq_ecc (
       upper = cand & ~(({{(RQ_N - 1) {1'b0}}, 1'b1} << start) - 1'b1);
       pick = (|upper) ? upper : cand;
       pick = pick & (~pick + 1'b1);
-      first_rd = {|cand, {RQ_W{1'b0}}};
+      first_cand = {|cand, {RQ_W{1'b0}}};
       for (n = 0; n < RQ_N; n = n + 1) begin
-        if (pick[n]) first_rd[RQ_W-1:0] = first_rd[RQ_W-1:0] | n[RQ_W-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [WQ_W:0] first_wr;
-    input [WQ_N-1:0] cand;
-    input [WQ_W-1:0] start;
-    reg [WQ_N-1:0] upper;
-    reg [WQ_N-1:0] pick;
-    integer n;
-    begin
-      upper = cand & ~(({{(WQ_N - 1) {1'b0}}, 1'b1} << start) - 1'b1);
-      pick = (|upper) ? upper : cand;
-      pick = pick & (~pick + 1'b1);
-      first_wr = {|cand, {WQ_W{1'b0}}};
-      for (n = 0; n < WQ_N; n = n + 1) begin
-        if (pick[n]) first_wr[WQ_W-1:0] = first_wr[WQ_W-1:0] | n[WQ_W-1:0];
+        if (pick[n]) first_cand[RQ_W-1:0] = first_cand[RQ_W-1:0] | n[RQ_W-1:0];
       end
     end
   endfunction
@@ -263,45 +259,53 @@ module ard_txq_ecc (
   // refused is marked, and marked lookups are asked again one at a time in rotation: the first of them
   // refused again becomes the waiting lookup. While it waits, only lookups never refused are asked
   // beside it, and after WAIT_TRIES refusals only the waiting one.
-  assign refused_any = (|(rq_refused_q & rq_valid)) || (|wq_refused_q);
+  // Two rules keep the cap from holding lookups back for good. While a write waits, other general writes
+  // are asked only while it has a request in flight, so the cap always has room for it once it is
+  // answered. A marked write is not counted as marked while the cap is full, so the reads that the
+  // writes holding the cap wait for are not held behind it.
+  assign refused_any = (|(rq_refused_q & rq_valid)) || (wr_room_q && (|wq_refused_q));
   assign wait_frozen = wait_q && (wait_tries_q >= WAIT_TRIES[TRY_W-1:0]);
 
   always @* begin
-    rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q & (~rmw_fill | parent_ok_q);
+    // Ask for nothing while ECC is off, because the cache drops every request then
+    rd_cand = rq_valid & ~rq_dep_valid & ~rq_ok_q & ~rq_pinned_q & ~rq_busy_q & (~rmw_fill | parent_ok_q) &
+        {RQ_N{ecc_en}};
     rt_cand = rd_cand & rq_rt_lookup;
     rd_free = rd_cand & (rq_rt_lookup | rmw_fill);
     rd_gen = rd_cand & ~rd_free;
     rd_free_pool = (|rt_cand) ? rt_cand : rd_free;
 
-    wr_cand = (wq_elig | wq_early_q) & ~wq_ok_q & ~wq_busy_q;
+    wr_cand = (wq_elig | wq_early_q) & ~wq_ok_q & ~wq_busy_q & {WQ_N{ecc_en}};
     wr_free = wr_cand & wq_inherit;
-    wr_gen = wr_cand & ~wq_inherit & {WQ_N{wr_room}};
+    wr_gen = wr_cand & ~wq_inherit & {WQ_N{wr_room_q}};
 
-    // Choose the general lookup: the waiting one, else a marked one, else one never refused
+    // Choose the general pool: beside the waiting one, else the marked ones, else all
     if (wait_q) begin
       rd_gen_pool = wait_frozen ? {RQ_N{1'b0}} : (rd_gen & ~rq_refused_q);
-      wr_gen_pool = wait_frozen ? {WQ_N{1'b0}} : (wr_gen & ~wq_refused_q);
-      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_fresh_ptr_q);
-      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_fresh_ptr_q);
-      if (!wait_wr_q && rd_gen[wait_idx_q[RQ_W-1:0]]) begin
-        rd_pick_gen  = 1'b1;
-        rd_gen_first = wait_idx_q[RQ_W-1:0];
-      end
-      if (wait_wr_q && wr_gen[wait_idx_q[WQ_W-1:0]]) begin
-        wr_pick_gen  = 1'b1;
-        wr_gen_first = wait_idx_q[WQ_W-1:0];
-      end
+      wr_gen_pool = (wait_frozen || (wait_wr_q && !wait_flight_q)) ? {WQ_N{1'b0}} : (wr_gen & ~wq_refused_q);
+      rd_gen_ptr = rd_fresh_ptr_q;
+      wr_gen_ptr = wr_fresh_ptr_q;
     end else if (refused_any) begin
       rd_gen_pool = rd_gen & rq_refused_q;
       wr_gen_pool = wr_gen & wq_refused_q;
-      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_refused_ptr_q);
-      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_refused_ptr_q);
+      rd_gen_ptr = rd_refused_ptr_q;
+      wr_gen_ptr = wr_refused_ptr_q;
     end else begin
       rd_gen_pool = rd_gen;
       wr_gen_pool = wr_gen;
-      {rd_pick_gen, rd_gen_first} = first_rd(rd_gen_pool, rd_fresh_ptr_q);
-      {wr_pick_gen, wr_gen_first} = first_wr(wr_gen_pool, wr_fresh_ptr_q);
+      rd_gen_ptr = rd_fresh_ptr_q;
+      wr_gen_ptr = wr_fresh_ptr_q;
     end
+    rd_gen_pick = first_cand(rd_gen_pool, rd_gen_ptr);
+    wr_gen_pick = first_cand({{(RQ_N - WQ_N) {1'b0}}, wr_gen_pool}, {{(RQ_W - WQ_W) {1'b0}}, wr_gen_ptr});
+
+    // Put the waiting lookup ahead of its pool
+    rd_pick_wait = wait_q && !wait_wr_q && rd_gen[wait_idx_q[RQ_W-1:0]];
+    wr_pick_wait = wait_q && wait_wr_q && wr_gen[wait_idx_q[WQ_W-1:0]];
+    rd_pick_gen = rd_pick_wait || rd_gen_pick[RQ_W];
+    wr_pick_gen = wr_pick_wait || wr_gen_pick[RQ_W];
+    rd_gen_first = rd_pick_wait ? wait_idx_q[RQ_W-1:0] : rd_gen_pick[RQ_W-1:0];
+    wr_gen_first = wr_pick_wait ? wait_idx_q[WQ_W-1:0] : wr_gen_pick[WQ_W-1:0];
 
     rd_first = {RQ_W{1'b0}};
     for (r = RQ_N - 1; r >= 0; r = r - 1) begin
@@ -337,8 +341,7 @@ module ard_txq_ecc (
       end else begin
         rq_ecc_ok_d[r] = rq_ok_q[r] || (rd_rsp_hot[r] && ecc_rsp_ok && ecc_rsp_ready) ||
             (rq_pinned_q[r] && ecc_line_full[rq_line_q[r]]);
-        rd_busy_d[r] = (rq_busy_q[r] && !rd_rsp_hot[r]) ||
-            (pick_rd && rd_first == r[RQ_W-1:0]);
+        rd_busy_d[r] = (rq_busy_q[r] && !rd_rsp_hot[r]) || (pick_rd && rd_first == r[RQ_W-1:0]);
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
@@ -398,21 +401,24 @@ module ard_txq_ecc (
     end
   end
 
-  // Count granted writes and write requests in flight
-  assign wr_room = (wr_pin_cnt_q + wr_req_cnt_q) < WR_PIN_MAX[CNT_W-1:0];
+  // Count writes that hold a grant or have a request in flight
+  // An accepted request moves from in flight to granted, so only a refusal and an unpin lower the
+  // count. The room flag is registered, which keeps the count's compare out of the pick.
   assign wr_rsp_ok = ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_ok;
-  assign wr_unpin  = |(wr_issue & wq_pin_q);
+  assign wr_rsp_refused = ecc_rsp_valid && ecc_rsp_wr && !ecc_rsp_ok;
+  assign wr_unpin = |(wr_issue & wq_pin_q);
+  assign wr_held_base = wr_held_cnt_q - {{(CNT_W - 1) {1'b0}}, wr_rsp_refused} -
+                        {{(CNT_W - 1) {1'b0}}, wr_unpin};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_pin_q <= {WQ_N{1'b0}};
-      wr_pin_cnt_q <= {CNT_W{1'b0}};
-      wr_req_cnt_q <= {CNT_W{1'b0}};
+      wr_held_cnt_q <= {CNT_W{1'b0}};
+      wr_room_q <= 1'b1;
     end else begin
       wq_pin_q <= (wq_pin_q & ~wr_issue) | (wr_rsp_ok ? wr_rsp_hot : {WQ_N{1'b0}});
-      wr_pin_cnt_q <= wr_pin_cnt_q + {{(CNT_W - 1) {1'b0}}, wr_rsp_ok} - {{(CNT_W - 1) {1'b0}}, wr_unpin};
-      wr_req_cnt_q <= wr_req_cnt_q + {{(CNT_W - 1) {1'b0}}, pick_wr} -
-                      {{(CNT_W - 1) {1'b0}}, ecc_rsp_valid && ecc_rsp_wr};
+      wr_held_cnt_q <= wr_held_base + {{(CNT_W - 1) {1'b0}}, pick_wr};
+      wr_room_q <= pick_wr ? (wr_held_base < HELD_LAST) : (wr_held_base < HELD_MAX);
     end
   end
 
@@ -464,7 +470,21 @@ module ard_txq_ecc (
       wait_wr_q <= 1'b0;
       wait_idx_q <= {REQ_W{1'b0}};
       wait_tries_q <= {TRY_W{1'b0}};
+      wait_flight_q <= 1'b0;
+    end else if (!ecc_en) begin
+      // Drop every mark and the waiting lookup while ECC is off, so none outlives its entry
+      rq_refused_q <= {RQ_N{1'b0}};
+      wq_refused_q <= {WQ_N{1'b0}};
+      wait_q <= 1'b0;
+      wait_flight_q <= 1'b0;
     end else begin
+      // Track the waiting write's request in flight
+      if (pick_wr && !(|wr_free) && wr_pick_wait) begin
+        wait_flight_q <= 1'b1;
+      end else if (ecc_rsp_valid && ecc_rsp_wr && ecc_rsp_idx == wait_idx_q) begin
+        wait_flight_q <= 1'b0;
+      end
+
       if (ecc_rsp_valid && ecc_rsp_ok) begin
         if (ecc_rsp_wr) begin
           wq_refused_q[ecc_rsp_idx[WQ_W-1:0]] <= 1'b0;
@@ -503,6 +523,7 @@ module ard_txq_ecc (
         wq_refused_q[wr_alloc_idx] <= 1'b0;
         if (wait_q && wait_wr_q && wait_idx_q[WQ_W-1:0] == wr_alloc_idx) begin
           wait_q <= 1'b0;
+          wait_flight_q <= 1'b0;
         end
       end
     end
@@ -516,14 +537,14 @@ module ard_txq_ecc (
       wr_fresh_ptr_q <= {WQ_W{1'b0}};
       wr_refused_ptr_q <= {WQ_W{1'b0}};
     end else begin
-      if (pick_rd && !(|rd_free) && !(wait_q && !wait_wr_q && rd_first == wait_idx_q[RQ_W-1:0])) begin
+      if (pick_rd && !(|rd_free) && !rd_pick_wait) begin
         if (!wait_q && refused_any) begin
           rd_refused_ptr_q <= rd_first + 1'b1;
         end else begin
           rd_fresh_ptr_q <= rd_first + 1'b1;
         end
       end
-      if (pick_wr && !(|wr_free) && !(wait_q && wait_wr_q && wr_first == wait_idx_q[WQ_W-1:0])) begin
+      if (pick_wr && !(|wr_free) && !wr_pick_wait) begin
         if (!wait_q && refused_any) begin
           wr_refused_ptr_q <= wr_first + 1'b1;
         end else begin
