@@ -2077,9 +2077,10 @@ module tb_txq;
     drain("write line cap");
   endtask
 
-  // Directed, ECC on: a waiting write kept out by the cap of eight writes that wait for marked reads.
-  // The waiting write is locked by a forward copy while early sub-word writes take the cap, and their
-  // older reads were refused during the wait. Every request is then granted, and the queues must drain.
+  // Directed, ECC on: a waiting write and the cap of eight writes. The waiting write is locked by a
+  // forward copy while early sub-word writes ask for lines, and their older reads are refused during the
+  // wait. If the writes took the whole cap, the waiting write could never be asked again and the marked
+  // reads would be held for good. Every request is then granted, and the queues must drain.
   task automatic directed_lookup_cap();
     int x;
     int x_asks;
@@ -2130,9 +2131,10 @@ module tb_txq;
       for (int w = 0; w < wq_n; w++) if (wq_known[w] && m_wpin[w] && wq_line_of[w] != 60) pins++;
       n++;
     end
-    check(pins == 8 && !m_granted[x] && fwd_busy,
-          $sformatf("setup: %0d sub-word writes hold lines, waiting write granted %0d, copy busy %0d", pins,
-                    m_granted[x], fwd_busy));
+    $display("[%0d] %0d sub-word writes hold lines while the waiting write is locked", cycle, pins);
+    check(!m_granted[x] && fwd_busy, $sformatf("setup: waiting write granted %0d, copy busy %0d", m_granted[x],
+                                               fwd_busy));
+    check(pins < 8, "cap filled while the waiting write had no request in flight");
 
     // Let the copy end, then grant every request
     while (fwd_busy) tb_cycle();
@@ -2144,6 +2146,65 @@ module tb_txq;
     rmw_mode = 1'b0;
     p_rsp_ok = 75;
     drain("waiting write behind the cap");
+  endtask
+
+  // Directed, ECC on then off: a waiting write's mark and wait are dropped while ECC is off, so a read
+  // held behind the frozen wait is asked once ECC is back on
+  task automatic directed_ecc_off_marks();
+    int x;
+    int rd;
+    int x_asks;
+    int rd_asks;
+    int n;
+    $display("[%0d] directed: lookup marks dropped while ECC is off", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    p_rsp_ok = 100;
+    force_rd_class = 0;
+
+    // Refuse a write until it waits and no other general lookup is asked (two asks to wait, four more to
+    // freeze)
+    refuse_wr_mask = '1;
+    wait_accept_wr(70, {64{1'b1}});
+    x = last_wr_alloc_idx;
+    x_asks = 0;
+    n = 0;
+    while (x_asks < 6 && n < 100) begin
+      tb_cycle();
+      if (txq_ecc_req_valid && txq_ecc_req_wr && txq_ecc_req_idx == 6'(x)) x_asks++;
+      n++;
+    end
+    wait_accept_rd(71);
+    rd = last_rd_alloc_idx;
+    rd_asks = 0;
+    for (int i = 0; i < 30; i++) begin
+      tb_cycle();
+      if (txq_ecc_req_valid && !txq_ecc_req_wr && txq_ecc_req_idx == 6'(rd)) rd_asks++;
+    end
+    check(x_asks == 6 && rd_asks == 0, $sformatf("frozen wait: write asked %0d times, read %0d times", x_asks, rd_asks));
+
+    // Switch ECC off as the write's answer arrives, when no other request is in flight
+    n = 0;
+    while (!(txq_ecc_req_valid && txq_ecc_req_wr && txq_ecc_req_idx == 6'(x)) && n < 20) begin
+      tb_cycle();
+      n++;
+    end
+    run_cycles(2);
+    csr_ecc_en = 1'b0;
+    run_cycles(10);
+    csr_ecc_en = 1'b1;
+
+    // The read no longer waits behind the write
+    n = 0;
+    while (!(txq_ecc_req_valid && !txq_ecc_req_wr && txq_ecc_req_idx == 6'(rd)) && n < 20) begin
+      tb_cycle();
+      n++;
+    end
+    check(n < 20, "read asked for its line once ECC is back on");
+    refuse_wr_mask = '0;
+    force_rd_class = -1;
+    p_rsp_ok = 75;
+    drain("ECC off drops the marks");
   endtask
 
   // Random traffic phase
@@ -2287,6 +2348,8 @@ module tb_txq;
     directed_rt_retry();
     directed_chain_hold();
     directed_war_inherit();
+    directed_lookup_cap();
+    directed_ecc_off_marks();
     random_phase("random BL32 ECC on", 8000, RAND_LINES);
     ecc_mix = 1'b1;
     inherit_mode = 1'b1;
