@@ -348,9 +348,11 @@ line"), follows from the rules above step by step.
   aged writes may still be older), and with its own that makes ten precharge-activates, plus one refresh,
   the column commands already chosen and the pick and slot.
 - H, the waiting lookup until it is granted. After 4 retries no other general lookup is asked, so no new
-  general pin is made. The taken lines are then released by their own entries, each of which finishes its
-  fill (F) and its scheduling (S), and a line left dirty needs one write-back, which may wait for the other
-  buffer's (2 x T_wb).
+  general pin is made. The lines held by writes may wait for reads that the waiting lookup holds back, but
+  at most eight of the 12 taken lines are such, and the others are released by their own entries, each of
+  which finishes its fill (F) and its scheduling (S). A line left dirty needs one write-back, which may
+  wait for the other buffer's (2 x T_wb). A waiting write is never kept out by the cap, because at most
+  seven other writes hold it when the waiting write is answered, so the same term holds for it.
 - 128 x H. Marked lookups become the waiting lookup in rotation order, so at most 63 other read entries and
   one write between two of them are served ahead of a read.
 - The read's own fill (F) and scheduling (S) follow, and its insert waits at most for the entries that
@@ -523,6 +525,9 @@ check bytes are valid or, later, when ``ecc_line_full`` rises for its pinned lin
 when its line is granted. At most eight writes hold a grant or have a request in flight at once, so reads
 still find lines while the write queue is full. Writes that inherit a late read's priority are exempt from
 that cap, because a late read would otherwise wait for eight writes that may themselves wait for merges.
+One count (``wr_held_cnt_q``) holds the writes with a grant or a request in flight. A granted answer moves
+a write from one to the other, so only a refusal and a WR lower it, and the room flag (``wr_room_q``) is
+registered from the count net of the cycle's changes, which keeps the compare out of the pick.
 
 Real-time reads (with the RMW fills that inherit) and RMW fills whose parent holds the line come first
 among the reads, and inheriting writes first among the writes. None of them is refused for the count of
@@ -537,6 +542,28 @@ lookup in rotation order, and a marked read is overtaken at most once by each ot
 one write between two of them. The
 refusal that marks an entry never makes it the waiting lookup, so a request already in flight when the
 waiting lookup is granted cannot take its place.
+
+The cap must not keep the waiting lookup out for good. Early sub-word writes can fill it while they wait
+for older reads of their lines, and if those reads are marked, they are held while a lookup waits. A
+waiting write that the cap keeps out is never asked, so its wait never ends (``unit_txq_lookwait``
+builds this with the waiting write locked by a forward copy while the sub-word writes ask). Two rules
+prevent it. While a write waits, other general writes are picked only while the waiting write has a
+request in flight (``wait_flight_q``). Each of them was picked with room counting the waiting write's
+request, so after its answer at most seven other writes hold the cap and the waiting write is picked at
+its next turn. Inheriting writes can still fill the cap, but they exist only while a real-time read is
+late, and their older reads are asked as real-time. The marks of writes count toward ``refused_any``
+only while the cap has room. Otherwise a marked write that the cap keeps out would hold back every
+lookup never refused, including the older reads that the writes holding the cap wait for, which then
+could never issue. Those reads hit the lines that their writes hold, so they are granted when asked.
+The write kept out is asked again once one of the writes holding the cap issues. That write waits for its
+older reads, each within its own worst wait, and then for write mode, which the scheduler enters at the
+latest when no read is left to issue. A stream of real-time reads, which are asked throughout, can put
+that off, as it can for any write below the watermark.
+
+While CFG.ECC_EN is 0 no entry is a candidate, and every mark and the waiting lookup are cleared, so none
+outlives its entry. The cache drops every request while ECC is off, so a lookup in flight when ECC_EN is
+cleared is lost, and its entry keeps waiting. The specification therefore asks you to change ECC_EN only
+with the queues empty.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill

@@ -583,8 +583,10 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
 * Setting CTRL.ECC_FLUSH writes back every dirty line and drops every clean line, each once it is not
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
-* While CFG.ECC_EN is 0 the cache is empty. Flush it before you clear ECC_EN, or the dirty check bytes are
-  lost.
+* While CFG.ECC_EN is 0 the cache is empty, no lookup is asked, and no lookup is marked or waiting.
+  Flush it before you clear ECC_EN, or the dirty check bytes are lost. Change ECC_EN only while no access
+  is queued, that is before initialization or while STATUS.QUIESCED is 1. An access queued across the
+  change keeps the lookup state of the old setting, which can hang it or corrupt check bytes.
 
 Accesses to one ECC line follow the same-address rules of the queues. A fill is never answered from a
 queued write-back, and it waits for the write-back's WR. ECC fills use up to 16 read entries, one for each
@@ -601,8 +603,15 @@ asked again in rotation, before any lookup that was never refused, and the first
 again becomes the waiting lookup. While a lookup waits, it is asked at every turn of
 its kind, and lookups that were never refused are asked in the other turns. After the waiting lookup
 has been refused 4 times, no other general lookup is asked until it is granted. Real-time reads, RMW
-fills whose parent holds its line and inheriting writes are asked throughout. The cap of eight writes
-that hold a grant or have a lookup in flight does not apply to inheriting writes.
+fills whose parent holds its line and inheriting writes are asked throughout.
+
+At most eight writes hold a grant or have a lookup in flight at once. Inheriting writes are asked past
+this cap, and they count toward it. While a write waits, other general writes are asked only while the
+waiting write has a lookup in flight, so unless inheriting writes fill the cap, it has room for the
+waiting write whenever that write is answered.
+A marked write counts as marked only while the cap has room. A write that the cap keeps from being asked
+therefore does not hold back lookups that were never refused, among them the older reads that the writes
+holding the cap wait for.
 
 The cache counts refused lookups from one write-back WR to the next. A refused real-time lookup sets
 the count to its maximum. While the count is at least ECC_CTRL.DRAIN_AFTER and a write-back is
