@@ -625,15 +625,15 @@ Coverage
 case. Lines and branches of the testbenches carry no counter (``dv/coverage/testbench_off.vlt``), while
 their cover points are kept. The model of the top-level testbench is compiled at -O2, except the sources of
 the test sequences, which run once per case and are compiled at -O0 because they hold most of the generated
-code. The unit testbenches are compiled at -O0, because their runs are short. ``make coverage`` merges those files and reports lines and branches per RTL file and unit. When the
-last ``make test`` ran only part of the list, or the sources or the list changed since, it runs the
-Verilator leg again itself. It fails when the total is under 90% for lines or for branches, when a
-Verilator case fails outside the known issues or gives no data, when an RTL file is in no bench, or when a
-cover point is never hit. A known-issue case that fails adds no data. Exclusions are listed in
-``dv/coverage/exclusions.txt``, each with its reason. A source line counts as covered when any coverage
-point on it was hit. Branches are if and else arms, case items and ``?:`` arms. Continuous assignments
-without ``?:`` carry no coverage point in Verilator, so files made only of them (the ECC codec, and
-wiring-only modules) report no points.
+code. The unit testbenches are compiled at -O0, because their runs are short. ``make coverage`` merges
+those files and reports lines and branches per RTL file and unit. When the last ``make test`` ran only part
+of the list, or the sources or the list changed since, it runs the Verilator leg again itself. It fails
+when the total is under 90% for lines or for branches, when a Verilator case fails outside the known issues
+or gives no data, when an RTL file is in no bench, or when a cover point is never hit. A known-issue case
+that fails adds no data. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. A
+source line counts as covered when any coverage point on it was hit. Branches are if and else arms, case
+items and ``?:`` arms. Continuous assignments without ``?:`` carry no coverage point in Verilator, so files
+made only of them (the ECC codec, and wiring-only modules) report no points.
 
 
 Formal proofs
