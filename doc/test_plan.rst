@@ -787,8 +787,10 @@ has not arrived or the queue locks it).
 The open-row progress checker (``dv/sva/ard_sch_open_sva.sv``) and the same-line order checker
 (``dv/sva/ard_txq_order_sva.sv``) are bound into the top level as well. At the top level the open-row checker
 allows 512 cycles, because refreshes and other due reads are not held off there, and it restarts its count
-when an entry is allocated again. The order checker is disabled while ECC is on, because RMW fills and
-check-byte accesses follow rules that it does not model.
+when an entry is allocated again. With ECC on the order checker keys ECC fills and write-backs apart from
+data lines, gives an RMW fill the line of its sub-word write, which is allocated in the same cycle, and
+orders the fill ahead of that write. It also checks that every sub-word write brings its fill and that no
+two unissued writes of one line are queued.
 
 Mutants
 -------
