@@ -48,6 +48,7 @@ module ard_tb_axi_master #(
   longint slot_lo[NSLOT];
   longint slot_hi[NSLOT];
   longint slot_ar_t[NSLOT];
+  longint slot_aw_t[NSLOT];
   int slot_beat[NSLOT];
   bit slot_wdone[NSLOT];
   bit [127:0] slot_wdata[int];
@@ -217,6 +218,7 @@ module ard_tb_axi_master #(
         automatic cmd_t c = slot_cmd[aw_slot];
         aw_busy = 0;
         wr_order[c.id].push_back(aw_slot);
+        slot_aw_t[aw_slot] = cycle;
         if (trace)
           $display(
               "AXI cycle %0d port %0d AW 0x%0h len %0d size %0d burst %0d id %0d",
@@ -374,6 +376,18 @@ module ard_tb_axi_master #(
           else ard_tb_ref_model::wr_drop(slot_handle[s]);
         end
         writes_done[PORT]++;
+
+        // Measure the write wait and hold it to the port's bound
+        begin
+          automatic int wait_cycles = int'(resp_t - slot_aw_t[s]);
+          if (wait_cycles > wr_wait_max[PORT]) wr_wait_max[PORT] = wait_cycles;
+          wr_wait_count[PORT]++;
+          if (wr_wait_bound[PORT] > 0 && wait_cycles > wr_wait_bound[PORT]) begin
+            wr_wait_over[PORT]++;
+            fail($sformatf("port %0d write 0x%0h ID %0d waited %0d cycles from AW to B, bound %0d", PORT,
+                           c.addr, c.id, wait_cycles, wr_wait_bound[PORT]));
+          end
+        end
         if (trace)
           $display(
               "AXI cycle %0d port %0d B 0x%0h id %0d resp %0d",

@@ -60,6 +60,12 @@ package ard_tb_pkg;
   int lat_count[NPORT];
   int lat_last[NPORT];
   int lat_hist[NPORT][32];
+
+  // Write waits, AW handshake to B, with an optional bound per port (0 leaves it unchecked)
+  int wr_wait_max[NPORT];
+  int wr_wait_count[NPORT];
+  int wr_wait_over[NPORT];
+  int wr_wait_bound[NPORT];
   bit flush_req[NPORT];
 
   // Set the knobs of one port
@@ -79,6 +85,9 @@ package ard_tb_pkg;
       lat_sum[p]   = 0;
       lat_count[p] = 0;
       for (int b = 0; b < 32; b++) lat_hist[p][b] = 0;
+      wr_wait_max[p] = 0;
+      wr_wait_count[p] = 0;
+      wr_wait_over[p] = 0;
     end
   endfunction
 

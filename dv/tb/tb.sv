@@ -940,6 +940,7 @@ module tb;
   `include "ard_tb_tests_cnt.svh"
   `include "ard_tb_tests_axi.svh"
   `include "ard_tb_tests_cov.svh"
+  `include "ard_tb_tests_ecc_stall.svh"
 
   // Select and run the test
   initial begin
@@ -1015,6 +1016,7 @@ module tb;
         if (!known) run_ecc_rt2_test(test_name, known);
         if (!known) run_cov_test(test_name, known);
         if (!known) run_rt_corner_test(test_name, known);
+        if (!known) run_stall_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
