@@ -379,6 +379,20 @@ fill was uncorrectable.
        the first R beat of every read is checked against the best-effort worst wait of the interface
        specification, computed from AGE and ECC_CTRL.DRAIN_AFTER as read back, with the additions for
        older accesses of the port and for RREADY low. The worst wait is printed beside its bound
+   * - ``top_ecc_wr_stall``
+     - ECC on, every port best-effort, WR_HI 20: ports 0, 1, 6 and 7 read eight lines each, ports 3 to 5
+       write 16 lines each in address order, and port 2 sends pairs of writes to one line, the second a
+       sub-word write with another ID, so that it is held at insert behind the first. Every write of ports 3
+       to 5 must get B within its bound from the AW handshake: the four data beats, 3 cycles of split,
+       arbiter and insert, one grant to every other port, to each of the 16 ECC write-backs and to the
+       park register, 2 cycles of response, and the first WR of write mode (B0 and an ECC lookup of 4).
+       The worst write wait of every port is printed
+   * - ``top_ecc_lookup_cap``
+     - ECC on, every port best-effort: ports 0 to 3 read a line and then write a word of it, each line in an
+       ECC line of its own, ports 4 and 5 write full lines and read them back twice so that the writes are
+       locked by forwards, and ports 6 and 7 read lines spread over many ECC lines. Every read is checked
+       against the best-effort worst wait, and every response must arrive. The case does not show that the
+       cap of eight writes was reached
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)

@@ -119,11 +119,66 @@
     figure("other_ports_worst_write_wait", worst_other, "cycles", "<=", bound);
   endtask
 
+
+  // Lookups under the cap of eight writes
+  // Sub-word writes behind reads of their own lines ask for their ECC lines early and wait for those
+  // reads, while full writes locked by forwards and reads spread over many ECC lines keep 12 lines taken.
+  localparam longint CAP_LINES = 64'h600_0000;
+  localparam int CAP_ROUNDS = 150;
+
+  // Read a line, then write a word of it, each line in an ECC line of its own
+  task automatic cap_pair_stream(input int p);
+    for (int k = 0; k < CAP_ROUNDS && !stall_stop; k++) begin
+      longint line = CAP_LINES + p * 64'h10_0000 + longint'(k) * 512 + ($urandom_range(7) << 6);
+      post_read(p, line, 3, 4, ARD_AXI_INCR, 0);
+      post_write(p, line + 4 * $urandom_range(15), 0, 2, ARD_AXI_INCR, 1);
+    end
+  endtask
+
+  // Write a full line, then read it back twice, so the write is locked by forward copies
+  task automatic cap_forward_stream(input int p);
+    for (int k = 0; k < CAP_ROUNDS && !stall_stop; k++) begin
+      longint line = CAP_LINES + p * 64'h10_0000 + longint'(k) * 512;
+      post_write(p, line, 3, 4, ARD_AXI_INCR, 0);
+      post_read(p, line, 3, 4, ARD_AXI_INCR, 1);
+      post_read(p, line, 3, 4, ARD_AXI_INCR, 2);
+    end
+  endtask
+
+  // Read lines spread over many ECC lines
+  task automatic cap_spread_stream(input int p);
+    for (int k = 0; k < 2 * CAP_ROUNDS && !stall_stop; k++)
+    post_read(p, CAP_LINES + 64'h100_0000 + (longint'($urandom_range(32'hfff)) << 9), 3, 4, ARD_AXI_INCR, k % 4);
+  endtask
+
+  task automatic test_ecc_lookup_cap();
+    ecc_bring_up();
+    wait_set_class(ARD_CLASS_BE);
+    wait_start();
+    set_all_knobs(0, 0, 0, 100, 100, 8);
+    stall_stop = 0;
+    $display("cycle %0d: read and sub-word write pairs on ports 0 to 3, forwards on ports 4 and 5, spread reads on 6 and 7",
+             cycle);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        if (pp < 4) cap_pair_stream(pp);
+        else if (pp < 6) cap_forward_stream(pp);
+        else cap_spread_stream(pp);
+      join_none
+    end
+    wait fork;
+    wait_idle(150000, "lookup cap traffic");
+    wait_finish();
+    ecc_flush("lookup cap traffic");
+  endtask
+
   // Dispatch
   task automatic run_stall_test(input string name, output bit known);
     known = 1;
     case (name)
       "ecc_wr_stall": test_ecc_wr_stall();
+      "ecc_lookup_cap": test_ecc_lookup_cap();
       default: known = 0;
     endcase
   endtask
