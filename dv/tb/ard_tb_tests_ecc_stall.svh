@@ -1,4 +1,4 @@
-// ECC-on writes of other ports beside a write held for its line
+// ECC-on write insert and lookup stalls
 
   localparam int STALL_PORT = 2;
   localparam int STALL_ROUNDS = 16;
