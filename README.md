@@ -183,16 +183,17 @@ machine (load 20 to 40 on eight cores), so an idle machine takes less.
 | `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 157 s |
 | `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 1,179 s |
 | `fv_sch cover` | Picks after waits are reachable | pass | 24 | 630 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles | pass | 16 | 573 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 637 s |
 | `fv_sch rt_cover` | Two due reads, an urgent refresh and an RD after a 6-cycle wait are reachable | pass | 14 | 206 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | no verdict | 27 | more than 25 min |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | not run at this depth | 28 | more than 25 min at depth 27 |
 
 Eight of the jobs have a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69), which
 `make mutants` applies to a copy and runs against its job. The bank, refresh and queue jobs and `rt_ref`
-catch theirs. The faults aimed at `fv_sch bmc` (M62) and `rt_bmc` (M63) survived when run by hand, so those
-two jobs are not yet shown able to fail, and `make mutants` does not rerun them (see known issues).
-`fv_sch cover` and `rt_cover` have no row; each failed by hand with a fault applied that stops every read
-pick or every activate.
+catch theirs. `rt_ref` catches M63 (no activate) and M64 (a refresh below the limit allowed only while a
+read is due) through its two service rules. M62, aimed at `fv_sch bmc`, survives because it changes only
+timing, and `make mutants` does not rerun it (see known issues). `fv_sch cover` and `rt_cover` have no row;
+each failed by hand with a fault applied that stops every read pick or every activate. The `rt_ref` time is
+from a run on a loaded machine (load about 28 on eight cores); the other times are from the earlier runs.
 
 ## Coverage and mutants
 
@@ -353,18 +354,19 @@ top-level test and the start from unknown values have not been run.
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 2,093,250 cycles from the AR handshake to the first beat at 575 MHz with the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words` and `top_cnt_rand_ecc` can only catch a hang. It also holds only while no real-time read is late or due during the wait. The measured worst waits are in `doc/design.rst` |
-| Write insert stall with ECC on (`unit_txq_stall`) | A write held at the write insert behind an unissued write to its line keeps the writes of every other line out of the queue until that write issues, and the older write can wait long for an older best-effort read's ECC line and for write mode. A per-port hold and a write-mode cause for a write held at insert are not built. The case is in `dv/tests/cases/known_issues.txt` |
-| Waiting write lookup and the cap of eight writes (found by reasoning, no case) | With ECC on, a waiting general lookup that is a write cannot be asked while eight writes hold a grant or a lookup. The cap can fill with sub-word writes granted early that wait for older reads of their lines, and if those reads were refused before, they are marked and not asked while a lookup waits, so after four refusals no lookup is asked and the cap never frees. The specification permits this sequence; no case builds it, and no RTL change was made without one |
-| ECC switched off with a refused write queued | If CFG.ECC_EN is cleared while a write that was refused its ECC line is still queued, that write's waiting mark can stay set and hold back the lookups of other writes. The interface specification asks you to flush the cache and quiesce before ECC_EN changes; no case tests the other order |
-| Same-line order checker with ECC on | The top-level twin of the hazard-order proof (`ard_txq_order_sva`) is switched off while ECC is on, because it fired on write-after-read and one-line-per-cycle checks in `top_ecc_rand` and `top_rt_ecc_subword`, where the scoreboard stayed clean. Whether these are ECC-line entries that the checker does not tell apart or a real ordering fault was not analysed |
+| Held port under write saturation (`top_ecc_wr_stall`) | With ECC on, a port write held at the write insert for its line moves to its port's hold register and holds only that port's later writes. It returns when the write it waits for issues. That write can itself wait for its RMW fill or for older reads of its line, which need read mode, and the write streams of other ports can keep the scheduler in write mode (see the row on aged reads). In `top_ecc_wr_stall`, seed 1 in the simulator, the held port's writes took up to 41,465 cycles, past the case's allowance of 20,000, while the other ports' writes stayed within the case's bound (303 cycles against 321; 1,373 before the hold register). The case is in `dv/tests/cases/known_issues.txt`. A held scrub or initialization write still stays in the insert register and holds every port's writes until its line's write issues |
+| Cap of eight writes, marked phase (no directed case) | With ECC on, a waiting write that a forward copy locks while early sub-word writes fill the cap of eight could deadlock the queues. `unit_txq_lookwait` builds that sequence and passes: other writes are now asked only while the waiting write has a lookup in flight, and marks of writes hold back unmarked lookups only while the cap has room (`doc/design.rst`, ECC lookup pick). A second form, with a marked write kept out by the cap and no waiting lookup, was found by reasoning and has no directed case. `top_ecc_lookup_cap` tries to build the stall from the ports and passes in both simulators, but it cannot show from the ports that the cap was reached |
+| ECC_EN changed with accesses queued | CFG can be written while STATUS.RUNNING is 0, which includes a quiesce drain and a frequency switch. Accesses queued across a change of ECC_EN keep their lookup state, RMW lock and pins, so a sub-word write can hang the drain (its B already sent) or wrong check bytes can be stored. The interface specification asks you to change ECC_EN only with no access queued. A PSLVERR for such a write is not built, and no case queues accesses across the change. Marks and the waiting lookup are cleared while ECC is off (`unit_txq`) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+62 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in six units: the ECC lookup pick of `ard_txq_ecc` added with the lookup rotation (-95.7 ps), the write port's path into the write buffer's byte masks (-47.6 ps), the ECC cache lookup (-33.5 ps), the activate timers of `ard_bnk` (-23.0 ps), the QoS RMW wait into the token buckets (-20.5 ps) and the row pick of `ard_sch_row` (-3.1 ps). The R burst load of `ard_axi_rport` no longer is the worst path of `u_axi`. The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
-| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set at depth 27, meant to hold its 21-cycle shortest case, but it is not run by `make formal`: alone on a machine loaded by other runs it took more than 25 minutes and had not reached a verdict, which would set the length of the CI run. It runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc`. Mutant M63 (no activate) still passed it when run by hand, so the job is not shown able to fail, and the step count or the harness is in doubt. The job `rt_deep` (depth 34, the 28-cycle longest case) has not reached a verdict either. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
+| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set. Its clocked assertion reports a break one step after the cycle that breaks it, so depth 27 could not see a break of the 21-cycle bound, which is why mutant M63 passed it. It now runs to depth 28 (`rt_deep` to 35), but neither has been run at the new depth, and neither is in `make formal`: at depth 27 alone it took more than 25 minutes without a verdict. It runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc`. M63 is caught by `rt_ref`. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16 |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
+| Aged reads and write mode | An aged read does not end write mode, so while other ports keep the write queue above its low watermark a best-effort read can wait far past the aging limit. With ECC on the same holds a sub-word write whose line lookup waits behind eight granted writes while reads stream below the high watermark, and the read or held write behind it. In `top_ecc_wr_stall` (seed 1, simulator) reads waited up to 35,676 cycles against an aging limit of 2,745. Due real-time reads are not affected: a due read ends write mode |
+| Held write overtaken on its line | Held writes return oldest first and ahead of new port writes, but up to two new writes of the same line per round can still enter ahead of a returning write, and the number of rounds is not bounded. No case covers it |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 and M63 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
+| Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
 | CI run time | The target of about 30 minutes for `.ci/run` on eight cores is not met. A whole run on the merged design, a few test and script fixes before the final commit, spent 49 s on lint, 3 s on elab, 55 minutes on `make test` (the first Verilator build of the top-level bench alone took 27 minutes with coverage at -O0) and 13 s on `make coverage`, on a machine that was also running a synthesis and proofs; it was stopped in the proofs. The final `.ci/run` starts the proofs beside the regression, runs the regression's cases below the Verilator builds in priority and takes the unmutated proofs of `make mutants` from `make formal`, none of which was timed in a whole run. Its CPU time over two cores is printed and compared with 100 minutes, and a miss is reported rather than failing the run |
 | File size | `ard_axi_rport.v` holds 667 lines without blanks and comments and `ard_bnk.v` 601, past the house limit of about 600 lines of logic; neither is split further. `ard_ddrc.v` (1,297) is the top level's instances and wiring only |
