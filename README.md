@@ -220,18 +220,18 @@ describes the reports. The figures below are those of the last run, on the prese
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +62 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -95.7 ps (see known issues) |
-| Cells, of which registers | 481,451, of which 78,828 |
-| Cell area, macros included | 71,635 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +32 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -77.4 ps (see known issues) |
+| Cells, of which registers | 484,000, of which 80,050 |
+| Cell area, macros included | 72,265 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 37.5 minutes on two threads, at a low priority beside a full CI run |
+| Run time | 3.0 minutes on two threads, at a low priority beside other runs |
 
-The worst path of each unit that misses with an ideal clock in that run, in ps: `u_txq` -95.7 (the ECC
-lookup pick of `ard_txq_ecc`, from the write request count to the write rotation pointer), `u_axi` -47.6
-(a write port's spare count into the write buffer's byte masks), `u_ecc` -33.5 (stage one of the ECC cache
-lookup into the full flag), `u_bnk` -23.0 (the activate timers), `u_qos` -20.5 (the RMW wait into the
-token buckets) and `u_sch` -3.1 (the row pick). `u_csr` is +53.7 and every other unit above +178.
+The worst path of each unit that misses with an ideal clock in that run, in ps: `u_txq` -77.4 (the ECC
+lookup pick of `ard_txq_ecc`, from the refusal marks of the write entries to their busy flags), `u_axi`
+-49.5 (a write port's BREADY into its B FIFO), `u_qos` -26.9 (the free read-entry count into the token
+buckets) and `u_sch` -21.9 (a write entry's bank into the row pick). `u_bnk` is +3.9, `u_csr` +23.6,
+`u_ecc` +51.5 and every other unit above +156.
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -358,7 +358,7 @@ top-level test and the start from unknown values have not been run.
 | Cap of eight writes, marked phase (no directed case) | With ECC on, a waiting write that a forward copy locks while early sub-word writes fill the cap of eight could deadlock the queues. `unit_txq_lookwait` builds that sequence and passes: other writes are now asked only while the waiting write has a lookup in flight, and marks of writes hold back unmarked lookups only while the cap has room (`doc/design.rst`, ECC lookup pick). A second form, with a marked write kept out by the cap and no waiting lookup, was found by reasoning and has no directed case. `top_ecc_lookup_cap` tries to build the stall from the ports and passes in both simulators, but it cannot show from the ports that the cap was reached |
 | ECC_EN changed with accesses queued | CFG can be written while STATUS.RUNNING is 0, which includes a quiesce drain and a frequency switch. Accesses queued across a change of ECC_EN keep their lookup state, RMW lock and pins, so a sub-word write can hang the drain (its B already sent) or wrong check bytes can be stored. The interface specification asks you to change ECC_EN only with no access queued. A PSLVERR for such a write is not built, and no case queues accesses across the change. Marks and the waiting lookup are cleared while ECC is off (`unit_txq`) |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+62 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in six units: the ECC lookup pick of `ard_txq_ecc` added with the lookup rotation (-95.7 ps), the write port's path into the write buffer's byte masks (-47.6 ps), the ECC cache lookup (-33.5 ps), the activate timers of `ard_bnk` (-23.0 ps), the QoS RMW wait into the token buckets (-20.5 ps) and the row pick of `ard_sch_row` (-3.1 ps). The R burst load of `ard_axi_rport` no longer is the worst path of `u_axi`. The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+32 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in four units: the ECC lookup pick of `ard_txq_ecc`, from the write entries' refusal marks to their busy flags (-77.4 ps), a write port's BREADY into its B FIFO (-49.5 ps), the free read-entry count of `ard_qos` into the token buckets (-26.9 ps) and a write entry's bank into the row pick of `ard_sch_row` (-21.9 ps). The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level top-level test and the reset from unknown values have not been run. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
 | Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set. Its clocked assertion reports a break one step after the cycle that breaks it, so depth 27 could not see a break of the 21-cycle bound, which is why mutant M63 passed it. It now runs to depth 28 (`rt_deep` to 35), but neither has been run at the new depth, and neither is in `make formal`: at depth 27 alone it took more than 25 minutes without a verdict. It runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc`. M63 is caught by `rt_ref`. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16 |
