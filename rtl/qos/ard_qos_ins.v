@@ -45,8 +45,9 @@ module ard_qos_ins #(
   assign ins_free = !ins_valid || ins_ready || ins_drop;
 
   // Load on a grant, hold until taken or dropped
-  // A dropped request has been copied out by the caller. An urgent grant may find a request that the queue holds back. That request moves to the park
-  // register and returns to the insert register, ahead of any new grant, once the urgent one is taken.
+  // A dropped request has been copied out by the caller. An urgent grant may find a request that the
+  // queue holds back. That request moves to the park register and returns to the insert register, ahead
+  // of any new grant, once the urgent one is taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ins_valid    <= 1'b0;
