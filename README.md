@@ -40,7 +40,8 @@ command-slot PHY interface that carries two commands per cycle.
 - A 128-line shared write buffer and a 128-line read return buffer, each with a four-line quota per port.
 - Continuous, bank-interleaved and XOR-hashed address maps over 8 banks, 16 banks or 4 bank groups, one or
   two ranks, 32-byte or 64-byte bursts.
-- 64-entry read and 32-entry write queues with a same-line hazard CAM, write merging and read forwarding.
+- 64-entry read and 32-entry write queues with a same-line hazard CAM, write merging and read forwarding,
+  and a hold register per port for a write that waits for an older write of its line.
 - A two-stage FR-FCFS column picker with read preference, write-drain watermarks and rank grouping, and one
   row-command sub-controller per rank with open, closed and idle-timer page policies.
 - Every timer of the timing set checked before a command is placed in one of two slots per cycle.
@@ -113,8 +114,8 @@ test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.5% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 46.2% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification (3,140,496 cycles in this case's setting) | 5,371 cycles (7,814 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 8,175 cycles | `top_cnt_rand_ecc` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (11,513,387 cycles on seed 1) | 7,903 cycles (7,162 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 7,828 cycles (7,112 on seed 2) | `top_cnt_rand_ecc` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
@@ -124,47 +125,46 @@ reads, and with ECC off a same-line write chain; with ECC on the sub-word write,
 write-back of a line past 12) where the case sends writes to the real-time read's lines, and each case
 fails on any read that exceeds it. The due-read checker bound into the scheduler checks the same terms
 from the cycle a read falls due. The table gives the worst latency from the AR handshake to the last R
-beat in `make test` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 2 in Verilator for
-`top_rt_ecc_evict_rmw_2r`, whose seeds 3 and 4 were added after that run; seeds 1 and 3 for `top_rt_ecc_modes`, whose
-seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
+beat in one `make test` run of `.ci/run` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 3 for
+`top_rt_ecc_modes`, whose seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
 their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line write.
 
 | Case | Settings | Bound (cycles) | Worst, simulator | Worst, Verilator |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 236 / 245 / 241 / 248 | 248 / 253 / 263 / 244 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 200 / 161 / 177 / 163 | 182 / 179 / 189 / 219 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 218 / 174 / 185 / 187 | 213 / 188 / 179 / 201 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 258 / 257 / 249 / 265 | 249 / 246 / 252 / 256 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 174 / 192 / 210 / 188 | 178 / 190 / 168 / 222 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 171 / 184 / 199 / 187 | 179 / 180 / 190 / 205 |
 | `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 237 / 262 / 242 / 256 | 247 / 243 / 249 / 253 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 367 / 363 / 375 / 342 | 325 / 343 / 365 / 248 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 235 / 256 / 249 / 245 | 247 / 245 / 245 / 246 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 367 / 390 / 353 / 373 | 391 / 384 / 397 / 390 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 239 / 251 / 252 / 253 | 210 / 250 / 223 / 237 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 280 / 252 / 284 / 246 | 246 / 251 / 261 / 267 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 409 / 410 / 443 / 418 | 404 / 399 / 413 / 434 |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 235 / 235 / 235 | 235 / 235 / 235 / 244 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 153 / 151 / 151 / 155 | 155 / 151 / 153 / 153 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 126 / 124 / 123 / 124 | 123 / 124 / 123 / 129 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 319 / 305 / 301 / 291 | 320 / 295 / 313 / 296 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 278 / 248 / 237 / 253 | 238 / 259 / 258 / 227 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 266 / 297 / 303 / 225 | 285 / 246 / 241 / 244 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 270 / 252 / 251 / 291 | 281 / 263 / 259 / 273 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 331 / 377 / 332 / 355 | 366 / 307 / 341 / 338 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 354 / 349 / 304 / 320 | 356 / 385 / 304 / 307 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 253 / 238 / 254 / 249 | 239 / 248 / 251 / 245 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 379 / 384 / 373 / 391 | 378 / 370 / 370 / 364 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 253 / 247 / 235 / 227 | 243 / 246 / 220 / 230 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 317 / 312 / 289 / 284 | 319 / 245 / 295 / 338 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 404 / 431 / 409 / 417 | 423 / 399 / 404 / 452 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 235 / 235 / 235 | 235 / 235 / 235 / 235 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 153 / 153 / 155 / 155 | 155 / 151 / 151 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 121 / 124 / 123 / 126 | 123 / 122 / 123 / 124 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 314 / 322 / 314 / 316 | 322 / 311 / 297 / 315 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 274 / 241 / 257 / 259 | 239 / 264 / 266 / 235 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 243 / 229 / 242 / 230 | 284 / 283 / 227 / 268 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 280 / 285 / 285 / 292 | 312 / 324 / 337 / 325 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 397 / 382 / 414 / 367 | 360 / 350 / 386 / 396 |
 | `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 315 / 309 / 314 / 308 | 302 / 312 / 307 / 290 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 227 / 159 | 230 / 146 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 313 / 431 / 240 / 340 | 315 / 357 / 261 / 373 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 520 / 531 / 516 / 514 | 460 / 468 / 527 / 471 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 280 / 291 / 282 / 262 | 302 / 253 / 270 / 280 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 395 / 418 / 405 / 403 | 376 / 370 / 394 / 416 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 223 / 143 | 236 / 141 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 407 / 438 / 360 / 430 | 425 / 403 / 431 / 415 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 545 / 511 / 538 / 554 | 561 / 557 / 504 / 512 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 284 / 316 / 324 / 308 | 294 / 300 / 328 / 286 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 433 / 413 / 415 / 424 | 424 / 414 / 450 / 443 |
 | `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 154 / 158 / 151 / 141 | 164 / 157 / 162 / 164 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 241 / 302 / 264 / 402 | 362 / 258 / 238 / 300 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 482 / 418 / 312 / 383 | 505 / 497 / 387 / 422 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 347 / 382 / 379 / 348 | 375 / 381 / 407 / 432 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 526 / 516 / 559 / 505 | 504 / 507 / 492 / 462 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 262 / 272 / 289 / 283 | 338 / 239 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 329 / 445 / 436 / 359 | 372 / 391 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 156 / 157 / 264 / 153 | 155 / 153 / 294 / 315 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 503 / 367 / 327 / 478 | 409 / 514 / 493 / 559 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 394 / 393 / 395 / 389 | 417 / 436 / 425 / 373 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 495 / 496 / 534 / 536 | 554 / 519 / 525 / 510 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 309 / 288 / 314 / 318 | 305 / 315 / 302 / 312 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 428 / 413 / 412 / 424 | 408 / 414 / 431 / 429 |
 | `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 373 / 337 / 354 / 322 | 338 / 340 / 356 / 357 |
 | `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 340 / 339 / 320 / 327 | 306 / 330 / 320 / 346 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 439 / 418 / 413 | 415 / 432 / 411 / 396 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 478 / 427 / 443 | 406 / 353 / 432 / 449 |
 
 ## Proofs
 
@@ -197,13 +197,13 @@ from a run on a loaded machine (load about 28 on eight cores); the other times a
 
 ## Coverage and mutants
 
-`make coverage` on the merged design read the Verilator leg of `make test` (227 passing runs): 99.7% of
-the RTL's lines (4,476 of 4,490) and 98.7% of its branch arms (1,781 of 1,804) are hit, and all 85 cover
+`make coverage` in one `.ci/run` on the present RTL read the Verilator leg of `make test` (237 passing runs): 99.7% of
+the RTL's lines (4,540 of 4,555) and 98.7% of its branch arms (1,804 of 1,827) are hit, and all 85 cover
 points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal, the
 inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE and
 SRX per rank, due, late and aged entries, an empty token bucket, the outstanding-read limit and the seven
-counter categories) are hit. That run failed only because three runs of cases since fixed or listed had
-failed. The mutant table holds 82 rows, M02 to M101. The rows drawn over every RTL file that had none (M70 to M101)
+counter categories) are hit. The testbench files themselves are not counted for lines and branches
+(`dv/coverage/testbench_off.vlt`). The mutant table holds 82 rows, M02 to M101. The rows drawn over every RTL file that had none (M70 to M101)
 were each run against their test once when drawn: 23 killed, M101 proved equivalent by eqy and 8 listed as
 survivors. A whole `make mutants` over the final table was not completed in this round.
 
@@ -368,5 +368,5 @@ top-level test and the start from unknown values have not been run.
 | Held write overtaken on its line | Held writes return oldest first and ahead of new port writes, but up to two new writes of the same line per round can still enter ahead of a returning write, and the number of rounds is not bounded. No case covers it |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
-| CI run time | The target of about 30 minutes for `.ci/run` on eight cores is not met. A whole run on the merged design, a few test and script fixes before the final commit, spent 49 s on lint, 3 s on elab, 55 minutes on `make test` (the first Verilator build of the top-level bench alone took 27 minutes with coverage at -O0) and 13 s on `make coverage`, on a machine that was also running a synthesis and proofs; it was stopped in the proofs. The final `.ci/run` starts the proofs beside the regression, runs the regression's cases below the Verilator builds in priority and takes the unmutated proofs of `make mutants` from `make formal`, none of which was timed in a whole run. Its CPU time over two cores is printed and compared with 100 minutes, and a miss is reported rather than failing the run |
+| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the present RTL (before the mutant rows were moved to their new lines) took 2,462 s on eight cores: lint 50 s, elab 2 s, `make test` 2,248 s with `make formal` beside it (1,438 s of its own), coverage 8 s and mutants 152 s. Its CPU time was 18,136 s, 151 minutes over two cores, so a two-core machine would take about 151 minutes, past the 120-minute limit. `make test` writes the CPU time of every build and run to `build/test/cpu.json`: 6,807 s for the simulator's runs, 3,771 s for the Verilator runs and 4,433 s for the Verilator builds, of which 2,628 s for the top-level bench. The earlier whole run took 3,274 s and 23,080 s of CPU. The gain comes from compiling the top-level bench's models at -O2 with the test sequences at -O0 (`top_rt_chain` seed 1 from 152 s to 25 s of CPU), from one simulator thread per case (`top_rand_all` seed 1 from 54 s to 30 s of CPU) and from `make mutants` taking its unmutated runs from the `make test` of the same run. The unit benches are still compiled at -O0, and the simulator's runs are now the largest share |
 | File size | `ard_axi_rport.v` holds 667 lines without blanks and comments and `ard_bnk.v` 601, past the house limit of about 600 lines of logic; neither is split further. `ard_ddrc.v` (1,297) is the top level's instances and wiring only |
