@@ -206,8 +206,7 @@ counter categories) are hit. The testbench files themselves are not counted for 
 (`dv/coverage/testbench_off.vlt`). The mutant table holds 82 rows, M02 to M101, each a deliberate test bug applied to a copy. A whole `make mutants`
 over the table on the present RTL killed 67 rows, found M37 and M101 proved equivalent by eqy and took two
 waivers, with no new survivor. The ten known survivors (M09, M34, M73, M74, M83, M88, M91, M92, M96 and
-M100) were run and still survive, and M62 was not run
-(see known issues).
+M100) were run and still survive, and M62 was not run (see known issues).
 
 ## Synthesis
 
