@@ -10,6 +10,10 @@ import shutil
 import subprocess
 import sys
 
+# Read the regression list as make test does
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir))
+from run_tests import read_list  # noqa: E402
+
 KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
 FORMAL_PREFIX = "formal:"
@@ -156,11 +160,8 @@ def main():
                 if sim == "sim":
                     outcome[(name, int(seed))] = verdict
             seeds = {}
-            with open(os.path.join("dv", "tests", "cases", "regress.txt")) as handle:
-                for line in handle:
-                    words = line.split("#", 1)[0].split()
-                    if len(words) >= 5:
-                        seeds.setdefault(words[0], []).extend(int(seed) for seed in words[4].split(","))
+            for case in read_list(os.path.join("dv", "tests", "cases", "regress.txt")):
+                seeds.setdefault(case["name"], []).append(case["seed"])
             test_passed = {name for name, numbers in seeds.items()
                            if all(outcome.get((name, seed)) == "PASS" for seed in numbers)}
 
