@@ -587,6 +587,11 @@ one write between two of them. The
 refusal that marks an entry never makes it the waiting lookup, so a request already in flight when the
 waiting lookup is granted cannot take its place.
 
+For timing, the fresh and the marked pools are picked side by side and one pick is chosen after, so the
+reduction of every mark into ``refused_any`` does not feed the isolate of the lowest candidate. Each
+pointer is held as a mask of the entries at or after it, and the pick is registered one-hot and turned
+into the next mask in the following cycle. The lookup order is the same as with encoded pointers.
+
 The cap must not keep the waiting lookup out for good. Early sub-word writes can fill it while they wait
 for older reads of their lines, and if those reads are marked, they are held while a lookup waits. A
 waiting write that the cap keeps out is never asked, so its wait never ends (``unit_txq_lookwait``

@@ -136,27 +136,40 @@ module ard_txq_ecc (
   // Pick stage
   reg pick_valid_q;
   reg pick_wr_q;
-  reg [REQ_W-1:0] pick_idx_q;
+  reg [RQ_N-1:0] pick_hot_q;
+  wire [REQ_W-1:0] pick_idx_q;
   reg turn_wr_q;
 
   reg [RQ_N-1:0] rd_cand;
   reg [RQ_N-1:0] rt_cand;
   reg [RQ_N-1:0] rd_free;
   reg [RQ_N-1:0] rd_gen;
-  reg [RQ_N-1:0] rd_gen_pool;
+  reg [RQ_N-1:0] rd_fresh_pool;
+  reg [RQ_N-1:0] rd_marked_pool;
   reg [RQ_N-1:0] rd_free_pool;
   reg [WQ_N-1:0] wr_cand;
   reg [WQ_N-1:0] wr_free;
   reg [WQ_N-1:0] wr_gen;
-  reg [WQ_N-1:0] wr_gen_pool;
-  reg [RQ_W-1:0] rd_first;
-  reg [WQ_W-1:0] wr_first;
-  reg [RQ_W-1:0] rd_gen_first;
-  reg [WQ_W-1:0] wr_gen_first;
-  reg [RQ_W-1:0] rd_gen_ptr;
-  reg [WQ_W-1:0] wr_gen_ptr;
-  reg [RQ_W:0] rd_gen_pick;
-  reg [RQ_W:0] wr_gen_pick;
+  reg [WQ_N-1:0] wr_fresh_pool;
+  reg [WQ_N-1:0] wr_marked_pool;
+  reg [2*RQ_N-1:0] rd_fresh_pick;
+  reg [2*RQ_N-1:0] rd_marked_pick;
+  reg [RQ_N-1:0] rd_fresh_hot;
+  reg [RQ_N-1:0] rd_marked_hot;
+  reg [RQ_N-1:0] rd_gen_hot;
+  reg [RQ_N-1:0] rd_first_hot;
+  // The write picks are made at the read width, and only the write entries of each half are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2*RQ_N-1:0] wr_fresh_pick;
+  reg [2*RQ_N-1:0] wr_marked_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [WQ_N-1:0] wr_gen_hot;
+  reg [WQ_N-1:0] wr_first_hot;
+  reg rd_fresh_any;
+  reg rd_marked_any;
+  reg wr_fresh_any;
+  reg wr_marked_any;
+  reg use_marked;
   reg rd_pick_wait;
   reg wr_pick_wait;
   reg rd_any;
@@ -169,10 +182,10 @@ module ard_txq_ecc (
   // Refused general lookups, served one at a time in rotation
   reg [RQ_N-1:0] rq_refused_q;
   reg [WQ_N-1:0] wq_refused_q;
-  reg [RQ_W-1:0] rd_fresh_ptr_q;
-  reg [RQ_W-1:0] rd_refused_ptr_q;
-  reg [WQ_W-1:0] wr_fresh_ptr_q;
-  reg [WQ_W-1:0] wr_refused_ptr_q;
+  reg [RQ_N-1:0] rd_fresh_mask_q;
+  reg [RQ_N-1:0] rd_marked_mask_q;
+  reg [WQ_N-1:0] wr_fresh_mask_q;
+  reg [WQ_N-1:0] wr_marked_mask_q;
   reg wait_q;
   reg wait_wr_q;
   reg [REQ_W-1:0] wait_idx_q;
@@ -219,21 +232,36 @@ module ard_txq_ecc (
     end
   end
 
-  // Find the first candidate at or after a rotation pointer
-  // Write vectors are passed zero-extended to the read width, so one pick serves both queues.
-  function automatic [RQ_W:0] first_cand;
+  // Find the first candidate at or after a rotation pointer, as a one-hot vector, and the mask of the
+  // entries above it
+  // The pointer is kept as the mask of the entries at or after it. The lowest candidate in the mask and
+  // the lowest of all are found side by side and chosen last, so the reduction of the masked part does
+  // not feed the search. One decrement gives both the pick and the mask above it, which is the pointer
+  // one past the pick. That mask is empty past the last entry, and the first candidate from an empty
+  // mask is the same as from a full one. Write vectors are passed zero-extended to the read width, so
+  // one function serves both queues.
+  function automatic [2*RQ_N-1:0] first_pick;
     input [RQ_N-1:0] cand;
-    input [RQ_W-1:0] start;
+    input [RQ_N-1:0] mask;
     reg [RQ_N-1:0] upper;
-    reg [RQ_N-1:0] pick;
+    reg [RQ_N-1:0] upper_low;
+    reg [RQ_N-1:0] cand_low;
+    begin
+      upper = cand & mask;
+      upper_low = upper ^ (upper - 1'b1);
+      cand_low = cand ^ (cand - 1'b1);
+      first_pick = (|upper) ? {~upper_low, upper & upper_low} : {~cand_low, cand & cand_low};
+    end
+  endfunction
+
+  // Encode a one-hot vector
+  function automatic [RQ_W-1:0] hot_index;
+    input [RQ_N-1:0] hot;
     integer n;
     begin
-      upper = cand & ~(({{(RQ_N - 1) {1'b0}}, 1'b1} << start) - 1'b1);
-      pick = (|upper) ? upper : cand;
-      pick = pick & (~pick + 1'b1);
-      first_cand = {|cand, {RQ_W{1'b0}}};
+      hot_index = {RQ_W{1'b0}};
       for (n = 0; n < RQ_N; n = n + 1) begin
-        if (pick[n]) first_cand[RQ_W-1:0] = first_cand[RQ_W-1:0] | n[RQ_W-1:0];
+        if (hot[n]) hot_index = hot_index | n[RQ_W-1:0];
       end
     end
   endfunction
@@ -279,52 +307,48 @@ module ard_txq_ecc (
     wr_free = wr_cand & wq_inherit;
     wr_gen = wr_cand & ~wq_inherit & {WQ_N{wr_room_q}};
 
-    // Choose the general pool: beside the waiting one, else the marked ones, else all
-    if (wait_q) begin
-      rd_gen_pool = wait_frozen ? {RQ_N{1'b0}} : (rd_gen & ~rq_refused_q);
-      wr_gen_pool = (wait_frozen || (wait_wr_q && !wait_flight_q)) ? {WQ_N{1'b0}} : (wr_gen & ~wq_refused_q);
-      rd_gen_ptr = rd_fresh_ptr_q;
-      wr_gen_ptr = wr_fresh_ptr_q;
-    end else if (refused_any) begin
-      rd_gen_pool = rd_gen & rq_refused_q;
-      wr_gen_pool = wr_gen & wq_refused_q;
-      rd_gen_ptr = rd_refused_ptr_q;
-      wr_gen_ptr = wr_refused_ptr_q;
-    end else begin
-      rd_gen_pool = rd_gen;
-      wr_gen_pool = wr_gen;
-      rd_gen_ptr = rd_fresh_ptr_q;
-      wr_gen_ptr = wr_fresh_ptr_q;
-    end
-    rd_gen_pick = first_cand(rd_gen_pool, rd_gen_ptr);
-    wr_gen_pick = first_cand({{(RQ_N - WQ_N) {1'b0}}, wr_gen_pool}, {{(RQ_W - WQ_W) {1'b0}}, wr_gen_ptr});
+    // Pick from the fresh and the marked pools side by side, and take the marked pick while no lookup
+    // waits and one is marked. Without a waiting lookup or a mark, the fresh pool holds every general
+    // candidate, because a marked candidate always counts in refused_any. The reduction of the marks
+    // therefore only chooses between two finished picks.
+    rd_fresh_pool = rd_gen & ~rq_refused_q & {RQ_N{!wait_frozen}};
+    rd_marked_pool = rd_gen & rq_refused_q;
+    wr_fresh_pool = wr_gen & ~wq_refused_q &
+        {WQ_N{!wait_frozen && !(wait_q && wait_wr_q && !wait_flight_q)}};
+    wr_marked_pool = wr_gen & wq_refused_q;
+    rd_fresh_any = |rd_fresh_pool;
+    rd_marked_any = |rd_marked_pool;
+    wr_fresh_any = |wr_fresh_pool;
+    wr_marked_any = |wr_marked_pool;
+    rd_fresh_pick = first_pick(rd_fresh_pool, rd_fresh_mask_q);
+    rd_marked_pick = first_pick(rd_marked_pool, rd_marked_mask_q);
+    wr_fresh_pick = first_pick({{(RQ_N - WQ_N) {1'b0}}, wr_fresh_pool},
+                               {{(RQ_N - WQ_N) {1'b0}}, wr_fresh_mask_q});
+    wr_marked_pick = first_pick({{(RQ_N - WQ_N) {1'b0}}, wr_marked_pool},
+                                {{(RQ_N - WQ_N) {1'b0}}, wr_marked_mask_q});
+    rd_fresh_hot = rd_fresh_pick[RQ_N-1:0];
+    rd_marked_hot = rd_marked_pick[RQ_N-1:0];
+    use_marked = !wait_q && refused_any;
+    rd_gen_hot = use_marked ? rd_marked_hot : rd_fresh_hot;
+    wr_gen_hot = use_marked ? wr_marked_pick[WQ_N-1:0] : wr_fresh_pick[WQ_N-1:0];
 
     // Put the waiting lookup ahead of its pool
     rd_pick_wait = wait_q && !wait_wr_q && rd_gen[wait_idx_q[RQ_W-1:0]];
     wr_pick_wait = wait_q && wait_wr_q && wr_gen[wait_idx_q[WQ_W-1:0]];
-    rd_pick_gen = rd_pick_wait || rd_gen_pick[RQ_W];
-    wr_pick_gen = wr_pick_wait || wr_gen_pick[RQ_W];
-    rd_gen_first = rd_pick_wait ? wait_idx_q[RQ_W-1:0] : rd_gen_pick[RQ_W-1:0];
-    wr_gen_first = wr_pick_wait ? wait_idx_q[WQ_W-1:0] : wr_gen_pick[WQ_W-1:0];
+    rd_pick_gen = rd_pick_wait || (use_marked ? rd_marked_any : rd_fresh_any);
+    wr_pick_gen = wr_pick_wait || (use_marked ? wr_marked_any : wr_fresh_any);
+    if (rd_pick_wait) begin
+      rd_gen_hot = {RQ_N{1'b0}};
+      rd_gen_hot[wait_idx_q[RQ_W-1:0]] = 1'b1;
+    end
+    if (wr_pick_wait) begin
+      wr_gen_hot = {WQ_N{1'b0}};
+      wr_gen_hot[wait_idx_q[WQ_W-1:0]] = 1'b1;
+    end
 
-    rd_first = {RQ_W{1'b0}};
-    for (r = RQ_N - 1; r >= 0; r = r - 1) begin
-      if (rd_free_pool[r]) begin
-        rd_first = r[RQ_W-1:0];
-      end
-    end
-    if (!(|rd_free) && rd_pick_gen) begin
-      rd_first = rd_gen_first;
-    end
-    wr_first = {WQ_W{1'b0}};
-    for (w = WQ_N - 1; w >= 0; w = w - 1) begin
-      if (wr_free[w]) begin
-        wr_first = w[WQ_W-1:0];
-      end
-    end
-    if (!(|wr_free) && wr_pick_gen) begin
-      wr_first = wr_gen_first;
-    end
+    // Take the lowest lookup free of the count first
+    rd_first_hot = (|rd_free) ? (rd_free_pool & (~rd_free_pool + 1'b1)) : rd_gen_hot;
+    wr_first_hot = (|wr_free) ? (wr_free & (~wr_free + 1'b1)) : wr_gen_hot;
 
     rd_any  = (|rd_free) || rd_pick_gen;
     wr_any  = (|wr_free) || wr_pick_gen;
@@ -341,7 +365,7 @@ module ard_txq_ecc (
       end else begin
         rq_ecc_ok_d[r] = rq_ok_q[r] || (rd_rsp_hot[r] && ecc_rsp_ok && ecc_rsp_ready) ||
             (rq_pinned_q[r] && ecc_line_full[rq_line_q[r]]);
-        rd_busy_d[r] = (rq_busy_q[r] && !rd_rsp_hot[r]) || (pick_rd && rd_first == r[RQ_W-1:0]);
+        rd_busy_d[r] = (rq_busy_q[r] && !rd_rsp_hot[r]) || (pick_rd && rd_first_hot[r]);
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
@@ -350,7 +374,7 @@ module ard_txq_ecc (
         wr_busy_d[w]   = 1'b0;
       end else begin
         wq_ecc_ok_d[w] = wq_ok_q[w] || (wr_rsp_hot[w] && ecc_rsp_ok);
-        wr_busy_d[w] = (wq_busy_q[w] && !wr_rsp_hot[w]) || (pick_wr && wr_first == w[WQ_W-1:0]);
+        wr_busy_d[w] = (wq_busy_q[w] && !wr_rsp_hot[w]) || (pick_wr && wr_first_hot[w]);
       end
     end
   end
@@ -532,23 +556,23 @@ module ard_txq_ecc (
   // Move the rotation pointers past each general pick
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_fresh_ptr_q <= {RQ_W{1'b0}};
-      rd_refused_ptr_q <= {RQ_W{1'b0}};
-      wr_fresh_ptr_q <= {WQ_W{1'b0}};
-      wr_refused_ptr_q <= {WQ_W{1'b0}};
+      rd_fresh_mask_q <= {RQ_N{1'b1}};
+      rd_marked_mask_q <= {RQ_N{1'b1}};
+      wr_fresh_mask_q <= {WQ_N{1'b1}};
+      wr_marked_mask_q <= {WQ_N{1'b1}};
     end else begin
       if (pick_rd && !(|rd_free) && !rd_pick_wait) begin
-        if (!wait_q && refused_any) begin
-          rd_refused_ptr_q <= rd_first + 1'b1;
+        if (use_marked) begin
+          rd_marked_mask_q <= rd_marked_pick[2*RQ_N-1:RQ_N];
         end else begin
-          rd_fresh_ptr_q <= rd_first + 1'b1;
+          rd_fresh_mask_q <= rd_fresh_pick[2*RQ_N-1:RQ_N];
         end
       end
       if (pick_wr && !(|wr_free) && !wr_pick_wait) begin
-        if (!wait_q && refused_any) begin
-          wr_refused_ptr_q <= wr_first + 1'b1;
+        if (use_marked) begin
+          wr_marked_mask_q <= wr_marked_pick[RQ_N+WQ_N-1:RQ_N];
         end else begin
-          wr_fresh_ptr_q <= wr_first + 1'b1;
+          wr_fresh_mask_q <= wr_fresh_pick[RQ_N+WQ_N-1:RQ_N];
         end
       end
     end
@@ -571,11 +595,14 @@ module ard_txq_ecc (
   end
 
   // Register the pick, then send it with its line address
+  // The pick is registered one-hot and encoded after the register.
+  assign pick_idx_q = hot_index(pick_hot_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
       pick_wr_q <= 1'b0;
-      pick_idx_q <= {REQ_W{1'b0}};
+      pick_hot_q <= {RQ_N{1'b0}};
       turn_wr_q <= 1'b0;
       txq_ecc_req_valid <= 1'b0;
       txq_ecc_req_wr <= 1'b0;
@@ -586,7 +613,7 @@ module ard_txq_ecc (
     end else begin
       pick_valid_q <= pick_rd || pick_wr;
       pick_wr_q <= pick_wr;
-      pick_idx_q <= pick_wr ? {{(REQ_W - WQ_W) {1'b0}}, wr_first} : rd_first;
+      pick_hot_q <= pick_wr ? {{(RQ_N - WQ_N) {1'b0}}, wr_first_hot} : rd_first_hot;
       if (pick_rd) begin
         turn_wr_q <= 1'b1;
       end else if (pick_wr) begin
