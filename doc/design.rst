@@ -611,8 +611,12 @@ that off, as it can for any write below the watermark.
 
 While CFG.ECC_EN is 0 no entry is a candidate, and every mark and the waiting lookup are cleared, so none
 outlives its entry. The cache drops every request while ECC is off, so a lookup in flight when ECC_EN is
-cleared is lost, and its entry keeps waiting. The specification therefore asks you to change ECC_EN only
-with the queues empty.
+cleared is lost, and its entry keeps waiting. ``ard_csr`` therefore takes a write that clears ECC_EN only
+after ``traffic_idle`` (queues, insert registers, ECC requests, command pipeline, data in flight and dirty
+ECC lines) and the flush and initialization flags have shown an idle data path for eight cycles, and ECC_EN
+is set only before initialization. The eight cycles cover the registered terms and the write-backs that the
+cache starts by itself while more than 12 lines are taken, each of which follows the previous one's WR
+while that WR's data is still due.
 
 A sub-word write needs read-modify-write. ``ard_qos`` flags it and admits it only while three read entries
 are free. ``ard_txq`` inserts it as a new entry, never as a merge, and in the same cycle writes its fill

@@ -584,9 +584,8 @@ Every check byte has a valid and a dirty bit. You will see the cache at the DRAM
   pinned. ECC_CTRL.FLUSH_BUSY stays 1 until no line is dirty, no write-back is outstanding and every line
   still cached is pinned. Quiesce the controller first if you need the cache empty.
 * While CFG.ECC_EN is 0 the cache is empty, no lookup is asked, and no lookup is marked or waiting.
-  Flush it before you clear ECC_EN, or the dirty check bytes are lost. Change ECC_EN only while no access
-  is queued, that is before initialization or while STATUS.QUIESCED is 1. An access queued across the
-  change keeps the lookup state of the old setting, which can hang it or corrupt check bytes.
+  Flush it before you clear ECC_EN, or the write is refused. ECC_EN is set only before initialization,
+  and it is cleared only while no access is queued or in flight (section "Registers").
 
 Accesses to one ECC line follow the same-address rules of the queues. A fill is never answered from a
 queued write-back, and it waits for the write-back's WR. ECC fills use up to 16 read entries, one for each
@@ -1048,15 +1047,44 @@ it, so every transfer completes in two cycles without wait states. Read data is 
 phase and returned in the access phase. A write takes effect at the end of its access phase and
 honours PSTRB byte by byte.
 
-PSLVERR is asserted in the access phase in two cases, and the transfer then changes nothing:
+PSLVERR is asserted in the access phase in the cases below, and the transfer then changes nothing. No
+field of a refused write is taken. Every case is decided from the state in the setup cycle.
 
 * The address is not listed below, or PADDR[1:0] is not zero.
-* The transfer writes CFG or ECC_BASE while STATUS.RUNNING is 1 in its setup cycle.
+* The transfer writes CFG or ECC_BASE while the controller is not stopped.
+* The transfer writes CFG or ECC_BASE with a change that is allowed only before initialization (below),
+  and a CTRL write has set INIT_START since reset.
+* The transfer writes CFG and clears ECC_EN, and the data path was not idle in the setup cycle or in any
+  of the 8 cycles before it.
+
+A write changes a field when an implemented bit of the field lies in a byte that PSTRB enables and its
+written value differs from the register. A write that changes nothing is accepted whenever the controller
+is stopped. A change of ECC_BASE, of any CFG field but ECC_EN, or of ECC_EN from 0 to 1 is allowed only
+before initialization. To change one of them later you reset the block and bring it up again. Clearing
+ECC_EN is also allowed in a quiesce.
+
+The controller is stopped while STATUS.RUNNING, INIT_BUSY and FREQ_BUSY are 0, except in the cycle after
+a CTRL write that sets INIT_START, and only while CTRL.QUIESCE is 1 once INIT_START has been written since
+reset. You can therefore write CFG and ECC_BASE before the first initialization and in a quiesce, never
+during an initialization or a frequency switch, and never in the cycle after the CTRL write that clears
+QUIESCE, in which RUNNING is still 0.
+
+The data path is idle in a cycle when both queues are empty (STATUS.RQ_EMPTY and WQ_EMPTY are 1), no port
+or internal access waits in the insert register of ``ard_qos``, no ECC fill, write-back, scrub or
+initialization request is offered, no command waits in the scheduler or the bank unit, no data of an
+issued command is due at the slot interface, no ECC cache flush is requested or running
+(ECC_CTRL.FLUSH_BUSY), no memory initialization runs (ECC_CTRL.INIT_BUSY), and no ECC cache line is dirty
+or has a write-back pending. Every command counts, refreshes and power-state commands included, so in a
+quiesce a write that clears ECC_EN is refused if its setup cycle comes within 8 cycles after such a command
+has been placed. At the slot interface a write that clears ECC_EN is refused while an access is queued,
+until the last data beat of the last column command has passed, and for at least 8 cycles after that. To
+clear ECC_EN, quiesce the controller, flush the ECC cache, wait until STATUS.QUIESCED, RQ_EMPTY and
+WQ_EMPTY are 1 and ECC_CTRL.FLUSH_BUSY is 0, and write CFG. Write it again if PSLVERR is asserted.
 
 A write to a read-only register or bit is ignored without an error. Reserved bits and write-only
 bits read as 0.
 
-Access types: RO read-only, RW read-write, RWS read-write refused while running, W1C write 1 to
+Access types: RO read-only, RW read-write, RWS read-write with the PSLVERR rules above, W1C write 1 to
 clear, W1P write 1 to pulse for one cycle (reads 0), Z reads 0 and ignores writes.
 
 Register map
@@ -1445,7 +1473,8 @@ Fields
      - 7
      - ECC_EN
      - RWS
-     - 1 enables inline ECC (reset 0)
+     - 1 enables inline ECC (reset 0). Set only before initialization, cleared only with the data path
+       idle and no ECC line dirty.
    * - CFG
      - 12:8
      - ROW_BITS

@@ -84,6 +84,7 @@ module ard_csr (
     input              phy_fault,
     input              txq_rq_empty,
     input              txq_wq_empty,
+    input              traffic_idle,
     // Counter events
     input              sch_row_hit_any,
     input      [  1:0] phy_cmd_valid,
@@ -157,6 +158,21 @@ module ard_csr (
   wire [31:0] apb_bits;
   reg apb_defined;
   reg apb_static;
+
+  // Static configuration guard
+  localparam [3:0] IDLE_HISTORY = 4'd8;
+  localparam [31:0] CFG_DRAM_BITS = (32'd3 << ARD_CFG_BANK_ORG_LSB) | (32'd1 << ARD_CFG_TWO_RANKS) |
+      (32'd3 << ARD_CFG_MAP_LSB) | (32'd1 << ARD_CFG_BL32) |
+      (32'd31 << ARD_CFG_ROW_BITS_LSB) | (32'd1 << ARD_CFG_REF_PER_BANK);
+  reg [3:0] cfg_idle_cnt_q;
+  reg init_seen_q;
+  wire cfg_idle_now;
+  wire cfg_idle;
+  wire cfg_stopped;
+  wire [31:0] cfg_diff;
+  wire cfg_late_change;
+  wire cfg_ecc_clear;
+  wire cfg_refused;
 
   // Register state without a port of its own
   reg status_phy_fault_q;
@@ -273,6 +289,37 @@ module ard_csr (
     end
   end
 
+  // Refuse a static write unless the controller is stopped. After the first initialization only a
+  // write that clears ECC_EN may change the value, and only once the data path has been idle for
+  // IDLE_HISTORY cycles, so no access or check byte spans the change.
+  assign cfg_idle_now = traffic_idle && !ecc_flush_busy && !scrub_init_busy && !csr_ecc_flush;
+  assign cfg_idle = cfg_idle_now && (cfg_idle_cnt_q == IDLE_HISTORY);
+  assign cfg_stopped = !seq_running && !seq_init_busy && !seq_freq_busy && !csr_init_start &&
+      (!init_seen_q || csr_quiesce_req);
+  assign cfg_diff = (apb_word_addr == ARD_REG_CFG) ? ((pwdata ^ reg_cfg) & apb_bits) :
+      ((pwdata ^ reg_ecc_base) & apb_bits & {5'd0, {27{1'b1}}});
+  assign cfg_ecc_clear = (apb_word_addr == ARD_REG_CFG) && cfg_diff[ARD_CFG_ECC_EN] && csr_ecc_en;
+  assign cfg_late_change = (apb_word_addr == ARD_REG_CFG) ?
+      ((|(cfg_diff & CFG_DRAM_BITS)) || (cfg_diff[ARD_CFG_ECC_EN] && !csr_ecc_en)) : (|cfg_diff);
+  assign cfg_refused = pwrite && apb_static &&
+      (!cfg_stopped || (init_seen_q && cfg_late_change) || (cfg_ecc_clear && !cfg_idle));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_idle_cnt_q <= IDLE_HISTORY;
+      init_seen_q <= 1'b0;
+    end else begin
+      if (!cfg_idle_now) begin
+        cfg_idle_cnt_q <= 4'd0;
+      end else if (cfg_idle_cnt_q != IDLE_HISTORY) begin
+        cfg_idle_cnt_q <= cfg_idle_cnt_q + 1'b1;
+      end
+      if (apb_write && (paddr == ARD_REG_CTRL) && pwdata[ARD_CTRL_INIT_START] && pstrb[0]) begin
+        init_seen_q <= 1'b1;
+      end
+    end
+  end
+
   // Select a word within each register group
   reg [31:0] main_rd_word;
   always @(*) begin
@@ -338,7 +385,7 @@ module ard_csr (
       rd_src_q <= {RD_SRC_N{1'b0}};
     end else begin
       apb_ready_q <= 1'b1;
-      pslverr <= apb_setup && (!apb_defined || (pwrite && apb_static && seq_running));
+      pslverr <= apb_setup && (!apb_defined || cfg_refused);
       rd_src_q <= apb_rd_src;
     end
   end

@@ -15,6 +15,7 @@ module ard_ecc (
     map_data_limit,
     seq_running,
     ecc_flush_busy,
+    ecc_dirty,
     ecc_wb_drain,
     scrub_init_busy,
     scrub_init_done,
@@ -108,6 +109,7 @@ module ard_ecc (
   input [ARD_ADDR_W:0] map_data_limit;
   input seq_running;
   output ecc_flush_busy;
+  output ecc_dirty;
   output ecc_wb_drain;
   output scrub_init_busy;
   output scrub_init_done;
@@ -290,6 +292,7 @@ module ard_ecc (
       .wb_req_rt          (wb_req_rt),
       .wb_req_ready       (wb_req_ready),
       .ecc_flush_busy     (ecc_flush_busy),
+      .ecc_dirty          (ecc_dirty),
       .ecc_wb_drain       (ecc_wb_drain)
   );
 

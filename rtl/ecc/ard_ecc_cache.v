@@ -56,6 +56,7 @@ module ard_ecc_cache (
     wb_req_rt,
     wb_req_ready,
     ecc_flush_busy,
+    ecc_dirty,
     ecc_wb_drain
 );
 
@@ -148,6 +149,7 @@ module ard_ecc_cache (
   input wb_req_ready;
 
   output reg ecc_flush_busy;
+  output reg ecc_dirty;
   output ecc_wb_drain;
 
   // Line state
@@ -638,6 +640,7 @@ module ard_ecc_cache (
       flush_q <= 1'b0;
       flush_turn_q <= 1'b0;
       ecc_flush_busy <= 1'b0;
+      ecc_dirty <= 1'b0;
     end else begin
       flush_turn_q <= flush_q && !flush_turn_q;
       if (csr_ecc_flush && csr_ecc_en) begin
@@ -647,6 +650,7 @@ module ard_ecc_cache (
         flush_q <= 1'b0;
       end
       ecc_flush_busy <= flush_q || (csr_ecc_flush && csr_ecc_en);
+      ecc_dirty <= (|(line_valid_q & line_dirty_any)) || (|wb_pend_q) || (|wbb_busy_q);
     end
   end
 

@@ -135,6 +135,7 @@ module ard_ddrc (
 
   // Inline ECC
   wire ecc_flush_busy;
+  wire ecc_dirty;
   wire ecc_wb_drain;
   wire scrub_init_busy;
   wire scrub_init_done;
@@ -460,6 +461,7 @@ module ard_ddrc (
   wire phy_rd_idle;
   wire phy_rd_hold;
   wire seq_drained;
+  wire traffic_idle;
 
   // Data path
   wire dp_wb_rd_en;
@@ -574,6 +576,7 @@ module ard_ddrc (
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
+      .traffic_idle    (traffic_idle),
       .sch_row_hit_any (sch_row_hit_any),
       .phy_cmd_valid   (phy_cmd_valid),
       .phy_cmd_code    (phy_cmd_code),
@@ -591,6 +594,10 @@ module ard_ddrc (
 
   // Quiesce waits for the command pipeline and for read data in flight
   assign seq_drained = bnk_idle && phy_rd_idle;
+
+  // A static write that clears ECC_EN also waits for inserts, ECC requests and dirty check bytes
+  assign traffic_idle = seq_drained && txq_rq_empty && txq_wq_empty && !qos_rd_ins_valid &&
+      !qos_wr_ins_valid && !ecc_ird_valid && !ecc_iwr_valid && !ecc_dirty;
 
   // Offer no read to the scheduler while the read path recovers from a PHY fault
   assign sch_rq_ready = txq_rq_ready & {ARD_RQ_N{!phy_rd_hold}};
@@ -1269,6 +1276,7 @@ module ard_ddrc (
       .map_data_limit     (map_data_limit),
       .seq_running        (seq_running),
       .ecc_flush_busy     (ecc_flush_busy),
+      .ecc_dirty          (ecc_dirty),
       .ecc_wb_drain       (ecc_wb_drain),
       .scrub_init_busy    (scrub_init_busy),
       .scrub_init_done    (scrub_init_done),

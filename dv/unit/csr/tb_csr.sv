@@ -100,6 +100,7 @@ module tb_csr;
   reg phy_fault;
   reg txq_rq_empty;
   reg txq_wq_empty;
+  reg traffic_idle = 1'b1;
   reg phy_wr_valid;
   reg sch_row_hit_any;
   reg [1:0] phy_cmd_valid;
@@ -190,6 +191,7 @@ module tb_csr;
       .phy_fault       (phy_fault),
       .txq_rq_empty    (txq_rq_empty),
       .txq_wq_empty    (txq_wq_empty),
+      .traffic_idle    (traffic_idle),
       .sch_row_hit_any (sch_row_hit_any),
       .phy_cmd_valid   (phy_cmd_valid),
       .phy_cmd_code    (phy_cmd_code),
@@ -605,6 +607,25 @@ module tb_csr;
     if (!exp_err && (model_kind[addr>>2] != K_COUNT || count_known)) begin
       check_eq(rdata, model_read(addr), addr, "read value");
     end
+  endtask
+
+  // Clear ECC_EN a given number of cycles after one busy cycle of the data path. The interface
+  // specification accepts the write only if the setup cycle and the 8 cycles before it were idle.
+  task automatic ecc_clear_after_busy(input integer gap);
+    reg [31:0] word;
+    integer setup_cycle;
+    integer busy_cycle;
+    @(negedge clk);
+    traffic_idle = 1'b0;
+    @(posedge clk);
+    busy_cycle = cycle;
+    @(negedge clk);
+    traffic_idle = 1'b1;
+    repeat (gap) @(negedge clk);
+    word = model_value[ARD_REG_CFG>>2];
+    setup_cycle = cycle + 1;
+    reg_write(ARD_REG_CFG, word & ~(32'd1 << ARD_CFG_ECC_EN), 4'hF, (setup_cycle - busy_cycle) <= 8);
+    if ((setup_cycle - busy_cycle) > 8) reg_write(ARD_REG_CFG, word, 4'hF, 1'b0);
   endtask
 
   // Compare every output field with the model
@@ -1138,6 +1159,46 @@ module tb_csr;
     reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b0);
     check_outputs();
 
+    // Static configuration during an initialization or a frequency switch
+    $display("tb_csr: static configuration guard before initialization");
+    seq_init_busy = 1'b1;
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b1);
+    reg_write(ARD_REG_ECC_BASE, 32'h0123_4567, 4'hF, 1'b1);
+    seq_init_busy = 1'b0;
+    seq_freq_busy = 1'b1;
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET | (32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b1);
+    seq_freq_busy = 1'b0;
+    reg_read_check(ARD_REG_CFG);
+    reg_read_check(ARD_REG_ECC_BASE);
+
+    // Before initialization any field changes on a busy data path, except that ECC_EN is cleared
+    traffic_idle = 1'b0;
+    reg_write(ARD_REG_CFG, 32'h0001_1CE5, 4'hF, 1'b0);
+    reg_write(ARD_REG_ECC_BASE, 32'h0765_4321, 4'hF, 1'b0);
+    reg_write(ARD_REG_CFG, 32'h0000_1052, 4'hF, 1'b1);
+    reg_write(ARD_REG_CFG, 32'h0000_1CE5, 4'hF, 1'b0);
+    reg_write(ARD_REG_CFG, 32'h0001_0F52, 4'h6, 1'b0);
+    reg_read_check(ARD_REG_CFG);
+    check(csr_ecc_en === 1'b1, "ECC_EN kept on a busy data path");
+    traffic_idle = 1'b1;
+
+    // ECC_EN is cleared only after 8 idle cycles
+    for (iter = 0; iter < 10; iter = iter + 1) ecc_clear_after_busy(iter);
+    ecc_flush_busy = 1'b1;
+    repeat (12) @(negedge clk);
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b1);
+    ecc_flush_busy = 1'b0;
+    scrub_init_busy = 1'b1;
+    repeat (12) @(negedge clk);
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b1);
+    scrub_init_busy = 1'b0;
+    repeat (12) @(negedge clk);
+    reg_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_ECC_FLUSH, 4'h2, 1'b0);
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET, 4'hF, 1'b1);
+    repeat (12) @(negedge clk);
+    reg_read_check(ARD_REG_CFG);
+    check_outputs();
+
     // Status inputs
     $display("tb_csr: status");
     for (iter = 0; iter < 16; iter = iter + 1) begin
@@ -1381,6 +1442,40 @@ module tb_csr;
     $display("tb_csr: total reads 0x%08h_%08h after %0d cycles", hi_word, rdata,
              freeze_cycle - unfreeze_cycle);
 
+    // After an initialization: stopped only in a quiesce, and only ECC_EN may be cleared
+    $display("tb_csr: static configuration guard after initialization");
+    {seq_running, seq_init_busy, seq_freq_busy} = 3'b000;
+    data = model_value[ARD_REG_CFG>>2];
+    check(data[ARD_CFG_ECC_EN] === 1'b1, "ECC_EN set before the guard checks");
+    reg_write(ARD_REG_CFG, data, 4'hF, 1'b1);
+    reg_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_QUIESCE, 4'h1, 1'b0);
+    reg_write(ARD_REG_CFG, data, 4'hF, 1'b0);
+    reg_write(ARD_REG_CFG, data ^ (32'd1 << ARD_CFG_BL32), 4'hF, 1'b1);
+    reg_write(ARD_REG_CFG, data ^ (32'd1 << ARD_CFG_TWO_RANKS), 4'h1, 1'b1);
+    reg_write(ARD_REG_CFG, data ^ (32'd1 << ARD_CFG_ROW_BITS_LSB), 4'h2, 1'b1);
+    reg_write(ARD_REG_CFG, data ^ (32'd1 << ARD_CFG_REF_PER_BANK), 4'h4, 1'b1);
+    reg_write(ARD_REG_CFG, data ^ (32'd1 << ARD_CFG_REF_PER_BANK), 4'h3, 1'b0);
+    reg_write(ARD_REG_CFG, data ^ (32'd3 << ARD_CFG_MAP_LSB) ^ (32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b1);
+    word = model_value[ARD_REG_ECC_BASE>>2];
+    reg_write(ARD_REG_ECC_BASE, word ^ 32'h0000_0100, 4'hF, 1'b1);
+    reg_write(ARD_REG_ECC_BASE, word ^ 32'h0000_0100, 4'hC, 1'b0);
+    reg_write(ARD_REG_ECC_BASE, word | 32'hF800_0000, 4'hF, 1'b0);
+    traffic_idle = 1'b0;
+    reg_write(ARD_REG_CFG, data & ~(32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b1);
+    traffic_idle = 1'b1;
+    repeat (12) @(negedge clk);
+    seq_running = 1'b1;
+    reg_write(ARD_REG_CFG, data & ~(32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b1);
+    seq_running = 1'b0;
+    reg_write(ARD_REG_CFG, data & ~(32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b0);
+    check(csr_ecc_en === 1'b0, "ECC_EN cleared in a quiesce");
+    reg_write(ARD_REG_CFG, data, 4'hF, 1'b1);
+    reg_read_check(ARD_REG_CFG);
+    reg_read_check(ARD_REG_ECC_BASE);
+    reg_write(ARD_REG_CTRL, 32'd0, 4'h1, 1'b0);
+    reg_write(ARD_REG_CFG, data & ~(32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b1);
+    check_outputs();
+
     // Reset in the middle of traffic
     $display("tb_csr: reset");
     reg_write(ARD_REG_PAGE, 32'h1234_0002, 4'hF, 1'b0);
@@ -1391,6 +1486,7 @@ module tb_csr;
     model_reset();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+    reg_write(ARD_REG_CFG, ARD_CFG_RESET | (32'd1 << ARD_CFG_ECC_EN), 4'hF, 1'b0);
     reg_read_check(ARD_REG_PAGE);
     reg_read_check(ARD_REG_CFG);
     check_outputs();
