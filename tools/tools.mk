@@ -7,6 +7,10 @@ SIM_RUN = poppy sim --stop-after-errors 20 --threads 1 --build-threads 1
 SIM_TOP_OPT = --top
 SIM_FILE_OPT = -F
 SIM_CACHE_OPT = --cache
+# Set the fold of the top-level bench off from the start. Its fold of ard_sch_any2 fails, and Poppy then
+# restarts the compile without it and keeps nothing in the cache, so each run compiled the bench twice.
+# The unit benches keep the fold, which speeds up the scheduler's bench.
+SIM_TOP_ENV = POPPY_OFF=fold
 SIM_RANDOM_START = --two-state=random:{seed} --two-state-module ard_ddrc
 
 # Elaboration check: latches, loops, undriven and multiply driven nets are refused
