@@ -155,6 +155,10 @@ def bench_key(bench, top):
     return bench.replace("/", "_").replace(".f", "") + "__" + top
 
 
+def cache_key(case):
+    return bench_key(case["bench"], case["top"]) + (".random_start" if "random_start" in case["flags"] else "")
+
+
 def initial_share(path):
     # Return the share of a source's lines that belong to initial processes
     # A grouped source (vm_classes) only includes others, which are read in its place.
@@ -322,6 +326,7 @@ def main():
     sim_top = os.environ.get("SIM_TOP_OPT", "--top")
     sim_file = os.environ.get("SIM_FILE_OPT", "-F")
     sim_cache = os.environ.get("SIM_CACHE_OPT", "")
+    sim_top_env = shlex.split(os.environ.get("SIM_TOP_ENV", ""))
     random_start = shlex.split(os.environ.get("SIM_RANDOM_START", ""))
     verilator = os.environ.get("VERILATOR", "verilator")
     build_jobs = os.environ.get("VL_BUILD_JOBS", "") or str(jobs_n)
@@ -380,8 +385,15 @@ def main():
             cmd = ["python3", case["top"], "--build", os.path.join(build, "py_" + case["name"])]
         elif sim == "sim":
             cmd = sim_run + [sim_file, case["bench"], sim_top, case["top"]]
+            if sim_top_env and case["bench"].startswith("dv/tb"):
+                cmd = ["env"] + sim_top_env + cmd
             if sim_cache:
-                cmd += [sim_cache, os.path.join(build, "simcache", bench_key(case["bench"], case["top"]))]
+                # Make the cache folder here, because the simulator makes no parent folders and then runs
+                # without its cache, silently. A random start compiles the bench in another form, which
+                # would replace the plain compile, so it has a folder of its own.
+                folder = os.path.join(build, "simcache", cache_key(case))
+                os.makedirs(folder, exist_ok=True)
+                cmd += [sim_cache, folder]
             if "random_start" in case["flags"]:
                 cmd += [word.replace("{seed}", str(case["seed"])) for word in random_start]
             cmd += plus
@@ -404,6 +416,16 @@ def main():
         figures = [match.group(1) for match in map(FIGURE_RE.match, output.splitlines()) if match]
         return job, ok, why, secs, cpu, figures, data
 
+    def run_then_release(job):
+        # Queue the rest of a bench's simulator runs once its first run has filled the cache
+        try:
+            return run_case(job)
+        finally:
+            waiting = first_runs.pop(id(job), [])
+            for other in waiting:
+                scheduler.add(estimate(other[0], other[1], history), other)
+            scheduler.cancel(len(waiting))
+
     jobs = []
     for case in cases:
         if case["bench"] == "script":
@@ -415,17 +437,28 @@ def main():
             jobs.append((case, sim))
 
     # Start the simulator runs at once and each bench's Verilator runs when its build is done
+    # With a compile cache, the shortest simulator run of each bench goes first and alone, so that the
+    # other runs of that bench load its compile instead of each compiling the bench again.
     vl_builds = {}
     build_cpu = {}
     bench_sources = {}
-    scheduler = Scheduler(jobs_n, run_case)
+    scheduler = Scheduler(jobs_n, run_then_release)
     vl_jobs = {}
+    sim_jobs = {}
     for job in jobs:
         if job[1] == "vl":
             vl_jobs.setdefault((job[0]["bench"], job[0]["top"]), []).append(job)
+        elif job[1] == "sim" and sim_cache:
+            sim_jobs.setdefault(cache_key(job[0]), []).append(job)
         else:
             scheduler.add(estimate(job[0], job[1], history), job)
     scheduler.expect(sum(len(items) for items in vl_jobs.values()))
+    first_runs = {}
+    for item, items in sim_jobs.items():
+        items.sort(key=lambda job: estimate(job[0], job[1], history))
+        first_runs[id(items[0])] = items[1:]
+        scheduler.expect(len(items) - 1)
+        scheduler.add(estimate(items[0][0], "sim", history), items[0])
 
     def release(future):
         item = future.item
