@@ -20,7 +20,9 @@ MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
-VL_OPT_TOP = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+# Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
+# times the compile time and gave no faster run (top_rt_chain seed 1).
+VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
