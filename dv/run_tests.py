@@ -21,7 +21,8 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_o
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique"]
 # Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
-# times the compile time and gave no faster run (top_rt_chain seed 1).
+# times the compile time, and its runs were 5 to 9% slower (top_rt_chain, top_rand_all and top_ecc_rand,
+# seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
