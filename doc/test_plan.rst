@@ -913,10 +913,6 @@ yield of a held sub-word write that was later removed from the design, so its ro
      - Poison of a merged word in the read-modify-write merge (``ard_dp_rmw``)
      - ``unit_dp``
      - Killed
-   * - M44
-     - Merge port enable of the top level (``dp_rmw_en``)
-     - ``top_ecc_rmw_dbe``
-     - Killed
    * - M45
      - Write-back buffer release of the ECC cache (``ard_ecc_cache_wbb``)
      - ``unit_ecc_cache``

@@ -5,7 +5,6 @@ module ard_qos (
     input             rst_n,
     input             seq_running,
     input             csr_ecc_en,
-    input             dp_rmw_en,
     input  [     7:0] axi_rd_valid,
     // Bits below 32 B are not part of a line address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -396,14 +395,12 @@ module ard_qos (
   assign ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || rq_free_int);
 
   // Flag port writes that cover part of a 64-bit word
-  // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
-  // data path poisons the words they cover in part.
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       wr_rmw[port] = 1'b0;
       for (word = 0; word < WORDS; word = word + 1) begin
         if (|axi_wr_mask[port*ARD_MASK_W+word*8+:8] && !(&axi_wr_mask[port*ARD_MASK_W+word*8+:8])) begin
-          wr_rmw[port] = csr_ecc_en && dp_rmw_en;
+          wr_rmw[port] = csr_ecc_en;
         end
       end
     end

@@ -769,7 +769,6 @@ module ard_ddrc (
       .rst_n              (rst_core_n),
       .seq_running        (seq_running),
       .csr_ecc_en         (csr_ecc_en),
-      .dp_rmw_en          (1'b1),
       .ecc_ird_valid      (ecc_ird_valid),
       .ecc_ird_tag        (ecc_ird_tag),
       .ecc_ird_class      (ecc_ird_class),

@@ -105,7 +105,6 @@ module tb_qos;
   logic [         1:0] qos_rd_ins_kind;
   logic [         1:0] qos_wr_ins_src;
   logic                qos_wr_ins_rmw;
-  logic                dp_rmw_en;
   logic [        63:0] txq_rq_fill_due;
   logic [        63:0] qos_rq_late;
   logic [        63:0] txq_rq_ecc_wait;
@@ -212,6 +211,7 @@ module tb_qos;
   bit exp_retry;
   int held_pct = 0;
   int hold_port = -1;
+  bit wr_whole_words = 1'b0;
   bit hold_line = 1'b0;
   int hold_moves = 0;
   int hold_retries = 0;
@@ -253,7 +253,7 @@ module tb_qos;
   // A port write covering part of a 64-bit word needs read-modify-write with ECC on
   function automatic bit wr_rmw(input int p);
     wr_rmw = 1'b0;
-    if (csr_ecc_en && dp_rmw_en) begin
+    if (csr_ecc_en) begin
       for (int k = 0; k < 8; k++) begin
         logic [7:0] b;
         b = axi_wr_mask[p*64+k*8+:8];
@@ -641,7 +641,7 @@ module tb_qos;
     axi_wr_valid[p] = ($urandom_range(0, 99) < req_pct);
     axi_wr_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffe0;
     axi_wr_wbl[p*7+:7] = 7'($urandom());
-    axi_wr_mask[p*64+:64] = {$urandom(), $urandom()};
+    axi_wr_mask[p*64+:64] = wr_whole_words ? '1 : {$urandom(), $urandom()};
     map_wr_rank[p] = 1'($urandom());
     map_wr_bank[p*4+:4] = 4'($urandom());
     map_wr_row[p*18+:18] = 18'($urandom());
@@ -1345,9 +1345,11 @@ module tb_qos;
   task automatic phase_ecc_credits();
     int fills;
     // ECC on, queues never release: best-effort reads stop above both reserves, real-time reads
-    // above the internal one, scrub reads and writes above the last entry, ECC fills take it
+    // above the internal one, scrub reads and writes above the last entry, ECC fills take it.
+    // Writes cover whole words here, so no RMW fill takes a read entry.
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
     csr_ecc_en = 1'b1;
+    wr_whole_words = 1'b1;
     req_pct = 100;
     ready_pct = 100;
     done_pct = 100;
@@ -1413,6 +1415,7 @@ module tb_qos;
     ecc_iwr_valid = 1'b0;
     queues_hold = 0;
     drain();
+    wr_whole_words = 1'b0;
     $display("tb_qos: ECC reserves done");
   endtask
 
@@ -1530,12 +1533,10 @@ module tb_qos;
     for (int r = 0; r < rounds; r++) begin
       int_pct = $urandom_range(5, 80);
       wait_pct = $urandom_range(0, 60);
-      dp_rmw_en = r[0];
       // Keep the queues moving in every round but one, so RMW writes and parks are seen on every seed
       phase_random(1, r == 2);
-      $display("tb_qos: ECC on round %0d, RMW merge port %0d, %0d RMW writes so far", r, dp_rmw_en, rmw_grants);
+      $display("tb_qos: ECC on round %0d, %0d RMW writes so far", r, rmw_grants);
     end
-    dp_rmw_en = 1'b0;
     int_pct = 0;
     wait_pct = 0;
     drain();
@@ -1623,7 +1624,6 @@ module tb_qos;
     csr_qos_depth = {NPORT{8'd1}};
     csr_age_limit = 12'd256;
     csr_ecc_en = 1'b0;
-    dp_rmw_en = 1'b0;
     axi_rd_addr = '0;
     axi_rd_rbl = '0;
     axi_wr_addr = '0;
