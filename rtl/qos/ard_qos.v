@@ -134,10 +134,18 @@ module ard_qos (
   reg     [          RQ_FREE_W-1:0] rq_rt_held_q;
   reg     [          RQ_FREE_W-1:0] rq_fill_held_d;
   reg     [          RQ_FREE_W-1:0] rq_rt_held_d;
-  reg     [          RQ_FREE_W-1:0] rq_fill_short;
-  reg     [          RQ_FREE_W-1:0] rq_rt_short;
+  wire    [          RQ_FREE_W-1:0] rq_fill_base;
+  wire    [          RQ_FREE_W-1:0] rq_rt_base;
+  wire                              fill_grant;
+  wire    [                    3:0] outcome_sel;
+  wire    [        4*RQ_FREE_W-1:0] outcome_fill_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_rt_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_shared_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_shared_plus;
   reg     [          RQ_FREE_W-1:0] rq_fill_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_rt_keep_d;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_shared_plus_d;
   reg     [          RQ_FREE_W-1:0] rq_fill_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_rt_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_q;
@@ -213,7 +221,9 @@ module ard_qos (
   integer                           port;
   integer                           column;
   integer                           word;
+  integer                           outcome;
   genvar gport;
+  genvar goutcome;
 
   // Count free queue entries
   // An entry is taken at the grant, so the request waiting in the insert
@@ -274,23 +284,53 @@ module ard_qos (
   assign rd_grant_rt = |(rd_grant & rt_ports);
 
   // Count the entries held by ECC fills and real-time reads
-  always @(*) begin
-    rq_fill_held_d = rq_fill_held_q + {{(RQ_FREE_W - 1) {1'b0}}, int_rd_grant && ecc_ird_rsv} -
-                     {{(RQ_FREE_W - 1) {1'b0}}, issue_fill_q};
-    rq_rt_held_d  = rq_rt_held_q + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt} - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
-                    {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
-  end
+  assign rq_fill_base = rq_fill_held_q - {{(RQ_FREE_W - 1) {1'b0}}, issue_fill_q};
+  assign rq_rt_base = rq_rt_held_q - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
+                      {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
+  assign fill_grant = int_rd_grant && ecc_ird_rsv;
 
-  // Work out what each reserve still lacks
-  // The thresholds are registered with the counts, so the offers compare against a register only.
-  // A fill past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
+  // Work out what each reserve still lacks, for every outcome of this cycle's grants
+  // The grants come late, so the figures are formed for each outcome and one set is picked with
+  // plain gates just ahead of the registers. The offers then compare against a register only. A fill
+  // past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
+  generate
+    for (goutcome = 0; goutcome < 4; goutcome = goutcome + 1) begin : g_outcome
+      localparam [1:0] OUTCOME = goutcome;
+      wire [RQ_FREE_W-1:0] fill_held;
+      wire [RQ_FREE_W-1:0] rt_held;
+      wire [RQ_FREE_W-1:0] fill_short;
+      wire [RQ_FREE_W-1:0] rt_short;
+
+      assign fill_held = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[0]};
+      assign rt_held = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[1]};
+      assign fill_short = (fill_held < ARD_RQ_FILL_RSV[RQ_FREE_W-1:0]) ?
+                          (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - fill_held) : {RQ_FREE_W{1'b0}};
+      assign rt_short = (rt_held < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rt_held) :
+                        {RQ_FREE_W{1'b0}};
+      assign outcome_sel[goutcome] = ({rd_grant_rt, fill_grant} == OUTCOME);
+      assign outcome_fill_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          ((fill_short == {RQ_FREE_W{1'b0}}) ? rt_short : {RQ_FREE_W{1'b0}}) & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_rt_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] = fill_short & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_shared_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          (fill_short + rt_short) & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_shared_plus[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          (fill_short + rt_short + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1}) & {RQ_FREE_W{outcome_sel[goutcome]}};
+    end
+  endgenerate
+
   always @(*) begin
-    rq_fill_short = (rq_fill_held_d < ARD_RQ_FILL_RSV[RQ_FREE_W-1:0]) ?
-                    (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - rq_fill_held_d) : {RQ_FREE_W{1'b0}};
-    rq_rt_short = (rq_rt_held_d < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rq_rt_held_d) :
-                  {RQ_FREE_W{1'b0}};
-    rq_fill_keep_d = (rq_fill_short == {RQ_FREE_W{1'b0}}) ? rq_rt_short : {RQ_FREE_W{1'b0}};
-    rq_shared_keep_d = rq_fill_short + rq_rt_short;
+    rq_fill_held_d   = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, fill_grant};
+    rq_rt_held_d     = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt};
+    rq_fill_keep_d   = {RQ_FREE_W{1'b0}};
+    rq_rt_keep_d     = {RQ_FREE_W{1'b0}};
+    rq_shared_keep_d = {RQ_FREE_W{1'b0}};
+    rq_shared_plus_d = {RQ_FREE_W{1'b0}};
+    for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
+      rq_fill_keep_d   = rq_fill_keep_d | outcome_fill_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_rt_keep_d     = rq_rt_keep_d | outcome_rt_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_shared_keep_d = rq_shared_keep_d | outcome_shared_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_shared_plus_d = rq_shared_plus_d | outcome_shared_plus[outcome*RQ_FREE_W+:RQ_FREE_W];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -306,9 +346,9 @@ module ard_qos (
       rq_fill_held_q   <= rq_fill_held_d;
       rq_rt_held_q     <= rq_rt_held_d;
       rq_fill_keep_q   <= rq_fill_keep_d;
-      rq_rt_keep_q     <= rq_fill_short;
+      rq_rt_keep_q     <= rq_rt_keep_d;
       rq_shared_keep_q <= rq_shared_keep_d;
-      rq_shared_plus_q <= rq_shared_keep_d + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
+      rq_shared_plus_q <= rq_shared_plus_d;
       rmw_wait_q       <= |(axi_wr_valid & wr_rmw);
     end
   end

@@ -30,19 +30,20 @@ module ard_qos_bucket (
   wire signed [FILL_W-1:0] fill_less2 = level_q + (rate - 2 * TOKEN);
   wire capped = level_q > (level_cap - rate);
 
+  // Decode the charge into one-hot selects
+  // The selects pick among separate sums with plain gates, so that synthesis does not fold the three
+  // sums into one adder behind the late grant.
+  wire charge_none = (bucket_charge != 2'd1) && (bucket_charge != 2'd2);
+  wire charge_one = (bucket_charge == 2'd1);
+  wire charge_two = (bucket_charge == 2'd2);
+
   // Charge one token per granted access
-  reg signed [FILL_W-1:0] level_next;
-  always @(*) begin
-    if (csr_rate == 16'd0) begin
-      level_next = level_cap;
-    end else begin
-      case (bucket_charge)
-        2'd1: level_next = capped ? level_cap - TOKEN : fill_less1;
-        2'd2: level_next = capped ? level_cap - 2 * TOKEN : fill_less2;
-        default: level_next = capped ? level_cap : fill;
-      endcase
-    end
-  end
+  wire signed [FILL_W-1:0] level_none = capped ? level_cap : fill;
+  wire signed [FILL_W-1:0] level_one = capped ? level_cap - TOKEN : fill_less1;
+  wire signed [FILL_W-1:0] level_two = capped ? level_cap - 2 * TOKEN : fill_less2;
+  wire signed [FILL_W-1:0] level_next = (csr_rate == 16'd0) ? level_cap :
+      (({FILL_W{charge_none}} & level_none) | ({FILL_W{charge_one}} & level_one) |
+       ({FILL_W{charge_two}} & level_two));
 
   // Look one refill ahead: the port is offered next cycle only if, after this cycle's charge and
   // the next refill, two tokens are left. Each threshold has its own adder off the level.
@@ -54,32 +55,47 @@ module ard_qos_bucket (
   wire signed [FILL_W-1:0] cap_less4 = level_cap + (rate - 4 * TOKEN);
 
   // Register the token check for each possible charge
-  // This keeps the regulator off the arbiter path, so a port is offered on
-  // the level and settings of the previous edge.
-  reg ok_q;
-  reg ok_next;
-  always @(*) begin
-    if (csr_rate == 16'd0) begin
-      ok_next = 1'b1;
-    end else begin
-      case (bucket_charge)
-        2'd1: ok_next = capped ? !cap_less3[FILL_W-1] : !ahead_less3[FILL_W-1];
-        2'd2: ok_next = capped ? !cap_less4[FILL_W-1] : !ahead_less4[FILL_W-1];
-        default: ok_next = capped ? !cap_less2[FILL_W-1] : !ahead_less2[FILL_W-1];
-      endcase
+  // The check is chosen after the register, so the grant reaches only the charge flops and the
+  // level select. A port is still offered on the level and settings of the previous edge.
+  reg [2:0] ok_q;
+  reg [2:0] charge_q;
+  genvar gcharge;
+
+  generate
+    for (gcharge = 0; gcharge < 3; gcharge = gcharge + 1) begin : g_ok
+      reg ok_next;
+      always @(*) begin
+        if (csr_rate == 16'd0) begin
+          ok_next = 1'b1;
+        end else begin
+          case (gcharge)
+            1: ok_next = capped ? !cap_less3[FILL_W-1] : !ahead_less3[FILL_W-1];
+            2: ok_next = capped ? !cap_less4[FILL_W-1] : !ahead_less4[FILL_W-1];
+            default: ok_next = capped ? !cap_less2[FILL_W-1] : !ahead_less2[FILL_W-1];
+          endcase
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ok_q[gcharge] <= 1'b0;
+        end else begin
+          ok_q[gcharge] <= ok_next;
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_q <= {FILL_W{1'b0}};
-      ok_q    <= 1'b0;
+      level_q  <= {FILL_W{1'b0}};
+      charge_q <= 3'b001;
     end else begin
-      level_q <= level_next;
-      ok_q    <= ok_next;
+      level_q  <= level_next;
+      charge_q <= {charge_two, charge_one, charge_none};
     end
   end
 
-  assign bucket_ok = ok_q;
+  assign bucket_ok = |(ok_q & charge_q);
 
 endmodule
