@@ -136,6 +136,7 @@ module ard_ddrc (
   // Inline ECC
   wire ecc_flush_busy;
   wire ecc_wb_drain;
+  wire scrub_init_run;
   wire scrub_init_busy;
   wire scrub_init_done;
   wire txq_scrub_wb_drop;
@@ -313,6 +314,8 @@ module ard_ddrc (
   wire [ARD_WQ_N*ARD_AGE_W-1:0] qos_wq_age;
   wire [ARD_WQ_N-1:0] qos_wq_aged;
   wire qos_wr_hold_busy;
+  wire qos_wr_ins_line_held;
+  wire qos_init_held;
   wire qos_wr_drain;
   wire sch_wr_drain;
 
@@ -865,6 +868,8 @@ module ard_ddrc (
       .qos_wq_age         (qos_wq_age),
       .qos_wq_aged        (qos_wq_aged),
       .qos_wr_hold_busy   (qos_wr_hold_busy),
+      .qos_wr_ins_line_held(qos_wr_ins_line_held),
+      .qos_init_held      (qos_init_held),
       .qos_wr_drain       (qos_wr_drain)
   );
 
@@ -942,6 +947,7 @@ module ard_ddrc (
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .qos_wr_hold_busy   (qos_wr_hold_busy),
+      .qos_wr_ins_line_held(qos_wr_ins_line_held),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
       .txq_wr_ins_held    (txq_wr_ins_held),
@@ -1269,7 +1275,7 @@ module ard_ddrc (
       .seq_running        (seq_running),
       .ecc_flush_busy     (ecc_flush_busy),
       .ecc_wb_drain       (ecc_wb_drain),
-      .scrub_init_busy    (scrub_init_busy),
+      .scrub_init_busy    (scrub_init_run),
       .scrub_init_done    (scrub_init_done),
       .txq_ecc_req_valid  (txq_ecc_req_valid),
       .txq_ecc_req_wr     (txq_ecc_req_wr),
@@ -1339,6 +1345,9 @@ module ard_ddrc (
   assign col_tag = {txq_rq_kind[sch_col_idx*ARD_TAG_KIND_W+:ARD_TAG_KIND_W], sch_col_tag[ARD_RBL_W-1:0]};
   assign col_wsrc = txq_wq_src[sch_col_idx[ARD_WQ_W-1:0]*ARD_WSRC_W+:ARD_WSRC_W];
   assign col_poison = txq_wq_poison[sch_col_idx[ARD_WQ_W-1:0]*8+:8];
+
+  // Keep initialization busy while its last write waits at the insert or in the internal hold
+  assign scrub_init_busy = scrub_init_run || qos_init_held;
 
   // Mask stale scrub write-backs in the data path, never in the queue
   assign txq_scrub_wb_drop = 1'b0;

@@ -47,6 +47,7 @@ module ard_txq (
     axi_merge_done,
     axi_fwd_done,
     qos_wr_hold_busy,
+    qos_wr_ins_line_held,
     ecc_rsp_valid,
     ecc_rsp_wr,
     ecc_rsp_idx,
@@ -194,6 +195,7 @@ module ard_txq (
   input axi_merge_done;
   input axi_fwd_done;
   input qos_wr_hold_busy;
+  input qos_wr_ins_line_held;
   input ecc_rsp_valid;
   input ecc_rsp_wr;
   input [ARD_ECC_REQ_IDX_W-1:0] ecc_rsp_idx;
@@ -390,6 +392,7 @@ module ard_txq (
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .qos_wr_hold_busy   (qos_wr_hold_busy),
+      .qos_wr_ins_line_held(qos_wr_ins_line_held),
       .rq_valid_q         (rq_valid_q),
       .rq_valid_d         (rq_valid_d),
       .rq_eline_q         (rq_eline_q),

@@ -39,6 +39,7 @@ module ard_txq_ins (
     axi_merge_done,
     axi_fwd_done,
     qos_wr_hold_busy,
+    qos_wr_ins_line_held,
     rq_valid_q,
     rq_valid_d,
     rq_eline_q,
@@ -177,6 +178,7 @@ module ard_txq_ins (
   input axi_merge_done;
   input axi_fwd_done;
   input qos_wr_hold_busy;
+  input qos_wr_ins_line_held;
 
   input [RQ_N-1:0] rq_valid_q;
   input [RQ_N-1:0] rq_valid_d;
@@ -446,16 +448,17 @@ module ard_txq_ins (
   // the read insert goes first, because the sub-word write may be held behind a write that needs
   // that fill's line.
   assign rd_ins_fill = qos_rd_ins_valid && rd_ins_eline;
-  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !wr_rmw_waits &&
+  assign rmw_block = qos_wr_ins_valid && qos_wr_ins_rmw && !rd_ins_fill && !wr_rmw_waits && !qos_wr_ins_line_held &&
       rq_next_valid_q && wq_next_valid_q;
 
   // A same-line read and write in one cycle take the read first, so the write waits a cycle.
   assign txq_rd_ins_ready = rq_next_valid_q && !(rd_fwd_ok && fwd_active_q) && !rmw_block;
-  assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !wr_same_read &&
+  // A port write that the arbiter holds behind an earlier held write of its line is held the same way.
+  assign txq_wr_ins_ready = wq_next_valid_q && !wr_line_waits && !qos_wr_ins_line_held && !wr_same_read &&
       !(wr_merge_ok && mrg_active_q) && (!qos_wr_ins_rmw || (rq_next_valid_q && !rd_ins_fill));
 
   // Report a write held for its line and the youngest write it waits for
-  assign txq_wr_ins_held = qos_wr_ins_valid && wr_line_waits;
+  assign txq_wr_ins_held = qos_wr_ins_valid && (wr_line_waits || qos_wr_ins_line_held);
   assign txq_wr_ins_wait_valid = |wr_young_hot;
   assign txq_wr_ins_wait_idx = wr_young_idx;
 

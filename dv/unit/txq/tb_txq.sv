@@ -77,6 +77,8 @@ module tb_txq;
   reg axi_merge_done;
   reg axi_fwd_done;
   reg qos_wr_hold_busy;
+  reg qos_wr_ins_line_held;
+  bit line_hold_req = 1'b0;
 
   // DUT outputs
   wire txq_rd_ins_ready;
@@ -211,6 +213,7 @@ module tb_txq;
       .axi_merge_done     (axi_merge_done),
       .axi_fwd_done       (axi_fwd_done),
       .qos_wr_hold_busy   (qos_wr_hold_busy),
+      .qos_wr_ins_line_held(qos_wr_ins_line_held),
       .txq_rd_ins_ready   (txq_rd_ins_ready),
       .txq_wr_ins_ready   (txq_wr_ins_ready),
       .txq_wr_ins_held    (txq_wr_ins_held),
@@ -1424,6 +1427,7 @@ module tb_txq;
 
   // Offer new inserts
   task automatic step_inserts();
+    qos_wr_ins_line_held = line_hold_req;
     if (!rd_pend) begin
       qos_rd_ins_valid = 1'b0;
       if (script_mode) begin
@@ -1473,7 +1477,7 @@ module tb_txq;
     end
     if (qos_wr_ins_valid && !txq_wr_ins_ready) begin
       hold_wr_count++;
-      check(same_line || line_read_waits(wr_pend_line) || write_waits_line(wr_pend_line) || mrg_busy ||
+      check(same_line || qos_wr_ins_line_held || line_read_waits(wr_pend_line) || write_waits_line(wr_pend_line) || mrg_busy ||
                 mrg_recent > 0 ||
                 (wr_pend_rmw && $countones(txq_rq_valid) >= RQ_N - 1) ||
                 (wr_pend_rmw && qos_rd_ins_valid && qos_rd_ins_kind == 2'd2),
@@ -1926,6 +1930,50 @@ module tb_txq;
     check(rd_pend && !txq_rd_ins_ready, "second forward must be held");
     copy_delay_fixed = 0;
     drain("forward hold");
+  endtask
+
+  // Directed: a write that the arbiter holds behind a held write of its line is neither taken nor
+  // merged, is reported held, and a sub-word one takes no fill and leaves the read insert free
+  task automatic directed_line_held();
+    int held;
+    int reads;
+    $display("[%0d] directed: write held behind a held write of its line", cycle);
+    script_mode = 1'b1;
+    pick_en = 1'b0;
+    wait_accept_wr(21, {64{1'b1}});
+    line_hold_req = 1'b1;
+    script_wr_q.push_back(21);
+    script_wr_mask_q.push_back({64{1'b1}});
+    held = 0;
+    for (int i = 0; i < 10; i++) begin
+      tb_cycle();
+      if (wr_pend && qos_wr_ins_valid && !txq_wr_ins_ready && txq_wr_ins_held && !txq_mrg_valid) held++;
+    end
+    check(held == 10 && wr_pend, "write held behind a held write of its line must not merge");
+    line_hold_req = 1'b0;
+    run_cycles(4);
+    check(!wr_pend, "write merges once the arbiter lets it go");
+    drain("line hold, merge");
+    if (csr_ecc_en) begin
+      script_mode = 1'b1;
+      pick_en = 1'b0;
+      line_hold_req = 1'b1;
+      script_wr_q.push_back(23);
+      script_wr_mask_q.push_back(64'h0000_0000_0000_0f00);
+      reads = rd_ins_count;
+      for (int i = 0; i < 4; i++) script_rd_q.push_back(25 + 2 * i);
+      held = 0;
+      for (int i = 0; i < 12; i++) begin
+        tb_cycle();
+        if (wr_pend && qos_wr_ins_valid && !txq_wr_ins_ready && txq_wr_ins_held) held++;
+      end
+      check(held == 12 && wr_pend, "sub-word write held behind a held write of its line");
+      check(rd_ins_count == reads + 4, "reads go in past a sub-word write held for its line");
+      line_hold_req = 1'b0;
+      run_cycles(6);
+      check(!wr_pend, "sub-word write goes in once the arbiter lets it go");
+      drain("line hold, sub-word write");
+    end
   endtask
 
   // Directed, ECC on: real-time reads refused on every try do not starve the writes' requests
@@ -2409,6 +2457,7 @@ module tb_txq;
     axi_merge_done = 1'b0;
     axi_fwd_done = 1'b0;
     qos_wr_hold_busy = 1'b0;
+    qos_wr_ins_line_held = 1'b0;
     held_seen = 1'b0;
     hold_from = 1'b0;
     rd_credit = RQ_N;
@@ -2452,6 +2501,7 @@ module tb_txq;
     directed_orders();
     directed_youngest();
     directed_hold();
+    directed_line_held();
     txq_insert_back_to_back();
     txq_confirm_same_cycle();
     txq_pick_merge_race();
@@ -2468,6 +2518,7 @@ module tb_txq;
     directed_fill_due();
     directed_rt_retry();
     directed_chain_hold();
+    directed_line_held();
     directed_war_inherit();
     directed_lookup_cap();
     directed_ecc_off_marks();
