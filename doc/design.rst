@@ -166,10 +166,10 @@ Write hold
 A write that the same-line rules hold at insert leaves the write insert register, so that it holds back
 only the later writes of its own port. ``ard_txq`` reports the hold (``txq_wr_ins_held``) with the
 youngest unissued write of the line (``txq_wr_ins_wait_idx``, valid with ``txq_wr_ins_wait_valid``).
-``ard_qos`` registers the report, and if the port write is still not taken in the next cycle it moves
-into its port's hold register while a new grant loads the insert register in the same cycle. The move
-uses only the registered flag, so nothing is added behind ``txq_wr_ins_ready``. Internal writes are not
-moved.
+``ard_qos`` registers the report, and if the write is still not taken in the next cycle it moves into its
+port's hold register while a new grant loads the insert register in the same cycle. The move uses only
+the registered flag, so nothing is added behind ``txq_wr_ins_ready``. A scrub or initialization write
+moves the same way into the internal hold register. ECC write-backs are never moved.
 
 .. list-table:: Hold register of each port
    :header-rows: 1
@@ -187,22 +187,47 @@ moved.
    * - Retry
      - Set by a WR of the awaited entry, in the move cycle too, or at the move when no entry was named
    * - Age
-     - One bit per other hold register, set for the holds that were valid when this one was loaded
+     - One bit per other hold register and one for the internal hold, set for the holds that were valid
+       when a new write was moved in. It is kept when a returned write is held again.
+   * - Line
+     - One bit per other hold register and one for the internal hold, set at every move for the holds
+       whose write has the same line
 
-A hold register with its retry flag set is offered to the write arbiter ahead of every new port write,
-oldest first. Its token, its write entry and, for a sub-word write, the read entry of its RMW fill were
-taken at its first grant, so the retry grant takes none of them again, does not pop the port and does
-not need ``seq_running``. The request then goes through the whole insert check once more. If another
-write of the line entered first, it is held again behind that write. A returned request that is refused
-for another cause stays in the insert register until it is taken, like any other. An urgent ECC fill or
-write-back still parks a request that is refused but not moving, and a parked request returns before
-any grant.
+At the move of a new write into hold register j, bit j of the age field of every other hold register is
+cleared, so the new write is younger than each. A returned write that is held again keeps its age field
+and its bit in the others, so holds of one line keep the order of their first hold, and no two valid holds
+name each other as older. The insert register carries one more bit, set for a write that returns from a
+hold, which also travels through the park register.
 
-While a hold register waits for an entry that ``txq_wq_ready`` shows ready, ``qos_wr_drain`` is raised
-and ORed with ``ecc_wb_drain`` at the scheduler, and ``qos_wq_aged`` marks that entry. A write that
-still waits for an older read of its line raises neither, so the drain never keeps write mode against
-the read that the awaited write needs. A held scrub or initialization write stays in the insert
-register and holds every port's writes, but its awaited write raises the drain in the same way.
+``ard_qos`` compares the line of the insert register with the line of every valid hold register and of
+the internal hold. A port write whose line is that of an older hold is reported to the queue on
+``qos_wr_ins_line_held``. The queue treats it as held, so the write is not taken, does not merge and takes
+no RMW fill, and it moves like any held write. Every hold is older than a new write, and a returned write
+is younger than the holds named in its age field. The compare reads registers only and runs beside the
+queue's compare of 32 entries, so it adds one gate to ``txq_wr_ins_ready``.
+
+A hold register is ready when its retry flag is set and no older valid hold has its line. Ready holds are
+offered to the write arbiter ahead of every new port write, oldest first, and a hold that is not ready
+holds back no new write. Its token, its write entry and, for a sub-word write, the read entry of its RMW
+fill were taken at its first grant, so the retry grant takes none of them again, does not pop the port and
+does not need ``seq_running``. The request then goes through the whole insert check once more. A returned
+request that is refused for another cause stays in the insert register until it is taken, like any other.
+An urgent ECC fill or write-back still parks a request that is refused but not moving, and a parked
+request returns before any grant.
+
+The internal hold has the fields of a port hold except age and line. It returns ahead of the port holds
+and of new scrub and initialization writes, and behind ECC write-backs. No new scrub or initialization
+write is granted while it is valid or while an internal write moves into it, and its return does not
+answer ``ard_ecc`` again (``qos_iwr_ready`` stays low). Its write holds no port write except those of its
+line. A held scrub write-back is stale by the time it returns, because the write that held it was inserted
+after its scrub read, so it is written with every byte masked. While an initialization write waits in the
+insert register, the park register or the internal hold, ``qos_init_held`` keeps ``ECC_CTRL.INIT_BUSY`` at
+1 and port accesses are not admitted.
+
+While a hold register or the internal hold waits for an entry that ``txq_wq_ready`` shows ready,
+``qos_wr_drain`` is raised and ORed with ``ecc_wb_drain`` at the scheduler, and ``qos_wq_aged`` marks that
+entry. A write that still waits for an older read of its line raises neither, so the drain never keeps
+write mode against the read that the awaited write needs.
 
 Write-buffer write port
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -945,7 +945,7 @@ Nothing is issued while STATUS.RUNNING is 0.
 ECC_CTRL.INIT_START writes zero data to every access of the same range, and its check bytes (zero) through
 the ECC cache, so that a read of a line that was never written gets no error. Run it once after
 initialization, with ECC on, before the first port access. INIT_BUSY stays 1 until the last write is queued,
-and no port access is admitted in that time.
+even while that write is held at insert, and no port access is admitted in that time.
 
 Same-address outcomes
 ---------------------
@@ -959,7 +959,7 @@ Rules
 #. A write is not issued while an older read of its line is still to issue.
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
-#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and the writes of the other ports enter ahead of it. It is checked again at insert once the youngest write of its line at the time of the hold has issued. Held writes are checked again oldest first and ahead of every new port write, and one that is held again waits for the write that entered before it. A held scrub or initialization write still holds the writes of every port. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
+#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A port write is also held, even where it could merge, while an earlier held write of its line still waits. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and a held scrub or initialization write holds only the later scrub and initialization writes. A held write is checked again at insert once the youngest write of its line at the time of the hold has issued and no earlier held write of its line still waits. Held writes are checked again oldest first and ahead of every new port write, a held scrub or initialization write first of all, and one that is held again keeps its place in that order. A held write that waits only for an earlier held write of its line does not hold back new port writes. The port writes of one line are therefore inserted in the order in which they first reached the insert, and no port write that reaches the insert after a held port write is inserted ahead of it on its line. Internal writes are not held behind held writes. ECC write-backs never share a line with a port write and initialization admits no port access, so only a scrub write-back can enter ahead of a held port write, and it needs a scrub read of the line first. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
 #. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, in the same cycle, so it is held until a read entry is free for the fill. A sub-word write that is held for its line (rule 5) does not hold the read insert. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
 #. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
