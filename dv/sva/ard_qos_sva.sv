@@ -42,14 +42,8 @@ module ard_qos_sva (
     input         wr_held_q,
     input [  7:0] hold_valid_q,
     input [  7:0] wr_grant,
-    input         ins_returned,
-    input [ 27:0] qos_wr_ins_laddr,
-    input [1063:0] hold_data_q,
-    input [ 71:0] hold_older_q,
-    input         ihold_valid_q,
-    input [132:0] ihold_data_q,
-    input         ihold_grant,
-    input         qos_wr_ins_line_held
+    input         ihold_busy,
+    input         ihold_grant
 );
 
   function automatic logic [2:0] onehot_index(input logic [7:0] v);
@@ -150,9 +144,6 @@ module ard_qos_sva (
   a_hold_move :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_held_q && !txq_wr_ins_ready && qos_wr_ins_src == 2'd0 |=> hold_valid_q[$past(qos_wr_ins_port)]);
-  a_hold_move_int :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_held_q && !txq_wr_ins_ready && qos_wr_ins_src != 2'd0 |=> ihold_valid_q);
   a_hold_src :
   assert property (@(posedge clk) disable iff (!rst_n) wr_held_q |-> qos_wr_ins_valid && qos_wr_ins_src != 2'd1);
   a_hold_no_pop :
@@ -163,79 +154,6 @@ module ard_qos_sva (
   a_hold_return :
   assert property (@(posedge clk) disable iff (!rst_n)
     (wr_grant & hold_valid_q) != 8'd0 |=> qos_wr_ins_valid && qos_wr_ins_port == $past(onehot_index(wr_grant)));
-
-  // Held writes of one line
-  // The checker numbers each hold in the order of first holds, keeping the number of a write that
-  // returns and is held again. A port write taken at the insert must be no later than any held
-  // write of its line, which bounds the port writes that pass a held write on its line at zero.
-  localparam int OVERTAKE_BOUND = 0;
-  wire wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
-  wire wr_move = wr_held_q && !txq_wr_ins_ready;
-  wire [8:0] all_valid = {ihold_valid_q, hold_valid_q};
-  int unsigned hold_order[9];
-  int unsigned next_order;
-  int unsigned overtaken[9];
-  logic [8:0] overtake_now;
-
-  function automatic logic [27:0] hold_line(input int k);
-    return (k == 8) ? ihold_data_q[127:100] : hold_data_q[k*133+100+:28];
-  endfunction
-
-  always_comb begin
-    int unsigned own;
-    own = ins_returned ? hold_order[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] : next_order;
-    overtake_now = '0;
-    for (int k = 0; k < 9; k++) begin
-      overtake_now[k] = wr_take && qos_wr_ins_src == 2'd0 && all_valid[k] && hold_line(k) == qos_wr_ins_laddr &&
-          hold_order[k] < own;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_order <= 0;
-      for (int k = 0; k < 9; k++) begin
-        hold_order[k] <= 0;
-        overtaken[k] <= 0;
-      end
-    end else begin
-      for (int k = 0; k < 9; k++) if (overtake_now[k]) overtaken[k] <= overtaken[k] + 1;
-      if (wr_move && !ins_returned) begin
-        next_order <= next_order + 1;
-        hold_order[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] <= next_order;
-        overtaken[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] <= 0;
-      end
-    end
-  end
-
-  a_line_overtake :
-  assert property (@(posedge clk) disable iff (!rst_n) overtake_now == 9'd0);
-  generate
-    for (genvar k = 0; k < 9; k++) begin : g_overtake
-      a_line_overtake_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) overtaken[k] <= OVERTAKE_BOUND);
-    end
-  endgenerate
-  // A held port write at the insert is reported to the queue, which must not take it
-  a_line_held_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ins_line_held |-> !txq_wr_ins_ready);
-  // No two valid holds name each other as older
-  generate
-    for (genvar j = 0; j < 8; j++) begin : g_age_row
-      for (genvar k = 0; k < 8; k++) begin : g_age_col
-        if (j < k) begin : g_pair
-          a_hold_age_order :
-          assert property (@(posedge clk) disable iff (!rst_n)
-            hold_valid_q[j] && hold_valid_q[k] |-> !(hold_older_q[j*9+k] && hold_older_q[k*9+j]));
-        end
-      end
-    end
-  endgenerate
-
-  c_line_held :
-  cover property (@(posedge clk) disable iff (!rst_n) qos_wr_ins_line_held && wr_move);
-  c_ihold_return :
-  cover property (@(posedge clk) disable iff (!rst_n) ihold_grant);
 
   // Queue credits
   a_rq_free_range :
@@ -260,8 +178,7 @@ module ard_qos_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ecc_ird_valid && qos_rd_ready != 8'd0 |-> rd_rt);
   a_iwr_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_iwr_valid && (ecc_iwr_rsv || !ihold_valid_q && !(wr_held_q && qos_wr_ins_src != 2'd0)) |->
-      qos_wr_ready == 8'd0);
+    ecc_iwr_valid && (ecc_iwr_rsv || !ihold_busy) |-> qos_wr_ready == 8'd0);
   a_ihold_first :
   assert property (@(posedge clk) disable iff (!rst_n) ihold_grant |-> wr_grant == 8'd0 && !qos_iwr_ready);
   a_ird_valid :
@@ -365,13 +282,124 @@ bind ard_qos ard_qos_sva u_sva (
     .wr_held_q       (wr_held_q),
     .hold_valid_q    (hold_valid_q),
     .wr_grant        (wr_grant),
-    .ins_returned    (ins_returned),
-    .qos_wr_ins_laddr(qos_wr_ins_laddr),
-    .hold_data_q     (hold_data_q),
-    .hold_older_q    (hold_older_q),
-    .ihold_valid_q   (ihold_valid_q),
-    .ihold_data_q    (ihold_data_q),
-    .ihold_grant     (ihold_grant),
+    .ihold_busy      (ihold_busy),
+    .ihold_grant     (ihold_grant)
+);
+
+// Write hold checker
+module ard_qos_hold_sva (
+    input          clk,
+    input          rst_n,
+    input          txq_wr_ins_ready,
+    input          qos_wr_ins_valid,
+    input  [  2:0] qos_wr_ins_port,
+    input  [  1:0] qos_wr_ins_src,
+    input  [ 27:0] qos_wr_ins_laddr,
+    input          ins_returned,
+    input          wr_held_q,
+    input  [  7:0] hold_valid_q,
+    input  [1063:0] hold_data_q,
+    input  [ 71:0] hold_older_q,
+    input          ihold_valid_q,
+    input  [132:0] ihold_data_q,
+    input          ihold_grant,
+    input          qos_wr_ins_line_held
+);
+
+  // Held writes of one line
+  // The checker numbers each hold in the order of first holds, keeping the number of a write that
+  // returns and is held again. A port write taken at the insert must be no later than any held
+  // write of its line, which bounds the port writes that pass a held write on its line at zero.
+  localparam int OVERTAKE_BOUND = 0;
+  wire wr_take = qos_wr_ins_valid && txq_wr_ins_ready;
+  wire wr_move = wr_held_q && !txq_wr_ins_ready;
+  wire [8:0] all_valid = {ihold_valid_q, hold_valid_q};
+  int unsigned hold_order[9];
+  int unsigned next_order;
+  int unsigned overtaken[9];
+  logic [8:0] overtake_now;
+
+  function automatic logic [27:0] hold_line(input int k);
+    return (k == 8) ? ihold_data_q[127:100] : hold_data_q[k*133+100+:28];
+  endfunction
+
+  always_comb begin
+    int unsigned own;
+    own = ins_returned ? hold_order[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] : next_order;
+    overtake_now = '0;
+    for (int k = 0; k < 9; k++) begin
+      overtake_now[k] = wr_take && qos_wr_ins_src == 2'd0 && all_valid[k] && hold_line(k) == qos_wr_ins_laddr &&
+          hold_order[k] < own;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_order <= 0;
+      for (int k = 0; k < 9; k++) begin
+        hold_order[k] <= 0;
+        overtaken[k] <= 0;
+      end
+    end else begin
+      for (int k = 0; k < 9; k++) if (overtake_now[k]) overtaken[k] <= overtaken[k] + 1;
+      if (wr_move && !ins_returned) begin
+        next_order <= next_order + 1;
+        hold_order[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] <= next_order;
+        overtaken[(qos_wr_ins_src == 2'd0) ? int'(qos_wr_ins_port) : 8] <= 0;
+      end
+    end
+  end
+
+  a_line_overtake :
+  assert property (@(posedge clk) disable iff (!rst_n) overtake_now == 9'd0);
+  generate
+    for (genvar k = 0; k < 9; k++) begin : g_overtake
+      a_line_overtake_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) overtaken[k] <= OVERTAKE_BOUND);
+    end
+  endgenerate
+  // A held port write at the insert is reported to the queue, which must not take it
+  a_hold_move_int :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_move && qos_wr_ins_src != 2'd0 |=> ihold_valid_q);
+  a_line_held_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ins_line_held |-> !txq_wr_ins_ready);
+  // No two valid holds name each other as older
+  generate
+    for (genvar j = 0; j < 8; j++) begin : g_age_row
+      for (genvar k = 0; k < 8; k++) begin : g_age_col
+        if (j < k) begin : g_pair
+          a_hold_age_order :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            hold_valid_q[j] && hold_valid_q[k] |-> !(hold_older_q[j*9+k] && hold_older_q[k*9+j]));
+        end
+      end
+    end
+  endgenerate
+
+  c_line_held :
+  cover property (@(posedge clk) disable iff (!rst_n) qos_wr_ins_line_held && wr_move);
+  c_ihold_return :
+  cover property (@(posedge clk) disable iff (!rst_n) ihold_grant);
+
+endmodule
+
+bind ard_qos_hold ard_qos_hold_sva u_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .txq_wr_ins_ready    (txq_wr_ins_ready),
+    .qos_wr_ins_valid    (qos_wr_ins_valid),
+    .qos_wr_ins_port     (qos_wr_ins_port),
+    .qos_wr_ins_src      (qos_wr_ins_src),
+    .qos_wr_ins_laddr    (qos_wr_ins_laddr),
+    .ins_returned        (ins_returned),
+    .wr_held_q           (wr_held_q),
+    .hold_valid_q        (hold_valid_q),
+    .hold_data_q         (hold_data_q),
+    .hold_older_q        (hold_older_q),
+    .ihold_valid_q       (ihold_valid_q),
+    .ihold_data_q        (ihold_data_q),
+    .ihold_grant         (ihold_grant),
     .qos_wr_ins_line_held(qos_wr_ins_line_held)
 );
 
