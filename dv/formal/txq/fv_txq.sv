@@ -168,6 +168,7 @@ module fv_txq (
       .axi_merge_done(fv_merge_done),
       .axi_fwd_done(fv_fwd_done),
       .qos_wr_hold_busy(1'b0),
+      .qos_wr_ins_line_held(1'b0),
       .ecc_rsp_valid(1'b0),
       .ecc_rsp_wr(1'b0),
       .ecc_rsp_idx({ARD_ECC_REQ_IDX_W{1'b0}}),
