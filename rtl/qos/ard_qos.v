@@ -5,7 +5,6 @@ module ard_qos (
     input             rst_n,
     input             seq_running,
     input             csr_ecc_en,
-    input             dp_rmw_en,
     input  [     7:0] axi_rd_valid,
     // Bits below 32 B are not part of a line address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -108,7 +107,9 @@ module ard_qos (
     output [32*8-1:0] qos_wq_age,
     output [    31:0] qos_wq_aged,
     output            qos_wr_hold_busy,
-    output reg        qos_wr_drain
+    output            qos_wr_ins_line_held,
+    output            qos_init_held,
+    output            qos_wr_drain
 );
 
   // Only part of the shared definitions is used here
@@ -122,6 +123,7 @@ module ard_qos (
   localparam WQ_FREE_W = ARD_WQ_W + 1;
   localparam OUT_W = 8;
   localparam WORDS = ARD_MASK_W / 8;
+  localparam INS_W = WR_DATA_W + 1;
 
   reg     [          RQ_FREE_W-1:0] rq_free_q;
   reg     [          WQ_FREE_W-1:0] wq_free_q;
@@ -135,10 +137,18 @@ module ard_qos (
   reg     [          RQ_FREE_W-1:0] rq_rt_held_q;
   reg     [          RQ_FREE_W-1:0] rq_fill_held_d;
   reg     [          RQ_FREE_W-1:0] rq_rt_held_d;
-  reg     [          RQ_FREE_W-1:0] rq_fill_short;
-  reg     [          RQ_FREE_W-1:0] rq_rt_short;
+  wire    [          RQ_FREE_W-1:0] rq_fill_base;
+  wire    [          RQ_FREE_W-1:0] rq_rt_base;
+  wire                              fill_grant;
+  wire    [                    3:0] outcome_sel;
+  wire    [        4*RQ_FREE_W-1:0] outcome_fill_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_rt_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_shared_keep;
+  wire    [        4*RQ_FREE_W-1:0] outcome_shared_plus;
   reg     [          RQ_FREE_W-1:0] rq_fill_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_rt_keep_d;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_d;
+  reg     [          RQ_FREE_W-1:0] rq_shared_plus_d;
   reg     [          RQ_FREE_W-1:0] rq_fill_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_rt_keep_q;
   reg     [          RQ_FREE_W-1:0] rq_shared_keep_q;
@@ -182,39 +192,38 @@ module ard_qos (
   wire    [          ARD_NPORT-1:0] rd_grant;
   wire    [          ARD_NPORT-1:0] wr_grant;
   reg     [ARD_NPORT*RD_DATA_W-1:0] rd_data_in;
-  reg     [ARD_NPORT*WR_DATA_W-1:0] wr_data_in;
+  reg     [    ARD_NPORT*INS_W-1:0] wr_data_in;
+  wire    [              INS_W-1:0] wr_ins_word;
+  wire                              ins_returned;
   wire    [          RD_DATA_W-1:0] rd_ins_data;
   wire    [          WR_DATA_W-1:0] wr_ins_data;
   wire    [        ARD_RQ_N*12-1:0] rq_age_next;
   wire    [           ARD_WQ_N-1:0] wq_age_aged;
-  reg                               wr_held_q;
-  reg     [           ARD_WQ_W-1:0] wr_held_wait_q;
-  reg                               wr_held_wait_valid_q;
-  wire                              wr_move;
+  wire                              wr_held_q;
   wire                              wr_retry_grant;
-  wire                              wr_issue;
-  reg     [          ARD_NPORT-1:0] hold_valid_q;
-  reg     [          ARD_NPORT-1:0] hold_retry_q;
-  reg     [ARD_NPORT*ARD_WQ_W-1:0] hold_wait_q;
-  reg     [ARD_NPORT*WR_DATA_W-1:0] hold_data_q;
-  reg     [          ARD_NPORT-1:0] hold_port_busy;
-  reg     [ARD_NPORT*ARD_NPORT-1:0] hold_older_q;
-  reg     [          ARD_NPORT-1:0] retry_first;
+  wire    [          ARD_NPORT-1:0] hold_valid_q;
+  wire    [ARD_NPORT*WR_DATA_W-1:0] hold_data_q;
+  wire    [          ARD_NPORT-1:0] hold_port_busy;
+  wire    [          WR_DATA_W-1:0] ihold_data_q;
+  wire                              ihold_ready;
+  wire                              ihold_busy;
+  wire                              ihold_grant;
+  wire                              iwr_urgent_grant;
+  wire                              iwr_new_grant;
+  wire                              iwr_block;
+  wire    [          ARD_NPORT-1:0] retry_first;
   wire                              retry_any;
-  reg                               ins_held_q;
-  reg     [           ARD_WQ_N-1:0] wait_ready;
-  reg                               ins_from_hold_q;
-  reg     [           ARD_WQ_N-1:0] hold_aged_q;
-  reg     [           ARD_WQ_N-1:0] hold_aged_d;
+  wire    [           ARD_WQ_N-1:0] hold_aged_q;
   // Write entries carry no deadline, so their next age is not read
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [        ARD_WQ_N*12-1:0] wq_age_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer                           port;
-  integer                           column;
   integer                           word;
+  integer                           outcome;
   genvar gport;
+  genvar goutcome;
 
   // Count free queue entries
   // An entry is taken at the grant, so the request waiting in the insert
@@ -226,7 +235,7 @@ module ard_qos (
     end else begin
       rq_free_q <= rq_free_q - {{(RQ_FREE_W - 1) {1'b0}}, |ins_rd_grant} - {{(RQ_FREE_W - 1) {1'b0}}, rmw_grant} +
                    {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
-      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, (|ins_wr_grant) && !wr_retry_grant} +
+      wq_free_q <= wq_free_q - {{(WQ_FREE_W - 1) {1'b0}}, (|ins_wr_grant) && !wr_retry_grant && !ihold_grant} +
                    {{(WQ_FREE_W - 2) {1'b0}}, txq_wr_rel_cnt};
     end
   end
@@ -275,23 +284,53 @@ module ard_qos (
   assign rd_grant_rt = |(rd_grant & rt_ports);
 
   // Count the entries held by ECC fills and real-time reads
-  always @(*) begin
-    rq_fill_held_d = rq_fill_held_q + {{(RQ_FREE_W - 1) {1'b0}}, int_rd_grant && ecc_ird_rsv} -
-                     {{(RQ_FREE_W - 1) {1'b0}}, issue_fill_q};
-    rq_rt_held_d  = rq_rt_held_q + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt} - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
-                    {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
-  end
+  assign rq_fill_base = rq_fill_held_q - {{(RQ_FREE_W - 1) {1'b0}}, issue_fill_q};
+  assign rq_rt_base = rq_rt_held_q - {{(RQ_FREE_W - 1) {1'b0}}, issue_rt_q} -
+                      {{(RQ_FREE_W - 1) {1'b0}}, fwd_rel && fwd_rt_q};
+  assign fill_grant = int_rd_grant && ecc_ird_rsv;
 
-  // Work out what each reserve still lacks
-  // The thresholds are registered with the counts, so the offers compare against a register only.
-  // A fill past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
+  // Work out what each reserve still lacks, for every outcome of this cycle's grants
+  // The grants come late, so the figures are formed for each outcome and one set is picked with
+  // plain gates just ahead of the registers. The offers then compare against a register only. A fill
+  // past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
+  generate
+    for (goutcome = 0; goutcome < 4; goutcome = goutcome + 1) begin : g_outcome
+      localparam [1:0] OUTCOME = goutcome;
+      wire [RQ_FREE_W-1:0] fill_held;
+      wire [RQ_FREE_W-1:0] rt_held;
+      wire [RQ_FREE_W-1:0] fill_short;
+      wire [RQ_FREE_W-1:0] rt_short;
+
+      assign fill_held = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[0]};
+      assign rt_held = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[1]};
+      assign fill_short = (fill_held < ARD_RQ_FILL_RSV[RQ_FREE_W-1:0]) ?
+                          (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - fill_held) : {RQ_FREE_W{1'b0}};
+      assign rt_short = (rt_held < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rt_held) :
+                        {RQ_FREE_W{1'b0}};
+      assign outcome_sel[goutcome] = ({rd_grant_rt, fill_grant} == OUTCOME);
+      assign outcome_fill_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          ((fill_short == {RQ_FREE_W{1'b0}}) ? rt_short : {RQ_FREE_W{1'b0}}) & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_rt_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] = fill_short & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_shared_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          (fill_short + rt_short) & {RQ_FREE_W{outcome_sel[goutcome]}};
+      assign outcome_shared_plus[goutcome*RQ_FREE_W+:RQ_FREE_W] =
+          (fill_short + rt_short + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1}) & {RQ_FREE_W{outcome_sel[goutcome]}};
+    end
+  endgenerate
+
   always @(*) begin
-    rq_fill_short = (rq_fill_held_d < ARD_RQ_FILL_RSV[RQ_FREE_W-1:0]) ?
-                    (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - rq_fill_held_d) : {RQ_FREE_W{1'b0}};
-    rq_rt_short = (rq_rt_held_d < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rq_rt_held_d) :
-                  {RQ_FREE_W{1'b0}};
-    rq_fill_keep_d = (rq_fill_short == {RQ_FREE_W{1'b0}}) ? rq_rt_short : {RQ_FREE_W{1'b0}};
-    rq_shared_keep_d = rq_fill_short + rq_rt_short;
+    rq_fill_held_d   = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, fill_grant};
+    rq_rt_held_d     = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt};
+    rq_fill_keep_d   = {RQ_FREE_W{1'b0}};
+    rq_rt_keep_d     = {RQ_FREE_W{1'b0}};
+    rq_shared_keep_d = {RQ_FREE_W{1'b0}};
+    rq_shared_plus_d = {RQ_FREE_W{1'b0}};
+    for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
+      rq_fill_keep_d   = rq_fill_keep_d | outcome_fill_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_rt_keep_d     = rq_rt_keep_d | outcome_rt_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_shared_keep_d = rq_shared_keep_d | outcome_shared_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
+      rq_shared_plus_d = rq_shared_plus_d | outcome_shared_plus[outcome*RQ_FREE_W+:RQ_FREE_W];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -307,9 +346,9 @@ module ard_qos (
       rq_fill_held_q   <= rq_fill_held_d;
       rq_rt_held_q     <= rq_rt_held_d;
       rq_fill_keep_q   <= rq_fill_keep_d;
-      rq_rt_keep_q     <= rq_fill_short;
+      rq_rt_keep_q     <= rq_rt_keep_d;
       rq_shared_keep_q <= rq_shared_keep_d;
-      rq_shared_plus_q <= rq_shared_keep_d + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
+      rq_shared_plus_q <= rq_shared_plus_d;
       rmw_wait_q       <= |(axi_wr_valid & wr_rmw);
     end
   end
@@ -388,7 +427,13 @@ module ard_qos (
 
   // Grant internal requests ahead of every port
   assign int_rd_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_urgent_load && rq_free_fill) : (rd_load && rq_free_int));
-  assign int_wr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_urgent_load && wq_free_any) : (wr_load && wq_free_int));
+  // Return the internal hold ahead of new scrub and init writes, which wait while it is taken or
+  // being loaded. Its entry was counted at its first grant, and the ECC unit is not answered again.
+  assign iwr_urgent_grant = ecc_iwr_valid && ecc_iwr_rsv && wr_urgent_load && wq_free_any;
+  assign ihold_grant = !(ecc_iwr_valid && ecc_iwr_rsv) && ihold_ready && wr_load;
+  assign iwr_new_grant = ecc_iwr_valid && !ecc_iwr_rsv && !ihold_busy && wr_load && wq_free_int;
+  assign int_wr_grant = iwr_urgent_grant || ihold_grant || iwr_new_grant;
+  assign iwr_block = (ecc_iwr_valid && (ecc_iwr_rsv || !ihold_busy)) || ihold_ready;
 
   // Hold port reads while an internal read waits
   // With ECC on a scrub read short of entries lets real-time reads pass, because they may use the
@@ -396,14 +441,12 @@ module ard_qos (
   assign ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || rq_free_int);
 
   // Flag port writes that cover part of a 64-bit word
-  // Without the data path's merge port (dp_rmw_en low) such writes go in as plain writes and the
-  // data path poisons the words they cover in part.
   always @(*) begin
     for (port = 0; port < ARD_NPORT; port = port + 1) begin
       wr_rmw[port] = 1'b0;
       for (word = 0; word < WORDS; word = word + 1) begin
         if (|axi_wr_mask[port*ARD_MASK_W+word*8+:8] && !(&axi_wr_mask[port*ARD_MASK_W+word*8+:8])) begin
-          wr_rmw[port] = csr_ecc_en && dp_rmw_en;
+          wr_rmw[port] = csr_ecc_en;
         end
       end
     end
@@ -420,7 +463,7 @@ module ard_qos (
       rd_offer[port] = seq_running && !ird_first && axi_rd_valid[port] && bucket_ok[port] &&
                        rd_limit_ok[port] &&
                        (rt_ports[port] ? rq_free_rt : rq_free_shared);
-      wr_offer[port] = !ecc_iwr_valid && (retry_any ? retry_first[port] :
+      wr_offer[port] = !iwr_block && (retry_any ? retry_first[port] :
                        (seq_running && axi_wr_valid[port] && bucket_ok[port] && !hold_valid_q[port] &&
                         !hold_port_busy[port] && wq_free_port && (!wr_rmw[port] || rq_free_rmw)));
     end
@@ -447,7 +490,7 @@ module ard_qos (
   assign qos_rd_ready = rd_grant;
   assign qos_wr_ready = wr_grant & ~hold_valid_q;
   assign qos_ird_ready = int_rd_grant;
-  assign qos_iwr_ready = int_wr_grant;
+  assign qos_iwr_ready = iwr_urgent_grant || iwr_new_grant;
   assign rmw_grant = |(wr_grant & wr_rmw & ~hold_valid_q);
 
   // Load an internal request through the port 0 slot of the insert register
@@ -467,7 +510,8 @@ module ard_qos (
         map_rd_col[port*ARD_COL_W+:ARD_COL_W],
         axi_rd_rbl[port*ARD_RBL_W+:ARD_RBL_W]
       };
-      wr_data_in[port*WR_DATA_W+:WR_DATA_W] = {
+      wr_data_in[port*INS_W+:INS_W] = {
+        1'b0,
         ARD_WSRC_PORT,
         wr_rmw[port],
         csr_qos_class[port*ARD_CLASS_W+:ARD_CLASS_W],
@@ -480,7 +524,7 @@ module ard_qos (
         axi_wr_mask[port*ARD_MASK_W+:ARD_MASK_W]
       };
       if (hold_valid_q[port]) begin
-        wr_data_in[port*WR_DATA_W+:WR_DATA_W] = hold_data_q[port*WR_DATA_W+:WR_DATA_W];
+        wr_data_in[port*INS_W+:INS_W] = {1'b1, hold_data_q[port*WR_DATA_W+:WR_DATA_W]};
       end
     end
     if (int_rd_grant) begin
@@ -495,8 +539,11 @@ module ard_qos (
         ecc_ird_tag[ARD_RBL_W-1:0]
       };
     end
-    if (int_wr_grant) begin
-      wr_data_in[0+:WR_DATA_W] = {
+    if (ihold_grant) begin
+      wr_data_in[0+:INS_W] = {1'b1, ihold_data_q};
+    end else if (int_wr_grant) begin
+      wr_data_in[0+:INS_W] = {
+        1'b0,
         ecc_iwr_src,
         1'b0,
         ecc_iwr_class,
@@ -530,18 +577,18 @@ module ard_qos (
   );
 
   ard_qos_ins #(
-      .DATA_W(WR_DATA_W)
+      .DATA_W(INS_W)
   ) u_wr_ins (
       .clk         (clk),
       .rst_n       (rst_n),
       .ins_grant   (ins_wr_grant),
-      .ins_urgent  (int_wr_grant && ecc_iwr_rsv),
+      .ins_urgent  (iwr_urgent_grant),
       .ins_data_in (wr_data_in),
       .ins_ready   (txq_wr_ins_ready),
       .ins_drop    (wr_held_q),
       .ins_valid   (qos_wr_ins_valid),
       .ins_port    (qos_wr_ins_port),
-      .ins_data    (wr_ins_data),
+      .ins_data    (wr_ins_word),
       .ins_urgent_q(wr_ins_urgent),
       .park_valid  (wr_park)
   );
@@ -550,6 +597,7 @@ module ard_qos (
           qos_rd_ins_col, qos_rd_ins_rbl} = rd_ins_data;
   assign {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
           qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} = wr_ins_data;
+  assign {ins_returned, wr_ins_data} = wr_ins_word;
 
   // Age the queue entries
   ard_qos_age #(
@@ -611,119 +659,47 @@ module ard_qos (
       .age_next     (wq_age_next)
   );
 
-  // Move a port write held for its line out of the insert register
-  // The queue's held flag is registered, so the move adds nothing behind the queue's ready. Only
-  // a request that the insert register keeps is marked, and internal writes are never moved.
-  assign wr_move = wr_held_q && !txq_wr_ins_ready;
+  // Hold writes that the queue holds for their line
+  ard_qos_hold #(
+      .WR_DATA_W(WR_DATA_W)
+  ) u_hold (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .txq_wr_ins_ready     (txq_wr_ins_ready),
+      .txq_wr_ins_held      (txq_wr_ins_held),
+      .txq_wr_ins_wait_valid(txq_wr_ins_wait_valid),
+      .txq_wr_ins_wait_idx  (txq_wr_ins_wait_idx),
+      .txq_wq_ready         (txq_wq_ready),
+      .wr_issue             (bnk_col_issue_valid && bnk_col_issue_wr),
+      .wr_issue_idx         (bnk_col_issue_idx[ARD_WQ_W-1:0]),
+      .qos_wr_ins_valid     (qos_wr_ins_valid),
+      .qos_wr_ins_port      (qos_wr_ins_port),
+      .qos_wr_ins_src       (qos_wr_ins_src),
+      .qos_wr_ins_laddr     (qos_wr_ins_laddr),
+      .wr_ins_data          (wr_ins_data),
+      .ins_returned         (ins_returned),
+      .wr_grant             (wr_grant),
+      .int_wr_grant         (int_wr_grant),
+      .ins_wr_grant_any     (|ins_wr_grant),
+      .ihold_grant          (ihold_grant),
+      .wr_park              (wr_park),
+      .wr_held_q            (wr_held_q),
+      .hold_valid_q         (hold_valid_q),
+      .hold_data_q          (hold_data_q),
+      .hold_port_busy       (hold_port_busy),
+      .retry_first          (retry_first),
+      .retry_any            (retry_any),
+      .ihold_ready          (ihold_ready),
+      .ihold_busy           (ihold_busy),
+      .ihold_data_q         (ihold_data_q),
+      .hold_aged_q          (hold_aged_q),
+      .qos_wr_drain         (qos_wr_drain),
+      .qos_wr_ins_line_held (qos_wr_ins_line_held),
+      .qos_wr_hold_busy     (qos_wr_hold_busy),
+      .qos_init_held        (qos_init_held)
+  );
+
   assign wr_retry_grant = |(wr_grant & hold_valid_q);
-  assign wr_issue = bnk_col_issue_valid && bnk_col_issue_wr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_held_q            <= 1'b0;
-      wr_held_wait_q       <= {ARD_WQ_W{1'b0}};
-      wr_held_wait_valid_q <= 1'b0;
-    end else begin
-      wr_held_q            <= txq_wr_ins_held && (qos_wr_ins_src == ARD_WSRC_PORT) && !wr_held_q && !int_wr_grant;
-      wr_held_wait_q       <= txq_wr_ins_wait_idx;
-      wr_held_wait_valid_q <= txq_wr_ins_wait_valid;
-    end
-  end
-
-  // Keep the moving port off the arbiter, so its writes stay in order
-  always @(*) begin
-    for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      hold_port_busy[port] = wr_held_q && (qos_wr_ins_port == port[ARD_PORT_W-1:0]);
-    end
-  end
-
-  // Return held writes oldest first and ahead of every new port write
-  // A new write of the line could otherwise enter first and hold the returning write again, and
-  // strict class priority would let one busy port do that on every round.
-  assign retry_any = |(hold_valid_q & hold_retry_q);
-
-  always @(*) begin
-    for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      retry_first[port] = hold_valid_q[port] && hold_retry_q[port] &&
-          !(|(hold_valid_q & hold_retry_q & hold_older_q[port*ARD_NPORT+:ARD_NPORT]));
-    end
-  end
-
-  // Hold one write per port until the youngest write of its line issues
-  // A retry goes through the insert check again, so a write of the line that another port placed
-  // meanwhile holds it once more.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= {ARD_NPORT{1'b0}};
-      hold_retry_q <= {ARD_NPORT{1'b0}};
-      hold_wait_q  <= {(ARD_NPORT * ARD_WQ_W) {1'b0}};
-      hold_data_q  <= {(ARD_NPORT * WR_DATA_W) {1'b0}};
-      hold_older_q <= {(ARD_NPORT * ARD_NPORT) {1'b0}};
-    end else begin
-      for (port = 0; port < ARD_NPORT; port = port + 1) begin
-        for (column = 0; column < ARD_NPORT; column = column + 1) begin
-          if (wr_move && qos_wr_ins_port == column[ARD_PORT_W-1:0]) begin
-            hold_older_q[port*ARD_NPORT+column] <= 1'b0;
-          end
-        end
-        if (wr_move && qos_wr_ins_port == port[ARD_PORT_W-1:0]) begin
-          hold_older_q[port*ARD_NPORT+:ARD_NPORT] <= hold_valid_q;
-          hold_valid_q[port] <= 1'b1;
-          hold_retry_q[port] <= !wr_held_wait_valid_q ||
-              (wr_issue && bnk_col_issue_idx[ARD_WQ_W-1:0] == wr_held_wait_q);
-          hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W] <= wr_held_wait_q;
-          hold_data_q[port*WR_DATA_W+:WR_DATA_W] <= wr_ins_data;
-        end else if (wr_grant[port] && hold_valid_q[port]) begin
-          hold_valid_q[port] <= 1'b0;
-          hold_retry_q[port] <= 1'b0;
-        end else if (wr_issue && bnk_col_issue_idx[ARD_WQ_W-1:0] == hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W]) begin
-          hold_retry_q[port] <= hold_valid_q[port];
-        end
-      end
-    end
-  end
-
-  // Mark the writes that held writes wait for
-  always @(*) begin
-    hold_aged_d = {ARD_WQ_N{1'b0}};
-    for (port = 0; port < ARD_NPORT; port = port + 1) begin
-      if (hold_valid_q[port] && !hold_retry_q[port]) begin
-        hold_aged_d[hold_wait_q[port*ARD_WQ_W+:ARD_WQ_W]] = 1'b1;
-      end
-    end
-  end
-
-  // Find the awaited writes that are ready to issue
-  always @(*) begin
-    wait_ready = hold_aged_d;
-    if (ins_held_q && wr_held_wait_valid_q) begin
-      wait_ready[wr_held_wait_q] = 1'b1;
-    end
-    wait_ready = wait_ready & txq_wq_ready;
-  end
-
-  // Drain writes while a write that a held write waits for is ready
-  // That write is also picked as an aged write, so the held write's wait ends with its WR. The
-  // drain waits while that write still waits for older reads of its line, which need read mode.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_aged_q     <= {ARD_WQ_N{1'b0}};
-      qos_wr_drain    <= 1'b0;
-      ins_held_q      <= 1'b0;
-      ins_from_hold_q <= 1'b0;
-    end else begin
-      hold_aged_q  <= hold_aged_d;
-      qos_wr_drain <= |wait_ready;
-      ins_held_q   <= txq_wr_ins_held;
-      if (|ins_wr_grant) begin
-        ins_from_hold_q <= wr_retry_grant;
-      end else if (txq_wr_ins_ready || wr_held_q) begin
-        ins_from_hold_q <= 1'b0;
-      end
-    end
-  end
-
   assign qos_wq_aged = wq_age_aged | hold_aged_q;
-  assign qos_wr_hold_busy = (|hold_valid_q) || (qos_wr_ins_valid && ins_from_hold_q);
 
 endmodule
