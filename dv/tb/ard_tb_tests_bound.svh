@@ -1,0 +1,191 @@
+// Read waits under write load, held writes and ECC_EN changes
+
+  localparam longint BOUND_WRITES = 64'h400_0000;
+  localparam longint BOUND_READS = 64'h800_0000;
+  localparam longint BOUND_LINES = 64'h900_0000;
+
+  bit bound_stop;
+  bit bound_on;
+
+  // Reads in flight per port and ID, with the cycle of their AR handshake
+  longint bound_flight[NPORT][256][$];
+
+  // Bound per port to the last R beat (0 leaves the port unchecked), and the results per port
+  longint bound_limit[NPORT];
+  longint bound_worst[NPORT];
+  int bound_reads[NPORT];
+  int bound_over;
+
+  // Time every read of the checked ports from its AR handshake to its last R beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) for (int i = 0; i < 256; i++) bound_flight[p][i].delete();
+    end else if (bound_on) begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (s_arvalid[p] && s_arready[p]) bound_flight[p][s_arid[p*8+:8]].push_back(cycle);
+        if (s_rvalid[p] && s_rready[p] && s_rlast[p] && bound_flight[p][s_rid[p*8+:8]].size() > 0)
+          bound_last_beat(p, cycle - bound_flight[p][s_rid[p*8+:8]].pop_front());
+      end
+    end
+  end
+
+  function automatic void bound_last_beat(input int p, input longint latency);
+    if (bound_limit[p] == 0) return;
+    bound_reads[p]++;
+    if (latency > bound_worst[p]) bound_worst[p] = latency;
+    if (latency > bound_limit[p]) begin
+      bound_over++;
+      fail($sformatf("port %0d read waited %0d cycles from AR to its last R beat, bound %0d", p, latency,
+                     bound_limit[p]));
+    end
+  endfunction
+
+  task automatic bound_start();
+    for (int p = 0; p < NPORT; p++) begin
+      bound_worst[p] = 0;
+      bound_reads[p] = 0;
+      for (int i = 0; i < 256; i++) bound_flight[p][i].delete();
+    end
+    bound_over = 0;
+    bound_on   = 1;
+  endtask
+
+  // Print the worst wait of each class beside its bound
+  task automatic bound_finish(input string what);
+    string names[3] = '{"best_effort", "low_latency", "real_time"};
+    bound_on = 0;
+    for (int k = 0; k < 3; k++) begin
+      longint worst = 0;
+      longint limit = 0;
+      int reads = 0;
+      for (int p = 0; p < NPORT; p++)
+      if (bound_limit[p] != 0 && wait_class[p] == k) begin
+        reads += bound_reads[p];
+        if (bound_worst[p] > worst) worst = bound_worst[p];
+        limit = bound_limit[p];
+      end
+      if (limit == 0) continue;
+      $display("%s: %s reads %0d, worst wait %0d cycles to the last beat, bound %0d", what, names[k], reads,
+               worst, limit);
+      check(reads > 0, $sformatf("%s: %s reads measured", what, names[k]));
+      figure($sformatf("%s_worst_read_wait", names[k]), worst, "cycles", "<=", limit);
+    end
+  endtask
+
+  // Give each port its class and no rate limit, and note the classes for the reports
+  task automatic bound_classes(input int classes[NPORT]);
+    for (int p = 0; p < NPORT; p++) begin
+      set_port_qos(p, classes[p], 0, 256, 0, 16);
+      wait_class[p] = classes[p];
+      bound_limit[p] = 0;
+    end
+  endtask
+
+  // Aging bound of a read with ECC off: AGE + 63 x RC plus the real-time bound at deadline 0
+  task automatic bound_aging(output longint scheduled);
+    logic [31:0] value;
+    int deadline0;
+    apb_read(ARD_REG_AGE, value);
+    deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
+    scheduled = longint'(value[11:0]) + 63 * tset[0][ARD_T_RC] + deadline0;
+    $display("aging bound terms: AGE %0d, RC %0d, B0 %0d, total %0d", value[11:0], tset[0][ARD_T_RC],
+             deadline0, scheduled);
+    apb_read(ARD_REG_SCHED, value);
+    $display("write watermarks: WR_HI %0d, WR_LO %0d", value[5:0], value[13:8]);
+  endtask
+
+  // ECC fill of a line from the worst-wait table, for a read whose own lookup is never refused
+  task automatic bound_fill(input longint scheduled, output longint fill);
+    logic [31:0] value;
+    longint b = 4;
+    longint drain;
+    longint precharge_activate;
+    longint write_back;
+    apb_read(ARD_REG_ECC_CTRL, value);
+    drain = value[11:8];
+    if (drain == 0) drain = 1;
+    precharge_activate = max_int(tset[0][ARD_T_RAS], tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WR]) +
+        tset[0][ARD_T_RPPB] + tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
+    write_back = 11 + 6 * drain + 10 * precharge_activate +
+        (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
+        2 * max_int(b, tset[0][ARD_T_CCDL]);
+    fill = 12 + scheduled + write_back;
+    $display("fill bound terms: DRAIN_AFTER %0d, T_wb %0d, F %0d", drain, write_back, fill);
+  endtask
+
+  // Stream full-line writes over a region, count lines apart
+  task automatic bound_writer(input int p, input int count, input longint base, input int lines);
+    for (int k = 0; k < count && !bound_stop; k++) begin
+      longint line = (lines > 0) ? longint'(k % lines) : longint'($urandom_range(32'hffff));
+      post_write(p, base + (line << 6), 3, 4, ARD_AXI_INCR, k % 4);
+    end
+  endtask
+
+  // Stream 64 B reads of a port's own lines, one ID, so its bursts return in AR order
+  task automatic bound_reader(input int p, input longint base, input int lines);
+    while (!bound_stop) post_read(p, base + (longint'($urandom_range(lines - 1)) << 6), 3, 4, ARD_AXI_INCR, 0);
+  endtask
+
+  // Reads of best-effort and low-latency ports while other ports keep the write queue above WR_LO
+  task automatic test_age_wr_load(input bit ecc);
+    int classes[NPORT];
+    int first_writer = ecc ? 5 : 4;
+    int writes = ecc ? 1200 : 700;
+    longint scheduled;
+    longint fill = 0;
+    if (ecc) ecc_bring_up();
+    else bring_up();
+    for (int p = 0; p < NPORT; p++) classes[p] = (p < 2) ? ARD_CLASS_LL : ARD_CLASS_BE;
+    bound_classes(classes);
+    apb_write(ARD_REG_AGE, ARD_AGE_RESET);
+    bound_aging(scheduled);
+
+    // With ECC on the case touches at most 11 ECC lines (two per writer, one per reader), so no lookup
+    // is refused and no lookup waits. A read then waits for its own fill and its scheduling (F and S).
+    if (ecc) bound_fill(scheduled, fill);
+    for (int p = 0; p < first_writer; p++) bound_limit[p] = scheduled + fill;
+    $display("read bound to the last beat: %0d cycles", scheduled + fill);
+
+    // Readers keep one read in flight, writers up to eight writes
+    for (int p = 0; p < NPORT; p++) set_knobs(p, 0, 0, 0, 100, 100, (p < first_writer) ? 1 : 8);
+    bound_stop = 0;
+    bound_start();
+    $display("cycle %0d: ports %0d to 7 write %0d lines each, ports 0 to %0d read", cycle, first_writer, writes,
+             first_writer - 1);
+    fork
+      begin
+        for (int p = first_writer; p < NPORT; p++) begin
+          automatic int pp = p;
+          fork
+            bound_writer(pp, writes, BOUND_WRITES + pp * 64'h40_0000, ecc ? 16 : 0);
+          join_none
+        end
+        wait fork;
+        for (int p = first_writer; p < NPORT; p++) wait (cmdq[p].size() == 0 && outstanding[p] == 0);
+        $display("cycle %0d: writers done", cycle);
+        bound_stop = 1;
+      end
+      begin
+        for (int p = 0; p < first_writer; p++) begin
+          automatic int pp = p;
+          fork
+            bound_reader(pp, BOUND_READS + pp * 64'h10_0000, 8);
+          join_none
+        end
+        wait (bound_stop);
+      end
+    join
+    wait_idle(100000, "reads under write load");
+    bound_finish("reads under write load");
+    if (ecc) ecc_flush("reads under write load");
+  endtask
+
+  // Dispatch
+  task automatic run_bound_test(input string name, output bit known);
+    known = 1;
+    case (name)
+      "age_wr_load": test_age_wr_load(0);
+      "age_wr_load_ecc": test_age_wr_load(1);
+      default: known = 0;
+    endcase
+  endtask
