@@ -47,7 +47,8 @@
       for (int i = 0; i < 256; i++) bound_flight[p][i].delete();
     end
     bound_over = 0;
-    bound_on   = 1;
+    bound_wr_t.delete();
+    bound_on = 1;
   endtask
 
   // Print the worst wait of each class beside its bound
@@ -180,12 +181,112 @@
     if (ecc) ecc_flush("reads under write load");
   endtask
 
+  // Count the WR and MWR commands that the device has seen
+  function automatic int bound_writes_issued();
+    return u_dram.n_cmd[ARD_CMD_WR] + u_dram.n_cmd[ARD_CMD_MWR];
+  endfunction
+
+  // Note the cycle of every WR and MWR while the bound checks run
+  longint bound_wr_t[$];
+  always @(posedge clk)
+    if (rst_n && bound_on)
+      for (int s = 0; s < 2; s++)
+        if (phy_cmd_valid[s] && (phy_cmd_code[s*4+:4] == ARD_CMD_WR || phy_cmd_code[s*4+:4] == ARD_CMD_MWR))
+          bound_wr_t.push_back(cycle);
+
+  // A sub-word write and a read of its line behind eight full-line writes that hold the cap of eight
+  // With ECC on, eight granted writes below WR_HI wait for write mode while six ports keep the read queue
+  // busy. A sub-word write of a line in another ECC line then needs a ninth grant before its RMW fill,
+  // and the read of that line waits for the write. The sub-word line lies in a bank of its own. The case
+  // touches eight ECC lines, so no lookup is refused. The read streams stop once the checked read has completed, or after CAP_STREAM cycles.
+  localparam int CAP_STREAM = 20000;
+  localparam int CAP_PORT = 4;
+  localparam int SUB_PORT = 5;
+
+  task automatic test_ecc_cap_subword();
+    int classes[NPORT];
+    longint cap_lines = BOUND_READS + 64'h10_0000;
+    longint line = BOUND_READS + 64'h20_0240;
+    int issued_before;
+    int issued;
+    longint t_read;
+    longint waited;
+    int n;
+    ecc_bring_up();
+    for (int p = 0; p < NPORT; p++) classes[p] = ARD_CLASS_BE;
+    bound_classes(classes);
+    wait_start();
+    bound_limit[SUB_PORT] = wait_be_bound + 3;
+    set_all_knobs(0, 0, 0, 100, 100, 8);
+    set_knobs(SUB_PORT, 0, 0, 0, 100, 100, 1);
+    bound_stop = 0;
+    bound_start();
+
+    // Start the read streams, one ECC line per port, all in one row of banks 0 to 7, so that the
+    // reads keep the data bus busy with row hits
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      if (pp == CAP_PORT || pp == SUB_PORT) continue;
+      fork
+        bound_reader(pp, BOUND_READS + pp * 1024, 8);
+      join_none
+    end
+    repeat (1000) @(posedge clk);
+
+    // Eight full-line writes of one ECC line in another row of the same banks, inserted once their B
+    // responses arrive
+    issued_before = bound_writes_issued();
+    $display("cycle %0d: port %0d writes eight full lines from 0x%0h", cycle, CAP_PORT, cap_lines);
+    for (int i = 0; i < 8; i++) post_write(CAP_PORT, cap_lines + i * 64, 3, 4, ARD_AXI_INCR, i % 4);
+    n = 0;
+    while ((cmdq[CAP_PORT].size() != 0 || outstanding[CAP_PORT] != 0) && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 2000, "the eight full-line writes are inserted");
+    repeat (16) @(posedge clk);
+    issued = bound_writes_issued() - issued_before;
+    $display("cycle %0d: %0d of the eight writes issued so far", cycle, issued);
+    check(issued == 0, $sformatf("the eight full-line writes still wait when the sub-word write comes (%0d issued)",
+                                 issued));
+
+    // Sub-word write of another line, then a read of that line after its B
+    $display("cycle %0d: port %0d writes 4 bytes of line 0x%0h, then reads the line", cycle, SUB_PORT, line);
+    post_write(SUB_PORT, line + 4, 0, 2, ARD_AXI_INCR, 1);
+    while (cmdq[SUB_PORT].size() != 0 || outstanding[SUB_PORT] != 0) @(posedge clk);
+    $display("cycle %0d: sub-word write answered", cycle);
+    t_read = cycle;
+    post_read(SUB_PORT, line, 3, 4, ARD_AXI_INCR, 2);
+    n = 0;
+    while ((cmdq[SUB_PORT].size() != 0 || outstanding[SUB_PORT] != 0) && n < CAP_STREAM) begin
+      @(posedge clk);
+      n++;
+    end
+    waited = cycle - t_read;
+    $display("cycle %0d: read of line 0x%0h %s after %0d cycles of read streams", cycle, line,
+             (n < CAP_STREAM) ? "completed" : "still waits", n);
+    bound_stop = 1;
+    wait fork;
+    wait_idle(100000, "cap traffic");
+    if (n >= CAP_STREAM)
+      $display("cycle %0d: read of line 0x%0h completed %0d cycles after the read streams stopped", cycle, line,
+               cycle - t_read - n);
+    check(bound_writes_issued() - issued_before >= 9, "the eight writes and the sub-word write issued");
+    foreach (bound_wr_t[i]) if (i < 12) $display("write command %0d at cycle %0d", i, bound_wr_t[i]);
+    bound_finish("sub-word write behind the cap");
+    wait_finish();
+    ecc_flush("sub-word write behind the cap");
+    audit_check_bytes(cap_lines, cap_lines + 512, "cap lines");
+    audit_check_bytes(line & ~longint'(511), (line & ~longint'(511)) + 512, "sub-word line");
+  endtask
+
   // Dispatch
   task automatic run_bound_test(input string name, output bit known);
     known = 1;
     case (name)
       "age_wr_load": test_age_wr_load(0);
       "age_wr_load_ecc": test_age_wr_load(1);
+      "ecc_cap_subword": test_ecc_cap_subword();
       default: known = 0;
     endcase
   endtask
