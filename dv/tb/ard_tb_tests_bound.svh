@@ -15,6 +15,7 @@
   longint bound_worst[NPORT];
   int bound_reads[NPORT];
   int bound_over;
+  longint bound_wr_t[$];
 
   // Time every read of the checked ports from its AR handshake to its last R beat
   always @(posedge clk) begin
@@ -187,7 +188,6 @@
   endfunction
 
   // Note the cycle of every WR and MWR while the bound checks run
-  longint bound_wr_t[$];
   always @(posedge clk)
     if (rst_n && bound_on)
       for (int s = 0; s < 2; s++)
@@ -280,6 +280,219 @@
     audit_check_bytes(line & ~longint'(511), (line & ~longint'(511)) + 512, "sub-word line");
   endtask
 
+  // B responses of the writes of one line, per port, in the order they arrive
+  longint hold_line;
+  bit hold_on;
+  longint hold_b_t[NPORT][$];
+  longint hold_aw_t[NPORT][$];
+
+  always @(posedge clk) begin
+    if (rst_n && hold_on)
+      for (int p = 0; p < NPORT; p++) begin
+        if (s_awvalid[p] && s_awready[p] && (longint'(s_awaddr[p*33+:33]) >> 6) == (hold_line >> 6))
+          hold_aw_t[p].push_back(cycle);
+        if (s_bvalid[p] && s_bready[p]) hold_b_t[p].push_back(cycle);
+      end
+  end
+
+  // A held write of one line while a low-latency port keeps writing that line
+  // Port 1 (low-latency) writes a sub-word of line L, and port 2 (best-effort) then writes L, so that
+  // port 2's write is held behind port 1's unissued write. Once it has waited HOLD_SETTLE cycles without a
+  // B, port 1 streams writes of L. Every one of them reaches the insert after port 2's write was held,
+  // so none may be inserted (B) ahead of it. Ports 3 to 7 read other lines meanwhile.
+  localparam int HOLD_ROUNDS = 4;
+  localparam int HOLD_SETTLE = 100;
+  localparam int HOLD_STREAM = 48;
+  localparam int HOLD_PORT = 2;
+  localparam int OVER_PORT = 1;
+
+  task automatic test_hold_overtake(input bit ecc);
+    int classes[NPORT];
+    int overtakes = 0;
+    int worst = 0;
+    if (ecc) ecc_bring_up();
+    else bring_up();
+    for (int p = 0; p < NPORT; p++) classes[p] = (p == OVER_PORT) ? ARD_CLASS_LL : ARD_CLASS_BE;
+    bound_classes(classes);
+    for (int p = 3; p < NPORT; p++) bound_limit[p] = 0;
+    set_all_knobs(0, 0, 0, 100, 100, 2);
+    set_knobs(HOLD_PORT, 0, 0, 0, 100, 100, 1);
+    set_knobs(OVER_PORT, 0, 0, 0, 100, 100, 2);
+    bound_stop = 0;
+    for (int p = 3; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        bound_reader(pp, BOUND_READS + pp * 1024, 8);
+      join_none
+    end
+    repeat (500) @(posedge clk);
+
+    for (int round = 0; round < HOLD_ROUNDS; round++) begin
+      longint t_held;
+      longint t_b;
+      int n;
+      int ahead = 0;
+      int behind = 0;
+      hold_line = BOUND_LINES + round * 64'h8_0040;
+      for (int p = 0; p < NPORT; p++) begin
+        hold_b_t[p].delete();
+        hold_aw_t[p].delete();
+      end
+      hold_on = 1;
+
+      // Write a sub-word of L from port 1, then L from port 2 once port 1's write is answered
+      $display("cycle %0d: round %0d, line 0x%0h", cycle, round, hold_line);
+      post_write(OVER_PORT, hold_line + 8, 0, 2, ARD_AXI_INCR, 0);
+      while (cmdq[OVER_PORT].size() != 0 || outstanding[OVER_PORT] != 0) @(posedge clk);
+      if (round % 2 == 0) post_write(HOLD_PORT, hold_line, 3, 4, ARD_AXI_INCR, 0);
+      else post_write(HOLD_PORT, hold_line + 16, 0, 3, ARD_AXI_INCR, 0);
+      repeat (HOLD_SETTLE) @(posedge clk);
+      t_held = cycle;
+      if (outstanding[HOLD_PORT] == 0) begin
+        $display("cycle %0d: port %0d's write was not held, round %0d measures no hold", cycle, HOLD_PORT, round);
+        hold_on = 0;
+        continue;
+      end
+
+      // Stream full-line and sub-word writes of L from port 1 while port 2's write is held
+      $display("cycle %0d: port %0d's write of line 0x%0h is held, port %0d streams %0d writes of the line",
+               cycle, HOLD_PORT, hold_line, OVER_PORT, HOLD_STREAM);
+      for (int k = 0; k < HOLD_STREAM; k++) begin
+        if (k % 3 == 2) post_write(OVER_PORT, hold_line + 4 * (k % 16), 0, 2, ARD_AXI_INCR, k % 2);
+        else post_write(OVER_PORT, hold_line, 3, 4, ARD_AXI_INCR, k % 2);
+      end
+      n = 0;
+      while ((cmdq[OVER_PORT].size() != 0 || outstanding[OVER_PORT] != 0 || outstanding[HOLD_PORT] != 0) &&
+             n < 100000) begin
+        @(posedge clk);
+        n++;
+      end
+      check(n < 100000, $sformatf("round %0d: the writes of line 0x%0h complete", round, hold_line));
+      hold_on = 0;
+
+      // Count port 1's later writes of L answered ahead of port 2's write
+      t_b = (hold_b_t[HOLD_PORT].size() > 0) ? hold_b_t[HOLD_PORT][0] : cycle;
+      for (int i = 1; i < hold_b_t[OVER_PORT].size(); i++) begin
+        if (hold_b_t[OVER_PORT][i] < t_b) ahead++;
+        else behind++;
+      end
+      overtakes += ahead;
+      if (t_b - (hold_aw_t[HOLD_PORT].size() > 0 ? hold_aw_t[HOLD_PORT][0] : t_held) > worst)
+        worst = int'(t_b - (hold_aw_t[HOLD_PORT].size() > 0 ? hold_aw_t[HOLD_PORT][0] : t_held));
+      $display("cycle %0d: round %0d, port %0d's write answered at cycle %0d, %0d cycles after it was seen held; %0d later writes of port %0d answered ahead of it, %0d behind",
+               cycle, round, HOLD_PORT, t_b, t_b - t_held, ahead, OVER_PORT, behind);
+      check(ahead == 0, $sformatf("round %0d: %0d writes of line 0x%0h that reached the insert after port %0d's held write were inserted ahead of it",
+                                  round, ahead, hold_line, HOLD_PORT));
+      repeat (200) @(posedge clk);
+    end
+
+    bound_stop = 1;
+    wait fork;
+    wait_idle(100000, "held write traffic");
+    $display("held write: worst wait %0d cycles from AW to B, %0d later same-line writes inserted ahead", worst,
+             overtakes);
+    report_figure("held_write_worst_wait", worst, "cycles");
+    figure("held_write_overtakes", overtakes, "writes", "<=", 0);
+    if (ecc) ecc_flush("held write traffic");
+  endtask
+
+  // A change of CFG.ECC_EN written during a quiesce drain, with accesses queued
+  // Every port queues writes (some of them sub-word) and reads of rows of two banks, so that the drain
+  // takes thousands of cycles. The write that changes ECC_EN is refused with PSLVERR and changes
+  // nothing, every queued access completes with its data, and the same write is taken once the
+  // controller has been quiesced and idle for more than 12 cycles.
+  localparam int DRAIN_PER_PORT = 8;
+
+  task automatic drain_status(output logic [31:0] status);
+    apb_read(ARD_REG_STATUS, status);
+    $display("cycle %0d: STATUS 0x%08h (running %0d, quiesced %0d, read queue empty %0d, write queue empty %0d)",
+             cycle, status, status[ARD_STATUS_RUNNING], status[ARD_STATUS_QUIESCED],
+             status[ARD_STATUS_RQ_EMPTY], status[ARD_STATUS_WQ_EMPTY]);
+  endtask
+
+  task automatic drain_quiesce(input string what);
+    logic [31:0] status;
+    int polls = 0;
+    do begin
+      repeat (10) @(posedge clk);
+      apb_read(ARD_REG_STATUS, status);
+      polls++;
+    end while (!(status[ARD_STATUS_QUIESCED] && status[ARD_STATUS_RQ_EMPTY] && status[ARD_STATUS_WQ_EMPTY]) &&
+               polls < 2000);
+    check(status[ARD_STATUS_QUIESCED] && status[ARD_STATUS_RQ_EMPTY] && status[ARD_STATUS_WQ_EMPTY],
+          $sformatf("%s: quiesced with both queues empty, STATUS 0x%08h", what, status));
+    $display("cycle %0d: %s: quiesced, STATUS 0x%08h", cycle, what, status);
+  endtask
+
+  task automatic test_ecc_en_drain(input bit from_ecc);
+    logic [31:0] status;
+    logic [31:0] config_before;
+    logic [31:0] config_after;
+    logic [31:0] config_new;
+    longint base = BOUND_LINES;
+    if (from_ecc) ecc_bring_up();
+    else bring_up();
+    set_all_knobs(0, 0, 0, 100, 100, 2 * DRAIN_PER_PORT);
+    apb_read(ARD_REG_CFG, config_before);
+    config_new = config_before ^ (32'd1 << ARD_CFG_ECC_EN);
+
+    // Queue row-missing writes and reads of two banks from every port
+    $display("cycle %0d: every port queues %0d writes and %0d reads of rows in two banks", cycle, DRAIN_PER_PORT,
+             DRAIN_PER_PORT);
+    for (int p = 0; p < NPORT; p++)
+      for (int k = 0; k < DRAIN_PER_PORT; k++) begin
+        longint line = base + (longint'(p * DRAIN_PER_PORT + k) << 15) + ((k % 2) << 6);
+        if (k % 3 == 1) post_write(p, line + 8 * (k % 8), 0, 2, ARD_AXI_INCR, k % 4);
+        else post_write(p, line, 3, 4, ARD_AXI_INCR, k % 4);
+        post_read(p, line + 64'h40_0000, 3, 4, ARD_AXI_INCR, k % 4);
+      end
+    repeat (40) @(posedge clk);
+
+    // Quiesce, then write ECC_EN while the queues drain
+    apb_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_QUIESCE);
+    drain_status(status);
+    check(!status[ARD_STATUS_RUNNING] && !status[ARD_STATUS_QUIESCED], "the quiesce drain has begun");
+    check(!status[ARD_STATUS_RQ_EMPTY] || !status[ARD_STATUS_WQ_EMPTY], "accesses are queued in the drain");
+    $display("cycle %0d: CFG 0x%08h written as 0x%08h during the drain", cycle, config_before, config_new);
+    apb_write(ARD_REG_CFG, config_new, 1);
+    apb_read(ARD_REG_CFG, config_after);
+    check(config_after == config_before, $sformatf("CFG 0x%08h after the refused write, expected 0x%08h",
+                                                   config_after, config_before));
+    drain_status(status);
+    check(!status[ARD_STATUS_RQ_EMPTY] || !status[ARD_STATUS_WQ_EMPTY], "the write came while accesses were queued");
+
+    // Let the drain end, then release the quiesce and check every access
+    drain_quiesce("drain after the refused write");
+    apb_read(ARD_REG_CFG, config_after);
+    check(config_after == config_before, $sformatf("CFG 0x%08h after the drain, expected 0x%08h", config_after,
+                                                   config_before));
+    apb_write(ARD_REG_CTRL, 32'd0);
+    wait_idle(30000, "accesses queued across the refused write");
+    if (from_ecc) ecc_flush("accesses queued across the refused write");
+
+    // Quiesce with nothing queued, wait past the idle time, and write the same value, which is taken
+    apb_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_QUIESCE);
+    drain_quiesce("idle quiesce");
+    repeat (20) @(posedge clk);
+    apb_write(ARD_REG_CFG, config_new, 0);
+    apb_read(ARD_REG_CFG, config_after);
+    check(config_after == config_new, $sformatf("CFG 0x%08h in an idle quiesce, expected 0x%08h", config_after,
+                                                config_new));
+
+    // Write the old value back, which is also taken, and run checked traffic
+    repeat (20) @(posedge clk);
+    apb_write(ARD_REG_CFG, config_before, 0);
+    apb_read(ARD_REG_CFG, config_after);
+    check(config_after == config_before, $sformatf("CFG 0x%08h restored, expected 0x%08h", config_after,
+                                                   config_before));
+    apb_write(ARD_REG_CTRL, 32'd0);
+    repeat (10) @(posedge clk);
+    apb_read(ARD_REG_STATUS, status);
+    check(status[ARD_STATUS_RUNNING], $sformatf("running after the quiesce, STATUS 0x%08h", status));
+    for (int p = 0; p < NPORT; p++) post_read(p, base + (longint'(p * DRAIN_PER_PORT) << 15), 3, 4, ARD_AXI_INCR, 0);
+    wait_idle(20000, "reads after the quiesce");
+  endtask
+
   // Dispatch
   task automatic run_bound_test(input string name, output bit known);
     known = 1;
@@ -287,6 +500,9 @@
       "age_wr_load": test_age_wr_load(0);
       "age_wr_load_ecc": test_age_wr_load(1);
       "ecc_cap_subword": test_ecc_cap_subword();
+      "ecc_hold_overtake": test_hold_overtake(1);
+      "ecc_en_drain_on": test_ecc_en_drain(0);
+      "ecc_en_drain_off": test_ecc_en_drain(1);
       default: known = 0;
     endcase
   endtask
