@@ -334,6 +334,14 @@ fill was uncorrectable.
    * - ``top_qos_aging``
      - A best-effort read on port 4 completes while the seven other ports saturate as low-latency ports,
        within AGE + 63 x RC + the real-time bound at deadline 0
+   * - ``top_age_wr_load``, ``top_age_wr_load_ecc``
+     - Ports 4 to 7 (ECC on: 5 to 7) stream full-line writes, up to eight each in flight, so that the write
+       queue stays above WR_LO, while ports 0 and 1 (low-latency) and ports 2 and 3 (ECC on: 2 to 4,
+       best-effort) read their own lines with one read in flight. Every read, from the AR handshake to its
+       last beat, is held to the aging bound of the interface specification (section "Aging and outstanding
+       reads") computed from AGE and the programmed set. With ECC on the case uses 11 ECC lines, so no lookup
+       is refused or waits, and the bound adds the read's own fill F of the worst-wait table. The worst wait
+       of each class is printed beside its bound
    * - ``top_qos_max_rd``
      - Port 5 with MAX_RD = 2 never has more than two reads between RD and the last data beat at the PHY
    * - ``top_qos_ll_latency``
@@ -393,6 +401,27 @@ fill was uncorrectable.
        locked by forwards, and ports 6 and 7 read lines spread over many ECC lines. Every read is checked
        against the best-effort worst wait, and every response must arrive. The case does not show that the
        cap of eight writes was reached
+   * - ``top_ecc_cap_subword``
+     - ECC on, every port best-effort: six ports stream row-hit reads of one ECC line each, port 4 writes
+       eight full lines in another row of the same banks and, before any of them issues, port 5 writes 4
+       bytes of a line in a bank of its own and reads the line after its B. The read must return the
+       written bytes within the best-effort worst wait of section "Waiting for a line", and so must every
+       other read (first beat). The streams stop when the read completes or after 20,000 cycles, and the
+       case prints the cycles of the WR commands and the read's wait. The bound is about 2.1 million
+       cycles, so the case can only catch a wait longer than the streams
+   * - ``top_ecc_hold_overtake``
+     - ECC on: port 1 (low-latency) writes 4 bytes of a line, and port 2 (best-effort) then writes the
+       line (a full line or 8 bytes) and is held. After 100 cycles without a B for port 2, port 1 writes the
+       line 48 more times (full lines and words) while ports 3 to 7 read other lines. None of port 1's later
+       writes may get its B before port 2's, which reached the insert first, four rounds on four lines.
+       Port 2's worst wait from AW to B is printed
+   * - ``top_ecc_en_drain_on``, ``top_ecc_en_drain_off``
+     - Every port queues eight writes (a third of them sub-word) and eight reads in 64 rows of two banks,
+       CTRL.QUIESCE is set, and while STATUS shows accesses queued a CFG write flips ECC_EN (off to on, and
+       on to off). The write must get PSLVERR and leave CFG as it was, the drain must end with both queues
+       empty, and every access must complete with its data. Once quiesced and idle for 20 cycles the same
+       write and the write back of the old value are taken without PSLVERR, and reads after the quiesce
+       return their data
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)
