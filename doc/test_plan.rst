@@ -418,10 +418,11 @@ fill was uncorrectable.
    * - ``top_ecc_en_drain_on``, ``top_ecc_en_drain_off``
      - Every port queues eight writes (a third of them sub-word) and eight reads in 64 rows of two banks,
        CTRL.QUIESCE is set, and while STATUS shows accesses queued a CFG write flips ECC_EN (off to on, and
-       on to off). The write must get PSLVERR and leave CFG as it was, the drain must end with both queues
-       empty, and every access must complete with its data. Once quiesced and idle for 20 cycles the same
-       write and the write back of the old value are taken without PSLVERR, and reads after the quiesce
-       return their data
+       on to off). The write must get PSLVERR and leave CFG as it was, a write of the present value must be
+       taken, the drain must end with both queues empty, and every access must complete with its data. In
+       a later quiesce with nothing queued, setting ECC_EN must still be refused, while clearing it after a
+       flush must be taken (retried on PSLVERR), and the lines are then read back with ECC off. The case
+       ends early when the first write is taken
    * - ``top_ecc_partial_read_wait``
      - ECC on: sub-word writes and full reads of one line from six ports at once, so that writes arrive
        while reads of the line wait, each line within 8,000 cycles (design review row 1)

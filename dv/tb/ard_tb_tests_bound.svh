@@ -139,7 +139,7 @@
     else bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = (p < 2) ? ARD_CLASS_LL : ARD_CLASS_BE;
     bound_classes(classes);
-    apb_write(ARD_REG_AGE, ARD_AGE_RESET);
+    apb_write(ARD_REG_AGE, 32'd200);
     bound_aging(scheduled);
 
     // With ECC on the case touches at most 11 ECC lines (two per writer, one per reader), so no lookup
@@ -399,8 +399,9 @@
   // A change of CFG.ECC_EN written during a quiesce drain, with accesses queued
   // Every port queues writes (some of them sub-word) and reads of rows of two banks, so that the drain
   // takes thousands of cycles. The write that changes ECC_EN is refused with PSLVERR and changes
-  // nothing, every queued access completes with its data, and the same write is taken once the
-  // controller has been quiesced and idle for more than 12 cycles.
+  // nothing, and every queued access completes with its data. Once initialization has run, setting
+  // ECC_EN is refused in every state, and clearing it is taken only in a quiesce with nothing queued and
+  // no dirty ECC line, after which the case reads its lines back with ECC off.
   localparam int DRAIN_PER_PORT = 8;
 
   task automatic drain_status(output logic [31:0] status);
@@ -424,12 +425,27 @@
     $display("cycle %0d: %s: quiesced, STATUS 0x%08h", cycle, what, status);
   endtask
 
+  // Write CFG in a quiesce with nothing queued, retrying on PSLVERR, which a refresh command in the
+  // idle history can give
+  task automatic drain_cfg_retry(input logic [31:0] value, output bit taken);
+    logic [31:0] unused;
+    bit err = 1;
+    for (int attempt = 0; attempt < 4 && err; attempt++) begin
+      u_apb.transfer(1, ARD_REG_CFG, value, unused, err);
+      $display("cycle %0d: CFG written as 0x%08h in an idle quiesce, attempt %0d, PSLVERR %0d", cycle, value,
+               attempt, err);
+      if (err) repeat (40) @(posedge clk);
+    end
+    taken = !err;
+  endtask
+
   task automatic test_ecc_en_drain(input bit from_ecc);
     logic [31:0] status;
     logic [31:0] config_before;
     logic [31:0] config_after;
     logic [31:0] config_new;
     longint base = BOUND_LINES;
+    bit taken;
     if (from_ecc) ecc_bring_up();
     else bring_up();
     set_all_knobs(0, 0, 0, 100, 100, 2 * DRAIN_PER_PORT);
@@ -461,6 +477,16 @@
     drain_status(status);
     check(!status[ARD_STATUS_RQ_EMPTY] || !status[ARD_STATUS_WQ_EMPTY], "the write came while accesses were queued");
 
+    // Stop here if the write was taken, because the queued accesses then run under a setting that the
+    // specification gives no outcome for
+    if (config_after != config_before) begin
+      $display("cycle %0d: the write was taken, so the case ends before the drain", cycle);
+      return;
+    end
+
+    // A write of the present value changes nothing and is taken in the drain
+    apb_write(ARD_REG_CFG, config_before, 0);
+
     // Let the drain end, then release the quiesce and check every access
     drain_quiesce("drain after the refused write");
     apb_read(ARD_REG_CFG, config_after);
@@ -470,27 +496,44 @@
     wait_idle(30000, "accesses queued across the refused write");
     if (from_ecc) ecc_flush("accesses queued across the refused write");
 
-    // Quiesce with nothing queued, wait past the idle time, and write the same value, which is taken
+    // Quiesce with nothing queued and wait past the idle history
     apb_write(ARD_REG_CTRL, 32'd1 << ARD_CTRL_QUIESCE);
     drain_quiesce("idle quiesce");
     repeat (20) @(posedge clk);
-    apb_write(ARD_REG_CFG, config_new, 0);
-    apb_read(ARD_REG_CFG, config_after);
-    check(config_after == config_new, $sformatf("CFG 0x%08h in an idle quiesce, expected 0x%08h", config_after,
-                                                config_new));
+    if (!from_ecc) begin
+      // Setting ECC_EN after initialization is refused even when idle
+      $display("cycle %0d: CFG written as 0x%08h in an idle quiesce", cycle, config_new);
+      apb_write(ARD_REG_CFG, config_new, 1);
+      apb_read(ARD_REG_CFG, config_after);
+      check(config_after == config_before, $sformatf("CFG 0x%08h after setting ECC_EN in an idle quiesce, expected 0x%08h",
+                                                     config_after, config_before));
+    end else begin
+      // Clearing ECC_EN with the cache flushed and nothing queued is taken, and setting it again is refused
+      drain_cfg_retry(config_new, taken);
+      check(taken, "clearing ECC_EN in an idle quiesce with the cache flushed is taken");
+      apb_read(ARD_REG_CFG, config_after);
+      check(config_after == config_new, $sformatf("CFG 0x%08h after clearing ECC_EN, expected 0x%08h", config_after,
+                                                  config_new));
+      if (config_after == config_new) begin
+        cfg_ecc = 0;
+        ard_tb_ref_model::ecc_on = 0;
+      end
+      repeat (20) @(posedge clk);
+      apb_write(ARD_REG_CFG, config_before, 1);
+      apb_read(ARD_REG_CFG, config_after);
+      check(config_after == config_new, $sformatf("CFG 0x%08h after setting ECC_EN again, expected 0x%08h", config_after,
+                                                  config_new));
+    end
 
-    // Write the old value back, which is also taken, and run checked traffic
-    repeat (20) @(posedge clk);
-    apb_write(ARD_REG_CFG, config_before, 0);
-    apb_read(ARD_REG_CFG, config_after);
-    check(config_after == config_before, $sformatf("CFG 0x%08h restored, expected 0x%08h", config_after,
-                                                   config_before));
+    // Release the quiesce and read the lines back
     apb_write(ARD_REG_CTRL, 32'd0);
     repeat (10) @(posedge clk);
     apb_read(ARD_REG_STATUS, status);
     check(status[ARD_STATUS_RUNNING], $sformatf("running after the quiesce, STATUS 0x%08h", status));
-    for (int p = 0; p < NPORT; p++) post_read(p, base + (longint'(p * DRAIN_PER_PORT) << 15), 3, 4, ARD_AXI_INCR, 0);
-    wait_idle(20000, "reads after the quiesce");
+    for (int p = 0; p < NPORT; p++)
+      for (int k = 0; k < DRAIN_PER_PORT; k++)
+        post_read(p, base + (longint'(p * DRAIN_PER_PORT + k) << 15) + ((k % 2) << 6), 3, 4, ARD_AXI_INCR, k % 4);
+    wait_idle(30000, "reads after the quiesce");
   endtask
 
   // Dispatch
