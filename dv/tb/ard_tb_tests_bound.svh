@@ -115,7 +115,7 @@
     $display("fill bound terms: DRAIN_AFTER %0d, T_wb %0d, F %0d", drain, write_back, fill);
   endtask
 
-  // Stream full-line writes over a region, count lines apart
+  // Stream full-line writes over the first lines of a region in order, or over random lines with 0
   task automatic bound_writer(input int p, input int count, input longint base, input int lines);
     for (int k = 0; k < count && !bound_stop; k++) begin
       longint line = (lines > 0) ? longint'(k % lines) : longint'($urandom_range(32'hffff));
@@ -310,6 +310,7 @@
     int classes[NPORT];
     int overtakes = 0;
     int worst = 0;
+    int held_rounds = 0;
     if (ecc) ecc_bring_up();
     else bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = (p == OVER_PORT) ? ARD_CLASS_LL : ARD_CLASS_BE;
@@ -354,6 +355,8 @@
         continue;
       end
 
+      held_rounds++;
+
       // Stream full-line and sub-word writes of L from port 1 while port 2's write is held
       $display("cycle %0d: port %0d's write of line 0x%0h is held, port %0d streams %0d writes of the line",
                cycle, HOLD_PORT, hold_line, OVER_PORT, HOLD_STREAM);
@@ -391,6 +394,8 @@
     wait_idle(100000, "held write traffic");
     $display("held write: worst wait %0d cycles from AW to B, %0d later same-line writes inserted ahead", worst,
              overtakes);
+    check(held_rounds > 0, $sformatf("port %0d's write was held in %0d of %0d rounds", HOLD_PORT, held_rounds,
+                                     HOLD_ROUNDS));
     report_figure("held_write_worst_wait", worst, "cycles");
     figure("held_write_overtakes", overtakes, "writes", "<=", 0);
     if (ecc) ecc_flush("held write traffic");
