@@ -339,7 +339,7 @@ fill was uncorrectable.
        queue stays above WR_LO, while ports 0 and 1 (low-latency) and ports 2 and 3 (ECC on: 2 to 4,
        best-effort) read their own lines with one read in flight. Every read, from the AR handshake to its
        last beat, is held to the aging bound of the interface specification (section "Aging and outstanding
-       reads") computed from AGE and the programmed set. With ECC on the case uses 11 ECC lines, so no lookup
+       reads") computed from AGE, programmed to 200, and the programmed set. With ECC on the case uses 11 ECC lines, so no lookup
        is refused or waits, and the bound adds the read's own fill F of the worst-wait table. The worst wait
        of each class is printed beside its bound
    * - ``top_qos_max_rd``
