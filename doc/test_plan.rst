@@ -338,10 +338,11 @@ fill was uncorrectable.
      - Ports 4 to 7 (ECC on: 5 to 7) stream full-line writes, up to eight each in flight, so that the write
        queue stays above WR_LO, while ports 0 and 1 (low-latency) and ports 2 and 3 (ECC on: 2 to 4,
        best-effort) read their own lines with one read in flight. Every read, from the AR handshake to its
-       last beat, is held to the aging bound of the interface specification (section "Aging and outstanding
-       reads") computed from AGE, programmed to 200, and the programmed set. With ECC on the case uses 11 ECC lines, so no lookup
-       is refused or waits, and the bound adds the read's own fill F of the worst-wait table. The worst wait
-       of each class is printed beside its bound
+       last beat, is held to the aging bound S of the interface specification (section "Aging and
+       outstanding reads"), with its turn term, computed from AGE (programmed to 200, below the 255 cycles
+       that the pick's age view holds), the scheduler settings and the programmed set. With ECC on the case
+       uses 11 ECC lines, so no lookup is refused or waits, and the bound adds the read's own fill F of the
+       worst-wait table. The worst wait of each class is printed beside its bound
    * - ``top_qos_max_rd``
      - Port 5 with MAX_RD = 2 never has more than two reads between RD and the last data beat at the PHY
    * - ``top_qos_ll_latency``

@@ -83,23 +83,38 @@
     end
   endtask
 
-  // Aging bound of a read with ECC off: AGE + 63 x RC plus the real-time bound at deadline 0
+  // Cycles of one aged turn: 64 cycles, the column commands already chosen and both turnarounds
+  function automatic longint bound_turn();
+    int b = 4;
+    return 64 + 2 * max_int(b, tset[0][ARD_T_CCDL]) + tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WTRL] +
+        tset[0][ARD_T_RTW];
+  endfunction
+
+  // Aging bound of a read with ECC off: AGE + 64 x E plus the real-time bound at deadline 0, where each
+  // older entry and the read itself cost E = max(RC, 64) + AT - 64 + 4, and with two ranks a group of
+  // the other rank
   task automatic bound_aging(output longint scheduled);
     logic [31:0] value;
+    int b = 4;
+    longint age;
+    longint turn = bound_turn();
+    longint entry;
     int deadline0;
     apb_read(ARD_REG_AGE, value);
-    deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
-    scheduled = longint'(value[11:0]) + 63 * tset[0][ARD_T_RC] + deadline0;
-    $display("aging bound terms: AGE %0d, RC %0d, B0 %0d, total %0d", value[11:0], tset[0][ARD_T_RC],
-             deadline0, scheduled);
+    age = value[11:0];
     apb_read(ARD_REG_SCHED, value);
-    $display("write watermarks: WR_HI %0d, WR_LO %0d", value[5:0], value[13:8]);
+    $display("scheduler settings: WR_HI %0d, WR_LO %0d, RANK_GROUP %0d", value[5:0], value[13:8], value[23:16]);
+    entry = max_int(tset[0][ARD_T_RC], 64) + turn - 64 + 4;
+    if (cfg_two_ranks) entry += longint'(value[23:16]) * max_int(b, tset[0][ARD_T_CCDL]) + b + tset[0][ARD_T_RKRD];
+    deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
+    scheduled = age + 64 * entry + deadline0;
+    $display("aging bound terms: AGE %0d, AT %0d, E %0d, B0 %0d, S %0d", age, turn, entry, deadline0, scheduled);
   endtask
 
   // ECC fill of a line from the worst-wait table, for a read whose own lookup is never refused
   task automatic bound_fill(input longint scheduled, output longint fill);
     logic [31:0] value;
-    longint b = 4;
+    int b = 4;
     longint drain;
     longint precharge_activate;
     longint write_back;
@@ -108,11 +123,12 @@
     if (drain == 0) drain = 1;
     precharge_activate = max_int(tset[0][ARD_T_RAS], tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WR]) +
         tset[0][ARD_T_RPPB] + tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
-    write_back = 11 + 6 * drain + 10 * precharge_activate +
+    write_back = 11 + 6 * drain + 10 * (max_int(precharge_activate, 64) + bound_turn() - 64 + 4) +
         (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
         2 * max_int(b, tset[0][ARD_T_CCDL]);
     fill = 12 + scheduled + write_back;
-    $display("fill bound terms: DRAIN_AFTER %0d, T_wb %0d, F %0d", drain, write_back, fill);
+    $display("fill bound terms: DRAIN_AFTER %0d, PA %0d, T_wb %0d, F %0d", drain, precharge_activate, write_back,
+             fill);
   endtask
 
   // Stream full-line writes over the first lines of a region in order, or over random lines with 0
