@@ -392,8 +392,11 @@
       // Count port 1's later writes of L answered ahead of port 2's write
       t_b = (hold_b_t[HOLD_PORT].size() > 0) ? hold_b_t[HOLD_PORT][0] : cycle;
       for (int i = 1; i < hold_b_t[OVER_PORT].size(); i++) begin
-        if (hold_b_t[OVER_PORT][i] < t_b) ahead++;
-        else behind++;
+        if (hold_b_t[OVER_PORT][i] < t_b) begin
+          ahead++;
+          $display("round %0d: port %0d write %0d of the line answered at cycle %0d, ahead of port %0d's", round,
+                   OVER_PORT, i, hold_b_t[OVER_PORT][i], HOLD_PORT);
+        end else behind++;
       end
       overtakes += ahead;
       if (t_b - (hold_aw_t[HOLD_PORT].size() > 0 ? hold_aw_t[HOLD_PORT][0] : t_held) > worst)
