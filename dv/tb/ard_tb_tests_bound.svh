@@ -214,7 +214,8 @@
   // With ECC on, eight granted writes below WR_HI wait for write mode while six ports keep the read queue
   // busy. A sub-word write of a line in another ECC line then needs a ninth grant before its RMW fill,
   // and the read of that line waits for the write. The sub-word line lies in a bank of its own. The case
-  // touches eight ECC lines, so no lookup is refused. The read streams stop once the checked read has completed, or after CAP_STREAM cycles.
+  // touches eight ECC lines, so no lookup is refused. The read streams stop once the checked read has
+  // completed, or after CAP_STREAM cycles.
   localparam int CAP_STREAM = 20000;
   localparam int CAP_PORT = 4;
   localparam int SUB_PORT = 5;
@@ -226,7 +227,6 @@
     int issued_before;
     int issued;
     longint t_read;
-    longint waited;
     int n;
     ecc_bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = ARD_CLASS_BE;
@@ -278,7 +278,6 @@
       @(posedge clk);
       n++;
     end
-    waited = cycle - t_read;
     $display("cycle %0d: read of line 0x%0h %s after %0d cycles of read streams", cycle, line,
              (n < CAP_STREAM) ? "completed" : "still waits", n);
     bound_stop = 1;
