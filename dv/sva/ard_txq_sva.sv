@@ -43,6 +43,7 @@ module ard_txq_sva (
     input        qos_wr_ins_rmw,
     input        rmw_block,
     input        wr_line_waits,
+    input        qos_wr_ins_line_held,
     input [31:0] wq_rmw_q,
     input [255:0] txq_wq_poison,
     input [63:0] rq_dep_valid_q,
@@ -79,7 +80,8 @@ module ard_txq_sva (
 
   // Insert handshakes
   // A held request stays until taken, unless an ECC fill or write-back passes it. A write that was
-  // held for its line in the cycle before may also leave for its port's hold in the insert arbiter.
+  // held for its line, or behind an earlier held write of its line, in the cycle before may also leave
+  // for its port's hold in the insert arbiter.
   a_rd_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     qos_rd_ins_valid && !txq_rd_ins_ready |=> qos_rd_ins_valid && (($stable(qos_rd_ins_laddr)
@@ -87,7 +89,7 @@ module ard_txq_sva (
       (qos_rd_ins_kind == 2'd2 && $past(qos_rd_ins_kind) != 2'd2)));
   a_wr_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qos_wr_ins_valid && !txq_wr_ins_ready && !$past(qos_wr_ins_valid && wr_line_waits) |=>
+    qos_wr_ins_valid && !txq_wr_ins_ready && !$past(qos_wr_ins_valid && (wr_line_waits || qos_wr_ins_line_held)) |=>
       qos_wr_ins_valid && (($stable(qos_wr_ins_laddr)
       && $stable(qos_wr_ins_port) && $stable(qos_wr_ins_wbl) && $stable(qos_wr_ins_mask)) ||
       (qos_wr_ins_src == 2'd1 && $past(qos_wr_ins_src) != 2'd1)));
@@ -248,6 +250,7 @@ bind ard_txq ard_txq_sva u_sva (
     .qos_wr_ins_rmw     (qos_wr_ins_rmw),
     .rmw_block          (rmw_block),
     .wr_line_waits      (wr_line_waits),
+    .qos_wr_ins_line_held(qos_wr_ins_line_held),
     .wq_rmw_q           (wq_rmw_q),
     .txq_wq_poison      (txq_wq_poison),
     .rq_dep_valid_q     (rq_dep_valid_q),
