@@ -333,6 +333,36 @@ module tb;
     end
   end
 
+  // Check control outputs are known after reset (+x_check, +x_check_cycles=N, default 16)
+  // The count starts at the first rising clock edge with reset released, so a flop that reset leaves
+  // unknown shows here even if no test looks at that output for a long time.
+  bit x_check;
+  int x_check_cycles;
+  int x_check_count;
+  initial begin
+    x_check = $test$plusargs("x_check");
+    if (!$value$plusargs("x_check_cycles=%d", x_check_cycles)) x_check_cycles = 16;
+  end
+  always @(posedge clk) begin
+    if (!rst_n) x_check_count <= 0;
+    else if (x_check_count <= x_check_cycles) x_check_count <= x_check_count + 1;
+    if (x_check && rst_n && x_check_count == x_check_cycles) begin
+      automatic logic [47:0] control = {
+        s_awready, s_wready, s_bvalid, s_arready, s_rvalid, pready, pslverr, irq,
+        phy_cmd_valid, phy_wr_valid, phy_init_start, phy_freq_req
+      };
+      if ($isunknown(control)) begin
+        fail("control output unknown after reset");
+        $error("%0d cycles after reset: aw ready %b, w ready %b, b valid %b, ar ready %b, r valid %b, pready %b, pslverr %b, irq %b, cmd valid %b, wr valid %b, init start %b, freq req %b",
+               x_check_cycles, s_awready, s_wready, s_bvalid, s_arready, s_rvalid, pready,
+               pslverr, irq, phy_cmd_valid, phy_wr_valid, phy_init_start, phy_freq_req);
+      end else begin
+        pass();
+        $display("cycle %0d: control outputs known %0d cycles after reset", cycle, x_check_cycles);
+      end
+    end
+  end
+
   // Measure data-bus utilization over a window
   bit util_on;
   longint util_cycles;
