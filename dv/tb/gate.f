@@ -1,0 +1,10 @@
+--timescale 1ps/1ps
++incdir+../../rtl/include
++incdir+.
+../unit/lib/fakeregfile_128x64.v
+ard_tb_pkg.sv
+ard_tb_ref_model.sv
+ard_tb_axi_master.sv
+ard_tb_apb.sv
+ard_tb_dram.sv
+tb.sv
