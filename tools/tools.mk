@@ -26,3 +26,9 @@ PNR_RUN = python3 tools/pnr.py --units $(PNR_UNITS) --files $(RTL_SYN_F) --sdc $
   --report-tcl $(PNR_REPORT) --libs-wc $(SYN_LIBS) --libs-bc $(PNR_LIBS_BC) --lefs $(SYN_LEFS) \
   --dont-use $(SYN_DONT_USE) --flow-home $(FLOW_HOME) --layout-exe $(PNR_LAYOUT_EXE) \
   --threads $(PNR_CORES) --cell-limit $(PNR_CELL_LIMIT) --out $(BUILD)/pnr
+
+# Gate-level simulation: the netlist runs from unknown flops with the cell models' timing off
+GATE_SIM = poppy sim --stop-after-errors 20 --threads 1 --build-threads 1 -nospecify --cache $(BUILD)/gate/simcache
+GATE_RUN = python3 tools/gate_sim.py --sim '$(GATE_SIM)' --list $(TEST_LIST) --cases $(GATE_CASES) \
+  --bench $(GATE_BENCH) --netlist $(GATE_NETLIST) --cells $(GATE_CELLS) --plusargs $(GATE_PLUSARGS) \
+  --out $(BUILD)/gate
