@@ -66,7 +66,21 @@ PNR_LIBS_BC := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
   $(ASAP7_LIB)/fakeregfile_128x64.lib
 
-.PHONY: all lint lint-verilator lint-slang test elab synth pnr mutants clean help
+# Gate-level run of the synthesized netlist with the platform's cell models, outside CI. The bound
+# checkers reach into RTL internals and are left out of its file list.
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+GATE_CELL_DIR := $(ASAP7_DIR)/verilog/stdcell
+GATE_CELLS := $(GATE_CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
+  $(GATE_CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  $(GATE_CELL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
+  $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  $(GATE_CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  $(GATE_CELL_DIR)/empty.v
+GATE_BENCH := dv/tb/gate.f
+GATE_CASES ?= top_smoke top_ecc_smoke
+GATE_PLUSARGS := +x_check
+
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr gate mutants clean help
 
 all: lint test elab
 
@@ -76,6 +90,7 @@ help:
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
 	@echo "make pnr    synthesis, layout and equivalence check of each unit for ASAP7 (PNR_UNITS=..., outside CI)"
+	@echo "make gate   top-level cases on the synthesized netlist from unknown flops (GATE_CASES=..., outside CI)"
 	@echo "make coverage  line, branch and cover-point coverage from the Verilator data of make test"
 	@echo "make formal  SymbiYosys proofs"
 	@echo "make mutants  run the mutant table against the tests of the enabled units"
@@ -114,6 +129,15 @@ synth:
 pnr:
 	@echo "== pnr: $(PNR_UNITS)"
 	$(PNR_RUN)
+
+# Synthesize again only when a design or constraint file is newer than the netlist
+$(GATE_NETLIST): $(shell find rtl syn -type f)
+	@echo "== synth: $(TOP) for the gate-level run"
+	$(SYNTH_RUN)
+
+gate: $(GATE_NETLIST)
+	@echo "== gate: $(GATE_CASES) on $(GATE_NETLIST)"
+	$(GATE_RUN)
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
