@@ -10,10 +10,18 @@
   logic [7:0] slot_id_q[$];
   bit slot_done_q[$];
 
+  // Take port 0's split signals from the RTL; the netlist has none, so the test refuses to run on it
+`ifndef ARD_GATE_NETLIST
   wire slot_push = u_dut.u_axi.g_port[0].u_rsplit.rs_info_push;
   wire slot_split_busy = u_dut.u_axi.g_port[0].u_rsplit.sp_active_q;
   wire slot_line_full = u_dut.u_axi.g_port[0].u_rsplit.rs_line_full;
   wire [7:0] slot_push_id = u_dut.u_axi.g_port[0].u_rsplit.rs_info_data[45:38];
+`else
+  wire slot_push = 1'b0;
+  wire slot_split_busy = 1'b0;
+  wire slot_line_full = 1'b0;
+  wire [7:0] slot_push_id = 8'd0;
+`endif
 
   function automatic int slot_unfinished();
     int n = 0;
@@ -71,6 +79,10 @@
   // must still reach the split as long as fewer than four bursts are unfinished
   task automatic test_slot_free();
     int run_cycles;
+`ifdef ARD_GATE_NETLIST
+    fail("slot_free needs the RTL's internal signals");
+    return;
+`endif
     if (!$value$plusargs("slot_cycles=%d", run_cycles)) run_cycles = 15000;
     cfg_page = ARD_PAGE_OPEN;
     bring_up();

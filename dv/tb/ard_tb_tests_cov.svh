@@ -74,20 +74,33 @@
   // Count fills that ended with a faulty beat
   int cov_fill_retries = 0;
 
+  // Take the cache's fill signals from the RTL; the netlist has none, so the test refuses to run on it
+`ifndef ARD_GATE_NETLIST
+  wire cov_fill_faulty = u_dut.u_ecc.u_cache.fill_last && u_dut.u_ecc.u_cache.fill_any_err;
+  wire cov_fill_offered = u_dut.u_ecc.u_cache.fill_req_valid && u_dut.u_ecc.u_cache.fill_req_ready;
+`else
+  wire cov_fill_faulty = 1'b0;
+  wire cov_fill_offered = 1'b0;
+`endif
+
   always @(posedge clk) begin
-    if (u_dut.u_ecc.u_cache.fill_last && u_dut.u_ecc.u_cache.fill_any_err) cov_fill_retries++;
+    if (cov_fill_faulty) cov_fill_retries++;
   end
 
   // Drop a read burst while an ECC fill is in flight, so that the fill is requested again
   task automatic test_cov_ecc_fill_fault();
     logic [31:0] value;
+`ifdef ARD_GATE_NETLIST
+    fail("cov_ecc_fill_fault needs the RTL's internal signals");
+    return;
+`endif
     ecc_bring_up();
     for (int p = 0; p < NPORT; p++) allow_slverr[p] = 1;
 
     // Read cold lines one at a time and drop the next burst once the cache has offered the fill
     for (int n = 0; n < 8 && cov_fill_retries == 0; n++) begin
       post_read(n % 4, 64'h20_0000 + n * 64'h1_0040, 3, 4, ARD_AXI_INCR, 1);
-      wait (u_dut.u_ecc.u_cache.fill_req_valid && u_dut.u_ecc.u_cache.fill_req_ready);
+      wait (cov_fill_offered);
       u_dram.inject_drop();
       wait_idle(20000, $sformatf("cold read %0d with a dropped burst", n));
     end

@@ -1,6 +1,7 @@
 --timescale 1ps/1ps
 +incdir+../../rtl/include
 +incdir+.
++define+ARD_GATE_NETLIST
 ../unit/lib/fakeregfile_128x64.v
 ard_tb_pkg.sv
 ard_tb_ref_model.sv
