@@ -193,7 +193,8 @@ fill was uncorrectable.
      - What it checks
    * - ``top_smoke``
      - ID and VERSION, PSLVERR on an undefined address and on a CFG write while running, full-line writes and
-       reads on every port, narrow, unaligned and WRAP bursts read back
+       reads on every port, narrow, unaligned and WRAP bursts read back, every control output known 16
+       cycles after reset
    * - ``top_rand_all``
      - 500 random bursts per port on all eight ports (INCR and WRAP, all sizes, lengths up to 64, random
        strobes, four IDs, random valid gaps and ready back-pressure), a quarter in a 16 KB region that all ports
@@ -560,6 +561,24 @@ fill was uncorrectable.
        cycles for a write-back
    * - ``unit_lib_ram``, ``unit_lib_ram_tiles``
      - The RAM wrapper's behavioral and tiled versions, and the synchronizers
+
+Gate-level run
+--------------
+
+``make gate`` runs ``top_smoke`` and ``top_ecc_smoke`` on the synthesized netlist of ``ard_ddrc`` in place
+of the RTL. It takes the netlist of ``make synth`` and synthesizes again when a file under ``rtl/`` or
+``syn/`` is newer. The platform's standard-cell models run without their timing, and the register-file
+macros run from the model in ``dv/unit/lib``. No flop and no macro word is given a start value, so each
+stays unknown until reset or a write sets it. The bound checkers of ``dv/sva`` reach into RTL internals, so
+the netlist build (``dv/tb/gate.f``) leaves them out. The two tests that read internal signals
+(``top_id_slot_free`` and ``top_cov_ecc_fill_fault``) fail at once in that build.
+
+With ``+x_check`` the testbench fails when a control output of ``ard_ddrc`` is X or Z 16 cycles after
+reset is released (``+x_check_cycles=N`` changes the count). The outputs checked are AWREADY, WREADY,
+BVALID, ARREADY and RVALID of every port, PREADY, PSLVERR, the interrupt, the valid bit of both command
+slots, the write-data valid, the initialization start and the frequency-change request. RLAST, the data
+and the command fields are read only with their valid bits and are not checked. ``top_smoke`` and
+``top_ecc_smoke`` pass ``+x_check`` in the regression too, so the check also runs on the RTL.
 
 Cover points
 ------------
