@@ -10,7 +10,10 @@ row sub-controller. Each change was reviewed from its written proposal, and a la
 column hold from its description. A fourth review, under the same rules, covered two later changes from
 their written proposals: a hold register per port for a write held at the write insert, and the lookup
 rules for a waiting write under the cap of eight writes, with the lookup state when ECC is switched off.
-A row of the third or fourth review whose fault is still open says so. The last column names the
+A fifth review, under the same rules, covered three later changes from their written proposals: turns
+between reads and writes for aged entries, the refusal of configuration writes while accesses are queued,
+and the hold of a port write behind an earlier held write of its line, with a hold of its own for scrub and
+initialization writes. A row of the third, fourth or fifth review whose fault is still open says so. The last column names the
 regression case that covers the row, or says that no such case exists yet.
 
 First review
@@ -409,10 +412,10 @@ Fourth review
        held again. The held port's writes, to every line, wait as long as the other port writes L.
      - Medium
      - Held writes are retried oldest first and ahead of every new port write, so a later held write never
-       passes an earlier one. Open as a low residual: in each round up to two new writes of the line that
-       reach the insert in the cycle of the awaited WR still enter first, so the number of rounds is not
-       bounded.
-     - No test yet
+       passes an earlier one. A port write whose line has an earlier held write that may be offered is
+       itself held behind it, and a hold returns only once no earlier hold of its line waits, so no later
+       port write enters ahead of a held write on its line.
+     - ``top_ecc_hold_overtake``, ``unit_qos_hold``
    * - 43
      - A held port write is parked by an ECC write-back in the cycle in which its hold is registered. Had
        the registered flag outlived the swap, the load term would have let a port grant overwrite the
@@ -443,12 +446,11 @@ Fourth review
        acknowledged data is never written. Set under queued accesses allocated with ECC off, reads decode
        with the check bytes of an earlier use of their entry, and writes store theirs into that line.
      - High
-     - The specification allows a change of ECC_EN only with no access queued, before initialization or
-       while STATUS.QUIESCED is 1, and says what goes wrong otherwise. While ECC_EN is 0 no entry asks for
-       a line, and the marks and the waiting lookup are cleared. Open in the hardware: the register block
-       still accepts the write while accesses are queued.
-     - ``unit_txq`` (lookup marks dropped while ECC is off, with the queues empty at the change). No case
-       changes ECC_EN with accesses queued.
+     - A write to CFG or ECC_BASE gets PSLVERR and changes nothing unless the controller is stopped.
+       After the first initialization only a write that clears ECC_EN may change a value, and only once
+       the data path and the ECC cache have been idle for 8 cycles with no dirty line. While ECC_EN is 0
+       no entry asks for a line, and the marks and the waiting lookup are cleared.
+     - ``top_ecc_en_drain_on``, ``top_ecc_en_drain_off``, ``unit_csr``, ``unit_txq``
    * - 46
      - ECC on, in read mode, with eight general writes granted and ready below the high watermark, so the
        cap has no room. A port writes a sub-word word of a line and then reads the line. The write is
@@ -477,3 +479,69 @@ Fourth review
        turnaround to the bounds.
      - ``top_ecc_wr_stall`` prints the read waits but checks only the writes of other ports. No case
        checks reads against the aging bound under write load yet.
+
+Fifth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 48
+     - BL16, four 256 B read bursts of one port wait in the return buffer when a quiesce starts. The queues
+       drain, and a CFG write sets BL32. The return path reads BL32 live, so it waits for beat 2 of a 32 B
+       line that was never written, and the port's R channel stops with the burst half sent.
+     - High
+     - CFG fields other than ECC_EN, and ECC_BASE, cannot change after the first initialization, and no
+       port is admitted before it, so the return path never sees BL32 change.
+     - ``unit_csr`` (every set-up field refused after INIT_START)
+   * - 49
+     - A burst that was partly split when the quiesce started stays split for the whole quiesce, because
+       splitting needs the controller running. A guard that waited for the split refused every retry of a
+       changing CFG write, so the documented retry loop never ended.
+     - Medium
+     - The port terms were dropped from the guard. Clearing ECC_EN is the only change allowed after
+       initialization, and it raises the data limit, so the rest of a cut burst stays legal.
+     - ``unit_csr`` (clearing ECC_EN in a quiesce accepted)
+   * - 50
+     - TWO_RANKS is set in a quiesce after an initialization of rank 0 alone. The map then sends accesses to
+       rank 1, whose mode registers were never written. A change of REF_PER_BANK in a quiesce carries the
+       owed refresh count into the other mode with no stated outcome.
+     - Medium
+     - The fields that the DRAM depends on, ECC_BASE and setting ECC_EN are refused after INIT_START, so
+       they change only through a reset and a new bring-up.
+     - ``unit_csr``
+   * - 51
+     - ECC on, a write leaves its check byte dirty in the cache. Clearing ECC_EN empties the cache and loses
+       it, and after ECC_EN is set again a read of the word is "corrected" to data that was never written,
+       with OKAY.
+     - Medium
+     - Clearing ECC_EN is refused while any line is dirty or a write-back is pending.
+     - ``top_ecc_en_drain_off`` (flushes, then retries on PSLVERR). ``unit_csr`` cannot drive the dirty
+       flag, which comes from the ECC cache.
+   * - 52
+     - A hold whose earlier hold of the same line was held again, and so cannot be offered, still stopped
+       the new writes of every port.
+     - Low
+     - Only holds that may be offered stop new port writes.
+     - ``unit_qos_hold`` (random rounds on one to six lines against the unit model)
+   * - 53
+     - The proposal did not say when a hold's age and line bits clear. A bit that outlived the write it
+       named could make two ports wait on each other.
+     - Low
+     - A new hold clears its own bit in the other holds' fields, and a write held again keeps its age. The
+       rule is stated in the design document.
+     - Assertion ``a_hold_age_order`` (no two valid holds name each other as older), in ``unit_qos_hold``
+       and at the top level
+   * - 54
+     - STATUS.INIT_BUSY could fall while the last initialization write waited in the internal hold, so a
+       port write of its line could enter first.
+     - Low
+     - INIT_BUSY stays 1 while an initialization write is held.
+     - ``top_ecc_init`` only. No directed case.
+
