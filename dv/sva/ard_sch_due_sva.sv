@@ -8,7 +8,9 @@ module ard_sch_due_sva #(
     parameter int CNT_W = 12,
     parameter int REF_RULE = 1,
     parameter int REF_PICK = 4,
-    parameter int DUE_PICK = 6
+    parameter int DUE_PICK = 6,
+    parameter int OLDER_K = RQ_N - 1,
+    parameter int CHAIN_N = WQ_N - 1
 ) (
     clk,
     rst_n,
@@ -109,10 +111,14 @@ module ard_sch_due_sva #(
   wire [CNT_W-1:0] base = 12'd4 + col_slot + col_slot + refresh + pre_act + turn + rank_switch;
   wire [CNT_W-1:0] per_other = t_ras + t_rppb;
 
-  // Blocking write with the older reads of its line and, with ECC off, a same-line write chain
+  // Blocking write with the older reads of its line and, with ECC off, a same-line write chain. A
+  // harness whose writes never wait for a read or form a chain sets OLDER_K and CHAIN_N to zero.
+  localparam int OLDER_STEPS = (OLDER_K > 1) ? OLDER_K - 1 : 0;
+  localparam int CHAIN_STEPS = CHAIN_N;
   wire [CNT_W-1:0] mask_slot = (burst > t_ccdmw) ? burst : t_ccdmw;
-  wire [CNT_W-1:0] older_reads = 12'd1 + 12'd62 * col_slot + t_rtw;
-  wire [CNT_W-1:0] write_chain = 12'd31 * (12'd1 + mask_slot);
+  wire [CNT_W-1:0] older_reads = (OLDER_K > 0) ?
+      12'd1 + OLDER_STEPS[CNT_W-1:0] * col_slot + t_rtw : 12'd0;
+  wire [CNT_W-1:0] write_chain = CHAIN_STEPS[CNT_W-1:0] * (12'd1 + mask_slot);
   wire [CNT_W-1:0] blocking = turn + older_reads + write_chain;
 
   // Mark the read whose RD is reported this cycle

@@ -700,12 +700,15 @@ module fv_sch #(
         end
       end
     end else begin : g_bound
-      // Real-time read bound and the refresh rule, the checker the simulator also runs
+      // Real-time read bound and the refresh rule, the checker the simulator also runs. The queue
+      // model's writes are always ready and build no chain, so a blocking write adds one turnaround.
       ard_sch_due_sva #(
           .RQ_N(ARD_RQ_N),
           .WQ_N(ARD_WQ_N),
           .CHK(QN),
-          .REF_RULE(REF_RULE)
+          .REF_RULE(REF_RULE),
+          .OLDER_K(0),
+          .CHAIN_N(0)
       ) u_due (
           .clk(clk),
           .rst_n(rst_n),
@@ -741,7 +744,7 @@ module fv_sch #(
         if (rst_n && SHORT_SET != 0) begin
           a_bound_terms :
           assert (u_due.base == bound_one && u_due.per_other == BOUND_OTHER &&
-                  u_due.turn == bound_turn);
+                  u_due.turn == bound_turn && u_due.blocking == bound_turn);
         end
       end
 
