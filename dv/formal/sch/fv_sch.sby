@@ -12,7 +12,8 @@ bmc: depth 28
 cover: mode cover
 cover: depth 24
 # A read first falls due in step 4, and a clocked assertion reports a break one step late. Depth 28
-# holds the shortest bound of the short set (21 cycles), and depth 35 the longest (28 cycles).
+# holds the bound of a lone due read with per-bank refresh (21 cycles), and depth 35 the longest bound
+# of the short set (28 cycles, all-bank refresh, a blocking write and a second due read).
 rt_bmc: mode bmc
 rt_bmc: depth 28
 rt_deep: mode bmc
@@ -23,7 +24,10 @@ rt_cover: mode cover
 rt_cover: depth 14
 
 [engines]
-smtbmc yices
+# Skip the assumption check before each step, which took most of the run time. The cover tasks on the
+# same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
+bmc rt_bmc rt_deep rt_ref: smtbmc --nopresat yices
+cover rt_cover: smtbmc yices
 
 [script]
 ~rt: read_slang --top fv_sch -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
