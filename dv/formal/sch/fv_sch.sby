@@ -26,8 +26,12 @@ rt_cover: depth 14
 [engines]
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
-bmc rt_bmc rt_deep rt_ref: smtbmc --nopresat yices
-cover rt_cover: smtbmc yices
+bmc: smtbmc --nopresat yices
+rt_bmc: smtbmc --nopresat yices
+rt_deep: smtbmc --nopresat yices
+rt_ref: smtbmc --nopresat yices
+cover: smtbmc yices
+rt_cover: smtbmc yices
 
 [script]
 ~rt: read_slang --top fv_sch -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
