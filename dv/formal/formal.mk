@@ -12,11 +12,11 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:bmc \
   sch/fv_sch.sby:cover \
   sch/fv_sch.sby:rt_ref \
-  sch/fv_sch.sby:rt_bmc \
   sch/fv_sch.sby:rt_cover
 
-# The deeper deadline job rt_deep (depth 35) runs by hand with FORMAL_JOBS=sch/fv_sch.sby:rt_deep,
-# because it would set the length of the CI run. The README's known issues say so.
+# The deadline jobs rt_bmc (depth 28) and rt_deep (depth 35) of fv_sch run by hand, for example with
+# FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because neither has finished within minutes: rt_bmc spent more than
+# 13 minutes of processor time in step 27 alone. The README's known issues say so.
 
 # Known failures, each in the README's known issues
 FORMAL_KNOWN :=
