@@ -21,7 +21,7 @@ rt_deep: depth 35
 rt_ref: mode bmc
 rt_ref: depth 16
 rt_cover: mode cover
-rt_cover: depth 14
+rt_cover: depth 18
 
 [engines]
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the

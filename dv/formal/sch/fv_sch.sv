@@ -274,6 +274,7 @@ module fv_sch #(
   reg [QN-1:0] rq_row_q;
   reg [7:0] rq_age_q[0:QN-1];
   reg [QN-1:0] rq_dep_q;
+  reg [QN-1:0] rq_dep_seen_q;
   reg [1:0] rq_dep_idx_q[0:QN-1];
   reg [QN-1:0] wq_valid_q;
   reg [QN-1:0] wq_blocks_q;
@@ -349,6 +350,7 @@ module fv_sch #(
       rq_hit_q   <= {QN{1'b0}};
       rq_aged_q  <= {QN{1'b0}};
       rq_dep_q   <= {QN{1'b0}};
+      rq_dep_seen_q <= {QN{1'b0}};
       wq_valid_q <= {QN{1'b0}};
       wq_blocks_q <= {QN{1'b0}};
       wq_hit_q   <= {QN{1'b0}};
@@ -387,6 +389,7 @@ module fv_sch #(
         rq_age_q[fv_rd_ins_idx]   <= 8'd0;
         rq_hit_q[fv_rd_ins_idx]   <= hit_at_insert(rd_ins_bank, rd_ins_row);
         rq_dep_q[fv_rd_ins_idx]   <= rd_ins_dep;
+        rq_dep_seen_q[fv_rd_ins_idx] <= rd_ins_dep;
         rq_dep_idx_q[fv_rd_ins_idx] <= fv_rd_ins_dep_idx;
         if (rd_ins_dep) wq_blocks_q[fv_rd_ins_dep_idx] <= 1'b1;
       end
@@ -748,7 +751,7 @@ module fv_sch #(
         end
       end
 
-      // Reach two due reads, an urgent refresh during a wait, a read that waited for a write, and a
+      // Reach two due reads, an urgent refresh during a wait, a due read that waited for a write, and a
       // long wait
       always @(*) begin
         if (rst_n) begin
@@ -756,7 +759,7 @@ module fv_sch #(
           c_urgent_ref :
           cover (u_due.wait_q[0] && bnk_ev_valid[0] && bnk_ev_code[3:0] == ARD_CMD_REFAB);
           c_blocked_read :
-          cover (u_due.blocked_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+          cover (u_due.wait_q[0] && rq_dep_seen_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
                  bnk_col_issue_idx == 6'd0);
           c_long_wait :
           cover (u_due.wait_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
