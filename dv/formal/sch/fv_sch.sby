@@ -20,6 +20,7 @@ rt_deep: mode bmc
 rt_deep: depth 35
 rt_ref: mode bmc
 rt_ref: depth 16
+# A due read that waited for a write first issues its RD in step 15
 rt_cover: mode cover
 rt_cover: depth 18
 
