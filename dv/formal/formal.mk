@@ -14,9 +14,9 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:rt_ref \
   sch/fv_sch.sby:rt_cover
 
-# The deadline jobs rt_bmc (depth 27) and rt_deep (depth 34) of fv_sch run by hand, for example with
-# FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because rt_bmc alone runs for more than 25 minutes on a loaded
-# machine and would set the length of the CI run. The README's known issues say so.
+# The deadline jobs rt_bmc (depth 28) and rt_deep (depth 35) of fv_sch run by hand, for example with
+# FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because neither has finished within minutes: rt_bmc spent more than
+# 13 minutes of processor time in step 27 alone. The README's known issues say so.
 
 # Known failures, each in the README's known issues
 FORMAL_KNOWN :=

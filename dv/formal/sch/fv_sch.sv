@@ -274,6 +274,7 @@ module fv_sch #(
   reg [QN-1:0] rq_row_q;
   reg [7:0] rq_age_q[0:QN-1];
   reg [QN-1:0] rq_dep_q;
+  reg [QN-1:0] rq_dep_seen_q;
   reg [1:0] rq_dep_idx_q[0:QN-1];
   reg [QN-1:0] wq_valid_q;
   reg [QN-1:0] wq_blocks_q;
@@ -349,6 +350,7 @@ module fv_sch #(
       rq_hit_q   <= {QN{1'b0}};
       rq_aged_q  <= {QN{1'b0}};
       rq_dep_q   <= {QN{1'b0}};
+      rq_dep_seen_q <= {QN{1'b0}};
       wq_valid_q <= {QN{1'b0}};
       wq_blocks_q <= {QN{1'b0}};
       wq_hit_q   <= {QN{1'b0}};
@@ -387,6 +389,7 @@ module fv_sch #(
         rq_age_q[fv_rd_ins_idx]   <= 8'd0;
         rq_hit_q[fv_rd_ins_idx]   <= hit_at_insert(rd_ins_bank, rd_ins_row);
         rq_dep_q[fv_rd_ins_idx]   <= rd_ins_dep;
+        rq_dep_seen_q[fv_rd_ins_idx] <= rd_ins_dep;
         rq_dep_idx_q[fv_rd_ins_idx] <= fv_rd_ins_dep_idx;
         if (rd_ins_dep) wq_blocks_q[fv_rd_ins_dep_idx] <= 1'b1;
       end
@@ -700,12 +703,15 @@ module fv_sch #(
         end
       end
     end else begin : g_bound
-      // Real-time read bound and the refresh rule, the checker the simulator also runs
+      // Real-time read bound and the refresh rule, the checker the simulator also runs. The queue
+      // model's writes are always ready and build no chain, so a blocking write adds one turnaround.
       ard_sch_due_sva #(
           .RQ_N(ARD_RQ_N),
           .WQ_N(ARD_WQ_N),
           .CHK(QN),
-          .REF_RULE(REF_RULE)
+          .REF_RULE(REF_RULE),
+          .OLDER_K(0),
+          .CHAIN_N(0)
       ) u_due (
           .clk(clk),
           .rst_n(rst_n),
@@ -741,11 +747,11 @@ module fv_sch #(
         if (rst_n && SHORT_SET != 0) begin
           a_bound_terms :
           assert (u_due.base == bound_one && u_due.per_other == BOUND_OTHER &&
-                  u_due.turn == bound_turn);
+                  u_due.turn == bound_turn && u_due.blocking == bound_turn);
         end
       end
 
-      // Reach two due reads, an urgent refresh during a wait, a read that waited for a write, and a
+      // Reach two due reads, an urgent refresh during a wait, a due read that waited for a write, and a
       // long wait
       always @(*) begin
         if (rst_n) begin
@@ -753,7 +759,7 @@ module fv_sch #(
           c_urgent_ref :
           cover (u_due.wait_q[0] && bnk_ev_valid[0] && bnk_ev_code[3:0] == ARD_CMD_REFAB);
           c_blocked_read :
-          cover (u_due.blocked_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
+          cover (u_due.wait_q[0] && rq_dep_seen_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
                  bnk_col_issue_idx == 6'd0);
           c_long_wait :
           cover (u_due.wait_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
