@@ -252,6 +252,11 @@ def main():
             print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  known survivor of {row[7]}, rerun by hand "
                   f"with MUTANTS_ONLY ({row[8]})", flush=True)
             continue
+        # Leave a row whose job is not in make formal to be run by hand, and list it
+        if not only and row[8].startswith("by hand"):
+            skipped.append(row)
+            print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  {row[8]}", flush=True)
+            continue
         todo.append(row)
 
     counts = {"KILLED": 0, "EQUIV": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0,
