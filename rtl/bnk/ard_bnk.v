@@ -144,7 +144,6 @@ module ard_bnk (
   integer i;
   genvar gb;
   genvar gr;
-  genvar gg;
 
   // Timer loads from the active timing set
   wire [CNT_W-1:0] ld_rcd;
@@ -218,7 +217,6 @@ module ard_bnk (
   // Bank state and per-bank counters
   reg [NRB-1:0] open_q;
   reg [NRB*ARD_ROW_W-1:0] open_row_q;
-  wire [NRB*CNT_W-1:0] pre_cnt;
   wire [NRB-1:0] act_zero;
   wire [NRB-1:0] pre_zero;
   wire [NRB-1:0] col_zero;
@@ -241,10 +239,10 @@ module ard_bnk (
   wire [ARD_NRANK-1:0] rfc_zero;
   wire [ARD_NRANK-1:0] rfc_near;
   wire [ARD_NRANK-1:0] pwr_zero;
-  reg [ARD_NRANK-1:0] pdown_q;
-  reg [ARD_NRANK-1:0] sref_q;
+  wire [ARD_NRANK-1:0] pdown_q;
+  wire [ARD_NRANK-1:0] sref_q;
   wire [ARD_NRANK-1:0] pwr_near;
-  reg [ARD_NRANK*2-1:0] faw_ptr_q;
+  wire [ARD_NRANK*2-1:0] faw_ptr_q;
   wire data_zero;
 
   wire bg_org = (csr_bank_org == ARD_ORG_BG);
@@ -357,84 +355,41 @@ module ard_bnk (
   // Per-bank timers
   generate
     for (gb = 0; gb < NRB; gb = gb + 1) begin : g_bank
-      wire [CNT_W-1:0] act_cnt;
-      wire [CNT_W-1:0] col_pre = sch_col_wr ? ld_wrpre : ld_rdpre;
-
-      // An auto-precharge closes the bank when the precharge counter expires, so the next
-      // activate may follow tRPpb after that. Both sums are formed from registers only, and the
-      // column direction picks one late in the cycle.
-      wire [CNT_W:0] pre_ap_sum = {1'b0, pre_cnt[gb*CNT_W+:CNT_W]} + ap_rppb_dec;
-      wire [CNT_W-1:0] pre_ap = pre_zero[gb] ? ap_rppb :
-          pre_ap_sum[CNT_W] ? {CNT_W{1'b1}} : pre_ap_sum[CNT_W-1:0];
-      wire wr_first = (ld_wrpre >= pre_cnt[gb*CNT_W+:CNT_W]);
-      wire rd_first = (ld_rdpre >= pre_cnt[gb*CNT_W+:CNT_W]);
-      wire [CNT_W-1:0] ap_act = sch_col_wr ? (wr_first ? ld_wrap : pre_ap) :
-          (rd_first ? ld_rdap : pre_ap);
-
-      // Compare every candidate load with the count before the events pick one
-      wire later_wrap = (ld_wrap >= act_cnt);
-      wire later_rdap = (ld_rdap >= act_cnt);
-      wire later_pre_ap = (pre_ap >= act_cnt);
-      wire later_ap = sch_col_wr ? (wr_first ? later_wrap : later_pre_ap) :
-          (rd_first ? later_rdap : later_pre_ap);
-      wire act_load = ev_act[gb] || ev_pre[gb] || ev_prea[gb] || ev_refab[gb] || ev_refpb[gb] ||
-          (ev_col[gb] && sch_col_ap);
-      wire [CNT_W-1:0] act_val = ev_act[gb] ? ld_rc : ev_pre[gb] ? ld_rppb : ev_prea[gb] ? ld_rpab :
-          ev_refab[gb] ? ld_rfcab : ev_refpb[gb] ? ld_rfcpb : ap_act;
-      wire act_later = ev_act[gb] ? (ld_rc >= act_cnt) : ev_pre[gb] ? (ld_rppb >= act_cnt) :
-          ev_prea[gb] ? (ld_rpab >= act_cnt) : ev_refab[gb] ? (ld_rfcab >= act_cnt) :
-          ev_refpb[gb] ? (ld_rfcpb >= act_cnt) : later_ap;
-      wire [CNT_W-1:0] unused_col_cnt;
-      wire [CNT_W-1:0] unused_mwr_cnt;
-      wire unused_mwr_near;
-
-      ard_bnk_tmr #(
-          .W(CNT_W)
-      ) u_act (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(act_load),
-          .load_val(act_val),
-          .load_later(act_later),
-          .cnt(act_cnt),
-          .zero(act_zero[gb]),
-          .near(act_near[gb])
-      );
-
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_pre (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(ev_act[gb] || ev_col[gb]),
-          .load_val(ev_act[gb] ? ld_ras : col_pre),
-          .cnt(pre_cnt[gb*CNT_W+:CNT_W]),
-          .zero(pre_zero[gb]),
-          .near(pre_near[gb])
-      );
-
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_col (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(ev_act[gb]),
-          .load_val(ld_rcd),
-          .cnt(unused_col_cnt),
-          .zero(col_zero[gb]),
-          .near(col_near[gb])
-      );
-
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_mwr (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(ev_col[gb] && col_mwr),
-          .load_val(ld_ccdmw),
-          .cnt(unused_mwr_cnt),
-          .zero(mwr_zero[gb]),
-          .near(unused_mwr_near)
+      ard_bnk_bank #(
+          .CNT_W(CNT_W)
+      ) u_bank (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .sch_col_wr (sch_col_wr),
+          .sch_col_ap (sch_col_ap),
+          .col_mwr    (col_mwr),
+          .ev_act     (ev_act[gb]),
+          .ev_pre     (ev_pre[gb]),
+          .ev_prea    (ev_prea[gb]),
+          .ev_refab   (ev_refab[gb]),
+          .ev_refpb   (ev_refpb[gb]),
+          .ev_col     (ev_col[gb]),
+          .ld_rcd     (ld_rcd),
+          .ld_rppb    (ld_rppb),
+          .ld_rpab    (ld_rpab),
+          .ld_ras     (ld_ras),
+          .ld_rc      (ld_rc),
+          .ld_rdpre   (ld_rdpre),
+          .ld_wrpre   (ld_wrpre),
+          .ld_ccdmw   (ld_ccdmw),
+          .ld_rfcab   (ld_rfcab),
+          .ld_rfcpb   (ld_rfcpb),
+          .ap_rppb    (ap_rppb),
+          .ld_rdap    (ld_rdap),
+          .ld_wrap    (ld_wrap),
+          .ap_rppb_dec(ap_rppb_dec),
+          .act_zero   (act_zero[gb]),
+          .act_near   (act_near[gb]),
+          .pre_zero   (pre_zero[gb]),
+          .pre_near   (pre_near[gb]),
+          .col_zero   (col_zero[gb]),
+          .col_near   (col_near[gb]),
+          .mwr_zero   (mwr_zero[gb])
       );
     end
   endgenerate
@@ -442,151 +397,54 @@ module ard_bnk (
   // Per-rank column and activate spacing
   generate
     for (gr = 0; gr < ARD_NRANK; gr = gr + 1) begin : g_rank
-      wire rank_hit = (sch_col_rank == gr);
-      wire rank_act = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT);
-      wire rank_refpb = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_REFPB);
-      wire [1:0] act_grp = bg_org ? sch_row_bank[gr*ARD_BANK_W+:2] : 2'd0;
-      wire rank_refab = row_go[gr] && (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_REFAB);
-      wire [CNT_W-1:0] unused_pbr_cnt;
-      wire [CNT_W-1:0] unused_rfc_cnt;
-      wire [CNT_W-1:0] unused_pwr_cnt;
-      // Take the power command of the rank from the sequencer or from the row slot
-      wire seq_rank = seq_cmd_valid && (seq_cmd_rank == gr);
-      wire [ARD_CMD_W-1:0] pwr_code = seq_rank ? seq_cmd_code :
-          row_go[gr] ? sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W] : ARD_CMD_NOP;
-      wire pwr_enter = (pwr_code == ARD_CMD_PDE) || (pwr_code == ARD_CMD_SRE);
-      wire pwr_exit = (pwr_code == ARD_CMD_PDX) || (pwr_code == ARD_CMD_SRX);
-      wire pwr_load = pwr_enter || pwr_exit;
-      wire [CNT_W-1:0] pwr_val = (pwr_code == ARD_CMD_SRE) ? ld_sr :
-          (pwr_code == ARD_CMD_SRX) ? ld_xsr : ld_xp;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pdown_q[gr] <= 1'b0;
-          sref_q[gr]  <= 1'b0;
-        end else if (pwr_enter) begin
-          pdown_q[gr] <= 1'b1;
-          sref_q[gr]  <= (pwr_code == ARD_CMD_SRE);
-        end else if (pwr_exit) begin
-          pdown_q[gr] <= 1'b0;
-          sref_q[gr]  <= 1'b0;
-        end
-      end
-
-      for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp
-        wire same_grp = rank_hit && (col_grp == gg);
-        wire [CNT_W-1:0] rd_gap = !rank_hit ? (sch_col_wr ? ld_rkwr : ld_rkrd) :
-            sch_col_wr ? (same_grp ? ld_wtrl : ld_wtrs) : (same_grp ? ld_ccdl : ld_ccds);
-        wire [CNT_W-1:0] wr_gap = !sch_col_wr ? ld_rtw :
-            !rank_hit ? ld_rkwr : same_grp ? ld_ccdl : ld_ccds;
-        wire [CNT_W-1:0] rd_val = col_go ? rd_gap : {CNT_W{1'b0}};
-        wire [CNT_W-1:0] wr_val = col_go ? wr_gap : {CNT_W{1'b0}};
-        wire rd_near;
-        wire wr_near;
-        wire [CNT_W-1:0] rrd_val = (rank_refpb || act_grp == gg) ? ld_rrdl : ld_rrds;
-        wire [CNT_W-1:0] unused_rd_cnt;
-        wire [CNT_W-1:0] unused_wr_cnt;
-        wire [CNT_W-1:0] unused_rrd_cnt;
-
-        ard_bnk_cnt #(
-            .W(CNT_W)
-        ) u_rd (
-            .clk(clk),
-            .rst_n(rst_n),
-            .load(col_go),
-            .load_val(rd_val),
-            .cnt(unused_rd_cnt),
-            .zero(rd_zero[gr*NGRP+gg]),
-            .near(rd_near)
-        );
-
-        ard_bnk_cnt #(
-            .W(CNT_W)
-        ) u_wr (
-            .clk(clk),
-            .rst_n(rst_n),
-            .load(col_go),
-            .load_val(wr_val),
-            .cnt(unused_wr_cnt),
-            .zero(wr_zero[gr*NGRP+gg]),
-            .near(wr_near)
-        );
-
-        // Look ahead from the next counter value, so that a command issued this cycle is seen by
-        // the very next pick. A gap of three cycles or more then hides the group for the
-        // cycle in which a stale stage one winner would otherwise reach the slots too early.
-        assign rd_next_near[gr*NGRP+gg] = rd_near && !(col_go && rd_gap > 1);
-        assign wr_next_near[gr*NGRP+gg] = wr_near && !(col_go && wr_gap > 1);
-
-        ard_bnk_cnt #(
-            .W(CNT_W)
-        ) u_rrd (
-            .clk(clk),
-            .rst_n(rst_n),
-            .load(rank_act || rank_refpb),
-            .load_val(rrd_val),
-            .cnt(unused_rrd_cnt),
-            .zero(rrd_zero[gr*NGRP+gg]),
-            .near(rrd_near[gr*NGRP+gg])
-        );
-      end
-
-      for (gg = 0; gg < NFAW; gg = gg + 1) begin : g_faw
-        wire [CNT_W-1:0] unused_faw_cnt;
-        ard_bnk_cnt #(
-            .W(CNT_W)
-        ) u_faw (
-            .clk(clk),
-            .rst_n(rst_n),
-            .load(rank_act && faw_ptr_q[gr*2+:2] == gg),
-            .load_val(ld_faw),
-            .cnt(unused_faw_cnt),
-            .zero(faw_zero[gr*NFAW+gg]),
-            .near(faw_near[gr*NFAW+gg])
-        );
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) faw_ptr_q[gr*2+:2] <= 2'd0;
-        else if (rank_act) faw_ptr_q[gr*2+:2] <= faw_ptr_q[gr*2+:2] + 2'd1;
-      end
-
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_pbr (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(rank_refpb),
-          .load_val(ld_pbr),
-          .cnt(unused_pbr_cnt),
-          .zero(pbr_zero[gr]),
-          .near(pbr_near[gr])
-      );
-
-      // Self-refresh residency and exit times of the rank
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_pwr (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(pwr_load),
-          .load_val(pwr_val),
-          .cnt(unused_pwr_cnt),
-          .zero(pwr_zero[gr]),
-          .near(pwr_near[gr])
-      );
-
-      // Hold off a precharge-all until the all-bank refresh is over
-      ard_bnk_cnt #(
-          .W(CNT_W)
-      ) u_rfc (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(rank_refab),
-          .load_val(ld_rfcab),
-          .cnt(unused_rfc_cnt),
-          .zero(rfc_zero[gr]),
-          .near(rfc_near[gr])
+      ard_bnk_rank #(
+          .RANK(gr)
+      ) u_rank (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .bg_org       (bg_org),
+          .sch_col_wr   (sch_col_wr),
+          .sch_col_rank (sch_col_rank),
+          .col_grp      (col_grp),
+          .col_go       (col_go),
+          .row_go       (row_go[gr]),
+          .sch_row_code (sch_row_code[gr*ARD_CMD_W+:ARD_CMD_W]),
+          .sch_row_grp  (sch_row_bank[gr*ARD_BANK_W+:2]),
+          .seq_cmd_valid(seq_cmd_valid),
+          .seq_cmd_code (seq_cmd_code),
+          .seq_cmd_rank (seq_cmd_rank),
+          .ld_rrdl      (ld_rrdl),
+          .ld_rrds      (ld_rrds),
+          .ld_faw       (ld_faw),
+          .ld_ccdl      (ld_ccdl),
+          .ld_ccds      (ld_ccds),
+          .ld_wtrl      (ld_wtrl),
+          .ld_wtrs      (ld_wtrs),
+          .ld_rtw       (ld_rtw),
+          .ld_rkrd      (ld_rkrd),
+          .ld_rkwr      (ld_rkwr),
+          .ld_rfcab     (ld_rfcab),
+          .ld_pbr       (ld_pbr),
+          .ld_xp        (ld_xp),
+          .ld_xsr       (ld_xsr),
+          .ld_sr        (ld_sr),
+          .rd_zero      (rd_zero[gr*NGRP+:NGRP]),
+          .wr_zero      (wr_zero[gr*NGRP+:NGRP]),
+          .rrd_zero     (rrd_zero[gr*NGRP+:NGRP]),
+          .rd_next_near (rd_next_near[gr*NGRP+:NGRP]),
+          .wr_next_near (wr_next_near[gr*NGRP+:NGRP]),
+          .rrd_near     (rrd_near[gr*NGRP+:NGRP]),
+          .faw_zero     (faw_zero[gr*NFAW+:NFAW]),
+          .faw_near     (faw_near[gr*NFAW+:NFAW]),
+          .faw_ptr_q    (faw_ptr_q[gr*2+:2]),
+          .pbr_zero     (pbr_zero[gr]),
+          .pbr_near     (pbr_near[gr]),
+          .rfc_zero     (rfc_zero[gr]),
+          .rfc_near     (rfc_near[gr]),
+          .pwr_zero     (pwr_zero[gr]),
+          .pwr_near     (pwr_near[gr]),
+          .pdown_q      (pdown_q[gr]),
+          .sref_q       (sref_q[gr])
       );
     end
   endgenerate

@@ -328,38 +328,38 @@ module fv_bnk (
   reg [9:0] cnt_rrd[0:3];
   reg [9:0] cnt_faw[0:3];
   always @(*) begin
-    cnt_act[0] = u_bnk.g_bank[0].u_act.cnt;
-    cnt_act[1] = u_bnk.g_bank[1].u_act.cnt;
-    cnt_act[2] = u_bnk.g_bank[2].u_act.cnt;
-    cnt_act[3] = u_bnk.g_bank[3].u_act.cnt;
-    cnt_pre[0] = u_bnk.g_bank[0].u_pre.cnt;
-    cnt_pre[1] = u_bnk.g_bank[1].u_pre.cnt;
-    cnt_pre[2] = u_bnk.g_bank[2].u_pre.cnt;
-    cnt_pre[3] = u_bnk.g_bank[3].u_pre.cnt;
-    cnt_col[0] = u_bnk.g_bank[0].u_col.cnt;
-    cnt_col[1] = u_bnk.g_bank[1].u_col.cnt;
-    cnt_col[2] = u_bnk.g_bank[2].u_col.cnt;
-    cnt_col[3] = u_bnk.g_bank[3].u_col.cnt;
-    cnt_mwr[0] = u_bnk.g_bank[0].u_mwr.cnt;
-    cnt_mwr[1] = u_bnk.g_bank[1].u_mwr.cnt;
-    cnt_mwr[2] = u_bnk.g_bank[2].u_mwr.cnt;
-    cnt_mwr[3] = u_bnk.g_bank[3].u_mwr.cnt;
-    cnt_rd[0]  = u_bnk.g_rank[0].g_grp[0].u_rd.cnt;
-    cnt_rd[1]  = u_bnk.g_rank[0].g_grp[1].u_rd.cnt;
-    cnt_rd[2]  = u_bnk.g_rank[0].g_grp[2].u_rd.cnt;
-    cnt_rd[3]  = u_bnk.g_rank[0].g_grp[3].u_rd.cnt;
-    cnt_wr[0]  = u_bnk.g_rank[0].g_grp[0].u_wr.cnt;
-    cnt_wr[1]  = u_bnk.g_rank[0].g_grp[1].u_wr.cnt;
-    cnt_wr[2]  = u_bnk.g_rank[0].g_grp[2].u_wr.cnt;
-    cnt_wr[3]  = u_bnk.g_rank[0].g_grp[3].u_wr.cnt;
-    cnt_rrd[0] = u_bnk.g_rank[0].g_grp[0].u_rrd.cnt;
-    cnt_rrd[1] = u_bnk.g_rank[0].g_grp[1].u_rrd.cnt;
-    cnt_rrd[2] = u_bnk.g_rank[0].g_grp[2].u_rrd.cnt;
-    cnt_rrd[3] = u_bnk.g_rank[0].g_grp[3].u_rrd.cnt;
-    cnt_faw[0] = u_bnk.g_rank[0].g_faw[0].u_faw.cnt;
-    cnt_faw[1] = u_bnk.g_rank[0].g_faw[1].u_faw.cnt;
-    cnt_faw[2] = u_bnk.g_rank[0].g_faw[2].u_faw.cnt;
-    cnt_faw[3] = u_bnk.g_rank[0].g_faw[3].u_faw.cnt;
+    cnt_act[0] = u_bnk.g_bank[0].u_bank.u_act.cnt;
+    cnt_act[1] = u_bnk.g_bank[1].u_bank.u_act.cnt;
+    cnt_act[2] = u_bnk.g_bank[2].u_bank.u_act.cnt;
+    cnt_act[3] = u_bnk.g_bank[3].u_bank.u_act.cnt;
+    cnt_pre[0] = u_bnk.g_bank[0].u_bank.u_pre.cnt;
+    cnt_pre[1] = u_bnk.g_bank[1].u_bank.u_pre.cnt;
+    cnt_pre[2] = u_bnk.g_bank[2].u_bank.u_pre.cnt;
+    cnt_pre[3] = u_bnk.g_bank[3].u_bank.u_pre.cnt;
+    cnt_col[0] = u_bnk.g_bank[0].u_bank.u_col.cnt;
+    cnt_col[1] = u_bnk.g_bank[1].u_bank.u_col.cnt;
+    cnt_col[2] = u_bnk.g_bank[2].u_bank.u_col.cnt;
+    cnt_col[3] = u_bnk.g_bank[3].u_bank.u_col.cnt;
+    cnt_mwr[0] = u_bnk.g_bank[0].u_bank.u_mwr.cnt;
+    cnt_mwr[1] = u_bnk.g_bank[1].u_bank.u_mwr.cnt;
+    cnt_mwr[2] = u_bnk.g_bank[2].u_bank.u_mwr.cnt;
+    cnt_mwr[3] = u_bnk.g_bank[3].u_bank.u_mwr.cnt;
+    cnt_rd[0]  = u_bnk.g_rank[0].u_rank.g_grp[0].u_rd.cnt;
+    cnt_rd[1]  = u_bnk.g_rank[0].u_rank.g_grp[1].u_rd.cnt;
+    cnt_rd[2]  = u_bnk.g_rank[0].u_rank.g_grp[2].u_rd.cnt;
+    cnt_rd[3]  = u_bnk.g_rank[0].u_rank.g_grp[3].u_rd.cnt;
+    cnt_wr[0]  = u_bnk.g_rank[0].u_rank.g_grp[0].u_wr.cnt;
+    cnt_wr[1]  = u_bnk.g_rank[0].u_rank.g_grp[1].u_wr.cnt;
+    cnt_wr[2]  = u_bnk.g_rank[0].u_rank.g_grp[2].u_wr.cnt;
+    cnt_wr[3]  = u_bnk.g_rank[0].u_rank.g_grp[3].u_wr.cnt;
+    cnt_rrd[0] = u_bnk.g_rank[0].u_rank.g_grp[0].u_rrd.cnt;
+    cnt_rrd[1] = u_bnk.g_rank[0].u_rank.g_grp[1].u_rrd.cnt;
+    cnt_rrd[2] = u_bnk.g_rank[0].u_rank.g_grp[2].u_rrd.cnt;
+    cnt_rrd[3] = u_bnk.g_rank[0].u_rank.g_grp[3].u_rrd.cnt;
+    cnt_faw[0] = u_bnk.g_rank[0].u_rank.g_faw[0].u_faw.cnt;
+    cnt_faw[1] = u_bnk.g_rank[0].u_rank.g_faw[1].u_faw.cnt;
+    cnt_faw[2] = u_bnk.g_rank[0].u_rank.g_faw[2].u_faw.cnt;
+    cnt_faw[3] = u_bnk.g_rank[0].u_rank.g_faw[3].u_faw.cnt;
   end
 
   // Gaps of the last cycle's set, which the registered timer loads follow
@@ -481,13 +481,13 @@ module fv_bnk (
         end
         assert (covers(cnt_rrd[hg], u_fv_sva.s_refpb[0], u_fv_sva.g_rrdl));
       end
-      assert (covers(u_bnk.g_rank[0].u_pbr.cnt, u_fv_sva.s_refpb[0], u_fv_sva.g_pbr));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pbr.cnt, u_fv_sva.s_refpb[0], u_fv_sva.g_pbr));
       assert (u_bnk.pdown_q[0] == u_fv_sva.pd_q[0] && u_bnk.sref_q[0] == u_fv_sva.sr_q[0]);
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
       if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0] && !fv_changed_q)
-        assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
+        assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
       if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0]) assert (!any_open);
     end
   end

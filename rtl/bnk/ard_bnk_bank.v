@@ -1,0 +1,120 @@
+// Bank timers
+
+module ard_bnk_bank #(
+    parameter CNT_W = 10
+) (
+    input              clk,
+    input              rst_n,
+    input              sch_col_wr,
+    input              sch_col_ap,
+    input              col_mwr,
+    input              ev_act,
+    input              ev_pre,
+    input              ev_prea,
+    input              ev_refab,
+    input              ev_refpb,
+    input              ev_col,
+    input  [CNT_W-1:0] ld_rcd,
+    input  [CNT_W-1:0] ld_rppb,
+    input  [CNT_W-1:0] ld_rpab,
+    input  [CNT_W-1:0] ld_ras,
+    input  [CNT_W-1:0] ld_rc,
+    input  [CNT_W-1:0] ld_rdpre,
+    input  [CNT_W-1:0] ld_wrpre,
+    input  [CNT_W-1:0] ld_ccdmw,
+    input  [CNT_W-1:0] ld_rfcab,
+    input  [CNT_W-1:0] ld_rfcpb,
+    input  [CNT_W-1:0] ap_rppb,
+    input  [CNT_W-1:0] ld_rdap,
+    input  [CNT_W-1:0] ld_wrap,
+    input  [  CNT_W:0] ap_rppb_dec,
+    output             act_zero,
+    output             act_near,
+    output             pre_zero,
+    output             pre_near,
+    output             col_zero,
+    output             col_near,
+    output             mwr_zero
+);
+
+  wire [CNT_W-1:0] act_cnt;
+  wire [CNT_W-1:0] pre_cnt;
+  wire [CNT_W-1:0] col_pre = sch_col_wr ? ld_wrpre : ld_rdpre;
+
+  // An auto-precharge closes the bank when the precharge counter expires, so the next
+  // activate may follow tRPpb after that. Both sums are formed from registers only, and the
+  // column direction picks one late in the cycle.
+  wire [CNT_W:0] pre_ap_sum = {1'b0, pre_cnt} + ap_rppb_dec;
+  wire [CNT_W-1:0] pre_ap = pre_zero ? ap_rppb :
+      pre_ap_sum[CNT_W] ? {CNT_W{1'b1}} : pre_ap_sum[CNT_W-1:0];
+  wire wr_first = (ld_wrpre >= pre_cnt);
+  wire rd_first = (ld_rdpre >= pre_cnt);
+  wire [CNT_W-1:0] ap_act = sch_col_wr ? (wr_first ? ld_wrap : pre_ap) :
+      (rd_first ? ld_rdap : pre_ap);
+
+  // Compare every candidate load with the count before the events pick one
+  wire later_wrap = (ld_wrap >= act_cnt);
+  wire later_rdap = (ld_rdap >= act_cnt);
+  wire later_pre_ap = (pre_ap >= act_cnt);
+  wire later_ap = sch_col_wr ? (wr_first ? later_wrap : later_pre_ap) :
+      (rd_first ? later_rdap : later_pre_ap);
+  wire act_load = ev_act || ev_pre || ev_prea || ev_refab || ev_refpb || (ev_col && sch_col_ap);
+  wire [CNT_W-1:0] act_val = ev_act ? ld_rc : ev_pre ? ld_rppb : ev_prea ? ld_rpab :
+      ev_refab ? ld_rfcab : ev_refpb ? ld_rfcpb : ap_act;
+  wire act_later = ev_act ? (ld_rc >= act_cnt) : ev_pre ? (ld_rppb >= act_cnt) :
+      ev_prea ? (ld_rpab >= act_cnt) : ev_refab ? (ld_rfcab >= act_cnt) :
+      ev_refpb ? (ld_rfcpb >= act_cnt) : later_ap;
+  wire [CNT_W-1:0] unused_col_cnt;
+  wire [CNT_W-1:0] unused_mwr_cnt;
+  wire unused_mwr_near;
+
+  ard_bnk_tmr #(
+      .W(CNT_W)
+  ) u_act (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(act_load),
+      .load_val(act_val),
+      .load_later(act_later),
+      .cnt(act_cnt),
+      .zero(act_zero),
+      .near(act_near)
+  );
+
+  ard_bnk_cnt #(
+      .W(CNT_W)
+  ) u_pre (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(ev_act || ev_col),
+      .load_val(ev_act ? ld_ras : col_pre),
+      .cnt(pre_cnt),
+      .zero(pre_zero),
+      .near(pre_near)
+  );
+
+  ard_bnk_cnt #(
+      .W(CNT_W)
+  ) u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(ev_act),
+      .load_val(ld_rcd),
+      .cnt(unused_col_cnt),
+      .zero(col_zero),
+      .near(col_near)
+  );
+
+  ard_bnk_cnt #(
+      .W(CNT_W)
+  ) u_mwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(ev_col && col_mwr),
+      .load_val(ld_ccdmw),
+      .cnt(unused_mwr_cnt),
+      .zero(mwr_zero),
+      .near(unused_mwr_near)
+  );
+
+endmodule
