@@ -196,11 +196,6 @@ module ard_axi_rport_sva (
     input          rst_n,
     input          rs_info_push,
     input          rs_info_full,
-    input          rs_line_push,
-    input          rs_line_full,
-    input  [  5:0] rg_fill,
-    input  [ 31:0] rg_held_q,
-    input  [  4:0] rg_alloc,
     input  [  1:0] sl_tail,
     input  [  3:0] sl_live_q,
     input  [ 15:0] sl_older_q,
@@ -249,18 +244,6 @@ module ard_axi_rport_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rs_info_push |-> !open_q[sl_tail]);
   a_slot_full_open :
   assert property (@(posedge clk) disable iff (!rst_n) rs_info_full == ((open_q | sl_done_q) == 4'hf));
-
-  a_ring_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rs_line_full);
-
-  a_ring_push_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rg_held_q[rg_alloc]);
-
-  // The kept fill count and full flag match the held positions
-  a_ring_fill_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_fill == 6'($countones(rg_held_q)));
-  a_ring_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_line_full == (rg_fill == 6'd32));
 
   // The live bits and the age matrix match the shadow
   function automatic logic ages_ok(input logic [3:0] open, input int unsigned seq[4],
@@ -349,11 +332,6 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .rst_n       (rst_n),
     .rs_info_push(rs_info_push),
     .rs_info_full(rs_info_full),
-    .rs_line_push(rs_line_push),
-    .rs_line_full(rs_line_full),
-    .rg_fill     (rg_fill_q),
-    .rg_held_q   (rg_held_q),
-    .rg_alloc    (rg_alloc),
     .sl_tail     (sl_tail),
     .sl_live_q   (sl_live_q),
     .sl_older_q  (sl_older_q),
@@ -372,6 +350,41 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .s_rready    (s_rready),
     .s_rid       (s_rid),
     .s_rlast     (s_rlast)
+);
+
+// Read port line ring checker
+module ard_axi_rring_sva (
+    input        clk,
+    input        rst_n,
+    input        rs_line_push,
+    input        rs_line_full,
+    input [ 5:0] rg_fill,
+    input [31:0] rg_held_q,
+    input [ 4:0] rg_alloc
+);
+
+  a_ring_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rs_line_full);
+
+  a_ring_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_push |-> !rg_held_q[rg_alloc]);
+
+  // The kept fill count and full flag match the held positions
+  a_ring_fill_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fill == 6'($countones(rg_held_q)));
+  a_ring_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_line_full == (rg_fill == 6'd32));
+
+endmodule
+
+bind ard_axi_rring ard_axi_rring_sva u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rs_line_push(rs_line_push),
+    .rs_line_full(rs_line_full),
+    .rg_fill     (rg_fill_q),
+    .rg_held_q   (rg_held_q),
+    .rg_alloc    (rg_alloc)
 );
 
 // Port FIFO checker
