@@ -146,7 +146,8 @@ module ard_axi_wport (
   reg  [  1:0] wb_resp_q;
   reg  [  7:0] wb_nacc_q;
 
-  // Open access
+  // Open access. Its mask is cleared as the access closes, so the mask of a new access needs no
+  // select on the open flag.
   reg          acc_open_q;
   reg  [  6:0] acc_line_q;
   reg  [ 63:0] acc_mask_q;
@@ -202,23 +203,26 @@ module ard_axi_wport (
   assign axi_wr_mask  = rq_head[63:0];
 
   // Completed bursts waiting for visibility
-  wire bq_valid;
-  wire [BQ_W-1:0] bq_head;
-  wire bq_full;
-  wire bq_push;
-  wire bq_pop;
+  wire               bq_valid;
+  wire    [BQ_W-1:0] bq_head;
+  wire               bq_full;
+  wire               bq_push;
+  wire               bq_pop;
 
-  // Beat position and lanes
-  wire [1:0] beat_slice = csr_bl32 ? wb_addr_q[5:4] : {1'b0, wb_addr_q[4]};
-  wire           beat_new_acc = csr_bl32 ? (wb_addr_q[11:6] != wb_next_q[11:6]) :
-      (wb_addr_q[11:5] != wb_next_q[11:5]);
-  wire beat_last = (wb_left_q == 8'd0);
-  wire beat_close = beat_last || beat_new_acc;
-  wire beat_err = (wb_resp_q != ARD_RESP_OKAY);
-  wire [4:0] beat_inc = 5'd1 << wb_size_q;
-  wire [4:0] beat_lane_hi = {1'b0, wb_addr_q[3:0] & ~(beat_inc[3:0] - 4'd1)} + beat_inc;
-  reg [15:0] beat_strb;
-  integer lane;
+  // Beat position and lanes. The last-beat and new-access flags are kept in registers beside the
+  // fields they compare, to keep the compares off the write buffer request.
+  reg                beat_last_q;
+  reg                beat_new32_q;
+  reg                beat_new64_q;
+  wire    [     1:0] beat_slice = csr_bl32 ? wb_addr_q[5:4] : {1'b0, wb_addr_q[4]};
+  wire               beat_new_acc = csr_bl32 ? beat_new32_q : beat_new64_q;
+  wire               beat_last = beat_last_q;
+  wire               beat_close = beat_last || beat_new_acc;
+  wire               beat_err = (wb_resp_q != ARD_RESP_OKAY);
+  wire    [     4:0] beat_inc = 5'd1 << wb_size_q;
+  wire    [     4:0] beat_lane_hi = {1'b0, wb_addr_q[3:0] & ~(beat_inc[3:0] - 4'd1)} + beat_inc;
+  reg     [    15:0] beat_strb;
+  integer            lane;
 
   always @(*) begin
     for (lane = 0; lane < 16; lane = lane + 1) begin
@@ -228,7 +232,7 @@ module ard_axi_wport (
   end
 
   wire [63:0] beat_mask = {48'd0, beat_strb} << {beat_slice, 4'd0};
-  wire [63:0] beat_acc_mask = (acc_open_q ? acc_mask_q : 64'd0) | beat_mask;
+  wire [63:0] beat_acc_mask = acc_mask_q | beat_mask;
   wire [6:0] beat_line = acc_open_q ? acc_line_q : spare_line;
   wire beat_ok = wb_active_q && wf_valid && seq_running && (!beat_last || !bq_full);
   wire beat_wb_req = beat_ok && !beat_err && (acc_open_q || spare_valid) && (!beat_close || !rq_full);
@@ -254,11 +258,32 @@ module ard_axi_wport (
   // Load the next burst, also in the cycle the previous one ends
   assign aw_pop = aw_valid && seq_running && (!wb_active_q || (beat_go && beat_last));
 
+  // Step the burst address and the flags of the next beat
+  wire [11:0] aw_next = step_addr(aw_addr[11:0], aw_size, aw_wrap, aw_wmask);
+  wire [11:0] wb_step = step_addr(wb_next_q, wb_size_q, wb_wrap_q, wb_wmask_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_last_q  <= 1'b0;
+      beat_new32_q <= 1'b0;
+      beat_new64_q <= 1'b0;
+    end else if (aw_pop) begin
+      beat_last_q  <= (aw_len == 8'd0);
+      beat_new32_q <= (aw_addr[11:6] != aw_next[11:6]);
+      beat_new64_q <= (aw_addr[11:5] != aw_next[11:5]);
+    end else if (beat_go) begin
+      beat_last_q  <= (wb_left_q == 8'd1);
+      beat_new32_q <= (wb_next_q[11:6] != wb_step[11:6]);
+      beat_new64_q <= (wb_next_q[11:5] != wb_step[11:5]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_active_q <= 1'b0;
       wb_nacc_q   <= 8'd0;
       acc_open_q  <= 1'b0;
+      acc_mask_q  <= 64'd0;
     end else begin
       if (aw_pop) begin
         wb_active_q <= 1'b1;
@@ -273,6 +298,7 @@ module ard_axi_wport (
       end
       if (beat_go && !beat_err) begin
         acc_open_q <= !beat_close;
+        acc_mask_q <= beat_close ? 64'd0 : beat_acc_mask;
       end
     end
   end
@@ -283,7 +309,7 @@ module ard_axi_wport (
       wb_id_q    <= aw_id;
       wb_hi_q    <= aw_addr[32:12];
       wb_addr_q  <= aw_addr[11:0];
-      wb_next_q  <= step_addr(aw_addr[11:0], aw_size, aw_wrap, aw_wmask);
+      wb_next_q  <= aw_next;
       wb_size_q  <= aw_size;
       wb_wrap_q  <= aw_wrap;
       wb_wmask_q <= aw_wmask;
@@ -291,18 +317,19 @@ module ard_axi_wport (
       wb_resp_q  <= aw_resp;
     end else if (beat_go) begin
       wb_addr_q <= wb_next_q;
-      wb_next_q <= step_addr(wb_next_q, wb_size_q, wb_wrap_q, wb_wmask_q);
+      wb_next_q <= wb_step;
       wb_left_q <= wb_left_q - 8'd1;
     end
     if (beat_go && !beat_err) begin
       acc_line_q <= beat_line;
-      acc_mask_q <= beat_acc_mask;
     end
   end
 
-  ard_axi_fifo #(
+  // Keep BREADY off the entries' enables: a pop only moves the read pointer
+  ard_axi_ring #(
       .WIDTH(BQ_W),
       .DEPTH(4),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_b_fifo (
       .clk       (clk),
@@ -327,7 +354,7 @@ module ard_axi_wport (
   wire [7:0] bq_nacc = bq_head[7:0];
   wire [7:0] vis_pending = vis_pop_q ? vis_pop_nacc_q : 8'd0;
   wire [9:0] vis_avail = vis_count_q - {2'd0, vis_pending};
-  wire vis_enough = ({3'd0, bq_nacc} + {3'd0, vis_pending}) <= {1'b0, vis_count_q};
+  wire       vis_enough = ({3'd0, bq_nacc} + {3'd0, vis_pending}) <= {1'b0, vis_count_q};
 
   assign bq_pop = bq_valid && vis_enough && (!b_valid_q || s_bready);
 
