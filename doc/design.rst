@@ -125,6 +125,49 @@ The registers of the queue are spread over them without a new pipeline stage.
    * - ard_txq_hit
      - Row-hit update of one entry from the bank events, one instance for each entry and each insert.
 
+AXI read port and bank unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each R channel (``ard_axi_rport``) and the bank unit (``ard_bnk``) are split into submodules with no new
+pipeline stage, so their behaviour is the same cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Contents
+   * - ard_axi_rport
+     - The four-slot burst table with its age and same-ID matrices, the running burst and its fields, the
+       line of the next beat, the bypass from return-buffer writes and the line release.
+   * - ard_axi_rring
+     - The 32-position line ring with its links, the free-position pick, the fill count and the full flag.
+   * - ard_axi_rpick
+     - The burst picks: the oldest allowed ready burst, the oldest allowed burst and the switch target,
+       with the load fields of each.
+   * - ard_axi_rret
+     - The return-buffer read request, the read stage, the R output FIFO and the read-latency stamps.
+   * - ard_bnk
+     - Bank state, the timing-set loads, the legality check and the two slots, and the look-ahead export.
+   * - ard_bnk_bank
+     - The activate, precharge, column and masked-write timers of one bank.
+   * - ard_bnk_rank
+     - The column, activate-spacing, four-activate window, per-bank refresh, refresh and power timers of one
+       rank, and its power-down and self-refresh state.
+
+The next-burst pick forms the oldest ready burst and the oldest allowed burst, and the fields of each, side
+by side. Whether any ready burst exists picks between them last, which keeps the ready check off the age
+compare and off the wide field select. A write port keeps the last-beat and new-access flags of its burst in
+registers, updated with the address and the beat count, so that its write-buffer request does not wait on
+the compares. Its B FIFO is a pointer FIFO, so BREADY from the port moves only the read pointer and the
+count and never reaches the enables of the stored entries.
+
+A bank's next activate after an auto-precharge may follow tRPpb after the precharge counter expires. The
+bank keeps the precharge count plus tRPpb - 1 in a counter of its own, loaded from sums formed once for all
+banks and stepped with the precharge counter, so that no add sits ahead of the activate timer's compares.
+The counter matches the sum only while the timing set stays. The sequencer swaps the set in self-refresh,
+when every precharge counter has expired, and a bound checker (``ard_bnk_bank_sva``) flags any other case.
+
 Read path
 ---------
 
