@@ -231,3 +231,34 @@ bind ard_bnk_tmr ard_bnk_tmr_sva #(
     .load_later(load_later),
     .cnt_q(cnt_q)
 );
+
+// Bank timer checker: the auto-precharge sum counter follows the precharge counter
+module ard_bnk_bank_sva #(
+    parameter W = 10
+) (
+    input         clk,
+    input         rst_n,
+    input         pre_zero,
+    input [W-1:0] pre_cnt,
+    input [  W:0] pre_sum_q,
+    input [  W:0] ap_ras_sum,
+    input [W-1:0] ld_ras
+);
+
+  a_pre_sum_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pre_zero |-> pre_sum_q == (W + 1)'({1'b0, pre_cnt} + ap_ras_sum - {1'b0, ld_ras}));
+
+endmodule
+
+bind ard_bnk_bank ard_bnk_bank_sva #(
+    .W(CNT_W)
+) u_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pre_zero  (pre_zero),
+    .pre_cnt   (pre_cnt),
+    .pre_sum_q (pre_sum_q),
+    .ap_ras_sum(ap_ras_sum),
+    .ld_ras    (ld_ras)
+);

@@ -175,7 +175,7 @@ module ard_bnk (
   wire [CNT_W-1:0] ld_sr;
   wire [CNT_W-1:0] ld_rdap;
   wire [CNT_W-1:0] ld_wrap;
-  wire [CNT_W:0] ap_rppb_dec;
+  wire [  CNT_W:0] ap_rppb_dec;
 
   ard_bnk_load u_load (
       .clk        (clk),
@@ -352,44 +352,51 @@ module ard_bnk (
   assign bnk_open = open_q;
   assign bnk_open_row = open_row_q;
 
+  // Precharge limits plus tRPpb - 1, shared by every bank's auto-precharge counter
+  wire [CNT_W:0] ap_ras_sum = {1'b0, ld_ras} + ap_rppb_dec;
+  wire [CNT_W:0] ap_rdpre_sum = {1'b0, ld_rdpre} + ap_rppb_dec;
+  wire [CNT_W:0] ap_wrpre_sum = {1'b0, ld_wrpre} + ap_rppb_dec;
+
   // Per-bank timers
   generate
     for (gb = 0; gb < NRB; gb = gb + 1) begin : g_bank
       ard_bnk_bank #(
           .CNT_W(CNT_W)
       ) u_bank (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .sch_col_wr (sch_col_wr),
-          .sch_col_ap (sch_col_ap),
-          .col_mwr    (col_mwr),
-          .ev_act     (ev_act[gb]),
-          .ev_pre     (ev_pre[gb]),
-          .ev_prea    (ev_prea[gb]),
-          .ev_refab   (ev_refab[gb]),
-          .ev_refpb   (ev_refpb[gb]),
-          .ev_col     (ev_col[gb]),
-          .ld_rcd     (ld_rcd),
-          .ld_rppb    (ld_rppb),
-          .ld_rpab    (ld_rpab),
-          .ld_ras     (ld_ras),
-          .ld_rc      (ld_rc),
-          .ld_rdpre   (ld_rdpre),
-          .ld_wrpre   (ld_wrpre),
-          .ld_ccdmw   (ld_ccdmw),
-          .ld_rfcab   (ld_rfcab),
-          .ld_rfcpb   (ld_rfcpb),
-          .ap_rppb    (ap_rppb),
-          .ld_rdap    (ld_rdap),
-          .ld_wrap    (ld_wrap),
-          .ap_rppb_dec(ap_rppb_dec),
-          .act_zero   (act_zero[gb]),
-          .act_near   (act_near[gb]),
-          .pre_zero   (pre_zero[gb]),
-          .pre_near   (pre_near[gb]),
-          .col_zero   (col_zero[gb]),
-          .col_near   (col_near[gb]),
-          .mwr_zero   (mwr_zero[gb])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .sch_col_wr  (sch_col_wr),
+          .sch_col_ap  (sch_col_ap),
+          .col_mwr     (col_mwr),
+          .ev_act      (ev_act[gb]),
+          .ev_pre      (ev_pre[gb]),
+          .ev_prea     (ev_prea[gb]),
+          .ev_refab    (ev_refab[gb]),
+          .ev_refpb    (ev_refpb[gb]),
+          .ev_col      (ev_col[gb]),
+          .ld_rcd      (ld_rcd),
+          .ld_rppb     (ld_rppb),
+          .ld_rpab     (ld_rpab),
+          .ld_ras      (ld_ras),
+          .ld_rc       (ld_rc),
+          .ld_rdpre    (ld_rdpre),
+          .ld_wrpre    (ld_wrpre),
+          .ld_ccdmw    (ld_ccdmw),
+          .ld_rfcab    (ld_rfcab),
+          .ld_rfcpb    (ld_rfcpb),
+          .ap_rppb     (ap_rppb),
+          .ld_rdap     (ld_rdap),
+          .ld_wrap     (ld_wrap),
+          .ap_ras_sum  (ap_ras_sum),
+          .ap_rdpre_sum(ap_rdpre_sum),
+          .ap_wrpre_sum(ap_wrpre_sum),
+          .act_zero    (act_zero[gb]),
+          .act_near    (act_near[gb]),
+          .pre_zero    (pre_zero[gb]),
+          .pre_near    (pre_near[gb]),
+          .col_zero    (col_zero[gb]),
+          .col_near    (col_near[gb]),
+          .mwr_zero    (mwr_zero[gb])
       );
     end
   endgenerate

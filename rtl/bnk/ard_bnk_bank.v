@@ -27,7 +27,9 @@ module ard_bnk_bank #(
     input  [CNT_W-1:0] ap_rppb,
     input  [CNT_W-1:0] ld_rdap,
     input  [CNT_W-1:0] ld_wrap,
-    input  [  CNT_W:0] ap_rppb_dec,
+    input  [  CNT_W:0] ap_ras_sum,
+    input  [  CNT_W:0] ap_rdpre_sum,
+    input  [  CNT_W:0] ap_wrpre_sum,
     output             act_zero,
     output             act_near,
     output             pre_zero,
@@ -42,9 +44,26 @@ module ard_bnk_bank #(
   wire [CNT_W-1:0] col_pre = sch_col_wr ? ld_wrpre : ld_rdpre;
 
   // An auto-precharge closes the bank when the precharge counter expires, so the next
-  // activate may follow tRPpb after that. Both sums are formed from registers only, and the
-  // column direction picks one late in the cycle.
-  wire [CNT_W:0] pre_ap_sum = {1'b0, pre_cnt} + ap_rppb_dec;
+  // activate may follow tRPpb after that. The sum of the precharge count and tRPpb - 1 is kept
+  // in its own counter, loaded and stepped with the precharge counter, so that no add sits in
+  // front of the compares. It holds only while the timing set stays, which the sequencer
+  // swaps in self-refresh with every precharge counter expired.
+  wire pre_load = ev_act || ev_col;
+  wire [CNT_W-1:0] pre_val = ev_act ? ld_ras : col_pre;
+  wire pre_later = (pre_val >= pre_cnt);
+  reg [CNT_W:0] pre_sum_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_sum_q <= {(CNT_W + 1) {1'b0}};
+    end else if (pre_load && pre_later) begin
+      pre_sum_q <= ev_act ? ap_ras_sum : sch_col_wr ? ap_wrpre_sum : ap_rdpre_sum;
+    end else if (!pre_zero) begin
+      pre_sum_q <= pre_sum_q - 1'b1;
+    end
+  end
+
+  wire [CNT_W:0] pre_ap_sum = pre_sum_q;
   wire [CNT_W-1:0] pre_ap = pre_zero ? ap_rppb :
       pre_ap_sum[CNT_W] ? {CNT_W{1'b1}} : pre_ap_sum[CNT_W-1:0];
   wire wr_first = (ld_wrpre >= pre_cnt);
@@ -86,8 +105,8 @@ module ard_bnk_bank #(
   ) u_pre (
       .clk(clk),
       .rst_n(rst_n),
-      .load(ev_act || ev_col),
-      .load_val(ev_act ? ld_ras : col_pre),
+      .load(pre_load),
+      .load_val(pre_val),
       .cnt(pre_cnt),
       .zero(pre_zero),
       .near(pre_near)

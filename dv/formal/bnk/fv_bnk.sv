@@ -327,7 +327,12 @@ module fv_bnk (
   reg [9:0] cnt_wr[0:3];
   reg [9:0] cnt_rrd[0:3];
   reg [9:0] cnt_faw[0:3];
+  reg [10:0] sum_pre[0:3];
   always @(*) begin
+    sum_pre[0] = u_bnk.g_bank[0].u_bank.pre_sum_q;
+    sum_pre[1] = u_bnk.g_bank[1].u_bank.pre_sum_q;
+    sum_pre[2] = u_bnk.g_bank[2].u_bank.pre_sum_q;
+    sum_pre[3] = u_bnk.g_bank[3].u_bank.pre_sum_q;
     cnt_act[0] = u_bnk.g_bank[0].u_bank.u_act.cnt;
     cnt_act[1] = u_bnk.g_bank[1].u_bank.u_act.cnt;
     cnt_act[2] = u_bnk.g_bank[2].u_bank.u_act.cnt;
@@ -423,6 +428,7 @@ module fv_bnk (
         assert ({1'b0, u_fv_sva.s_sre[0]} > {1'b0, fv_since_q});
       end
       if (fv_sq_q == SQ_SRE || fv_sq_q == SQ_SR) assert (!any_open);
+      if (fv_sq_q == SQ_SRE || fv_sq_q == SQ_SR) assert (&u_bnk.pre_zero);
 
       // Self-refresh leaves no history behind
       if (u_fv_sva.sr_q[0]) assert (u_fv_sva.pd_q[0]);
@@ -445,6 +451,7 @@ module fv_bnk (
       if (fv_any_open_q) assert (u_fv_sva.s_refab[0] >= u_fv_sva.g_rfcab);
       for (hb = 0; hb < 4; hb = hb + 1) begin
         assert (u_bnk.open_q[hb] == u_fv_sva.open_q[hb]);
+        if (!u_bnk.pre_zero[hb]) assert (sum_pre[hb] == {1'b0, cnt_pre[hb]} + u_bnk.ap_rppb_dec);
         if (u_fv_sva.open_q[hb]) assert (u_bnk.open_row_q[hb*18] == u_fv_sva.row_q[hb]);
         if (u_fv_sva.open_q[hb]) assert (u_fv_sva.s_pbk[hb] >= u_fv_sva.g_rfcpb);
         assert (u_fv_sva.ap_need[hb] < 20'd60);
