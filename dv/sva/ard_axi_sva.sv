@@ -206,6 +206,8 @@ module ard_axi_rport_sva (
     input          re_end,
     input  [  1:0] re_slot_q,
     input  [  3:0] sl_cur_q,
+    input  [  3:0] sl_open_q,
+    input  [  3:0] sl_wait_q,
     input  [ 15:0] sl_same_q,
     input  [  3:0] sl_split_q,
     input  [  3:0] sl_done_q,
@@ -288,6 +290,11 @@ module ard_axi_rport_sva (
       ld_slot, open_q, seq_q, sl_split_q, sl_info_q, re_end, re_slot_q
   ));
 
+  // The kept open and waiting flags match the live, finished and running slots
+  a_open_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sl_open_q == (sl_live_q & ~sl_done_q) && sl_wait_q == (sl_live_q & ~sl_done_q & ~sl_cur_q));
+
   // The one-hot running slot follows the encoded one
   a_cur_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -342,6 +349,8 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .re_end      (re_end),
     .re_slot_q   (re_slot_q),
     .sl_cur_q    (sl_cur_q),
+    .sl_open_q   (sl_open_q),
+    .sl_wait_q   (sl_wait_q),
     .sl_same_q   (sl_same_q),
     .sl_split_q  (sl_split),
     .sl_done_q   (sl_done_q),

@@ -5,8 +5,8 @@ module ard_axi_rpick #(
     parameter SLOT_W = 2,
     parameter REC_W  = 71
 ) (
-    input  [      NSLOT-1:0] sl_live_q,
-    input  [      NSLOT-1:0] sl_done_q,
+    input  [      NSLOT-1:0] sl_open_q,
+    input  [      NSLOT-1:0] sl_wait_q,
     input  [      NSLOT-1:0] sl_cur_q,
     input  [NSLOT*NSLOT-1:0] sl_older_q,
     input  [NSLOT*NSLOT-1:0] sl_same_q,
@@ -25,8 +25,8 @@ module ard_axi_rpick #(
 
   // A burst may start when no older burst of its ID is unfinished, and when it is fully split or is
   // the oldest unfinished burst. A younger burst still waiting for lines is never started, because it
-  // could then hold the R channel while older bursts hold the lines it needs.
-  reg [NSLOT-1:0] sl_open;
+  // could then hold the R channel while older bursts hold the lines it needs. An unfinished slot is
+  // open, and waiting while it is not the running one.
   reg [NSLOT-1:0] el_cur;
   reg [NSLOT-1:0] el_next;
   reg blk_other;
@@ -39,29 +39,25 @@ module ard_axi_rpick #(
 
   always @(*) begin
     for (age = 0; age < NSLOT; age = age + 1) begin
-      sl_open[age] = sl_live_q[age] && !sl_done_q[age];
-    end
-    for (age = 0; age < NSLOT; age = age + 1) begin
       blk_other     = 1'b0;
       blk_cur       = 1'b0;
       old_seen_cur  = 1'b0;
       old_seen_next = 1'b0;
       for (other = 0; other < NSLOT; other = other + 1) begin
         same_id = sl_same_q[age*NSLOT+other];
-        if (sl_older_q[age*NSLOT+other] && sl_open[other]) begin
+        if (sl_older_q[age*NSLOT+other] && sl_open_q[other]) begin
           old_seen_cur = 1'b1;
           if (sl_cur_q[other]) begin
             blk_cur = blk_cur || same_id;
-          end else begin
-            blk_other     = blk_other || same_id;
-            old_seen_next = 1'b1;
           end
         end
+        if (sl_older_q[age*NSLOT+other] && sl_wait_q[other]) begin
+          blk_other     = blk_other || same_id;
+          old_seen_next = 1'b1;
+        end
       end
-      el_cur[age] = sl_open[age] && !sl_cur_q[age] && !blk_other && !blk_cur &&
-          (sl_split[age] || !old_seen_cur);
-      el_next[age] = sl_open[age] && !sl_cur_q[age] && !blk_other &&
-          (sl_split[age] || !old_seen_next);
+      el_cur[age]  = sl_wait_q[age] && !blk_other && !blk_cur && (sl_split[age] || !old_seen_cur);
+      el_next[age] = sl_wait_q[age] && !blk_other && (sl_split[age] || !old_seen_next);
     end
   end
 

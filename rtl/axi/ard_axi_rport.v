@@ -163,6 +163,11 @@ module ard_axi_rport (
   wire pick_ld_ok;
   wire [SLOT_W-1:0] pick_ld;
   wire [NSLOT-1:0] pick_ld_hot;
+
+  // Unfinished slots, and those of them not running, kept in registers for the picks
+  reg [NSLOT-1:0] sl_open_q;
+  reg [NSLOT-1:0] sl_wait_q;
+
   // Fields of the burst being returned
   reg [7:0] re_id_q;
   // Byte lanes do not matter on the read side
@@ -258,36 +263,60 @@ module ard_axi_rport (
     end
   end
 
+  // Next running slot, and the next live and finished slots
+  reg [NSLOT-1:0] sl_cur_d;
+  reg [NSLOT-1:0] sl_live_d;
+  reg [NSLOT-1:0] sl_done_d;
+  integer sx;
+
+  always @(*) begin
+    sl_cur_d = sl_cur_q;
+    if (beat_go) begin
+      if (go_ld) begin
+        sl_cur_d = pick_ld_hot;
+      end else if (beat_last) begin
+        sl_cur_d = {NSLOT{1'b0}};
+      end
+    end else if (wait_sw) begin
+      sl_cur_d = pick_sw_hot;
+    end else if (idle_ld) begin
+      sl_cur_d = pick_ld_hot;
+    end
+    for (sx = 0; sx < NSLOT; sx = sx + 1) begin
+      sl_live_d[sx] = (rs_info_push && (sl_tail == sx[SLOT_W-1:0])) || (sl_live_q[sx] && !sl_done_q[sx]);
+      sl_done_d[sx] = re_end && (re_slot_q == sx[SLOT_W-1:0]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_active_q  <= 1'b0;
       re_started_q <= 1'b0;
       re_slot_q    <= {SLOT_W{1'b0}};
       sl_cur_q     <= {NSLOT{1'b0}};
+      sl_open_q    <= {NSLOT{1'b0}};
+      sl_wait_q    <= {NSLOT{1'b0}};
     end else begin
+      sl_cur_q  <= sl_cur_d;
+      sl_open_q <= sl_live_d & ~sl_done_d;
+      sl_wait_q <= sl_live_d & ~sl_done_d & ~sl_cur_d;
       if (beat_go) begin
         if (go_ld) begin
           re_active_q  <= 1'b1;
           re_started_q <= 1'b0;
           re_slot_q    <= pick_ld;
-          sl_cur_q     <= pick_ld_hot;
         end else begin
           re_active_q  <= !beat_last;
           re_started_q <= 1'b1;
-          if (beat_last) begin
-            sl_cur_q <= {NSLOT{1'b0}};
-          end
         end
       end else if (wait_sw) begin
         re_active_q  <= 1'b1;
         re_started_q <= 1'b0;
         re_slot_q    <= pick_sw;
-        sl_cur_q     <= pick_sw_hot;
       end else if (idle_ld) begin
         re_active_q  <= 1'b1;
         re_started_q <= 1'b0;
         re_slot_q    <= pick_ld;
-        sl_cur_q     <= pick_ld_hot;
       end
     end
   end
@@ -366,8 +395,8 @@ module ard_axi_rport (
       .SLOT_W(SLOT_W),
       .REC_W (REC_W)
   ) u_pick (
-      .sl_live_q  (sl_live_q),
-      .sl_done_q  (sl_done_q),
+      .sl_open_q  (sl_open_q),
+      .sl_wait_q  (sl_wait_q),
       .sl_cur_q   (sl_cur_q),
       .sl_older_q (sl_older_q),
       .sl_same_q  (sl_same_q),
