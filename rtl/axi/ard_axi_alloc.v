@@ -138,6 +138,19 @@ module ard_axi_alloc #(
     end
   end
 
+  // Form each port's count with and without a new line ahead of the late grant
+  reg [NPORT*CNT_W-1:0] alloc_cnt_stay;
+  reg [NPORT*CNT_W-1:0] alloc_cnt_up;
+
+  always @(*) begin
+    for (port = 0; port < NPORT; port = port + 1) begin
+      alloc_cnt_stay[port*CNT_W+:CNT_W] = alloc_port_cnt_q[port*CNT_W+:CNT_W] -
+          {{(CNT_W - 2) {1'b0}}, free_port_num[port*2+:2]};
+      alloc_cnt_up[port*CNT_W+:CNT_W] = alloc_cnt_stay[port*CNT_W+:CNT_W] +
+          {{(CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   // Update free map and counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,9 +162,8 @@ module ard_axi_alloc #(
       alloc_free_map_q <= (alloc_free_map_q & ~({{(NLINE - 1) {1'b0}}, alloc_valid} << alloc_cand_q)) | free_set;
       alloc_free_cnt_q <= alloc_free_cnt_q - {{(CNT_W - 1) {1'b0}}, alloc_valid} + free_num;
       for (port = 0; port < NPORT; port = port + 1) begin
-        alloc_port_cnt_q[port*CNT_W+:CNT_W] <= alloc_port_cnt_q[port*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, alloc_valid && (alloc_pick == port[PORT_W-1:0])} -
-            {{(CNT_W - 2) {1'b0}}, free_port_num[port*2+:2]};
+        alloc_port_cnt_q[port*CNT_W+:CNT_W] <= (alloc_valid && (alloc_pick == port[PORT_W-1:0])) ?
+            alloc_cnt_up[port*CNT_W+:CNT_W] : alloc_cnt_stay[port*CNT_W+:CNT_W];
       end
       if (alloc_valid) begin
         alloc_rr_q <= alloc_pick;
