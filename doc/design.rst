@@ -157,7 +157,10 @@ pipeline stage, so their behaviour is the same cycle for cycle.
 
 The next-burst pick forms the oldest ready burst and the oldest allowed burst, and the fields of each, side
 by side. Whether any ready burst exists picks between them last, which keeps the ready check off the age
-compare and off the wide field select. A write port keeps the last-beat and new-access flags of its burst in
+compare and off the wide field select. The slots that are unfinished, and those of them that are not the
+running one, are kept in registers from the next-state values of the slot table, so that the picks start
+from flops. The write-buffer allocator forms each port's line count with and without a new line before
+the round-robin grant and lets the grant pick one. A write port keeps the last-beat and new-access flags of its burst in
 registers, updated with the address and the beat count, so that its write-buffer request does not wait on
 the compares. Its B FIFO is a pointer FIFO, so BREADY from the port moves only the read pointer and the
 count and never reaches the enables of the stored entries.
