@@ -327,39 +327,44 @@ module fv_bnk (
   reg [9:0] cnt_wr[0:3];
   reg [9:0] cnt_rrd[0:3];
   reg [9:0] cnt_faw[0:3];
+  reg [10:0] sum_pre[0:3];
   always @(*) begin
-    cnt_act[0] = u_bnk.g_bank[0].u_act.cnt;
-    cnt_act[1] = u_bnk.g_bank[1].u_act.cnt;
-    cnt_act[2] = u_bnk.g_bank[2].u_act.cnt;
-    cnt_act[3] = u_bnk.g_bank[3].u_act.cnt;
-    cnt_pre[0] = u_bnk.g_bank[0].u_pre.cnt;
-    cnt_pre[1] = u_bnk.g_bank[1].u_pre.cnt;
-    cnt_pre[2] = u_bnk.g_bank[2].u_pre.cnt;
-    cnt_pre[3] = u_bnk.g_bank[3].u_pre.cnt;
-    cnt_col[0] = u_bnk.g_bank[0].u_col.cnt;
-    cnt_col[1] = u_bnk.g_bank[1].u_col.cnt;
-    cnt_col[2] = u_bnk.g_bank[2].u_col.cnt;
-    cnt_col[3] = u_bnk.g_bank[3].u_col.cnt;
-    cnt_mwr[0] = u_bnk.g_bank[0].u_mwr.cnt;
-    cnt_mwr[1] = u_bnk.g_bank[1].u_mwr.cnt;
-    cnt_mwr[2] = u_bnk.g_bank[2].u_mwr.cnt;
-    cnt_mwr[3] = u_bnk.g_bank[3].u_mwr.cnt;
-    cnt_rd[0]  = u_bnk.g_rank[0].g_grp[0].u_rd.cnt;
-    cnt_rd[1]  = u_bnk.g_rank[0].g_grp[1].u_rd.cnt;
-    cnt_rd[2]  = u_bnk.g_rank[0].g_grp[2].u_rd.cnt;
-    cnt_rd[3]  = u_bnk.g_rank[0].g_grp[3].u_rd.cnt;
-    cnt_wr[0]  = u_bnk.g_rank[0].g_grp[0].u_wr.cnt;
-    cnt_wr[1]  = u_bnk.g_rank[0].g_grp[1].u_wr.cnt;
-    cnt_wr[2]  = u_bnk.g_rank[0].g_grp[2].u_wr.cnt;
-    cnt_wr[3]  = u_bnk.g_rank[0].g_grp[3].u_wr.cnt;
-    cnt_rrd[0] = u_bnk.g_rank[0].g_grp[0].u_rrd.cnt;
-    cnt_rrd[1] = u_bnk.g_rank[0].g_grp[1].u_rrd.cnt;
-    cnt_rrd[2] = u_bnk.g_rank[0].g_grp[2].u_rrd.cnt;
-    cnt_rrd[3] = u_bnk.g_rank[0].g_grp[3].u_rrd.cnt;
-    cnt_faw[0] = u_bnk.g_rank[0].g_faw[0].u_faw.cnt;
-    cnt_faw[1] = u_bnk.g_rank[0].g_faw[1].u_faw.cnt;
-    cnt_faw[2] = u_bnk.g_rank[0].g_faw[2].u_faw.cnt;
-    cnt_faw[3] = u_bnk.g_rank[0].g_faw[3].u_faw.cnt;
+    sum_pre[0] = u_bnk.g_bank[0].u_bank.pre_sum_q;
+    sum_pre[1] = u_bnk.g_bank[1].u_bank.pre_sum_q;
+    sum_pre[2] = u_bnk.g_bank[2].u_bank.pre_sum_q;
+    sum_pre[3] = u_bnk.g_bank[3].u_bank.pre_sum_q;
+    cnt_act[0] = u_bnk.g_bank[0].u_bank.u_act.cnt;
+    cnt_act[1] = u_bnk.g_bank[1].u_bank.u_act.cnt;
+    cnt_act[2] = u_bnk.g_bank[2].u_bank.u_act.cnt;
+    cnt_act[3] = u_bnk.g_bank[3].u_bank.u_act.cnt;
+    cnt_pre[0] = u_bnk.g_bank[0].u_bank.u_pre.cnt;
+    cnt_pre[1] = u_bnk.g_bank[1].u_bank.u_pre.cnt;
+    cnt_pre[2] = u_bnk.g_bank[2].u_bank.u_pre.cnt;
+    cnt_pre[3] = u_bnk.g_bank[3].u_bank.u_pre.cnt;
+    cnt_col[0] = u_bnk.g_bank[0].u_bank.u_col.cnt;
+    cnt_col[1] = u_bnk.g_bank[1].u_bank.u_col.cnt;
+    cnt_col[2] = u_bnk.g_bank[2].u_bank.u_col.cnt;
+    cnt_col[3] = u_bnk.g_bank[3].u_bank.u_col.cnt;
+    cnt_mwr[0] = u_bnk.g_bank[0].u_bank.u_mwr.cnt;
+    cnt_mwr[1] = u_bnk.g_bank[1].u_bank.u_mwr.cnt;
+    cnt_mwr[2] = u_bnk.g_bank[2].u_bank.u_mwr.cnt;
+    cnt_mwr[3] = u_bnk.g_bank[3].u_bank.u_mwr.cnt;
+    cnt_rd[0]  = u_bnk.g_rank[0].u_rank.g_grp[0].u_rd.cnt;
+    cnt_rd[1]  = u_bnk.g_rank[0].u_rank.g_grp[1].u_rd.cnt;
+    cnt_rd[2]  = u_bnk.g_rank[0].u_rank.g_grp[2].u_rd.cnt;
+    cnt_rd[3]  = u_bnk.g_rank[0].u_rank.g_grp[3].u_rd.cnt;
+    cnt_wr[0]  = u_bnk.g_rank[0].u_rank.g_grp[0].u_wr.cnt;
+    cnt_wr[1]  = u_bnk.g_rank[0].u_rank.g_grp[1].u_wr.cnt;
+    cnt_wr[2]  = u_bnk.g_rank[0].u_rank.g_grp[2].u_wr.cnt;
+    cnt_wr[3]  = u_bnk.g_rank[0].u_rank.g_grp[3].u_wr.cnt;
+    cnt_rrd[0] = u_bnk.g_rank[0].u_rank.g_grp[0].u_rrd.cnt;
+    cnt_rrd[1] = u_bnk.g_rank[0].u_rank.g_grp[1].u_rrd.cnt;
+    cnt_rrd[2] = u_bnk.g_rank[0].u_rank.g_grp[2].u_rrd.cnt;
+    cnt_rrd[3] = u_bnk.g_rank[0].u_rank.g_grp[3].u_rrd.cnt;
+    cnt_faw[0] = u_bnk.g_rank[0].u_rank.g_faw[0].u_faw.cnt;
+    cnt_faw[1] = u_bnk.g_rank[0].u_rank.g_faw[1].u_faw.cnt;
+    cnt_faw[2] = u_bnk.g_rank[0].u_rank.g_faw[2].u_faw.cnt;
+    cnt_faw[3] = u_bnk.g_rank[0].u_rank.g_faw[3].u_faw.cnt;
   end
 
   // Gaps of the last cycle's set, which the registered timer loads follow
@@ -423,6 +428,7 @@ module fv_bnk (
         assert ({1'b0, u_fv_sva.s_sre[0]} > {1'b0, fv_since_q});
       end
       if (fv_sq_q == SQ_SRE || fv_sq_q == SQ_SR) assert (!any_open);
+      if (fv_sq_q == SQ_SRE || fv_sq_q == SQ_SR) assert (&u_bnk.pre_zero);
 
       // Self-refresh leaves no history behind
       if (u_fv_sva.sr_q[0]) assert (u_fv_sva.pd_q[0]);
@@ -445,6 +451,7 @@ module fv_bnk (
       if (fv_any_open_q) assert (u_fv_sva.s_refab[0] >= u_fv_sva.g_rfcab);
       for (hb = 0; hb < 4; hb = hb + 1) begin
         assert (u_bnk.open_q[hb] == u_fv_sva.open_q[hb]);
+        if (!u_bnk.pre_zero[hb]) assert (sum_pre[hb] == {1'b0, cnt_pre[hb]} + u_bnk.ap_rppb_dec);
         if (u_fv_sva.open_q[hb]) assert (u_bnk.open_row_q[hb*18] == u_fv_sva.row_q[hb]);
         if (u_fv_sva.open_q[hb]) assert (u_fv_sva.s_pbk[hb] >= u_fv_sva.g_rfcpb);
         assert (u_fv_sva.ap_need[hb] < 20'd60);
@@ -481,13 +488,13 @@ module fv_bnk (
         end
         assert (covers(cnt_rrd[hg], u_fv_sva.s_refpb[0], u_fv_sva.g_rrdl));
       end
-      assert (covers(u_bnk.g_rank[0].u_pbr.cnt, u_fv_sva.s_refpb[0], u_fv_sva.g_pbr));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pbr.cnt, u_fv_sva.s_refpb[0], u_fv_sva.g_pbr));
       assert (u_bnk.pdown_q[0] == u_fv_sva.pd_q[0] && u_bnk.sref_q[0] == u_fv_sva.sr_q[0]);
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_pde[0], u_fv_sva.g_xp));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_pdx[0], u_fv_sva.g_xp));
       if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0] && !fv_changed_q)
-        assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
-      assert (covers(u_bnk.g_rank[0].u_pwr.cnt, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
+        assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_sre[0], u_fv_sva.g_sr));
+      assert (covers(u_bnk.g_rank[0].u_rank.u_pwr.cnt, u_fv_sva.s_srx[0], u_fv_sva.g_xsr));
       if (u_fv_sva.pd_q[0] && u_fv_sva.sr_q[0]) assert (!any_open);
     end
   end
