@@ -393,4 +393,3 @@ the sequencer's state flops.
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
 | CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the present RTL (before the mutant rows were moved to their new lines) took 2,462 s on eight cores: lint 50 s, elab 2 s, `make test` 2,248 s with `make formal` beside it (1,438 s of its own), coverage 8 s and mutants 152 s. Its CPU time was 18,136 s, 151 minutes over two cores, so a two-core machine would take about 151 minutes, past the 120-minute limit. `make test` writes the CPU time of every build and run to `build/test/cpu.json`: 6,807 s for the simulator's runs, 3,771 s for the Verilator runs and 4,433 s for the Verilator builds, of which 2,628 s for the top-level bench. The earlier whole run took 3,274 s and 23,080 s of CPU. The gain comes from compiling the top-level bench's models at -O2 with the test sequences at -O0 (`top_rt_chain` seed 1 from 152 s to 25 s of CPU), from one simulator thread per case (`top_rand_all` seed 1 from 54 s to 30 s of CPU) and from `make mutants` taking its unmutated runs from the `make test` of the same run. The unit benches are still compiled at -O0, and the simulator's runs are now the largest share |
-| File size | `ard_axi_rport.v` holds 667 lines without blanks and comments and `ard_bnk.v` 601, past the house limit of about 600 lines of logic; neither is split further. `ard_ddrc.v` (1,297) is the top level's instances and wiring only |
