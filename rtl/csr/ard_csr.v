@@ -101,7 +101,7 @@ module ard_csr (
     input      [  1:0] dp_ecc_ue
 );
 
-  // Only the register map and port count of the shared sets are used here
+  // Only the register map of the shared sets is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "ard_defs.vh"
   `include "ard_regs.vh"
