@@ -224,9 +224,11 @@ module ard_sch_col (
 
   // Pick a winner per group of eight
   wire [RQ_GRPS-1:0] s1_rq_valid;
+  wire [ARD_RQ_N-1:0] s1_rq_hot;
   wire [RQ_GRPS*GRP_W-1:0] s1_rq_idx;
   wire [RQ_GRPS*KEY_W-1:0] s1_rq_key;
   wire [WQ_GRPS-1:0] s1_wq_valid;
+  wire [ARD_WQ_N-1:0] s1_wq_hot;
   wire [WQ_GRPS*GRP_W-1:0] s1_wq_idx;
   wire [WQ_GRPS*KEY_W-1:0] s1_wq_key;
 
@@ -240,6 +242,7 @@ module ard_sch_col (
           .req_valid(rq_elig[g*GRP_N+:GRP_N]),
           .req_key(rq_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
           .pick_valid(s1_rq_valid[g]),
+          .pick_hot(s1_rq_hot[g*GRP_N+:GRP_N]),
           .pick_idx(s1_rq_idx[g*GRP_W+:GRP_W]),
           .pick_key(s1_rq_key[g*KEY_W+:KEY_W])
       );
@@ -253,6 +256,7 @@ module ard_sch_col (
           .req_valid(wq_elig[g*GRP_N+:GRP_N]),
           .req_key(wq_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
           .pick_valid(s1_wq_valid[g]),
+          .pick_hot(s1_wq_hot[g*GRP_N+:GRP_N]),
           .pick_idx(s1_wq_idx[g*GRP_W+:GRP_W]),
           .pick_key(s1_wq_key[g*KEY_W+:KEY_W])
       );
@@ -260,25 +264,19 @@ module ard_sch_col (
   endgenerate
 
   // Mark stage one winners for the busy export
-  reg [ARD_RQ_N-1:0] s1_rq_onehot;
-  reg [ARD_WQ_N-1:0] s1_wq_onehot;
   reg [RQ_GRPS*RB_W-1:0] s1_rq_rb;
   reg [WQ_GRPS*RB_W-1:0] s1_wq_rb;
   reg [ARD_RQ_W-1:0] s1_rq_entry;
   reg [ARD_WQ_W-1:0] s1_wq_entry;
   always @* begin
-    s1_rq_onehot = {ARD_RQ_N{1'b0}};
-    s1_wq_onehot = {ARD_WQ_N{1'b0}};
     for (k = 0; k < RQ_GRPS; k = k + 1) begin
       s1_rq_entry = {k[GRP_W-1:0], s1_rq_idx[k*GRP_W+:GRP_W]};
-      if (s1_rq_valid[k]) s1_rq_onehot[s1_rq_entry] = 1'b1;
       s1_rq_rb[k*RB_W+:RB_W] = {
         txq_rq_rank[s1_rq_entry], txq_rq_bank[s1_rq_entry*ARD_BANK_W+:ARD_BANK_W]
       };
     end
     for (k = 0; k < WQ_GRPS; k = k + 1) begin
       s1_wq_entry = {k[GRP_W-2:0], s1_wq_idx[k*GRP_W+:GRP_W]};
-      if (s1_wq_valid[k]) s1_wq_onehot[s1_wq_entry] = 1'b1;
       s1_wq_rb[k*RB_W+:RB_W] = {
         txq_wq_rank[s1_wq_entry], txq_wq_bank[s1_wq_entry*ARD_BANK_W+:ARD_BANK_W]
       };
@@ -323,8 +321,8 @@ module ard_sch_col (
       s1_wr_q <= wr_mode_q;
       s1_rq_valid_q <= s1_rq_valid;
       s1_wq_valid_q <= s1_wq_valid;
-      s1_rq_onehot_q <= s1_rq_onehot;
-      s1_wq_onehot_q <= s1_wq_onehot;
+      s1_rq_onehot_q <= s1_rq_hot;
+      s1_wq_onehot_q <= s1_wq_hot;
       rd_avail_rank_q <= rd_avail_rank;
       wr_avail_rank_q <= wr_avail_rank;
       due_rd_avail_rank_q <= due_rd_avail_rank;

@@ -8,6 +8,7 @@ module ard_sch_pick #(
     input  [      N-1:0] req_valid,
     input  [N*KEY_W-1:0] req_key,
     output               pick_valid,
+    output [      N-1:0] pick_hot,
     output [  IDX_W-1:0] pick_idx,
     output [  KEY_W-1:0] pick_key
 );
@@ -50,6 +51,7 @@ module ard_sch_pick #(
   end
 
   assign pick_valid = |req_valid;
+  assign pick_hot   = win;
   assign pick_idx   = win_idx;
   assign pick_key   = win_key;
 

@@ -231,6 +231,7 @@ module ard_sch_row (
 
   // Pick a winner per group of eight
   wire [GRPS-1:0] r1_valid;
+  wire [ENT_N-1:0] r1_hot;
   wire [GRPS*GRP_W-1:0] r1_idx;
   wire [GRPS*KEY_W-1:0] r1_key;
   generate
@@ -243,26 +244,45 @@ module ard_sch_row (
           .req_valid(ent_elig[g*GRP_N+:GRP_N]),
           .req_key(ent_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
           .pick_valid(r1_valid[g]),
+          .pick_hot(r1_hot[g*GRP_N+:GRP_N]),
           .pick_idx(r1_idx[g*GRP_W+:GRP_W]),
           .pick_key(r1_key[g*KEY_W+:KEY_W])
       );
     end
   endgenerate
 
-  // Take the bank and row of each group winner
-  reg [GRPS*ARD_BANK_W-1:0] r1_bank;
-  reg [GRPS*ARD_ROW_W-1:0] r1_row;
-  reg [ENT_W-1:0] r1_ent;
+  // Decode the bank of every entry beside the pick
+  reg [ENT_N*ARD_NBANK-1:0] ent_bank_hot;
   always @* begin
+    for (e = 0; e < ENT_N; e = e + 1) begin
+      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
+        ent_bank_hot[e*ARD_NBANK+hb] = ent_bank[e*ARD_BANK_W+:ARD_BANK_W] == hb[ARD_BANK_W-1:0];
+      end
+    end
+  end
+
+  // Take the one-hot bank and the row of each group winner. The one-hot winner selects them, so
+  // neither the index encoder nor a bank mux lies between the entry banks and these registers, and
+  // stage two looks banks up without a decode. With no winner both are zero, and stage two ignores
+  // them.
+  reg [GRPS*ARD_NBANK-1:0] r1_bank_hot;
+  reg [GRPS*ARD_ROW_W-1:0] r1_row;
+  integer n;
+  always @* begin
+    r1_bank_hot = {(GRPS * ARD_NBANK) {1'b0}};
+    r1_row = {(GRPS * ARD_ROW_W) {1'b0}};
     for (k = 0; k < GRPS; k = k + 1) begin
-      r1_ent = {k[GSEL_W-1:0], r1_idx[k*GRP_W+:GRP_W]};
-      r1_bank[k*ARD_BANK_W+:ARD_BANK_W] = ent_bank[r1_ent*ARD_BANK_W+:ARD_BANK_W];
-      r1_row[k*ARD_ROW_W+:ARD_ROW_W] = ent_row[r1_ent*ARD_ROW_W+:ARD_ROW_W];
+      for (n = 0; n < GRP_N; n = n + 1) begin
+        r1_bank_hot[k*ARD_NBANK+:ARD_NBANK] = r1_bank_hot[k*ARD_NBANK+:ARD_NBANK] |
+            ({ARD_NBANK{r1_hot[k*GRP_N+n]}} & ent_bank_hot[(k*GRP_N+n)*ARD_NBANK+:ARD_NBANK]);
+        r1_row[k*ARD_ROW_W+:ARD_ROW_W] = r1_row[k*ARD_ROW_W+:ARD_ROW_W] |
+            ({ARD_ROW_W{r1_hot[k*GRP_N+n]}} & ent_row[(k*GRP_N+n)*ARD_ROW_W+:ARD_ROW_W]);
+      end
     end
   end
 
   reg [GRPS-1:0] r1_valid_q;
-  reg [GRPS*ARD_BANK_W-1:0] r1_bank_q;
+  reg [GRPS*ARD_NBANK-1:0] r1_bank_hot_q;
   reg [GRPS*ARD_ROW_W-1:0] r1_row_q;
   reg [GRPS*KEY_W-1:0] r1_key_q;
   reg [GRPS*GRP_W-1:0] r1_idx_q;
@@ -275,8 +295,8 @@ module ard_sch_row (
   end
 
   always @(posedge clk) begin
-    r1_bank_q <= r1_bank;
-    r1_row_q  <= r1_row;
+    r1_bank_hot_q <= r1_bank_hot;
+    r1_row_q <= r1_row;
     r1_key_q  <= r1_key;
     r1_idx_q  <= r1_idx;
   end
@@ -305,7 +325,9 @@ module ard_sch_row (
   reg [GRPS_PAD-1:0] grp_open;
   reg [GRPS_PAD-1:0] grp_go;
   reg [GRPS_PAD-1:0] grp_ref_need;
-  reg [ARD_BANK_W-1:0] gb;
+  reg [GRPS*ARD_BANK_W-1:0] grp_bank;
+  reg [ARD_NBANK-1:0] gh;
+  reg [ARD_ROW_W-1:0] grp_open_row;
   reg grp_stale;
   reg grp_ref_block;
   reg grp_ban;
@@ -315,24 +337,31 @@ module ard_sch_row (
     grp_open = {GRPS_PAD{1'b0}};
     grp_go = {GRPS_PAD{1'b0}};
     grp_ref_need = {GRPS_PAD{1'b0}};
+    grp_bank = {(GRPS * ARD_BANK_W) {1'b0}};
     for (k = 0; k < GRPS; k = k + 1) begin
-      gb = r1_bank_q[k*ARD_BANK_W+:ARD_BANK_W];
+      gh = r1_bank_hot_q[k*ARD_NBANK+:ARD_NBANK];
+      grp_open_row = {ARD_ROW_W{1'b0}};
+      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
+        grp_bank[k*ARD_BANK_W+:ARD_BANK_W] = grp_bank[k*ARD_BANK_W+:ARD_BANK_W] |
+            ({ARD_BANK_W{gh[hb]}} & hb[ARD_BANK_W-1:0]);
+        grp_open_row = grp_open_row | ({ARD_ROW_W{gh[hb]}} & bank_open_row[hb*ARD_ROW_W+:ARD_ROW_W]);
+      end
       grp_valid[k] = r1_valid_q[k];
       grp_key[k*(KEY_W+1)+:KEY_W+1] = {r1_key_q[k*KEY_W+:KEY_W], rot_first_q[k]};
-      grp_open[k] = bank_open[gb];
-      grp_ref_need[k] = ref_need[gb];
+      grp_open[k] = |(gh & bank_open);
+      grp_ref_need[k] = |(gh & ref_need);
       // Skip a winner whose hit flag lags an activate of its own row
-      grp_stale = bank_open[gb] && (bank_open_row[gb*ARD_ROW_W+:ARD_ROW_W] ==
-          r1_row_q[k*ARD_ROW_W+:ARD_ROW_W]);
-      grp_ref_block = !bank_open[gb] && ref_req && ref_urgent && ref_need[gb];
+      grp_stale = grp_open[k] && (grp_open_row == r1_row_q[k*ARD_ROW_W+:ARD_ROW_W]);
+      grp_ref_block = !grp_open[k] && ref_req && ref_urgent && grp_ref_need[k];
       // Recheck the due-read ban with summaries one cycle newer than stage one saw
-      grp_ban = live_due_hit[gb] || (bank_due_miss[gb] && !r1_key_q[k*KEY_W+KEY_W-1]);
+      grp_ban = |(gh & live_due_hit) || (|(gh & bank_due_miss) && !r1_key_q[k*KEY_W+KEY_W-1]);
       grp_go[k] = !grp_stale && !grp_ref_block && !grp_ban;
     end
   end
 
   // Pick the rank winner
   wire r2_valid;
+  wire [GRPS_PAD-1:0] r2_grp_hot;
   wire [GSEL_W-1:0] r2_grp;
   wire [KEY_W:0] r2_key;
   ard_sch_pick #(
@@ -343,30 +372,31 @@ module ard_sch_row (
       .req_valid(grp_valid),
       .req_key(grp_key),
       .pick_valid(r2_valid),
+      .pick_hot(r2_grp_hot),
       .pick_idx(r2_grp),
       .pick_key(r2_key)
   );
 
-  // Decode each group winner's bank beside the final pick, for the cancel in the issue cycle
-  reg [GRPS_PAD*ARD_NBANK-1:0] pad_hot;
+  // Select the rank winner's fields with its one-hot group. With no winner they are zero, and no
+  // candidate is taken from them.
+  reg [ARD_BANK_W-1:0] r2_bank;
+  reg [ARD_NBANK-1:0] r2_hot;
+  reg [ARD_ROW_W-1:0] r2_row;
   always @* begin
-    pad_hot = {(GRPS_PAD * ARD_NBANK) {1'b0}};
+    r2_bank = {ARD_BANK_W{1'b0}};
+    r2_hot  = {ARD_NBANK{1'b0}};
+    r2_row  = {ARD_ROW_W{1'b0}};
     for (k = 0; k < GRPS; k = k + 1) begin
-      for (hb = 0; hb < ARD_NBANK; hb = hb + 1) begin
-        pad_hot[k*ARD_NBANK+hb] = r1_bank_q[k*ARD_BANK_W+:ARD_BANK_W] == hb[ARD_BANK_W-1:0];
-      end
+      r2_bank = r2_bank | ({ARD_BANK_W{r2_grp_hot[k]}} & grp_bank[k*ARD_BANK_W+:ARD_BANK_W]);
+      r2_hot  = r2_hot | ({ARD_NBANK{r2_grp_hot[k]}} & r1_bank_hot_q[k*ARD_NBANK+:ARD_NBANK]);
+      r2_row  = r2_row | ({ARD_ROW_W{r2_grp_hot[k]}} & r1_row_q[k*ARD_ROW_W+:ARD_ROW_W]);
     end
   end
 
-  wire [GRPS_PAD*ARD_BANK_W-1:0] pad_bank = {{((GRPS_PAD - GRPS) * ARD_BANK_W) {1'b0}}, r1_bank_q};
-  wire [GRPS_PAD*ARD_ROW_W-1:0] pad_row = {{((GRPS_PAD - GRPS) * ARD_ROW_W) {1'b0}}, r1_row_q};
-  wire [ARD_BANK_W-1:0] r2_bank = pad_bank[r2_grp*ARD_BANK_W+:ARD_BANK_W];
-  wire [ARD_NBANK-1:0] r2_hot = pad_hot[r2_grp*ARD_NBANK+:ARD_NBANK];
-  wire [ARD_ROW_W-1:0] r2_row = pad_row[r2_grp*ARD_ROW_W+:ARD_ROW_W];
   wire [GRPS_PAD*GRP_W-1:0] pad_idx = {{((GRPS_PAD - GRPS) * GRP_W) {1'b0}}, r1_idx_q};
   wire [ENT_W-1:0] r2_entry = {r2_grp, pad_idx[r2_grp*GRP_W+:GRP_W]};
-  wire r2_open = grp_open[r2_grp];
-  wire entry_go = r2_valid && grp_go[r2_grp];
+  wire r2_open = |(r2_grp_hot & grp_open);
+  wire entry_go = r2_valid && |(r2_grp_hot & grp_go);
   wire entry_urgent = r2_key[KEY_W];
 
   // Prepare the refresh command
@@ -402,7 +432,7 @@ module ard_sch_row (
   // of a due read of its banks unless the refresh is at its postponement limit
   wire ref_due_wait = |((bank_due_hit | bank_due_miss) & ref_need);
   wire ref_allowed = ref_req && (ref_urgent || (!ref_due_wait && (!(|(bank_pend & ref_need)) ||
-      (!ref_any_open && !(r2_valid && grp_ref_need[r2_grp])))));
+      (!ref_any_open && !(|(r2_grp_hot & grp_ref_need))))));
 
   // Close idle banks under the timer and closed policies
   reg idle_valid;
