@@ -215,6 +215,7 @@ module ard_sch (
   wire [ENT_N-1:0] ent_valid = {txq_wq_valid, txq_rq_valid};
   wire [ENT_N-1:0] ent_hit = {txq_wq_hit, txq_rq_hit};
   wire [ENT_N-1:0] ent_ready = {txq_wq_ready, txq_rq_ready};
+  wire [ENT_N-1:0] ent_aged = {qos_wq_aged, qos_rq_aged};
   // Hold column commands to the banks of a refresh at its postponement limit. Each column command
   // restarts the bank's precharge timers, so a stream of row hits would otherwise keep the refresh
   // waiting past the next interval. Each rank's row sub-controller names the banks its refresh needs.
@@ -301,6 +302,19 @@ module ard_sch (
 
   assign sch_wq_due = wq_inherit;
 
+  // Switch the aged turns of the column picker off while a due entry or an inheriting write has the
+  // priority, and while a late read meets a write drain. Such a drain may be the one for a refused
+  // real-time lookup, whose write-back the bound lets wait for one turnaround into write mode only.
+  reg late_rd_any_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_rd_any_q <= 1'b0;
+    end else begin
+      late_rd_any_q <= |(txq_rq_valid & qos_rq_late);
+    end
+  end
+  wire aged_off = due_any || (|wq_inherit) || (late_rd_any_q && ecc_wb_drain);
+
   // Count a write that a due read waits for as due, so that a due miss cannot close its row.
   // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
   reg [ENT_N-1:0] ent_issued;
@@ -329,6 +343,7 @@ module ard_sch (
   wire [NRB-1:0] bank_due_hit;
   wire [NRB-1:0] bank_due_miss;
   wire [NRB-1:0] bank_ready_hit;
+  wire [NRB-1:0] bank_aged_hit;
   wire [NRB-1:0] bank_pend;
   generate
     for (g = 0; g < NRB; g = g + 1) begin : g_bank_sum
@@ -341,6 +356,7 @@ module ard_sch (
       assign bank_due_hit[g] = |(match & ent_due & ent_hit);
       assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
       assign bank_ready_hit[g] = |(match & ent_hit & ent_ready);
+      assign bank_aged_hit[g] = |(match & ent_hit & ent_ready & ent_aged);
       assign bank_pend[g] = |match;
     end
   endgenerate
@@ -377,6 +393,7 @@ module ard_sch (
   reg [NRB-1:0] bank_due_hit_q;
   reg [NRB-1:0] bank_due_miss_q;
   reg [NRB-1:0] bank_ready_hit_q;
+  reg [NRB-1:0] bank_aged_hit_q;
   reg [NRB-1:0] bank_pend_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +402,7 @@ module ard_sch (
       bank_due_hit_q <= {NRB{1'b0}};
       bank_due_miss_q <= {NRB{1'b0}};
       bank_ready_hit_q <= {NRB{1'b0}};
+      bank_aged_hit_q <= {NRB{1'b0}};
       bank_pend_q <= {NRB{1'b0}};
       due_rd_any_q <= 1'b0;
     end else begin
@@ -393,6 +411,7 @@ module ard_sch (
       bank_due_hit_q <= bank_due_hit;
       bank_due_miss_q <= bank_due_miss;
       bank_ready_hit_q <= bank_ready_hit;
+      bank_aged_hit_q <= bank_aged_hit;
       bank_pend_q <= bank_pend;
       due_rd_any_q <= |(txq_rq_valid & qos_rq_due);
     end
@@ -530,6 +549,7 @@ module ard_sch (
       .sch_hit_multi(bank_hit_multi_q),
       .sch_bank_fresh(bank_fresh_q),
       .sch_due_rd_any(due_any),
+      .sch_aged_off(aged_off),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(sch_col_wr),
       .sch_col_idx(sch_col_idx),
@@ -581,6 +601,7 @@ module ard_sch (
           .sch_wr_pref(wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_ready_hit(bank_ready_hit_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_aged_hit(bank_aged_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_pend(bank_pend_q[g*ARD_NBANK+:ARD_NBANK]),

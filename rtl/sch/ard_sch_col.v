@@ -46,6 +46,7 @@ module ard_sch_col (
     sch_hit_multi,
     sch_bank_fresh,
     sch_due_rd_any,
+    sch_aged_off,
     sch_col_valid,
     sch_col_wr,
     sch_col_idx,
@@ -78,6 +79,8 @@ module ard_sch_col (
   localparam HOLD_W = 2;
   localparam CNT_WQ_W = ARD_WQ_W + 1;
   localparam GROUP_CNT_W = 8;
+  localparam TURN_W = 7;
+  localparam [TURN_W-1:0] TURN = 7'd64;
   localparam GRP_CNT_W = 4;
 
   input clk;
@@ -127,6 +130,7 @@ module ard_sch_col (
   input [NRB-1:0] sch_hit_multi;
   input [NRB-1:0] sch_bank_fresh;
   input sch_due_rd_any;
+  input sch_aged_off;
 
   output reg sch_col_valid;
   output reg sch_col_wr;
@@ -178,6 +182,8 @@ module ard_sch_col (
   reg [ARD_NRANK-1:0] wr_avail_rank_q;
   reg [ARD_NRANK-1:0] due_rd_avail_rank_q;
   reg blocker_avail_q;
+  reg aged_rd_q;
+  reg aged_wr_q;
   reg dep_q;
   reg [WQ_GRPS*GRP_CNT_W-1:0] wq_grp_count_q;
 
@@ -315,6 +321,8 @@ module ard_sch_col (
       wr_avail_rank_q <= {ARD_NRANK{1'b0}};
       due_rd_avail_rank_q <= {ARD_NRANK{1'b0}};
       blocker_avail_q <= 1'b0;
+      aged_rd_q <= 1'b0;
+      aged_wr_q <= 1'b0;
       dep_q <= 1'b0;
       wq_grp_count_q <= {(WQ_GRPS * GRP_CNT_W) {1'b0}};
     end else begin
@@ -327,6 +335,8 @@ module ard_sch_col (
       wr_avail_rank_q <= wr_avail_rank;
       due_rd_avail_rank_q <= due_rd_avail_rank;
       blocker_avail_q <= |(wq_avail & txq_wq_blocks_rd);
+      aged_rd_q <= |(rq_avail & qos_rq_aged);
+      aged_wr_q <= |(wq_avail & qos_wq_aged);
       dep_q <= txq_rd_dep_wr;
       wq_grp_count_q <= wq_grp_count;
     end
@@ -594,8 +604,25 @@ module ard_sch_col (
   wire wq_at_lo = wq_count <= csr_wr_lo;
   wire dep_serve = dep_q && blocker_avail_q;
   wire due_stop = sch_due_rd_any && !blocker_avail_q;
-  wire wr_enter = wr_avail_any && (wq_at_hi || !rd_avail_any || dep_serve) && !due_stop;
-  wire wr_leave = !wr_avail_any || (rd_avail_any && wq_at_lo && !dep_serve) || due_stop;
+
+  // Give each direction a turn of TURN cycles against an aged entry of the other direction. A turn
+  // entered because the direction left had nothing to issue counts as complete at once. Without the
+  // turn, an aged read and an aged write would swap the direction before either turnaround passed,
+  // and nothing would issue.
+  reg [TURN_W-1:0] turn_q;
+  reg short_q;
+  wire turn_done = short_q || (turn_q == TURN);
+  wire aged_on = !sch_aged_off;
+  wire aged_leave = aged_on && aged_rd_q && turn_done;
+  wire aged_enter = aged_on && aged_wr_q && turn_done;
+  wire keep_rd = aged_on && aged_rd_q && !turn_done;
+  wire keep_wr = aged_on && aged_wr_q && !turn_done;
+
+  wire wr_enter = wr_avail_any && !due_stop &&
+      (((wq_at_hi || !rd_avail_any || dep_serve) && !keep_rd) || aged_enter);
+  wire wr_leave = !wr_avail_any || due_stop || (rd_avail_any && wq_at_lo && !dep_serve && !keep_wr) ||
+      aged_leave;
+  wire wr_flip = wr_mode_q ? wr_leave : wr_enter;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,6 +631,19 @@ module ard_sch_col (
       wr_mode_q <= !wr_leave;
     end else begin
       wr_mode_q <= wr_enter;
+    end
+  end
+
+  // Count the turn
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q  <= {TURN_W{1'b0}};
+      short_q <= 1'b0;
+    end else if (wr_flip) begin
+      turn_q  <= {TURN_W{1'b0}};
+      short_q <= wr_mode_q ? !wr_avail_any : !rd_avail_any;
+    end else if (turn_q != TURN) begin
+      turn_q <= turn_q + 1'b1;
     end
   end
 
