@@ -21,5 +21,7 @@ ard_ref_bound_sva.sv
 ard_ref_bound_bind.sv
 ard_sch_open_sva.sv
 ard_sch_open_bind.sv
+ard_sch_turn_sva.sv
+ard_sch_turn_bind.sv
 ard_txq_order_sva.sv
 ard_txq_order_bind.sv

@@ -48,6 +48,44 @@ module tb_schbnk;
       7
   };
 
+  // Test plan timing set at 200 MHz, in the same order
+  localparam int TIM200[0:29] = '{
+      4,
+      4,
+      5,
+      9,
+      12,
+      1,
+      1,
+      4,
+      4,
+      2,
+      2,
+      2,
+      7,
+      7,
+      2,
+      16,
+      2,
+      2,
+      56,
+      28,
+      18,
+      780,
+      97,
+      2,
+      58,
+      3,
+      2,
+      3,
+      9,
+      4
+  };
+
+  // Real-time bound at deadline 0 with ECC off and one rank, from the design document
+  localparam int B0_575 = 284;
+  localparam int B0_200 = 125;
+
   logic clk = 0;
   logic rst_n = 0;
   always #5 clk = ~clk;
@@ -851,10 +889,15 @@ module tb_schbnk;
   end
 
   // Load one timing set
+  bit set200;
   task automatic set_timing();
     csr_tim_act = '0;
-    for (int f = 0; f < 30; f++) csr_tim_act[f*16+:16] = TIM575[f][15:0];
+    for (int f = 0; f < 30; f++) csr_tim_act[f*16+:16] = set200 ? TIM200[f][15:0] : TIM575[f][15:0];
   endtask
+
+  function automatic int tim(input int field);
+    return set200 ? TIM200[field] : TIM575[field];
+  endfunction
 
   task automatic clear_queues();
     rq_valid = '0;
@@ -917,6 +960,7 @@ module tb_schbnk;
     csr_bl32 = 1;
     csr_ref_per_bank = per_bank;
     ref_pb = per_bank;
+    set200 = 0;
     set_timing();
     clear_queues();
     ref_req_set = 0;
@@ -1607,6 +1651,163 @@ module tb_schbnk;
     finish("random");
   endtask
 
+  // Turn of one direction before an aged entry of the other takes over, in cycles
+  localparam int TURN = 64;
+
+  // Cost of one turn of the other direction: the turn, the column commands already chosen and
+  // both turnarounds (AT of the interface specification, section "Aging and outstanding reads")
+  function automatic int turn_cost();
+    int spacing;
+    spacing = (tim(ARD_T_CCDL) > 4) ? tim(ARD_T_CCDL) : 4;
+    return TURN + 2 * spacing + tim(ARD_T_WDLAT) + 4 + tim(ARD_T_WTRL) + tim(ARD_T_RTW);
+  endfunction
+
+  // One precharge-activate of the design document's bound
+  function automatic int pa_cost();
+    return tim(ARD_T_WDLAT) + 4 + tim(ARD_T_WR) + tim(ARD_T_RPPB) + tim(ARD_T_FAW) + tim(ARD_T_RCD);
+  endfunction
+
+  // Top up the write queue to a level with writes to the rows 5 of eight banks from a first bank
+  task automatic keep_writes(input int level, input int first, inout int n);
+    int w;
+    while ($countones(wq_valid) < level && free_wq() >= 0) begin
+      w = free_wq();
+      put_write(w, 0, first + n % 8, 5, ((n / 8) % 32) * 2, ARD_CLASS_BE, 0);
+      n++;
+    end
+  endtask
+
+  // Top up the read queue the same way
+  task automatic keep_reads(input int level, inout int n);
+    int q;
+    while ($countones(rq_valid) < level && free_rq() >= 0) begin
+      q = free_rq();
+      put_read(q, 0, n % 8, 5, ((n / 8) % 32) * 2 + 1, ARD_CLASS_BE, 0);
+      n++;
+    end
+  endtask
+
+  // Directed: an aged read ends a write stream that stays above the high watermark, and an aged
+  // write ends a read stream below the high watermark, each within its turn rule
+  task automatic test_aged_turns();
+    int q, w, n, bound;
+    longint t0, id_x;
+    bound = 256 + turn_cost() + pa_cost() + 8;
+
+    $display("TEST aged read under a write stream above the high watermark");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    n = 0;
+    keep_writes(26, 0, n);
+    wait_cycles(100);
+    put_read_now(q, 0, 9, 3, 0, ARD_CLASS_BE);
+    id_x = rq_id[q];
+    t0 = cyc;
+    while (!id_issue_cyc.exists(id_x) && cyc - t0 < 4000) begin
+      keep_writes(26, 0, n);
+      wait_cycles(1);
+    end
+    if (!id_issue_cyc.exists(id_x)) error("aged read not issued under the write stream");
+    else if (id_issue_cyc[id_x] - t0 > bound)
+      error($sformatf("aged read waited %0d cycles, bound %0d", id_issue_cyc[id_x] - t0, bound));
+    else $display("  aged read issued %0d cycles after its insert, bound %0d", id_issue_cyc[id_x] - t0, bound);
+    drain();
+    finish("aged_read");
+
+    $display("TEST aged write under a read stream below the high watermark");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    n = 0;
+    keep_reads(40, n);
+    wait_cycles(100);
+    put_write_now(w, 0, 9, 3, 0, 0);
+    id_x = wq_id[w];
+    t0 = cyc;
+    while (!id_issue_cyc.exists(id_x) && cyc - t0 < 4000) begin
+      keep_reads(40, n);
+      wait_cycles(1);
+    end
+    if (!id_issue_cyc.exists(id_x)) error("aged write not issued under the read stream");
+    else if (id_issue_cyc[id_x] - t0 > bound)
+      error($sformatf("aged write waited %0d cycles, bound %0d", id_issue_cyc[id_x] - t0, bound));
+    else $display("  aged write issued %0d cycles after its insert, bound %0d", id_issue_cyc[id_x] - t0, bound);
+    drain();
+    finish("aged_write");
+  endtask
+
+  // Per older entry of an aged read: a turn or the entry's row cycle, then the commands already
+  // chosen, both turnarounds and the pick (E of the interface specification, one rank)
+  function automatic int entry_cost();
+    return ((tim(ARD_T_RC) > TURN) ? tim(ARD_T_RC) : TURN) + turn_cost() - TURN + 4;
+  endfunction
+
+  // Directed: a chain of aged reads that each need a row cycle of one bank, under a write stream
+  // to other banks at the 200 MHz set, where a row cycle is far shorter than a turn. Read k of the
+  // chain has k older entries, so it must issue within AGE + (k + 1) x E + B0 of its insert.
+  task automatic test_aged_chain();
+    int q, n, worst, bound;
+    longint ids[32];
+    longint t_ins[32];
+    longint waited;
+    $display("TEST chain of row-missing aged reads to one bank under a write stream, 200 MHz set");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    set200 = $test$plusargs("chain575") ? 0 : 1;
+    set_timing();
+    n = 0;
+    keep_writes(26, 1, n);
+    wait_cycles(100);
+    for (int k = 0; k < 32; k++) begin
+      put_read_now(q, 0, 0, 100 + k, 0, ARD_CLASS_BE);
+      ids[k] = rq_id[q];
+      t_ins[k] = cyc;
+    end
+    n = 0;
+    while (!id_issue_cyc.exists(ids[31]) && n < 20000) begin
+      keep_writes(26, 1, n);
+      wait_cycles(1);
+      n++;
+    end
+    worst = 0;
+    for (int k = 0; k < 32; k++) begin
+      bound = age_limit + (k + 1) * entry_cost() + B0_200;
+      if (!id_issue_cyc.exists(ids[k])) begin
+        error($sformatf("chain read %0d not issued", k));
+        if (verbose && k == 0) dump_state();
+      end else begin
+        waited = id_issue_cyc[ids[k]] - t_ins[k];
+        if (waited > worst) worst = waited;
+        if (waited > bound) error($sformatf("chain read %0d waited %0d cycles, bound %0d", k, waited, bound));
+      end
+    end
+    $display("  last chain read issued %0d cycles after its insert, bound %0d, per entry %0d", worst,
+             age_limit + 32 * entry_cost() + B0_200, entry_cost());
+    drain();
+    finish("aged_chain");
+  endtask
+
+  // Random: with a short age limit both directions hold aged entries most of the time. Each must
+  // keep issuing, and due reads keep their bound.
+  task automatic test_aged_both();
+    longint rd0, wr0;
+    $display("TEST aged reads and writes at once, random 2:1 mix with real-time reads");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    age_limit = 48;
+    gen_rows = 64;
+    rt_percent = 5;
+    gen_mode = 2;
+    wait_cycles(1000);
+    for (int k = 0; k < 8; k++) begin
+      rd0 = u_chk.n_rd;
+      wr0 = u_chk.n_wr;
+      wait_cycles(600);
+      if (u_chk.n_rd == rd0 || u_chk.n_wr == wr0)
+        error($sformatf("window %0d: %0d reads and %0d writes issued", k, u_chk.n_rd - rd0,
+                        u_chk.n_wr - wr0));
+    end
+    drain();
+    $display("  %0d commands, longest due wait %0d", trace_code.size(), max_due_wait);
+    finish("aged_both");
+  endtask
+
   // A write locked while it is the column candidate is dropped and issued later
   task automatic test_late_lock();
     $display("TEST write locked in the check cycle");
@@ -1711,6 +1912,11 @@ module tb_schbnk;
       test_faw();
       test_reset_mid();
       test_late_lock();
+    end
+    if (only == "all" || only == "aged") begin
+      test_aged_turns();
+      test_aged_chain();
+      test_aged_both();
     end
     if (only == "all" || only == "util") test_utilization();
     $display("%0d passed, %0d failed", passed, failed);
