@@ -390,7 +390,9 @@ line"), follows from the rules above step by step.
   scheduler enters write mode 2 cycles later after one RTW. With ECC on a write is ready only with its
   line, so at most eight granted writes and the other write-back stand ahead of it (low-latency or
   aged writes may still be older), and with its own that makes ten precharge-activates, plus one refresh,
-  the column commands already chosen and the pick and slot.
+  the column commands already chosen and the pick and slot. Aged reads break the drain into turns
+  (section "Read and write turns"), so each of the ten writes is charged max(PA, 64) + AT - 64 + 4, its
+  precharge-activate or one read turn, with the commands chosen, the turnarounds and the pick.
 - H, the waiting lookup until it is granted. After 4 retries no other general lookup is asked, so no new
   general pin is made. The lines held by writes may wait for reads that the waiting lookup holds back, but
   at most eight of the 12 taken lines are such, and the others are released by their own entries, each of
@@ -600,9 +602,9 @@ only while the cap has room. Otherwise a marked write that the cap keeps out wou
 lookup never refused, including the older reads that the writes holding the cap wait for, which then
 could never issue. Those reads hit the lines that their writes hold, so they are granted when asked.
 The write kept out is asked again once one of the writes holding the cap issues. That write waits for its
-older reads, each within its own worst wait, and then for write mode, which the scheduler enters at the
-latest when no read is left to issue. A stream of real-time reads, which are asked throughout, can put
-that off, as it can for any write below the watermark.
+older reads, each within its own worst wait, and then for write mode, which aging gives it within one
+read turn once it is aged (section "Read and write turns"). A run of due real-time reads, during which
+the turns are off, can put that off, as it can for any write.
 
 While CFG.ECC_EN is 0 no entry is a candidate, and every mark and the waiting lookup are cleared, so none
 outlives its entry. The cache drops every request while ECC is off, so a lookup in flight when ECC_EN is
@@ -718,6 +720,56 @@ The rest is the latency of a fill that 16 reads in flight cannot hide. A fill ta
 insert to the ready flags of its reads (the precharge timers of the data row, then RPPB, RCD, the read
 latency and the fill pipeline), against 32 cycles of data per ECC line. Only fills requested ahead of the reads that need
 them, or ECC lines placed away from the banks of the data stream, would shorten it.
+
+Read and write turns
+--------------------
+
+The column picker serves one direction at a time. It enters write mode at the high watermark, when no
+read is ready on an open row, or when a read waits for a write that can issue, and it leaves write mode
+at the low watermark or when no write can issue. Aged entries add turns, whose rules the interface
+specification gives (section "Aging and outstanding reads"). ``turn_q`` counts the cycles since the last
+change of direction up to 64, and ``short_q`` marks a turn that began because the direction left had
+nothing to issue, which counts as complete at once. ``aged_rd_q`` and ``aged_wr_q`` show that an aged read
+or write is ready on an open row and not in the picker. They are registered in the same stage as the
+other direction summaries, so the turns add no logic in front of the pick.
+
+.. list-table:: Turn rules of the column picker
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Rule
+     - Condition
+     - Effect
+   * - Aged read
+     - Write mode, ``aged_rd_q``, turn complete
+     - Leave write mode
+   * - Aged write
+     - Read mode, ``aged_wr_q``, turn complete
+     - Enter write mode
+   * - Turn kept
+     - Aged entry of the current direction, turn not complete
+     - The watermarks, the drains and a read that waits for a write do not change the direction
+
+The turn is 64 cycles, longer than every turnaround of the three timing sets, so a turn issues at least
+one command once its turnaround has passed. A switch after the commands in flight alone, with no turn,
+would alternate single commands. It can also stop both directions: with an aged read and an aged write
+waiting, the direction would change back before WTR or RTW had passed, and neither picker would find a
+legal entry. In ``top_util_rand`` (seed 1, simulator) the mean read latency of seven of the eight ports
+is above 600 cycles, far past the reset AGE of 256, so aged entries of both directions wait in most
+cycles, and such a switch would also cut up the batches that the watermarks build. A turn that began for lack of entries counts as
+complete, so that a run of aged reads that each need a row cycle of one bank does not pay a whole write
+turn for each read. ``unit_schbnk`` (phase aged_chain) runs 32 such reads under a write stream at the
+200 MHz set.
+
+``ard_sch`` switches the turns off with ``sch_aged_off`` while an entry is due, while a write inherits a
+late read's priority, and while a late read meets a write drain. The last case covers a refused
+real-time lookup. Its write-back may wait for one turnaround into write mode only, and the refusal count
+that marks it is not visible in the scheduler, so every drain with a late read counts.
+
+An aged miss closes a row with ready hits only if none of them is aged (``bank_aged_hit``). Two aged
+reads of one bank otherwise closed each other's row at the 200 MHz set, where RAS (9 cycles) is shorter
+than the write-to-read turnaround and the pick, and neither read issued (``unit_schbnk``, phase
+aged_chain).
 
 Real-time read bound
 --------------------
@@ -840,6 +892,14 @@ finishes, even while an older burst of the port still waits, so no wait in the A
 The term also takes the read insert to be free. With ECC on, a sub-word write at the write insert holds
 the read insert only in the cycle in which it is taken. It does not hold reads while the same-line rules
 hold it.
+
+The turns of aged entries (section "Read and write turns") add no term. They are off while an entry is
+due, while a write inherits a late read's priority, and while a late read meets a write drain, so from
+the cycle the read is due the direction follows the rules of this section alone. A late read that is not
+yet due waits for its ECC fill, which is due, for a write, which inherits, or for its lookup, whose
+refusal raises the drain. A turn that began earlier leaves at most the column commands already chosen
+and one turnaround when a due entry ends it, which the pipeline and write-to-read terms count as for a
+switch at the watermarks.
 
 Column commands to the banks of a refresh at the postponement limit are held, so that a stream of row hits
 cannot keep the refresh waiting. A due read that hits the open row of such a bank is let through within RC

@@ -621,19 +621,18 @@ best-effort writes. It does the same while a write that a write held at insert w
 "Same-address outcomes") is ready to issue, that is, it waits for no older read of its line and, with ECC
 on, holds its ECC line. That write is picked as an aged write. A held write therefore waits for the older
 reads of that write's line, for its ECC line and RMW merge, and then for one write turnaround and the
-aged writes ahead of it, and never for the write queue to reach its high watermark. Note that those
-reads and the RMW fill need read mode, which is not entered while the writes of other ports keep the
-write queue above its low watermark, so a held write can wait as long as such a write stream lasts. Every due entry (a due real-time read, a due
-ECC fill or a due RMW fill) still ends write mode at once.
+aged writes ahead of it, and never for the write queue to reach its high watermark. Those reads and the
+RMW fill get read mode through aging (section "Aging and outstanding reads") while the drain keeps write
+mode. Every due entry (a due real-time read, a due ECC fill or a due RMW fill) still ends write mode at
+once.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
 holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
 all-bank refresh (per-bank refresh: RFCPB in place of RFCAB) and no real-time read late or due during
 the wait. The best-effort figure also needs no low-latency or real-time port with a read waiting at the
 insert arbiter. All values are in cycles of the active timing set. B is the burst in cycles (4 with
-BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, B0 the real-time bound at
-deadline 0 with ECC off given in the design document (section "Real-time read bound", one or two ranks)
-and N = max(1, ECC_CTRL.DRAIN_AFTER).
+BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, B0, E and AT as in section
+"Aging and outstanding reads" and N = max(1, ECC_CTRL.DRAIN_AFTER).
 
 .. list-table:: Worst wait with ECC on
    :header-rows: 1
@@ -644,10 +643,10 @@ and N = max(1, ECC_CTRL.DRAIN_AFTER).
      - Formula
    * - S
      - Best-effort read once it has its check bytes (aging)
-     - AGE + 63 x RC + B0
+     - AGE + 64 x E + B0
    * - T_wb
      - ECC write-back, from its start to its WR
-     - 11 + 6 x N + 10 x PA + RFCAB + RTW + 2 x max(B, CCDL)
+     - 11 + 6 x N + 10 x (max(PA, 64) + AT - 64 + 4) + RFCAB + RTW + 2 x max(B, CCDL)
    * - F
      - ECC fill of a line, from its request to its last beat
      - 12 + S + T_wb
@@ -667,8 +666,9 @@ and N = max(1, ECC_CTRL.DRAIN_AFTER).
 For a burst that is not its port's only outstanding read access, add floor(m / 4) x W_q and 4 x m for
 the m older read accesses of the port outstanding at its AR handshake, and one cycle for every cycle in
 which RREADY is low during the wait. With the reset values and the test plan's 575 MHz set (one rank,
-AGE 256, DRAIN_AFTER 4) S is 2,745, T_wb 867, F 3,624, H 8,127, W_q 1,046,625, W_BE 2,093,250 and W_LL
-2,092,994 cycles. With two ranks (B0 290) W_BE is 2,096,346 and W_LL 2,096,090.
+AGE 256, DRAIN_AFTER 4) S is 7,260, T_wb 1,277, F 8,549, H 18,387, W_q 2,369,345, W_BE 4,738,690 and
+W_LL 4,738,434 cycles. With two ranks (B0 290, RANK_GROUP 16) S is 11,746, W_BE 7,053,466 and W_LL
+7,053,210.
 
 The figures are loose by construction: 128 x H takes every lookup ahead of the read to wait its own
 worst case, one after another. The design document derives them and gives the measured waits.
@@ -853,10 +853,36 @@ Aging and outstanding reads
 ---------------------------
 
 A queue entry whose age reaches ``AGE`` is aged and is picked ahead of every entry that is neither due nor
-aged, oldest first among the aged. A best-effort read therefore completes within AGE + 63 x RC cycles plus
-the real-time bound at deadline 0 of ``doc/design.rst``, whatever the low-latency and best-effort load,
-because at most 63 older entries can be ahead of it and each needs at most one row cycle of its bank.
-With ECC on it first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
+aged, oldest first among the aged. An aged miss may close a row that holds ready hits, unless one of those
+hits is aged too.
+
+Aged entries also move the scheduler between reads and writes. An entry counts here when it is aged,
+ready and hits its open row. Such a read ends write mode once write mode has lasted 64 cycles, and such a
+write enters write mode once read mode has lasted 64 cycles. While such an entry of the current direction
+waits, the direction is kept until it has lasted 64 cycles, against the write watermarks, the write
+drains and a read that waits for a write. A turn that began because the direction left had no ready entry
+on an open row counts as 64 cycles long at once. A direction with no ready entry on an open row is still
+left at once, and a due entry still ends write mode at once. A change of direction takes effect after
+the column commands already chosen. These rules are off while an entry is due, while a write holds a
+late read's priority, and while a real-time read is late and a write drain (section "Waiting for a
+line") is raised.
+
+A best-effort read therefore completes within S = AGE + 64 x E + B0 cycles, whatever the low-latency,
+best-effort and write load. B0 is the real-time bound at deadline 0 with ECC off of the design document
+(section "Real-time read bound", one or two ranks). At most 63 older entries can be ahead of the read,
+and each of them and the read itself costs at most E = max(RC, 64) + AT - 64 + 4 cycles: a row cycle of
+its bank or a turn of the other direction, then the column commands already chosen, both turnarounds
+and the pick. AT = 64 + 2 x max(B, CCDL) + (WDLAT + B + WTRL) + RTW is one turn with those commands and
+turnarounds, and B is the burst in cycles (4 with BL32). With two ranks E also holds RANK_GROUP x
+max(B, CCDL) + B + RKRD for the rank group that the entry may wait for. Cycles in which the rules above
+are off are added to S. With the test plan's 575 MHz set and the reset values (AGE 256, RANK_GROUP 16)
+E is 105 and S 7,260 cycles with one rank, and E 175 and S 11,746 cycles with two. With ECC on the read
+first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
+
+The order among the aged is taken from the ages in the pick keys, which count up to 255 cycles only.
+Aged entries that have waited longer are equal there, and the lower queue entry goes first. The bound
+is derived for oldest-first order, so it is not guaranteed for a read that waits past 255 cycles while
+reads in lower queue entries keep becoming aged.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
