@@ -110,8 +110,14 @@
     longint write_back;
     longint fill;
     longint hold;
+    longint spacing;
+    longint turn;
+    longint entry;
+    longint rank_group;
     apb_read(ARD_REG_AGE, value);
     age = value;
+    apb_read(ARD_REG_SCHED, value);
+    rank_group = value[ARD_SCHED_RANK_GROUP_LSB+:8];
     apb_read(ARD_REG_ECC_CTRL, value);
     drain = value[11:8];
     if (drain == 0) drain = 1;
@@ -123,10 +129,16 @@
     precharge_activate = max_int(tset[0][ARD_T_RAS], tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WR]) +
         tset[0][ARD_T_RPPB] + tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
     deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
-    scheduled = age + 63 * tset[0][ARD_T_RC] + deadline0;
-    write_back = 11 + 6 * drain + 10 * precharge_activate +
+    // One turn of 64 cycles with the commands chosen and both turnarounds, and the cost of each
+    // entry ahead of an aged read (section "Aging and outstanding reads")
+    spacing = max_int(b, tset[0][ARD_T_CCDL]);
+    turn = 64 + 2 * spacing + tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WTRL] + tset[0][ARD_T_RTW];
+    entry = max_int(tset[0][ARD_T_RC], 64) + turn - 64 + 4;
+    if (cfg_two_ranks) entry += rank_group * spacing + b + tset[0][ARD_T_RKRD];
+    scheduled = age + 64 * entry + deadline0;
+    write_back = 11 + 6 * drain + 10 * (max_int(precharge_activate, 64) + turn - 64 + 4) +
         (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
-        2 * max_int(b, tset[0][ARD_T_CCDL]);
+        2 * spacing;
     fill = 12 + scheduled + write_back;
     hold = 6 * 4 + fill + scheduled + 2 * write_back;
     wait_queue_bound = scheduled + fill + 128 * hold;
