@@ -461,11 +461,11 @@ Fourth review
        each granted write to issue within S, the aging bound of a read, but aging does not enter write
        mode.
      - High
-     - Open. Either a read or a held write that waits for a write which is otherwise eligible, has no line
-       and is kept out by the cap raises the write drain, or an aged ready write enters write mode (row
-       47). The writes that hold the cap are then ready or waiting only for their merges, so either rule
-       frees room without waiting for a read.
-     - No test yet
+     - An aged ready write that hits its open row enters write mode once read mode has lasted 64 cycles
+       (row 47). The writes that hold the cap age from their allocation, so they issue and free room
+       without waiting for a read.
+     - ``top_ecc_cap_subword`` (the sub-word write and its read behind eight waiting writes; it cannot
+       show from the ports that the cap was full), ``unit_schbnk`` (aged writes below the high watermark)
    * - 47
      - With the hold per port, writes of other ports are no longer throttled by a held write. In
        ``top_ecc_wr_stall``, seed 1 in the simulator, three ports keep the write queue above its low
@@ -474,11 +474,13 @@ Fourth review
        because the RMW fill of the write it waits for is one of those reads. Aging does not end write
        mode.
      - High
-     - Open. An aged read, RMW fill or ECC fill is to end write mode after the command in flight, and an
-       aged ready write to enter it. Due entries keep their priority, and each aged switch adds one
-       turnaround to the bounds.
-     - ``top_ecc_wr_stall`` prints the read waits but checks only the writes of other ports. No case
-       checks reads against the aging bound under write load yet.
+     - An aged ready read that hits its open row ends write mode once write mode has lasted 64 cycles, and
+       an aged write enters it in the same way. While an aged entry of the present direction waits, the
+       watermarks and the drains keep the direction for 64 cycles. The rules are off while an entry is due
+       or a write inherits, so the real-time bound keeps its terms. The aging bound of the interface
+       specification counts one turn per older entry.
+     - ``top_age_wr_load``, ``top_age_wr_load_ecc`` (every read against the aging bound under write
+       streams), ``top_ecc_wr_stall``, ``unit_schbnk`` (aged reads and writes, both at once)
 
 Fifth review
 ------------
@@ -544,4 +546,41 @@ Fifth review
      - Low
      - INIT_BUSY stays 1 while an initialization write is held.
      - ``top_ecc_init`` only. No directed case.
-
+   * - 55
+     - 200 MHz, one rank, ECC off. 32 best-effort reads to different rows of bank 0 under three write
+       streams that keep the write queue above its low watermark. Each aged read ends write mode, but the
+       next read needs a row cycle, so read mode is left at once, and each read then waits for a whole write
+       turn of 64 cycles. The last read issues at least 2,519 cycles after its insert, against a proposed
+       bound of 2,205.
+     - High
+     - A turn entered because the other direction had nothing to issue gets no 64-cycle minimum. The aging
+       bound counts one turn per older entry, S = AGE + 64 x E + B0, with E as in the interface
+       specification.
+     - ``unit_schbnk`` (32 chained reads of one bank at 200 MHz against that bound)
+   * - 56
+     - A real-time port with deadline 0 keeps one read queued, so some read is always late. With the aged
+       rules off while any read is late, the eight writes that fill the cap of row 46 never get write mode.
+     - High
+     - The aged rules are off only while an entry is due, a write inherits a late read's priority, or a late
+       read meets a write drain.
+     - No directed case. ``unit_schbnk`` (aged phases with real-time reads mixed in) and the ``top_rt_*``
+       cases
+   * - 57
+     - The pick key's age field saturates at 255 cycles, and a new read takes the lowest free entry. With AGE
+       at its reset value of 256 every aged entry ties, the lower entry wins, and an aged read in a high
+       entry can be passed without limit by newer reads in lower entries.
+     - High
+     - See the known issues of the README for the present state of the age field.
+     - ``unit_qos`` (an aged entry in a high index against newer aged entries)
+   * - 58
+     - Two ranks. The aging bound left out the rank-group term, which an aged read of the other rank waits
+       for.
+     - Low
+     - The per-entry term E adds the rank group, one burst and the rank-to-rank gap with two ranks.
+     - No two-rank case of aged reads
+   * - 59
+     - Two aged reads of one bank at 200 MHz, each a miss to the other's row, closed each other's row in
+       turn, and none of 32 chained reads issued in 20,000 cycles. Found by the designer's own test.
+     - High
+     - An aged miss does not close a row that holds an aged ready hit.
+     - ``unit_schbnk`` (chained reads of one bank)
