@@ -379,17 +379,14 @@ the sequencer's state flops.
 | Item | Reason |
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 2,093,250 cycles from the AR handshake to the first beat at 575 MHz with the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words` and `top_cnt_rand_ecc` can only catch a hang. It also holds only while no real-time read is late or due during the wait. The measured worst waits are in `doc/design.rst` |
-| Held port under write saturation (`top_ecc_wr_stall`) | With ECC on, a port write held at the write insert for its line moves to its port's hold register and holds only that port's later writes. It returns when the write it waits for issues. That write can itself wait for its RMW fill or for older reads of its line, which need read mode, and the write streams of other ports can keep the scheduler in write mode (see the row on aged reads). In `top_ecc_wr_stall`, seed 1 in the simulator, the held port's writes took up to 41,465 cycles, past the case's allowance of 20,000, while the other ports' writes stayed within the case's bound (303 cycles against 321; 1,373 before the hold register). The case is in `dv/tests/cases/known_issues.txt`. |
-| Cap of eight writes, marked phase (no directed case) | With ECC on, a waiting write that a forward copy locks while early sub-word writes fill the cap of eight could deadlock the queues. `unit_txq_lookwait` builds that sequence and passes: other writes are now asked only while the waiting write has a lookup in flight, and marks of writes hold back unmarked lookups only while the cap has room (`doc/design.rst`, ECC lookup pick). A second form, with a marked write kept out by the cap and no waiting lookup, was found by reasoning and has no directed case. `top_ecc_lookup_cap` tries to build the stall from the ports and passes in both simulators, but it cannot show from the ports that the cap was reached |
+| ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
+| Cap of eight writes (no case that shows the cap full) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line. The aged-write turn now bounds this: the eight writes age, get write mode and free the cap (`doc/interface.rst`, "Aging and outstanding reads"). `top_ecc_cap_subword` builds the sequence from the ports and passes (630 cycles for the read behind the sub-word write, 20,430 before the aged turns), and `top_ecc_lookup_cap` passes, but neither can show from the ports that the cap was reached. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+32 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in four units: the ECC lookup pick of `ard_txq_ecc`, from the write entries' refusal marks to their busy flags (-77.4 ps), a write port's BREADY into its B FIFO (-49.5 ps), the free read-entry count of `ard_qos` into the token buckets (-26.9 ps) and a write entry's bank into the row pick of `ard_sch_row` (-21.9 ps). The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level run (`make gate`) is in its own section. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
-| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set. Its clocked assertion reports a break one step after the cycle that breaks it, so depth 27 could not see a break of the 21-cycle bound, which is why mutant M63 passed it. It now runs to depth 28 (`rt_deep` to 35), but neither has been run at the new depth, and neither is in `make formal`: at depth 27 alone it took more than 25 minutes without a verdict. It runs by hand with `make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc`. M63 is caught by `rt_ref`. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
-| Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16 |
+| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set (timers of 1 to 3 cycles), to depth 28 (`rt_deep` to 35). A break of the shortest bound is first visible at step 27, because the four-cycle pick and the two column slots are fixed, and step 27 was still undecided after more than 13 minutes of solver time, with two or four entries per queue and with two engines. Neither job is in `make formal`, and k-induction was not tried. It can fail: with the deliberate test bug M105 (no activate) it gave a counterexample at step 27 after 784 s of solver time, run by hand. Its blocking-write term is now sized to the harness, which has no write chains, so reads that wait for a write are checked with a 4-cycle term; before, that term was about 255 cycles and no such read could fail. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
+| Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
-| Write mode for a waiting read | A read that waits on a write switches the scheduler to write mode only when that write is itself eligible |
-| Aged reads and write mode | An aged read does not end write mode, so while other ports keep the write queue above its low watermark a best-effort read can wait far past the aging limit. With ECC on the same holds a sub-word write whose line lookup waits behind eight granted writes while reads stream below the high watermark, and the read or held write behind it. In `top_ecc_wr_stall` (seed 1, simulator) reads waited up to 35,676 cycles against an aging limit of 2,745. Due real-time reads are not affected: a due read ends write mode |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
 | CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the present RTL (before the mutant rows were moved to their new lines) took 2,462 s on eight cores: lint 50 s, elab 2 s, `make test` 2,248 s with `make formal` beside it (1,438 s of its own), coverage 8 s and mutants 152 s. Its CPU time was 18,136 s, 151 minutes over two cores, so a two-core machine would take about 151 minutes, past the 120-minute limit. `make test` writes the CPU time of every build and run to `build/test/cpu.json`: 6,807 s for the simulator's runs, 3,771 s for the Verilator runs and 4,433 s for the Verilator builds, of which 2,628 s for the top-level bench. The earlier whole run took 3,274 s and 23,080 s of CPU. The gain comes from compiling the top-level bench's models at -O2 with the test sequences at -O0 (`top_rt_chain` seed 1 from 152 s to 25 s of CPU), from one simulator thread per case (`top_rand_all` seed 1 from 54 s to 30 s of CPU) and from `make mutants` taking its unmutated runs from the `make test` of the same run. The unit benches are still compiled at -O0, and the simulator's runs are now the largest share |
