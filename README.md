@@ -184,17 +184,21 @@ machine (load 20 to 40 on eight cores), so an idle machine takes less.
 | `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 157 s |
 | `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 1,179 s |
 | `fv_sch cover` | Picks after waits are reachable | pass | 24 | 630 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 637 s |
-| `fv_sch rt_cover` | Two due reads, an urgent refresh and an RD after a 6-cycle wait are reachable | pass | 14 | 206 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | not run at this depth | 28 | more than 25 min at depth 27 |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 339 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 471 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | undecided at step 27 after 13 minutes of solver time | 28 | not in `make formal` |
 
-Eight of the jobs have a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69), which
+Every job has a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69 and M102 to M105), which
 `make mutants` applies to a copy and runs against its job. The bank, refresh and queue jobs and `rt_ref`
 catch theirs. `rt_ref` catches M63 (no activate) and M64 (a refresh below the limit allowed only while a
 read is due) through its two service rules. M62, aimed at `fv_sch bmc`, survives because it changes only
-timing, and `make mutants` does not rerun it (see known issues). `fv_sch cover` and `rt_cover` have no row;
-each failed by hand with a fault applied that stops every read pick or every activate. The `rt_ref` time is
-from a run on a loaded machine (load about 28 on eight cores); the other times are from the earlier runs.
+timing, and `make mutants` does not rerun it (see known issues). M102 (`fv_sch bmc`, a read that hits its
+row not picked) failed at step 25 and M103 (`fv_sch cover`) left a cover point unreached, both run by hand;
+M104 (`rt_cover`) was killed by `make mutants`. M105 (`rt_bmc`) gave a counterexample at step 27 by hand,
+and `make mutants` lists it as not run, because its job is not in `make formal`. The `rt_ref` and
+`rt_cover` times are from runs on a loaded machine (load about 40 on eight cores); the other times are
+from earlier runs. The scheduler's bounded jobs now skip the solver's check of the assumptions before each
+step, which cut the time to step 23 from 5:48 to 1:11 with two entries per queue.
 
 ## Coverage and mutants
 
