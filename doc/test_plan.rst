@@ -541,7 +541,10 @@ fill was uncorrectable.
        groups, due real-time reads, page policies, refresh, random mixes in every organization. Every row
        command is checked against the urgent refresh and the due reads of its bank, and directed cases
        make a refresh urgent, or a read or fill due, in the issue cycle of a chosen ACT or PRE, make a
-       refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready
+       refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready.
+       Aged phases keep a write stream above the low watermark while reads age, keep reads streaming while
+       writes age below the high watermark, age both at once, and chain 32 reads of one bank at 200 MHz,
+       and check each entry against the aging bound of the interface specification
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
@@ -562,8 +565,9 @@ fill was uncorrectable.
        words against a reference decoder; the error log and its counters against
        a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
        the ECC registers and interrupts, every counter against a cycle model of the counter rules over random
-       taps in three windows, the categories' sum, clear and a category wrap; the C header against the
-       register map
+       taps in three windows, the categories' sum, clear and a category wrap; the refusal of CFG and
+       ECC_BASE writes outside a stop, of set-up changes after initialization and of an ECC_EN clear
+       within 8 cycles of traffic, at every gap from 2 to 11 cycles; the C header against the register map
    * - ``unit_ecc_cache``
      - ard_ecc against an independent model of the ECC cache: hits, misses, per-byte valid and dirty bits,
        fills that write only invalid bytes, pins, write-backs that clear dirty bits at the copy, re-dirtied
@@ -680,7 +684,8 @@ over the whole regression and names it.
 
 Only real-time ports have a deadline, so due and late points exist for the real-time class alone. The unit
 testbenches cover the finer cases, such as merge, forward and pick on one entry in every cycle order
-(``unit_txq``) and the three reasons to enter write mode (``unit_schbnk``).
+(``unit_txq``), the three reasons to enter write mode and the aged turns (``unit_schbnk``, with the cover
+points ``c_aged_leave``, ``c_aged_enter`` ``c_turn_keep_read`` and ``c_turn_keep_write``).
 
 Coverage
 --------
