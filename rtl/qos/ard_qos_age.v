@@ -17,6 +17,9 @@ module ard_qos_age #(
   localparam COUNT_W = 12;
   localparam VIEW_W = 8;
 
+  // An aged entry sets the top bit of its view and keeps its wait past the limit in 32-cycle steps
+  // below it. A wait of 4095 cycles then fills the view exactly, so the aged stay in age order.
+
   genvar entry;
 
   generate
@@ -25,10 +28,16 @@ module ard_qos_age #(
       reg  [ VIEW_W-1:0] view_q;
       reg                aged_q;
       wire [COUNT_W-1:0] count_next;
+      wire [  COUNT_W:0] past_limit;
+      wire               aged_next;
 
       // Clear on allocation, else count up and saturate
       assign count_next = (alloc_valid && alloc_idx == entry[IDX_W-1:0]) ? {COUNT_W{1'b0}} :
                           (&count_q) ? count_q : count_q + 12'd1;
+
+      // Compare against the limit
+      assign past_limit = {1'b0, count_next} - {1'b0, csr_age_limit};
+      assign aged_next  = !past_limit[COUNT_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -37,8 +46,10 @@ module ard_qos_age #(
           aged_q  <= 1'b0;
         end else begin
           count_q <= count_next;
-          view_q  <= (|count_next[COUNT_W-1:VIEW_W]) ? {VIEW_W{1'b1}} : count_next[VIEW_W-1:0];
-          aged_q  <= (count_next >= csr_age_limit);
+          aged_q  <= aged_next;
+          view_q  <= aged_next ? {1'b1, past_limit[COUNT_W-1:COUNT_W-VIEW_W+1]} :
+                     (|count_next[COUNT_W-1:VIEW_W-1]) ? {1'b0, {VIEW_W-1{1'b1}}} :
+                     {1'b0, count_next[VIEW_W-2:0]};
         end
       end
 

@@ -132,6 +132,7 @@ module tb_qos;
   int n_fail = 0;
   int seed = 1;
   int cycle = 0;
+  int age_alloc_idx = -1;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -683,12 +684,18 @@ module tb_qos;
     end
   endtask
 
+  // Build the pick key's age field: aged entries above the rest, in 32-cycle steps past the limit
+  function automatic int model_view(input int age);
+    if (age >= int'(csr_age_limit)) return 128 + (age - int'(csr_age_limit)) / 32;
+    return (age > 127) ? 127 : age;
+  endfunction
+
   task automatic compare_ages();
     bit ok;
     ok = 1;
     for (int e = 0; e < RQ_N; e++) begin
       int view;
-      view = (m_rq_age[e] > 255) ? 255 : m_rq_age[e];
+      view = model_view(m_rq_age[e]);
       if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != m_rq_aged[e] || qos_rq_due[e] != m_rq_due[e] ||
           qos_rq_late[e] != (m_port_due[e] && !m_rq_int[e])) begin
         ok = 0;
@@ -707,7 +714,7 @@ module tb_qos;
     end
     for (int e = 0; e < WQ_N; e++) begin
       int view;
-      view = (m_wq_age[e] > 255) ? 255 : m_wq_age[e];
+      view = model_view(m_wq_age[e]);
       if (int'(qos_wq_age[e*8+:8]) != view || qos_wq_aged[e] != m_wq_aged[e]) ok = 0;
     end
     check(ok, "entry age, aged and due flags");
@@ -836,6 +843,13 @@ module tb_qos;
         txq_rd_alloc_port  = 3'(rd_port);
         txq_rd_alloc_int   = rd_ins_int;
       end
+    end
+    if (age_alloc_idx >= 0) begin
+      txq_rd_alloc_valid = 1;
+      txq_rd_alloc_idx   = 6'(age_alloc_idx);
+      txq_rd_alloc_port  = 3'd0;
+      txq_rd_alloc_int   = 1'b0;
+      age_alloc_idx      = -1;
     end
     txq_wr_alloc_valid = 0;
     if (wr_inserted) begin
@@ -1707,6 +1721,51 @@ module tb_qos;
     drain();
   endtask
 
+  task automatic phase_age_order();
+    localparam int OLD = 63;
+    localparam int NEWER = 5;
+    localparam int GAP = 40;
+    int checks;
+    logic [9:0] old_key;
+    logic [9:0] new_key;
+    // One best-effort read in the top entry, then newer ones below it, at age limit 256
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    csr_age_limit = 12'd256;
+    req_pct = 0;
+    rel_pct = 0;
+    idle_ports();
+    run(5);
+    age_alloc_idx = OLD;
+    run(1);
+    for (int k = 0; k < NEWER; k++) begin
+      run(GAP - 1);
+      age_alloc_idx = k;
+      run(1);
+    end
+
+    // Check the older entry's key against every newer aged entry until all have waited 1000 cycles
+    checks = 0;
+    for (int c = 0; c < 1000; c++) begin
+      run(1);
+      old_key = {qos_rq_due[OLD], qos_rq_aged[OLD], qos_rq_age[OLD*8+:8]};
+      for (int k = 0; k < NEWER; k++) begin
+        if (qos_rq_aged[k]) begin
+          new_key = {qos_rq_due[k], qos_rq_aged[k], qos_rq_age[k*8+:8]};
+          if (old_key <= new_key) begin
+            check(0, $sformatf("aged entry %0d key %h not ahead of newer aged entry %0d key %h", OLD, old_key, k,
+                               new_key));
+            c = 1000;
+            break;
+          end
+          checks++;
+        end
+      end
+    end
+    check(checks > 0, "older aged entry compared with newer aged entries");
+    $display("tb_qos: age order done, %0d key compares", checks);
+    drain();
+  endtask
+
   task automatic phase_reset();
     // Reset in mid-traffic, then requests present in the first cycle after it
     for (int p = 0; p < NPORT; p++)
@@ -1926,6 +1985,7 @@ module tb_qos;
 
     seq_running = 1'b1;
     phase_deadline();
+    phase_age_order();
     phase_fair();
     phase_priority();
     phase_rates();
