@@ -12,23 +12,31 @@ module ard_txq_free #(
     output reg         next_valid_q
 );
 
-  reg     [N-1:0] search_map;
-  reg     [W-1:0] search_idx;
-  reg             search_any;
+  reg     [N-1:0] rest_map;
+  reg     [W-1:0] first_idx;
+  reg             first_any;
+  reg     [W-1:0] rest_idx;
+  reg             rest_any;
   integer         entry;
 
-  // Search the free map, skipping the entry handed out this cycle
+  // Search the free map with and without the entry handed out now
+  // Both searches run from registers and take only picks the result, because take arrives late
+  // from the insert checks.
   always @* begin
-    search_map = free_map;
-    if (take) begin
-      search_map[next_idx_q] = 1'b0;
-    end
-    search_idx = {W{1'b0}};
-    search_any = 1'b0;
+    rest_map = free_map;
+    rest_map[next_idx_q] = 1'b0;
+    first_idx = {W{1'b0}};
+    first_any = 1'b0;
+    rest_idx = {W{1'b0}};
+    rest_any = 1'b0;
     for (entry = N - 1; entry >= 0; entry = entry - 1) begin
-      if (search_map[entry]) begin
-        search_idx = entry[W-1:0];
-        search_any = 1'b1;
+      if (free_map[entry]) begin
+        first_idx = entry[W-1:0];
+        first_any = 1'b1;
+      end
+      if (rest_map[entry]) begin
+        rest_idx = entry[W-1:0];
+        rest_any = 1'b1;
       end
     end
   end
@@ -38,9 +46,12 @@ module ard_txq_free #(
     if (!rst_n) begin
       next_idx_q   <= {W{1'b0}};
       next_valid_q <= 1'b0;
-    end else if (take || !next_valid_q) begin
-      next_idx_q   <= search_idx;
-      next_valid_q <= search_any;
+    end else if (take) begin
+      next_idx_q   <= rest_idx;
+      next_valid_q <= rest_any;
+    end else if (!next_valid_q) begin
+      next_idx_q   <= first_idx;
+      next_valid_q <= first_any;
     end
   end
 
