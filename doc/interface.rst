@@ -878,10 +878,17 @@ are off are added to S. With the test plan's 575 MHz set and the reset values (A
 E is 105 and S 7,260 cycles with one rank, and E 175 and S 11,746 cycles with two. With ECC on the read
 first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
 
-The order among the aged is taken from the ages in the pick keys, which count up to 255 cycles only.
-Aged entries that have waited longer are equal there, and the lower queue entry goes first. The bound
-is derived for oldest-first order, so it is not guaranteed for a read that waits past 255 cycles while
-reads in lower queue entries keep becoming aged.
+The order among the aged is taken from the age field of the pick keys. An aged entry's field holds 128
+plus its wait past ``AGE`` in steps of 32 cycles, and an entry that is not aged holds its wait saturated
+at 127, so every aged entry is picked ahead of every entry that is neither due nor aged, and aged entries
+are ordered by age to within 32 cycles. Entries in the same 32-cycle step are ordered by entry index. A
+read allocated less than 32 cycles after an aged read can therefore go first, and with ``AGE`` of 31 or
+more every such read is already queued when the aged read ages, so the count of 63 entries ahead holds.
+The wait count saturates at 4,095 cycles, and entries that have waited that long are equal and ordered
+by entry index. S counts oldest-first order only, so it is guaranteed as stated only where it is at most
+4,095 cycles. With the reset values it is above that (7,260 cycles with one rank), and a read that has
+waited 4,095 cycles can then be passed by newer reads that have also waited 4,095 cycles, which S does
+not count.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
