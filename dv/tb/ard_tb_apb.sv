@@ -42,6 +42,7 @@ module ard_tb_apb (
   // Run one transfer; returns read data and the error flag
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           output logic [31:0] rdata, output bit err);
+    /*verilator no_inline_task*/
     int wait_cycles = 0;
     @(posedge clk);
     #1;
@@ -67,6 +68,7 @@ module ard_tb_apb (
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     bit err;
     transfer(1, addr, data, unused, err);
@@ -75,6 +77,7 @@ module ard_tb_apb (
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    /*verilator no_inline_task*/
     bit err;
     transfer(0, addr, '0, data, err);
     check(err == expect_err, $sformatf(

@@ -70,6 +70,7 @@
   // Younger reads of other IDs finish while an older read waits in a busy bank, and the next AR
   // must still reach the split as long as fewer than four bursts are unfinished
   task automatic test_slot_free();
+    /*verilator no_inline_task*/
     int run_cycles;
     if (!$value$plusargs("slot_cycles=%d", run_cycles)) run_cycles = 15000;
     cfg_page = ARD_PAGE_OPEN;

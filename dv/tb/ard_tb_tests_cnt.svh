@@ -330,6 +330,7 @@
 
   // Read every counter; the low total word first, so the high word is captured with it
   task automatic cnt_read_all(output cnt_set_t v);
+    /*verilator no_inline_task*/
     logic [31:0] word[CNT_REGS];
     for (int i = 0; i < CNT_REGS; i++) apb_read(cnt_reg_addr(i), word[i]);
     v.total = {word[1], word[0]};
@@ -385,6 +386,7 @@
 
   // Freeze, clear while frozen, then count from the write that releases the freeze
   task automatic cnt_start();
+    /*verilator no_inline_task*/
     cnt_set_t v;
     apb_write(ARD_REG_CNT_CTRL, 32'd1 << ARD_CNT_FREEZE);
     apb_write(ARD_REG_CNT_CTRL, (32'd1 << ARD_CNT_FREEZE) | (32'd1 << ARD_CNT_CLEAR));
@@ -404,12 +406,14 @@
   endtask
 
   task automatic cnt_resume();
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_CNT_CTRL, 32'd0);
     cnt_win_open = cnt_ctrl_at;
     $display("cycle %0d: counters run from the write at cycle %0d", cycle, cnt_win_open);
   endtask
 
   task automatic cnt_freeze();
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_CNT_CTRL, 32'd1 << ARD_CNT_FREEZE);
     cnt_win_lo.push_back(cnt_win_open - 1);
     cnt_win_hi.push_back(cnt_ctrl_at - 2);
@@ -437,6 +441,7 @@
 
   // Check where the cycles of refreshes, power states and switches went
   task automatic cnt_check_states(input cnt_set_t v);
+    /*verilator no_inline_task*/
     longint switch_idle = 0;
     longint may_refresh = 0;
     longint refresh_or_none = 0;
@@ -481,6 +486,7 @@
 
   // Check a frozen set against the monitors over the windows counted so far
   task automatic cnt_check_windows(input cnt_set_t v);
+    /*verilator no_inline_task*/
     longint cycles = 0;
     longint sum;
     longint rd_busy = cnt_sum_in(cnt_rd_busy, 0);
@@ -522,6 +528,7 @@
 
   // Start random traffic on every port
   task automatic cnt_traffic(input int per_port);
+    /*verilator no_inline_task*/
     random_knobs();
     for (int p = 0; p < NPORT; p++) begin
       automatic int pp = p;
@@ -533,6 +540,7 @@
 
   // Random traffic with the counters frozen twice in mid-traffic
   task automatic test_cnt_rand();
+    /*verilator no_inline_task*/
     cnt_set_t v;
     cnt_set_t again;
     logic [31:0] lo;
@@ -600,6 +608,7 @@
 
   // Start random traffic on a few ports, odd ports on rank 1 when there are two ranks
   task automatic cnt_burst_traffic(input int ports, input int per_port);
+    /*verilator no_inline_task*/
     for (int i = 0; i < ports; i++) begin
       automatic int pp = (ports == NPORT) ? i : $urandom_range(NPORT - 1);
       automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 +
@@ -612,6 +621,7 @@
 
   // Bursts separated by gaps that alternate between power-down and self-refresh lengths
   task automatic cnt_power_bursts(input int bursts, input int pd_idle, input int sr_idle);
+    /*verilator no_inline_task*/
     for (int b = 0; b < bursts; b++) begin
       int gap = (b % 2) ? $urandom_range(sr_idle + 200, 2 * sr_idle + 200) :
           $urandom_range(pd_idle + 20, 6 * pd_idle);
@@ -625,6 +635,7 @@
 
   // Switch under traffic on every port, with the counters frozen and checked while the queues drain
   task automatic cnt_switch_frozen(input int target);
+    /*verilator no_inline_task*/
     cnt_set_t v;
     cnt_set_t again;
     logic [31:0] status;
@@ -677,6 +688,7 @@
   // Switch without traffic in a window of its own, then idle long enough for self-refresh. The switch
   // cycles must count as refresh and every other cycle as no request, power states included.
   task automatic cnt_switch_idle(input int target, input int sr_idle);
+    /*verilator no_inline_task*/
     cnt_set_t opening;
     cnt_set_t closing;
     longint d[7];
@@ -718,6 +730,7 @@
   // One read to rank 0 in self-refresh, in a window of its own. The XSR cycles after its SRX must
   // count as refresh, and no more than the cycles from its AR to its RLAST.
   task automatic cnt_wake_read();
+    /*verilator no_inline_task*/
     cnt_set_t opening;
     cnt_set_t closing;
     longint d[7];
@@ -760,6 +773,7 @@
   // One read to rank 0 in power-down, in a window of its own. Its wait counts as command bus or bank
   // conflict, or as refresh while rank 1 stays in self-refresh, because that cause covers either rank.
   task automatic cnt_pd_read(input int pd_idle, input int sr_idle);
+    /*verilator no_inline_task*/
     cnt_set_t opening;
     cnt_set_t closing;
     longint d[7];
@@ -844,6 +858,7 @@
 
   // Idle gaps for power-down and self-refresh, and two switches, all inside the counted windows
   task automatic test_cnt_power();
+    /*verilator no_inline_task*/
     cnt_set_t v;
     int pd_idle = 24;
     int sr_idle = 400;
@@ -905,6 +920,7 @@
 
   // Keep ports posting reads from a list of addresses until told to stop
   task automatic cnt_read_stream(input int p, input longint base, input longint step, input int count);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       post_read(p, base + (k % count) * step, 3, 4, ARD_AXI_INCR, k % 4);
@@ -913,6 +929,7 @@
   endtask
 
   task automatic cnt_write_stream(input int p, input longint base, input longint step, input int count);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       post_write(p, base + (k % count) * step, 3, 4, ARD_AXI_INCR, k % 4);
@@ -922,6 +939,7 @@
 
   // Hold a quiesce in the middle of a run, with reads waiting at the ports
   task automatic cnt_quiesce(input int run);
+    /*verilator no_inline_task*/
     longint seen_at;
     logic [31:0] status;
     int polls = 0;
@@ -944,6 +962,7 @@
 
   // One directed pattern that should make one idle cause the largest
   task automatic test_cnt_idle();
+    /*verilator no_inline_task*/
     string kind;
     int target;
     int run = 8000;
@@ -1039,6 +1058,7 @@
 
   // Narrow, unaligned, wrapping and masked traffic against the byte counters
   task automatic test_cnt_waste();
+    /*verilator no_inline_task*/
     cnt_set_t v;
     int size_index;
     cnt_mon_on = 1;
@@ -1068,6 +1088,7 @@
 
   // Worst read latency and late reads of real-time ports against the bound
   task automatic test_cnt_rt();
+    /*verilator no_inline_task*/
     cnt_set_t v;
     logic [31:0] word;
     bit rt[NPORT];

@@ -2,6 +2,7 @@
 
   // Read STATUS and INT_STATUS after a refused or failed switch and check the reported cause
   task automatic freq_err_expect(input int cause, input int active, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] ints;
     apb_read(ARD_REG_STATUS, status);
@@ -19,6 +20,7 @@
 
   // Wait for FREQ_BUSY to fall
   task automatic freq_wait_idle(input int budget, output logic [31:0] status);
+    /*verilator no_inline_task*/
     longint start = cycle;
     do apb_read(ARD_REG_STATUS, status);
     while (status[ARD_STATUS_FREQ_BUSY] && cycle - start < budget);
@@ -27,6 +29,7 @@
 
   // Refuse a switch to the undefined set, one started during a switch, and one the PHY never acknowledges
   task automatic test_cov_freq_err();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] ints;
     int aborts;
@@ -80,6 +83,7 @@
 
   // Drop a read burst while an ECC fill is in flight, so that the fill is requested again
   task automatic test_cov_ecc_fill_fault();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     ecc_bring_up();
     for (int p = 0; p < NPORT; p++) allow_slverr[p] = 1;
@@ -114,6 +118,7 @@
 
   // Start an ECC flush while every port keeps sending requests
   task automatic test_cov_ecc_flush_busy();
+    /*verilator no_inline_task*/
     logic [31:0] control;
     int polls = 0;
     ecc_bring_up();
@@ -146,6 +151,7 @@
 
   // Run a case of this file by name
   task automatic run_cov_test(input string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "cov_freq_err": test_cov_freq_err();

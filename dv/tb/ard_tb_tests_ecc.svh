@@ -105,6 +105,7 @@
 
   // Switch the testbench to ECC on: a zero background, whose check bytes are zero, and ECC-aware checks
   task automatic ecc_setup(input bit zero_background = 1);
+    /*verilator no_inline_task*/
     int value;
     cfg_ecc = 1;
     if ($test$plusargs("ecc_bl16")) cfg_bl32 = 0;
@@ -119,6 +120,7 @@
   endtask
 
   task automatic ecc_bring_up(input bit zero_background = 1);
+    /*verilator no_inline_task*/
     u_dram.store.delete();
     ecc_setup(zero_background);
     bring_up();
@@ -129,6 +131,7 @@
   // Compare stored check bytes with the stored data of every word in [lo, hi), which must agree once every
   // dirty check byte has been written back
   task automatic audit_check_bytes(input longint lo, input longint hi, input string what);
+    /*verilator no_inline_task*/
     int bad = 0;
     int words = 0;
     for (longint a = lo; a < hi; a += 8) begin
@@ -154,6 +157,7 @@
 
   // Check that nothing was logged where no error was injected
   task automatic expect_no_errors(input string what);
+    /*verilator no_inline_task*/
     wait_quiet(20);
     ecc_log_expect(what, 0, 0, 0, 0, 0, 0, 0);
   endtask
@@ -165,6 +169,7 @@
 
   // Full-line writes of a region, waiting for the B responses
   task automatic fill_lines(input longint lo, input int lines, input string what);
+    /*verilator no_inline_task*/
     for (int i = 0; i < lines; i++) post_write(i % NPORT, lo + i * 64, 3, 4, ARD_AXI_INCR, i % 4);
     wait_idle(20000 + lines * 40, what);
   endtask
@@ -179,6 +184,7 @@
   } ecc_log_t;
 
   task automatic ecc_log_read(output ecc_log_t log);
+    /*verilator no_inline_task*/
     apb_read(ARD_REG_ERR_ADDR, log.addr);
     apb_read(ARD_REG_ERR_INFO, log.info);
     apb_read(ARD_REG_ERR_CE_COUNT, log.ce);
@@ -188,6 +194,7 @@
 
   // Clear the counters, the log and the ECC interrupt bits
   task automatic ecc_log_clear();
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_ECC_CTRL, 32'd1 << ECC_CTRL_COUNT_CLEAR);
     apb_write(ARD_REG_ERR_INFO, 32'd1 << ERR_INFO_VALID);
     apb_write(ARD_REG_INT_STATUS, (32'd1 << ARD_INT_ECC_CE) | (32'd1 << ARD_INT_ECC_UE));
@@ -198,6 +205,7 @@
   task automatic ecc_log_expect(input string what, input int ce, input int ue, input longint word_addr,
                                 input logic [7:0] syndrome, input bit uncorrectable,
                                 input int source, input int port);
+    /*verilator no_inline_task*/
     ecc_log_t log;
     ecc_log_read(log);
     $display("cycle %0d: %s: ERR_ADDR 0x%08h ERR_INFO 0x%08h CE %0d UE %0d INT_STATUS 0x%0h", cycle,
@@ -232,6 +240,7 @@
 
   // Write back every dirty check byte, wait for FLUSH_BUSY to fall and the queues to empty
   task automatic ecc_flush(input string what);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] control;
     int polls = 0;
@@ -251,6 +260,7 @@
 
   // Wait until both queues are empty, then a given number of cycles more
   task automatic wait_quiet(input int cycles);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int polls = 0;
     do begin
@@ -263,6 +273,7 @@
 
   // Evict ECC lines by writing one word in each of 24 other 512-byte regions
   task automatic ecc_evict_pressure(input longint region, input int first_id);
+    /*verilator no_inline_task*/
     for (int i = 0; i < 24; i++)
     post_write((first_id + i) % NPORT, region + i * 512 + (i % 8) * 64, 0, 3, ARD_AXI_INCR, 5);
   endtask
@@ -272,6 +283,7 @@
   //------------------------------------------------------------------
 
   task automatic test_ecc_rand();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     wait_set_class(ARD_CLASS_BE);
     wait_start();
@@ -287,6 +299,7 @@
 
   // Random traffic whose writes cover whole 64-bit words, so that no write needs read-modify-write
   task automatic test_ecc_rand_words(input int per_port);
+    /*verilator no_inline_task*/
     ecc_bring_up();
     wait_set_class(ARD_CLASS_BE);
     wait_start();
@@ -317,6 +330,7 @@
 
   // Full-line writes from all eight ports without pause, then the same lines read back
   task automatic test_ecc_write_sat();
+    /*verilator no_inline_task*/
     longint base = 64'h200_0000;
     int per_port = 600;
     ecc_bring_up();
@@ -346,6 +360,7 @@
 
   // Partial writes and reads of one line from several ports, each write arriving while reads wait
   task automatic test_ecc_partial_read_wait();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     for (int i = 0; i < 16; i++) begin
       longint a = 64'h60_0000 + i * 64'h2040;
@@ -368,6 +383,7 @@
 
   // Single-bit errors in data bits and in check bits of never-written lines, each read once
   task automatic test_ecc_sbe(input bit in_check);
+    /*verilator no_inline_task*/
     int data_bits[4] = '{0, 63, 17, 40};
     ecc_bring_up();
     apb_write(ARD_REG_INT_ENABLE, (32'd1 << ARD_INT_ECC_CE) | (32'd1 << ARD_INT_ECC_UE));
@@ -399,6 +415,7 @@
 
   // A double-bit error in one check byte of an ECC line that nine reads share through one fill
   task automatic test_ecc_dbe_fill_shared();
+    /*verilator no_inline_task*/
     longint region = 64'ha0_0000;
     longint bad_word = region + 2 * 64 + 3 * 8;
     int ecc_reads;
@@ -426,6 +443,7 @@
 
   // A double-bit data error, then a partial write of the word (poison), reads, and a full-word write
   task automatic test_ecc_dbe_poison(input bit forward);
+    /*verilator no_inline_task*/
     ecc_bring_up();
     for (int i = 0; i < 4; i++) begin
       longint line = 64'hc0_0000 + i * 64'h8040;
@@ -473,6 +491,7 @@
 
   // A write to an ECC line while the line is evicted: twenty lines written in turn, more than the cache holds
   task automatic test_ecc_evict_write();
+    /*verilator no_inline_task*/
     longint region = 64'h300_0000;
     ecc_bring_up();
     set_all_knobs(0, 0, 0, 100, 100, 12);
@@ -494,6 +513,7 @@
   // W1 writes its check byte, the line is evicted and W2 writes another check byte of it before the
   // write-back's WR; W2's byte must survive
   task automatic test_ecc_writeback_redirty();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     set_all_knobs(0, 0, 0, 100, 100, 16);
     for (int i = 0; i < 12; i++) begin
@@ -516,6 +536,7 @@
 
   // Two byte writes to one line whose ECC line is not cached, back to back
   task automatic test_ecc_reserve_rmw();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     for (int i = 0; i < 8; i++) begin
       longint line = 64'h700_0000 + i * 64'h1_0200;
@@ -534,6 +555,7 @@
   // the word poisoned in the DRAM (computed check byte XOR 0x7F), with B OKAY for the sub-word write,
   // SLVERR on every later read, forwarded or not, until a full-word write clears it.
   task automatic test_ecc_rmw_dbe();
+    /*verilator no_inline_task*/
     localparam logic [7:0] POISON_PATTERN = 8'h7F;
     longint access;
     ecc_bring_up();
@@ -630,6 +652,7 @@
 
   // A word write to an uncached ECC line, a read of another word of the data line, eviction, re-read
   task automatic test_ecc_word_valid();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     for (int i = 0; i < 8; i++) begin
       longint line = 64'h800_0000 + i * 64'h1_0000 + i * 64;
@@ -653,6 +676,7 @@
 
   // A real-time read covered by an ECC line whose dirty eviction was just forced
   task automatic test_ecc_evict_rt();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     set_all_knobs(0, 0, 0, 100, 100, 16);
     for (int i = 0; i < 8; i++) begin
@@ -670,6 +694,7 @@
 
   // Real-time reads on port 0 while the other seven ports saturate with random reads and writes
   task automatic test_ecc_rt_reserve();
+    /*verilator no_inline_task*/
     traffic_stop = 0;
     ecc_bring_up();
     set_all_knobs(0, 0, 0, 100, 100, 16);
@@ -719,6 +744,7 @@
 
   // A read and, right behind it, a write of the same line, at each operating point's timing set
   task automatic test_ecc_rd_then_wr();
+    /*verilator no_inline_task*/
     int saved[ARD_NSET][ARD_TIM_N] = tset;
     for (int s = 0; s < ARD_NSET; s++) begin
       for (int f = 0; f < ARD_TIM_N; f++) tset[0][f] = saved[s][f];
@@ -750,6 +776,7 @@
   //------------------------------------------------------------------
 
   task automatic scrub_program(input longint lo, input longint hi, input int interval);
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_SCRUB_START, 32'(lo >> 6));
     apb_write(ARD_REG_SCRUB_END, 32'(hi >> 6));
     apb_write(ARD_REG_SCRUB_RATE, 32'(interval));
@@ -757,6 +784,7 @@
 
   // The scrubber corrects a single-bit error that no port reads and leaves a double-bit error stored
   task automatic test_ecc_scrub();
+    /*verilator no_inline_task*/
     longint lo = 64'h1_0000;
     longint hi = 64'h1_1000;
     longint sbe_word = lo + 64'h238;
@@ -810,6 +838,7 @@
 
   // Init mode over a range of a device whose background has no valid check bytes
   task automatic test_ecc_init();
+    /*verilator no_inline_task*/
     longint lo = 64'h2_0000;
     longint hi = 64'h3_0000;
     logic [31:0] value;
@@ -840,6 +869,7 @@
   //------------------------------------------------------------------
 
   task automatic test_ecc_lat_idle();
+    /*verilator no_inline_task*/
     int worst = -1;
     ecc_bring_up();
     for (int i = 0; i < 8; i++) begin
@@ -868,6 +898,7 @@
   endtask
 
   task automatic test_ecc_util(input bit sequential);
+    /*verilator no_inline_task*/
     int ecc_rd;
     int ecc_wr;
     traffic_stop = 0;
@@ -919,6 +950,7 @@
   //------------------------------------------------------------------
 
   task automatic run_ecc_test(input string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "ecc_smoke": begin

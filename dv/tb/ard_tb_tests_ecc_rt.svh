@@ -102,6 +102,7 @@
   // Run random bursts of every kind on one port until told to stop, a quarter in a region that all
   // ports share and the rest in the port's own region in either half of the capacity
   task automatic rt_mixed_traffic(input int p);
+    /*verilator no_inline_task*/
     longint own = ((p % 2) ? capacity / 2 : 0) + 64'h100_0000 + p * 64'h40_0000;
     while (!traffic_stop) begin
       bit write = $urandom_range(1);
@@ -112,6 +113,7 @@
 
   // Start the scrubber over the whole data range, one read every rt_scrub_rate cycles
   task automatic rt_ecc_scrub_start();
+    /*verilator no_inline_task*/
     if (!$value$plusargs("rt_scrub_rate=%d", rt_scrub_rate)) rt_scrub_rate = 500;
     apb_write(ARD_REG_SCRUB_START, 32'd0);
     apb_write(ARD_REG_SCRUB_END, 32'd0);
@@ -141,6 +143,7 @@
 
   // Stop the scrubber, flush the cache and audit the check bytes of the lines that several ports wrote
   task automatic rt_ecc_wrap_up(input bit mixed);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int words = 0;
     int bad = 0;

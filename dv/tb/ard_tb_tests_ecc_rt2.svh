@@ -157,6 +157,7 @@
 
   // Program the common state of these cases: operating point, refresh, classes and knobs
   task automatic rt2_bring_up(input int set, input bit two_ranks);
+    /*verilator no_inline_task*/
     int limit;
     if (!$value$plusargs("rt_ref_limit=%d", limit)) limit = 8;
     cfg_two_ranks = two_ranks;
@@ -184,6 +185,7 @@
   // blocking-write term when the case puts a sub-word write ahead of each read. The chosen set was
   // copied into set 0 at bring-up.
   task automatic rt2_deadline(input int deadline, input bit sub_word);
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
     rt_bound_now = rt_bound_of_mode(0, deadline, 1'b0, cfg_two_ranks, 1, sub_word, 1'b1);
     $display("cycle %0d: deadline %0d, ECC-on bound %0d cycles", cycle, deadline, rt_bound_now);
@@ -191,11 +193,13 @@
 
   // Wait for port 0 to finish its reads
   task automatic rt2_port0_idle();
+    /*verilator no_inline_task*/
     while (cmdq[0].size() != 0 || outstanding[0] != 0) @(posedge clk);
   endtask
 
   // Stop the checks, flush the cache and audit the check bytes of the lines written
   task automatic rt2_wrap_up(input longint lines[$]);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int words = 0;
     int bad = 0;
@@ -221,6 +225,7 @@
 
   // Real-time reads of lines that a best-effort port has just written with sub-word writes
   task automatic test_rt_ecc_subword(input int set, input bit two_ranks);
+    /*verilator no_inline_task*/
     int deadlines[2] = '{0, 128};
     int phase_cycles;
     int waited_before;
@@ -296,6 +301,7 @@
 
   // Keep one port busy with reads that hit the dirty ECC lines but miss their rows
   task automatic background_reads(input int p);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       post_read(p, dirty_block[$urandom_range(15)] + 64 * $urandom_range(7), 3, 4, ARD_AXI_INCR,
@@ -306,6 +312,7 @@
 
   // Real-time reads that miss the ECC cache while every line is dirty
   task automatic test_rt_ecc_dirty_fill();
+    /*verilator no_inline_task*/
     int rounds;
     longint lines[$];
     if (!$value$plusargs("rt_rounds=%d", rounds)) rounds = 40;
@@ -372,6 +379,7 @@
 
   // Dispatch
   task automatic run_ecc_rt2_test(input string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "rt_ecc_subword": test_rt_ecc_subword(0, 0);

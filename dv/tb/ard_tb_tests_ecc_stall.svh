@@ -16,6 +16,7 @@
   // ECC lookup. The case keeps at most 11 ECC lines in use, so no lookup is refused, and at most eight
   // port writes in flight, so the queue never passes WR_HI by more than that.
   task automatic stall_write_bound(output int bound);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int beats = 4;
     int front = 3;
@@ -36,6 +37,7 @@
 
   // Stream reads of eight lines per port, so that read mode lasts with few ECC lines in use
   task automatic stall_reader(input int p);
+    /*verilator no_inline_task*/
     longint k = 0;
     while (!stall_stop) begin
       post_read(p, STALL_READS + p * 64'h1_0000 + (longint'($urandom_range(7)) << 6), 3, 4, ARD_AXI_INCR,
@@ -46,6 +48,7 @@
 
   // Stream full-line writes in address order over 16 lines, two ECC lines, per port
   task automatic stall_writer(input int p);
+    /*verilator no_inline_task*/
     longint k = 0;
     while (!stall_stop) begin
       post_write(p, STALL_WRITES + p * 64'h40_0000 + (k % 16) * 64, 3, 4, ARD_AXI_INCR, k % 4);
@@ -55,6 +58,7 @@
 
   // Two writes of one line from one port, the second a sub-word write that never merges
   task automatic stall_pair(input int k);
+    /*verilator no_inline_task*/
     longint line = STALL_LINES + (k % 8) * 64;
     if (k % 2 == 0) post_write(STALL_PORT, line, 3, 4, ARD_AXI_INCR, 0);
     else post_write(STALL_PORT, line + 4, 0, 2, ARD_AXI_INCR, 0);
@@ -62,6 +66,7 @@
   endtask
 
   task automatic test_ecc_wr_stall();
+    /*verilator no_inline_task*/
     int bound;
     int worst_other = 0;
     ecc_bring_up();
@@ -128,6 +133,7 @@
 
   // Read a line, then write a word of it, each line in an ECC line of its own
   task automatic cap_pair_stream(input int p);
+    /*verilator no_inline_task*/
     for (int k = 0; k < CAP_ROUNDS && !stall_stop; k++) begin
       longint line = CAP_LINES + p * 64'h10_0000 + longint'(k) * 512 + ($urandom_range(7) << 6);
       post_read(p, line, 3, 4, ARD_AXI_INCR, 0);
@@ -137,6 +143,7 @@
 
   // Write a full line, then read it back twice, so the write is locked by forward copies
   task automatic cap_forward_stream(input int p);
+    /*verilator no_inline_task*/
     for (int k = 0; k < CAP_ROUNDS && !stall_stop; k++) begin
       longint line = CAP_LINES + p * 64'h10_0000 + longint'(k) * 512;
       post_write(p, line, 3, 4, ARD_AXI_INCR, 0);
@@ -147,11 +154,13 @@
 
   // Read lines spread over many ECC lines
   task automatic cap_spread_stream(input int p);
+    /*verilator no_inline_task*/
     for (int k = 0; k < 2 * CAP_ROUNDS && !stall_stop; k++)
     post_read(p, CAP_LINES + 64'h100_0000 + (longint'($urandom_range(32'hfff)) << 9), 3, 4, ARD_AXI_INCR, k % 4);
   endtask
 
   task automatic test_ecc_lookup_cap();
+    /*verilator no_inline_task*/
     ecc_bring_up();
     wait_set_class(ARD_CLASS_BE);
     wait_start();
@@ -175,6 +184,7 @@
 
   // Dispatch
   task automatic run_stall_test(input string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "ecc_wr_stall": test_ecc_wr_stall();

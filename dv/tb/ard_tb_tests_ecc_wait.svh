@@ -100,6 +100,7 @@
 
   // Work out the worst waits of the interface specification from the programmed registers
   task automatic wait_start();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     longint b = 4;
     longint age;
@@ -142,6 +143,7 @@
 
   // Print the worst wait per class beside its bound
   task automatic wait_finish();
+    /*verilator no_inline_task*/
     string names[2] = '{"best_effort", "low_latency"};
     wait_on = 0;
     for (int k = 0; k < 2; k++) begin
@@ -156,6 +158,7 @@
   // Give every port one class. The worst waits hold only while no real-time read is late, and the
   // best-effort one only while no low-latency read waits at the insert arbiter.
   task automatic wait_set_class(input int class_of_all);
+    /*verilator no_inline_task*/
     for (int p = 0; p < NPORT; p++)
       apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, class_of_all);
   endtask

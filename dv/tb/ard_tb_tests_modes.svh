@@ -17,6 +17,7 @@
 
   // Program one of three class mixes, with regulators on some best-effort ports
   task automatic program_class_mix(input int mix);
+    /*verilator no_inline_task*/
     int cls[NPORT];
     int deadline[NPORT];
     int token[NPORT];
@@ -55,6 +56,7 @@
   endtask
 
   task automatic test_rand_modes();
+    /*verilator no_inline_task*/
     int set;
     int mix;
     int per_port;

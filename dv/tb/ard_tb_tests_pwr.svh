@@ -2,6 +2,7 @@
 
   // Start a switch to one set and wait for STATUS to show it done
   task automatic freq_switch_to(input int target, input int budget, output bit done);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] ints;
     longint start = cycle;
@@ -22,6 +23,7 @@
 
   // Several switches among the three sets under random traffic on all eight ports
   task automatic test_freq_multi();
+    /*verilator no_inline_task*/
     int targets[6] = '{1, 2, 0, 2, 1, 0};
     int changes;
     bit done;
@@ -49,6 +51,7 @@
 
   // A switch while refreshes sit at the postponement limit and a real-time read nears its deadline
   task automatic test_freq_ref_rt();
+    /*verilator no_inline_task*/
     int deadline = 96;
     bit done;
     cfg_ref_pb = 1;
@@ -94,6 +97,7 @@
 
   // Reset in the middle of a switch, then an access in the first cycle after reset
   task automatic test_freq_reset();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int polls = 0;
     bring_up();
@@ -148,6 +152,7 @@
 
   // Power-down and self-refresh under bursty traffic with idle gaps
   task automatic test_pwr_states();
+    /*verilator no_inline_task*/
     int pd_idle = 24;
     int sr_idle = 400;
     cfg_two_ranks = $test$plusargs("two_ranks");
@@ -184,6 +189,7 @@
 
   // Idle page-hit read latency with power-down off and on
   task automatic test_pwr_latency();
+    /*verilator no_inline_task*/
     int pd_idle = 16;
     int worst[2] = '{-1, -1};
     int wake_cost;

@@ -23,6 +23,7 @@
 
   task automatic set_port_qos(input int p, input int cls, input int max_rd, input int deadline,
                               input int rate, input int depth);
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, (max_rd << ARD_QOS_MAX_RD_LSB) | cls);
     apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_DEADLINE, deadline);
     apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_TOKEN,
@@ -46,6 +47,7 @@
 
   // Token bucket: grants never exceed the depth plus the tokens added, and the rate is kept
   task automatic test_qos_token();
+    /*verilator no_inline_task*/
     int rate = 16;
     int depth = 8;
     int accesses = 320;
@@ -111,6 +113,7 @@
 
   // Aging: a best-effort read finishes under saturating low-latency traffic
   task automatic test_qos_aging();
+    /*verilator no_inline_task*/
     int age = 256;
     int bound;
     int worst = 0;
@@ -155,6 +158,7 @@
 
   // Outstanding-read limit: reads of port 5 in flight at the PHY never exceed MAX_RD
   task automatic test_qos_max_rd();
+    /*verilator no_inline_task*/
     int max_rd = 2;
     int peak = 0;
     longint ends[$];
@@ -196,6 +200,7 @@
 
   // Low-latency read latency under best-effort saturation
   task automatic test_qos_ll_latency();
+    /*verilator no_inline_task*/
     longint be_sum = 0;
     int be_count = 0;
     cfg_page = ARD_PAGE_OPEN;
@@ -248,6 +253,7 @@
   end
 
   task automatic test_id_return();
+    /*verilator no_inline_task*/
     int ahead = 0;
     cfg_page = ARD_PAGE_OPEN;
     bring_up();

@@ -106,6 +106,7 @@
 
   // Saturate one port with row-missing reads and writes, partial writes and same-line chains
   task automatic saturating_traffic(input int p);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       int kind = $urandom_range(99);
@@ -129,6 +130,7 @@
 
   // Issue real-time 64 B reads on port 0, row-missing, some to the chain lines
   task automatic real_time_reads(input bit shared);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       longint line = (shared && $urandom_range(3) == 0) ? chain_line($urandom_range(63)) : random_line();
@@ -141,6 +143,7 @@
 
   // Real-time read bound under seven saturating ports
   task automatic test_rt_bound();
+    /*verilator no_inline_task*/
     int deadline;
     int reads;
     int set;

@@ -45,6 +45,7 @@
 
   // Bring up one operating point with ECC on or off and start the real-time read checks
   task automatic corner_bring_up(input int set, input bit two_ranks, input bit ecc, input bit per_bank);
+    /*verilator no_inline_task*/
     int limit;
     if (!$value$plusargs("rt_ref_limit=%d", limit)) limit = 8;
     cfg_two_ranks = two_ranks;
@@ -70,6 +71,7 @@
 
   // Program port 0's deadline and set the bound of its reads for a given number outstanding
   task automatic corner_deadline(input int deadline, input int reads, input bit sub_word);
+    /*verilator no_inline_task*/
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
     rt_bound_now = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, sub_word, cfg_ecc);
     $display("cycle %0d: deadline %0d, %0d outstanding, bound %0d cycles", cycle, deadline, reads,
@@ -78,6 +80,7 @@
 
   // Start the saturating traffic of the top_rt cases on a range of ports
   task automatic corner_saturate(input int first, input int last);
+    /*verilator no_inline_task*/
     traffic_stop = 0;
     for (int p = first; p <= last; p++) begin
       automatic int pp = p;
@@ -89,6 +92,7 @@
 
   // Stop the saturating ports and wait for every response
   task automatic corner_stop();
+    /*verilator no_inline_task*/
     traffic_stop = 1;
     wait fork;
     wait_idle(100000, "saturating traffic");
@@ -96,6 +100,7 @@
 
   // Post one sub-word write (ECC on) or one narrow write (ECC off) inside a line
   task automatic narrow_write(input int p, input longint line, input int id);
+    /*verilator no_inline_task*/
     int size = $urandom_range(2);
     int offset = $urandom_range(7 >> size) << size;
     post_write(p, line + 8 * $urandom_range(7) + offset, 0, size, ARD_AXI_INCR, id);
@@ -117,6 +122,7 @@
   // Port 0 then reads the line. The chain is the number of WRs of the line between the read's AR and the
   // line's last RD.
   task automatic test_rt_chain(input bit ecc);
+    /*verilator no_inline_task*/
     int deadlines[2] = '{0, 128};
     int phase_cycles;
     int k = 0;
@@ -187,6 +193,7 @@
 
   // Read 16 lines of distinct ECC lines on port 7 once the RMW fill of a line has issued its RD
   task automatic pressure_after_fill(input int data_key, input int reads_before);
+    /*verilator no_inline_task*/
     int waited = 0;
     while (watch_read_n[data_key] == reads_before && waited < 5000) begin
       @(posedge clk);
@@ -199,6 +206,7 @@
   endtask
 
   task automatic test_rt_ecc_evict_rmw(input int set, input bit two_ranks);
+    /*verilator no_inline_task*/
     int deadlines[2] = '{0, 128};
     int phase_cycles;
     int k = 0;
@@ -254,6 +262,7 @@
 
   // Keep the ECC cache at its limit with sub-word writes and reads of random lines
   task automatic dirty_traffic(input int p);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       if ($urandom_range(2) != 0) narrow_write(p, random_line(), k % 4);
@@ -263,6 +272,7 @@
   endtask
 
   task automatic test_rt_ecc_inherit_lines();
+    /*verilator no_inline_task*/
     int rounds;
     int late_bound;
     int miss_bound;
@@ -334,6 +344,7 @@
   // Poison a word as an RMW fill over a double-bit error does, flush it to the device, then flip each
   // data bit and each check bit of the stored word in turn and read it: every read must fail
   task automatic test_ecc_poison_flip();
+    /*verilator no_inline_task*/
     longint line = 64'he00_0000;
     longint word = line + 8 * 3;
     logic [63:0] stored;
@@ -389,6 +400,7 @@
 
   // Dispatch
   task automatic run_rt_corner_test(input string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "rt_chain": test_rt_chain(0);

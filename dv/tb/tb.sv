@@ -380,6 +380,7 @@ module tb;
   endfunction
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     int rd = 0;
     int wr = 0;
     if (finished) return;
@@ -417,16 +418,19 @@ module tb;
   // Register access
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input bit expect_err = 0);
+    /*verilator no_inline_task*/
     u_apb.write(addr, data, expect_err);
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
                           input bit expect_err = 0);
+    /*verilator no_inline_task*/
     u_apb.read(addr, data, expect_err);
   endtask
 
   // Pulse reset for a number of cycles
   task automatic apply_reset(input int cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 0;
     ard_tb_ref_model::reset();
@@ -435,6 +439,7 @@ module tb;
   endtask
 
   task automatic set_default_config();
+    /*verilator no_inline_task*/
     cfg_org = ARD_ORG_BG;
     cfg_two_ranks = 0;
     cfg_map = ARD_MAP_INTLV;
@@ -447,6 +452,7 @@ module tb;
 
   // Program timing sets, configuration, MRW table and QoS
   task automatic program_controller();
+    /*verilator no_inline_task*/
     logic [31:0] word;
     longint banks;
 
@@ -490,6 +496,7 @@ module tb;
 
   // Start initialization and wait for the controller to run
   task automatic start_controller();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] mrr;
     int polls = 0;
@@ -511,6 +518,7 @@ module tb;
   endtask
 
   task automatic bring_up();
+    /*verilator no_inline_task*/
     apply_reset(20);
     repeat (5) @(posedge clk);
     program_controller();
@@ -519,6 +527,7 @@ module tb;
 
   // Post a command to a port, waiting while its queue is full
   task automatic post(input int p, input cmd_t c);
+    /*verilator no_inline_task*/
     while (cmdq[p].size() >= 8) @(posedge clk);
     cmdq[p].push_back(c);
   endtask
@@ -526,16 +535,19 @@ module tb;
   task automatic post_write(input int p, input longint addr, input int len, input int size,
                             input int burst, input int id, input int resp = 0,
                             input int strb_pct = 100);
+    /*verilator no_inline_task*/
     post(p, make_cmd(1, addr, len, size, burst, id, resp, strb_pct));
   endtask
 
   task automatic post_read(input int p, input longint addr, input int len, input int size,
                            input int burst, input int id, input int resp = 0);
+    /*verilator no_inline_task*/
     post(p, make_cmd(0, addr, len, size, burst, id, resp, 100));
   endtask
 
   // Wait until every port has all its responses
   task automatic wait_idle(input int budget, input string what);
+    /*verilator no_inline_task*/
     int n = 0;
     bit busy = 1;
     while (busy && n < budget) begin
@@ -582,6 +594,7 @@ module tb;
   // Random mixed traffic on one port over a shared and a private region
   task automatic random_traffic(input int p, input int count, input longint shared_lo,
                                 input longint private_lo);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       bit wr = $urandom_range(1);
       bit in_shared = ($urandom_range(3) == 0);
@@ -606,6 +619,7 @@ module tb;
   //------------------------------------------------------------------
 
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     bring_up();
 
@@ -640,6 +654,7 @@ module tb;
   endtask
 
   task automatic test_rand_all(input int per_port, input bit fresh);
+    /*verilator no_inline_task*/
     if (fresh) bring_up();
     random_knobs();
     $display("cycle %0d: %0d random transactions per port", cycle, per_port);
@@ -654,6 +669,7 @@ module tb;
   endtask
 
   task automatic test_err_resp();
+    /*verilator no_inline_task*/
     bring_up();
     set_all_knobs(1, 1, 1, 80, 80, 6);
     $display("cycle %0d: FIXED bursts and accesses beyond capacity 0x%0h", cycle, data_limit);
@@ -677,6 +693,7 @@ module tb;
   endtask
 
   task automatic test_same_id_ranks();
+    /*verilator no_inline_task*/
     longint rank1;
     int seen0;
     int seen1;
@@ -714,6 +731,7 @@ module tb;
   endtask
 
   task automatic test_reset_mid();
+    /*verilator no_inline_task*/
     bring_up();
     random_knobs();
     $display("cycle %0d: traffic before reset", cycle);
@@ -765,6 +783,7 @@ module tb;
   endtask
 
   task automatic test_partial_then_read();
+    /*verilator no_inline_task*/
     if ($test$plusargs("ecc")) cfg_ecc = 1;
     bring_up();
     for (int i = 0; i < 8; i++) begin
@@ -780,6 +799,7 @@ module tb;
   endtask
 
   task automatic test_phy_fault(input bit drop);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int errors = 0;
     bring_up();
@@ -829,6 +849,7 @@ module tb;
   endtask
 
   task automatic test_lat_idle();
+    /*verilator no_inline_task*/
     int worst = -1;
     int samples = 0;
     bring_up();
@@ -855,6 +876,7 @@ module tb;
   endtask
 
   task automatic test_util(input bit sequential);
+    /*verilator no_inline_task*/
     traffic_stop = 0;
     cfg_ref_pb   = 1;
     bring_up();
@@ -895,6 +917,7 @@ module tb;
   endtask
 
   task automatic test_freq_switch();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int targets[3] = '{1, 2, 0};
     bring_up();
