@@ -133,6 +133,7 @@ module tb_qos;
   int cycle = 0;
 
   task automatic check(input bit ok, input string what);
+    /*verilator no_inline_task*/
     if (ok) begin
       n_pass++;
     end else begin
@@ -291,6 +292,7 @@ module tb_qos;
   endfunction
 
   task automatic model_eval();
+    /*verilator no_inline_task*/
     bit [NPORT-1:0] rd_offer;
     bit [NPORT-1:0] wr_offer;
     bit rd_load;
@@ -360,6 +362,7 @@ module tb_qos;
   endtask
 
   task automatic model_commit();
+    /*verilator no_inline_task*/
     int p;
     bit held_old;
     // Regulators
@@ -560,6 +563,7 @@ module tb_qos;
   endtask
 
   task automatic compare_outputs();
+    /*verilator no_inline_task*/
     logic [NPORT-1:0] exp_rd_ready;
     logic [NPORT-1:0] exp_wr_ready;
     exp_rd_ready = (exp_rd_grant >= 0) ? (8'd1 << exp_rd_grant) : 8'd0;
@@ -597,6 +601,7 @@ module tb_qos;
   endtask
 
   task automatic compare_ages();
+    /*verilator no_inline_task*/
     bit ok;
     ok = 1;
     for (int e = 0; e < RQ_N; e++) begin
@@ -627,6 +632,7 @@ module tb_qos;
   endtask
 
   task automatic new_read(input int p);
+    /*verilator no_inline_task*/
     // Return-buffer space bounds a port's reads in flight
     axi_rd_valid[p] = ($urandom_range(0, 99) < req_pct) && env_rd_pending[p] < 40;
     axi_rd_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffc0;
@@ -638,6 +644,7 @@ module tb_qos;
   endtask
 
   task automatic new_write(input int p);
+    /*verilator no_inline_task*/
     axi_wr_valid[p] = ($urandom_range(0, 99) < req_pct);
     axi_wr_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffe0;
     axi_wr_wbl[p*7+:7] = 7'($urandom());
@@ -674,6 +681,7 @@ module tb_qos;
 
   // Advance the environment after a clock edge
   task automatic new_ird();
+    /*verilator no_inline_task*/
     ecc_ird_valid = $urandom_range(0, 99) < int_pct;
     ecc_ird_tag = {2'($urandom_range(1, 3)), 7'($urandom())};
     ecc_ird_class = 2'($urandom_range(0, 2));
@@ -687,6 +695,7 @@ module tb_qos;
   endtask
 
   task automatic new_iwr();
+    /*verilator no_inline_task*/
     ecc_iwr_valid = $urandom_range(0, 99) < int_pct;
     ecc_iwr_src = 2'($urandom_range(1, 3));
     ecc_iwr_buf = 7'($urandom());
@@ -705,6 +714,7 @@ module tb_qos;
                             input int wr_port, input bit ird_taken, input bit iwr_taken,
                             input bit rd_ins_int, input bit rd_ins_rt, input bit wr_ins_rmw,
                             input bit rd_ins_fill);
+    /*verilator no_inline_task*/
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
@@ -850,6 +860,7 @@ module tb_qos;
 
   // Run cycles with the model checking every output
   task automatic run(input int cycles);
+    /*verilator no_inline_task*/
     logic [NPORT-1:0] rd_taken;
     logic [NPORT-1:0] wr_taken;
     bit rd_ins;
@@ -923,6 +934,7 @@ module tb_qos;
   endtask
 
   task automatic clear_counts();
+    /*verilator no_inline_task*/
     for (int p = 0; p < NPORT; p++) begin
       rd_grants[p] = 0;
       wr_grants[p] = 0;
@@ -932,6 +944,7 @@ module tb_qos;
 
   task automatic set_port(input int p, input int cls, input int rate, input int depth,
                           input int max_rd, input int deadline);
+    /*verilator no_inline_task*/
     csr_qos_class[p*2+:2] = 2'(cls);
     csr_qos_rate[p*16+:16] = 16'(rate);
     csr_qos_depth[p*8+:8] = 8'(depth);
@@ -940,6 +953,7 @@ module tb_qos;
   endtask
 
   task automatic idle_ports();
+    /*verilator no_inline_task*/
     axi_rd_valid = '0;
     axi_wr_valid = '0;
   endtask
@@ -951,6 +965,7 @@ module tb_qos;
 
   // Drain the queues and outstanding reads between phases
   task automatic drain();
+    /*verilator no_inline_task*/
     int saved_req;
     int saved_int;
     saved_req = req_pct;
@@ -970,6 +985,7 @@ module tb_qos;
   endtask
 
   task automatic reset_all();
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     seq_running = 1'b0;
     axi_rd_valid = '0;
@@ -1067,6 +1083,7 @@ module tb_qos;
 
   // Phases
   task automatic phase_random(input int rounds, input bit allow_stall = 1);
+    /*verilator no_inline_task*/
     for (int r = 0; r < rounds; r++) begin
       for (int p = 0; p < NPORT; p++) begin
         int rate;
@@ -1095,6 +1112,7 @@ module tb_qos;
   endtask
 
   task automatic phase_fair();
+    /*verilator no_inline_task*/
     int total;
     // Five best-effort ports saturate an always-ready queue
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
@@ -1133,6 +1151,7 @@ module tb_qos;
   endtask
 
   task automatic phase_priority();
+    /*verilator no_inline_task*/
     // Real-time port 5 is regulated to half the cycles, low-latency ports
     // 2 and 7 take the rest, best-effort port 0 starves
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
@@ -1165,6 +1184,7 @@ module tb_qos;
   endtask
 
   task automatic phase_rates();
+    /*verilator no_inline_task*/
     int rates  [4];
     int depths [4];
     int window;
@@ -1226,6 +1246,7 @@ module tb_qos;
   // Bucket floor: a read and a write granted together on the last tokens never take the level
   // below zero, and the grants of a saturating port stay within the stated tolerance
   task automatic phase_bucket_floor();
+    /*verilator no_inline_task*/
     int rates [3];
     int depths[3];
     int window;
@@ -1281,6 +1302,7 @@ module tb_qos;
   endtask
 
   task automatic phase_limit();
+    /*verilator no_inline_task*/
     // Port 3 may have three reads outstanding, completions are slow
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
     set_port(3, CLASS_LL, 0, 1, 3, 0);
@@ -1304,6 +1326,7 @@ module tb_qos;
   endtask
 
   task automatic phase_credits();
+    /*verilator no_inline_task*/
     // The queues never release: best-effort reads stop with the real-time
     // reserve left, real-time reads then use it, writes fill all 32
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
@@ -1343,6 +1366,7 @@ module tb_qos;
   endtask
 
   task automatic phase_ecc_credits();
+    /*verilator no_inline_task*/
     int fills;
     // ECC on, queues never release: best-effort reads stop above both reserves, real-time reads
     // above the internal one, scrub reads and writes above the last entry, ECC fills take it
@@ -1419,6 +1443,7 @@ module tb_qos;
   // ECC on, queues never release: ECC fills leave the real-time reserve, and real-time reads then
   // take the last entries, including the one kept for fills once a fill holds an entry
   task automatic phase_ecc_fill_reserve();
+    /*verilator no_inline_task*/
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
     csr_ecc_en = 1'b1;
     req_pct = 100;
@@ -1465,6 +1490,7 @@ module tb_qos;
   // A write held for its line leaves the insert register for its port's hold. The other ports'
   // writes go on, the held port gets nothing new, and the held write returns after its awaited WR.
   task automatic phase_hold();
+    /*verilator no_inline_task*/
     int others;
     int own;
     bit seen_held;
@@ -1526,6 +1552,7 @@ module tb_qos;
   endtask
 
   task automatic phase_ecc_random(input int rounds);
+    /*verilator no_inline_task*/
     csr_ecc_en = 1'b1;
     for (int r = 0; r < rounds; r++) begin
       int_pct = $urandom_range(5, 80);
@@ -1554,6 +1581,7 @@ module tb_qos;
   endtask
 
   task automatic phase_deadline();
+    /*verilator no_inline_task*/
     int due_cycle;
     int aged_cycle;
     int start;
@@ -1589,6 +1617,7 @@ module tb_qos;
   endtask
 
   task automatic phase_reset();
+    /*verilator no_inline_task*/
     // Reset in mid-traffic, then requests present in the first cycle after it
     for (int p = 0; p < NPORT; p++)
       set_port(p, $urandom_range(0, 2), $urandom_range(0, 1) * 90, 3, 4, 20);

@@ -277,6 +277,7 @@ module tb_txq;
   int cycle = 0;
 
   task automatic check(input bit ok, input string what);
+    /*verilator no_inline_task*/
     if (ok) begin
       passed++;
     end else begin
@@ -576,6 +577,7 @@ module tb_txq;
 
   // Start a read access: reserve its line and record what it must return
   task automatic make_read(input int line);
+    /*verilator no_inline_task*/
     int b;
     rd_pend_kind = KIND_PORT;
     if (ecc_mix) begin
@@ -625,6 +627,7 @@ module tb_txq;
 
   // Start a write access: fill its buffer line with a new version
   task automatic make_write(input int line, input bit [63:0] mask);
+    /*verilator no_inline_task*/
     int b;
     b = find_free(1'b1);
     wbl_used[b] = 1'b1;
@@ -687,6 +690,7 @@ module tb_txq;
 
   // Remove an issued write from its line order
   task automatic retire_write(input int idx);
+    /*verilator no_inline_task*/
     int line;
     line = wq_line_of[idx];
     check(line_writes[line].size() > 0 && line_writes[line][0] == idx,
@@ -705,6 +709,7 @@ module tb_txq;
 
   // Compare returned bytes with the reference
   task automatic check_read(input int rbl, input int src_kind, input int src);
+    /*verilator no_inline_task*/
     bit ok;
     int bad;
     ok = 1'b1;
@@ -727,6 +732,7 @@ module tb_txq;
 
   // Process the DUT's registered reports of the previous cycle
   task automatic step_reports();
+    /*verilator no_inline_task*/
     int hits;
 
     // Read insert outcome
@@ -889,6 +895,7 @@ module tb_txq;
 
   // Data path stand-in for RMW: merge the fill under the inverted mask, then report it
   task automatic step_rmw();
+    /*verilator no_inline_task*/
     dp_rmw_done_valid = 1'b0;
     dp_rmw_done_idx = 5'd0;
     dp_rmw_done_poison = 8'h0;
@@ -941,6 +948,7 @@ module tb_txq;
 
   // ECC cache stand-in: check each line request, answer it two cycles later
   task automatic step_ecc();
+    /*verilator no_inline_task*/
     ecc_rsp_valid = 1'b0;
     ecc_rsp_wr = 1'b0;
     ecc_rsp_idx = 6'd0;
@@ -1057,6 +1065,7 @@ module tb_txq;
 
   // Check row-hit flags against the bank model
   task automatic step_hit_check();
+    /*verilator no_inline_task*/
     bit ok;
     ok = 1'b1;
     for (int r = 0; r < rq_n; r++) begin
@@ -1094,6 +1103,7 @@ module tb_txq;
 
   // Finish copies after their delay
   task automatic step_copies();
+    /*verilator no_inline_task*/
     axi_fwd_done = 1'b0;
     axi_merge_done = 1'b0;
     if (fwd_recent > 0) fwd_recent--;
@@ -1123,6 +1133,7 @@ module tb_txq;
 
   // Bank check of stage 2, then the new stage-1 pick
   task automatic step_pick(output bit slot0_used);
+    /*verilator no_inline_task*/
     bit issue;
     slot0_used = 1'b0;
     bnk_col_issue_valid = 1'b0;
@@ -1286,6 +1297,7 @@ module tb_txq;
 
   // Row commands for banks with waiting entries
   task automatic step_rows(input bit slot0_used);
+    /*verilator no_inline_task*/
     int rk;
     int bk;
     if (rows_en && rnd(3) == 0) begin
@@ -1343,6 +1355,7 @@ module tb_txq;
 
   // Apply this cycle's events to the bank model
   task automatic apply_events();
+    /*verilator no_inline_task*/
     for (int s = 0; s < nrank; s++) begin
       if (bnk_ev_valid[s]) begin
         int rk;
@@ -1367,6 +1380,7 @@ module tb_txq;
 
   // Drive the open-bank state as of the end of the previous cycle
   task automatic drive_open();
+    /*verilator no_inline_task*/
     for (int rk = 0; rk < nrank; rk++) begin
       for (int bk = 0; bk < nbank; bk++) begin
         bnk_open[rk*16+bk] = open_q[rk][bk];
@@ -1383,6 +1397,7 @@ module tb_txq;
 
   // Move a held write out of the insert register, and bring it back
   task automatic save_hold();
+    /*verilator no_inline_task*/
     hold_valid = 1'b1;
     hold_wait = held_wait;
     hold_retry = !held_wait_valid ||
@@ -1399,6 +1414,7 @@ module tb_txq;
   endtask
 
   task automatic restore_hold();
+    /*verilator no_inline_task*/
     hold_valid = 1'b0;
     hold_from = 1'b1;
     wr_pend = 1'b1;
@@ -1424,6 +1440,7 @@ module tb_txq;
 
   // Offer new inserts
   task automatic step_inserts();
+    /*verilator no_inline_task*/
     if (!rd_pend) begin
       qos_rd_ins_valid = 1'b0;
       if (script_mode) begin
@@ -1450,6 +1467,7 @@ module tb_txq;
 
   // Sample the handshakes, then apply accepted inserts to the reference in insert order
   task automatic step_accept();
+    /*verilator no_inline_task*/
     bit same_line;
     acc_rd = 1'b0;
     acc_wr = 1'b0;
@@ -1541,6 +1559,7 @@ module tb_txq;
 
   // One testbench cycle
   task automatic tb_cycle();
+    /*verilator no_inline_task*/
     bit slot0_used;
     @(posedge clk);
     #1;
@@ -1560,11 +1579,13 @@ module tb_txq;
   endtask
 
   task automatic run_cycles(input int n);
+    /*verilator no_inline_task*/
     repeat (n) tb_cycle();
   endtask
 
   // Wait until everything has drained
   task automatic drain(input string name);
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     script_mode = 1'b0;
@@ -1602,6 +1623,7 @@ module tb_txq;
 
   // Scripted helpers
   task automatic wait_accept_wr(input int line, input bit [63:0] mask);
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     script_wr_q.push_back(line);
@@ -1615,6 +1637,7 @@ module tb_txq;
   endtask
 
   task automatic wait_accept_rd(input int line);
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     script_rd_q.push_back(line);
@@ -1627,6 +1650,7 @@ module tb_txq;
   endtask
 
   task automatic pick_now(input bit is_wr, input int idx, input bit drop);
+    /*verilator no_inline_task*/
     force_pick = 1'b1;
     force_pick_wr = is_wr;
     force_pick_idx = idx;
@@ -1636,6 +1660,7 @@ module tb_txq;
 
   // Directed: merge, forward and pick on one entry in every cycle order
   task automatic directed_orders();
+    /*verilator no_inline_task*/
     for (int kind = 0; kind < 5; kind++) begin
       for (int offset = -3; offset <= 4; offset++) begin
         int target;
@@ -1672,6 +1697,7 @@ module tb_txq;
 
   // Directed: W4 must merge only into the youngest write of the line
   task automatic directed_youngest();
+    /*verilator no_inline_task*/
     int w1;
     int w2;
     int w1_wbl;
@@ -1705,6 +1731,7 @@ module tb_txq;
 
   // Directed: three writes to one byte on consecutive cycles, then a read of it
   task automatic txq_insert_back_to_back();
+    /*verilator no_inline_task*/
     for (int variant = 0; variant < 3; variant++) begin
       for (int rd_gap = 1; rd_gap <= 2; rd_gap++) begin
         bit [63:0] masks[3];
@@ -1768,6 +1795,7 @@ module tb_txq;
 
   // Directed: a read of the line issues in the cycle in which a write is inserted
   task automatic txq_confirm_same_cycle();
+    /*verilator no_inline_task*/
     for (int offset = -1; offset <= 1; offset++) begin
       int r1;
       int w1;
@@ -1814,6 +1842,7 @@ module tb_txq;
 
   // Directed: a merge into an entry in the cycles around its stage-one pick
   task automatic txq_pick_merge_race();
+    /*verilator no_inline_task*/
     for (int delay = 1; delay <= 4; delay += 3) begin
       for (int offset = -2; offset <= 2; offset++) begin
         int target;
@@ -1861,6 +1890,7 @@ module tb_txq;
 
   // Directed: both queues full
   task automatic directed_full();
+    /*verilator no_inline_task*/
     $display("[%0d] directed: queues full", cycle);
     script_mode = 1'b1;
     pick_en = 1'b0;
@@ -1885,6 +1915,7 @@ module tb_txq;
 
   // Directed: hold rule and forward hold
   task automatic directed_hold();
+    /*verilator no_inline_task*/
     int w1;
     int held;
     $display("[%0d] directed: hold rule", cycle);
@@ -1930,6 +1961,7 @@ module tb_txq;
 
   // Directed, ECC on: real-time reads refused on every try do not starve the writes' requests
   task automatic directed_rt_retry();
+    /*verilator no_inline_task*/
     int granted;
     $display("[%0d] directed: ECC on, refused real-time reads beside waiting writes", cycle);
     script_mode = 1'b1;
@@ -1954,6 +1986,7 @@ module tb_txq;
 
   // Directed, ECC on: a second write to a line waits at insert for the first one's WR
   task automatic directed_chain_hold();
+    /*verilator no_inline_task*/
     int w1;
     int held;
     int n;
@@ -2010,6 +2043,7 @@ module tb_txq;
   // line follows them. The insert arbiter moves the held write out of the insert register, the queue
   // names the write it waits for, and the held write enters after that write's WR.
   task automatic directed_insert_stall();
+    /*verilator no_inline_task*/
     int n;
     int w1;
     int held_cycles;
@@ -2069,6 +2103,7 @@ module tb_txq;
 
   // Directed, ECC on: reads that an inheriting write waits for inherit its priority
   task automatic directed_war_inherit();
+    /*verilator no_inline_task*/
     int rd_old;
     int rd_other;
     int wr_line;
@@ -2127,6 +2162,7 @@ module tb_txq;
 
   // Directed, ECC on: a late read passes its deadline to the fill of its own line only
   task automatic directed_fill_due();
+    /*verilator no_inline_task*/
     int rd;
     int fill_own;
     int fill_other;
@@ -2172,6 +2208,7 @@ module tb_txq;
 
   // Directed, ECC on: writes stop asking for lines at the cap, reads keep asking
   task automatic directed_write_cap();
+    /*verilator no_inline_task*/
     int pins;
     int rd_pinned;
     $display("[%0d] directed: ECC on, lines held by waiting writes", cycle);
@@ -2200,6 +2237,7 @@ module tb_txq;
   // wait. If the writes took the whole cap, the waiting write could never be asked again and the marked
   // reads would be held for good. Every request is then granted, and the queues must drain.
   task automatic directed_lookup_cap();
+    /*verilator no_inline_task*/
     int x;
     int x_asks;
     int pins;
@@ -2269,6 +2307,7 @@ module tb_txq;
   // Directed, ECC on then off: a waiting write's mark and wait are dropped while ECC is off, so a read
   // held behind the frozen wait is asked once ECC is back on
   task automatic directed_ecc_off_marks();
+    /*verilator no_inline_task*/
     int x;
     int rd;
     int x_asks;
@@ -2327,6 +2366,7 @@ module tb_txq;
 
   // Random traffic phase
   task automatic random_phase(input string name, input int cycles, input int lines);
+    /*verilator no_inline_task*/
     script_mode = 1'b0;
     pick_en = 1'b1;
     rows_en = 1'b1;
