@@ -18,15 +18,18 @@ RESULT_RE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FIGURE_RE = re.compile(r"^\s*FIGURE\s+(.*)$")
 MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
+# The testbench tasks are kept out of line (no_inline_task), and they read and drive the bench's own
+# signals, which Verilator reports as IMPURE. Waive it, because the runs were seen to give the same
+# results and figures as with the tasks inlined.
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            "--x-assign", "unique", "--x-initial", "unique"]
+            "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique"]
 # Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
 # times the compile time, and its runs were 5 to 9% slower (top_rt_chain, top_rand_all and top_ecc_rand,
 # seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
-INITIAL_RE = re.compile(r"^VlCoroutine \w+___eval_initial__")
+INITIAL_RE = re.compile(r"^(VlCoroutine \w+___eval_initial__|.*\b\w+::__VnoInFunc_)")
 INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
 SOURCE_DIRS = ("rtl", "dv/tb", "dv/sva", "dv/unit")
 
@@ -189,8 +192,8 @@ def initial_share(path):
 
 def compile_command(mdir, top, jobs, levels):
     # Compile the model at the given levels, but the sources of the test sequences at -O0
-    # Verilator inlines every task into the initial process, so these sources hold most of the
-    # C++ and the optimizer's time on them, while they run once per case.
+    # These hold the initial processes and the out-of-line testbench tasks, which run once per case,
+    # so the optimizer's time on them is never paid back.
     prefix = f"V{top}"
     sequences = []
     if levels["OPT_FAST"] != "-O0":
