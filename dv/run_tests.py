@@ -204,8 +204,8 @@ def compile_command(mdir, top, jobs, levels):
         for name in sequences:
             # Override the level given on the command line, and include the plain header, because
             # the precompiled one was made at the other level
-            handle.write(f"{name}.o: override OPT_FAST = -O0\n")
-            handle.write(f"{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+            handle.write(f"{name}.o: override private OPT_FAST = -O0\n")
+            handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
         f"{name}={value}" for name, value in levels.items()]
 
