@@ -203,7 +203,8 @@ def compile_command(mdir, top, jobs, levels):
     with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
         for name in sequences:
             # Override the level given on the command line, and include the plain header, because
-            # the precompiled one was made at the other level
+            # the precompiled one was made at the other level. Keep both private, because make would
+            # otherwise build the precompiled header at -O0 when this target asks for it first.
             handle.write(f"{name}.o: override private OPT_FAST = -O0\n")
             handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
