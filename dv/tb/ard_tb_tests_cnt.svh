@@ -608,7 +608,6 @@
 
   // Start random traffic on a few ports, odd ports on rank 1 when there are two ranks
   task automatic cnt_burst_traffic(input int ports, input int per_port);
-    /*verilator no_inline_task*/
     for (int i = 0; i < ports; i++) begin
       automatic int pp = (ports == NPORT) ? i : $urandom_range(NPORT - 1);
       automatic longint base = ((pp % 2 && cfg_two_ranks) ? capacity / 2 : 0) + 64'h100_0000 +

@@ -535,13 +535,11 @@ module tb;
   task automatic post_write(input int p, input longint addr, input int len, input int size,
                             input int burst, input int id, input int resp = 0,
                             input int strb_pct = 100);
-    /*verilator no_inline_task*/
     post(p, make_cmd(1, addr, len, size, burst, id, resp, strb_pct));
   endtask
 
   task automatic post_read(input int p, input longint addr, input int len, input int size,
                            input int burst, input int id, input int resp = 0);
-    /*verilator no_inline_task*/
     post(p, make_cmd(0, addr, len, size, burst, id, resp, 100));
   endtask
 

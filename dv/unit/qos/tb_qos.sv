@@ -944,7 +944,6 @@ module tb_qos;
 
   task automatic set_port(input int p, input int cls, input int rate, input int depth,
                           input int max_rd, input int deadline);
-    /*verilator no_inline_task*/
     csr_qos_class[p*2+:2] = 2'(cls);
     csr_qos_rate[p*16+:16] = 16'(rate);
     csr_qos_depth[p*8+:8] = 8'(depth);
