@@ -130,7 +130,6 @@
 
   // Issue real-time 64 B reads on port 0, row-missing, some to the chain lines
   task automatic real_time_reads(input bit shared);
-    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       longint line = (shared && $urandom_range(3) == 0) ? chain_line($urandom_range(63)) : random_line();

@@ -714,7 +714,6 @@ module tb_qos;
                             input int wr_port, input bit ird_taken, input bit iwr_taken,
                             input bit rd_ins_int, input bit rd_ins_rt, input bit wr_ins_rmw,
                             input bit rd_ins_fill);
-    /*verilator no_inline_task*/
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
@@ -1082,7 +1081,6 @@ module tb_qos;
 
   // Phases
   task automatic phase_random(input int rounds, input bit allow_stall = 1);
-    /*verilator no_inline_task*/
     for (int r = 0; r < rounds; r++) begin
       for (int p = 0; p < NPORT; p++) begin
         int rate;
