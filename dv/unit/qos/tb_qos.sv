@@ -105,12 +105,11 @@ module tb_qos;
   logic [         1:0] qos_rd_ins_kind;
   logic [         1:0] qos_wr_ins_src;
   logic                qos_wr_ins_rmw;
+  logic                dp_rmw_en;
   logic [        63:0] txq_rq_fill_due;
   logic [        63:0] qos_rq_late;
   logic [        63:0] txq_rq_ecc_wait;
   logic                txq_wr_ins_held;
-  logic                qos_wr_ins_line_held;
-  logic                qos_init_held;
   logic                txq_wr_ins_wait_valid;
   logic [         4:0] txq_wr_ins_wait_idx;
   logic [        31:0] txq_wq_ready;
@@ -208,34 +207,13 @@ module tb_qos;
   int m_hold_wait[NPORT];
   logic [132:0] m_hold_data[NPORT];
   bit m_from_hold;
-  bit m_wr_park_from;
-  bit m_ihold_valid;
-  bit m_ihold_retry;
-  int m_ihold_wait;
-  int m_ihold_seq;
-  logic [132:0] m_ihold_data;
-  bit exp_ihold_grant;
-  int line_moves = 0;
-  int ihold_moves = 0;
   bit m_wq_hold_aged[WQ_N];
   bit m_drain;
   bit exp_retry;
   int held_pct = 0;
   int hold_port = -1;
-  bit wr_whole_words = 1'b0;
-  // Lines of new writes: a small pool makes writes meet on a line, and directed cases pin ports to one
-  int line_pool = 0;
-  int random_rounds = 0;
-  logic [NPORT-1:0] line_ports = '0;
-  logic [27:0] line_fixed = '0;
-  logic [NPORT-1:0] wr_quiet = '0;
   bit hold_line = 1'b0;
   int hold_moves = 0;
-  bit dir_mode = 1'b0;
-  bit dir_block = 1'b0;
-  bit dir_wait = 1'b0;
-  bit iwr_manual = 1'b0;
-  int line_order[$];
   int hold_retries = 0;
 
   // Environment state standing in for the port logic and the queues
@@ -275,7 +253,7 @@ module tb_qos;
   // A port write covering part of a 64-bit word needs read-modify-write with ECC on
   function automatic bit wr_rmw(input int p);
     wr_rmw = 1'b0;
-    if (csr_ecc_en) begin
+    if (csr_ecc_en && dp_rmw_en) begin
       for (int k = 0; k < 8; k++) begin
         logic [7:0] b;
         b = axi_wr_mask[p*64+k*8+:8];
@@ -312,30 +290,7 @@ module tb_qos;
     return -1;
   endfunction
 
-  function automatic logic [27:0] line_of(input logic [132:0] data);
-    return data[127:100];
-  endfunction
-
-  // An earlier held write of the line, in a port's hold or the internal hold, still waits. Every held
-  // write is earlier than a new one, and a returned write keeps the place of its first hold.
-  function automatic bit line_waits(input logic [27:0] line, input bit returned, input int seq);
-    line_waits = 0;
-    for (int k = 0; k < NPORT; k++) begin
-      if (m_hold_valid[k] && line_of(m_hold_data[k]) == line && (!returned || m_hold_seq[k] < seq)) line_waits = 1;
-    end
-    if (m_ihold_valid && line_of(m_ihold_data) == line && (!returned || m_ihold_seq < seq)) line_waits = 1;
-  endfunction
-
-  // A port write at the insert is held behind an earlier held write of its line
-  function automatic bit model_line_held();
-    model_line_held = m_wr_ins_valid && m_wr_ins[132:131] == 2'd0 &&
-        line_waits(line_of(m_wr_ins), m_from_hold, m_hold_seq[m_wr_ins_port]);
-  endfunction
-
   task automatic model_eval();
-    bit ihold_ready;
-    bit ihold_busy;
-    bit iwr_block;
     bit [NPORT-1:0] rd_offer;
     bit [NPORT-1:0] wr_offer;
     bit rd_load;
@@ -351,8 +306,7 @@ module tb_qos;
     int retry_first;
     retry_first = -1;
     for (int q = 0; q < NPORT; q++) begin
-      if (m_hold_valid[q] && m_hold_retry[q] && !line_waits(line_of(m_hold_data[q]), 1, m_hold_seq[q]) &&
-          (retry_first < 0 || m_hold_seq[q] < m_hold_seq[retry_first]))
+      if (m_hold_valid[q] && m_hold_retry[q] && (retry_first < 0 || m_hold_seq[q] < m_hold_seq[retry_first]))
         retry_first = q;
     end
     m_rd_free = !m_rd_ins_valid || txq_rd_ins_ready;
@@ -375,13 +329,7 @@ module tb_qos;
     // Internal requests go first
     exp_ird_grant = ecc_ird_valid && (ecc_ird_rsv ? (rd_pass && m_rq_free > (csr_ecc_en ? keep_fill : 0)) :
                                       (rd_load && m_rq_free > (csr_ecc_en ? keep_shared : 1)));
-    // The internal hold returns ahead of new scrub and init writes, which wait while it is taken
-    ihold_ready = m_ihold_valid && m_ihold_retry;
-    ihold_busy = m_ihold_valid || (m_held && m_wr_ins[132:131] != 2'd0);
-    iwr_block = (ecc_iwr_valid && (ecc_iwr_rsv || !ihold_busy)) || ihold_ready;
-    exp_iwr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_pass && m_wq_free > 0) :
-                                      (!ihold_busy && wr_load && m_wq_free > 1));
-    exp_ihold_grant = ihold_ready && !(ecc_iwr_valid && ecc_iwr_rsv) && wr_load;
+    exp_iwr_grant = ecc_iwr_valid && (ecc_iwr_rsv ? (wr_pass && m_wq_free > 0) : (wr_load && m_wq_free > 1));
     // A scrub read short of entries lets real-time reads pass with ECC on
     ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || m_rq_free > keep_shared);
     for (int p = 0; p < NPORT; p++) begin
@@ -396,13 +344,12 @@ module tb_qos;
       // first and ahead of new writes. The port of a write that leaves the insert register for its
       // hold waits too.
       if (retry_first >= 0) begin
-        wr_offer[p] = wr_load && !iwr_block && p == retry_first;
+        wr_offer[p] = wr_load && !ecc_iwr_valid && p == retry_first;
       end else if (m_hold_valid[p]) begin
         wr_offer[p] = 0;
       end else begin
-        wr_offer[p] = seq_running && wr_load && !iwr_block && axi_wr_valid[p] && token_ok(p) &&
-            !(m_held && m_wr_ins[132:131] == 2'd0 && m_wr_ins_port == p) &&
-            m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) &&
+        wr_offer[p] = seq_running && wr_load && !ecc_iwr_valid && axi_wr_valid[p] && token_ok(p) &&
+            !(m_held && m_wr_ins_port == p) && m_wq_free > (csr_ecc_en ? WQ_INT_RSV : 0) &&
             (!wr_rmw(p) || m_rq_free > keep_shared + 1);
       end
     end
@@ -415,7 +362,6 @@ module tb_qos;
   task automatic model_commit();
     int p;
     bit held_old;
-    bit from_old;
     // Regulators
     for (p = 0; p < NPORT; p++) begin
       int cap;
@@ -485,65 +431,42 @@ module tb_qos;
     end else if (txq_rd_ins_ready) begin
       m_rd_ins_valid = 0;
     end
-    // Hold state: a write held in the previous cycle and not taken now moves to its port's hold, or
-    // to the internal hold for a scrub or init write. A returned write keeps its first place.
+    // Hold state: a write held in the previous cycle and not taken now moves to its port's hold
     held_old = m_held;
-    from_old = m_from_hold;
     begin
       bit held_next;
       bit issue_wr;
       issue_wr = bnk_col_issue_valid && bnk_col_issue_wr;
-      held_next = txq_wr_ins_held && m_wr_ins_valid && m_wr_ins[132:131] != 2'd1 && !m_held && !exp_iwr_grant &&
-          !exp_ihold_grant;
+      held_next = txq_wr_ins_held && m_wr_ins_valid && m_wr_ins[132:131] == 2'd0 && !m_held && !exp_iwr_grant;
       for (int e = 0; e < WQ_N; e++) m_wq_hold_aged[e] = 0;
       for (int q = 0; q < NPORT; q++) begin
         if (m_hold_valid[q] && !m_hold_retry[q]) m_wq_hold_aged[m_hold_wait[q]] = 1;
       end
-      if (m_ihold_valid && !m_ihold_retry) m_wq_hold_aged[m_ihold_wait] = 1;
       // Drain while an awaited write is ready
       m_drain = 0;
       for (int e = 0; e < WQ_N; e++) if (m_wq_hold_aged[e] && txq_wq_ready[e]) m_drain = 1;
       if (m_ins_held && m_held_wait_valid && txq_wq_ready[m_held_wait]) m_drain = 1;
       m_ins_held = txq_wr_ins_held;
-      // Returns and awaited WRs
+      if (m_held && !txq_wr_ins_ready) begin
+        m_hold_valid[m_wr_ins_port] = 1;
+        m_hold_seq[m_wr_ins_port] = hold_seq++;
+        m_hold_data[m_wr_ins_port] = m_wr_ins;
+        m_hold_wait[m_wr_ins_port] = m_held_wait;
+        m_hold_retry[m_wr_ins_port] = !m_held_wait_valid || (issue_wr && int'(bnk_col_issue_idx[4:0]) == m_held_wait);
+        hold_moves++;
+      end
       for (int q = 0; q < NPORT; q++) begin
         if (q == exp_wr_grant && exp_retry) begin
           m_hold_valid[q] = 0;
           m_hold_retry[q] = 0;
           hold_retries++;
-        end else if (m_hold_valid[q] && issue_wr && int'(bnk_col_issue_idx[4:0]) == m_hold_wait[q]) begin
+        end else if (m_hold_valid[q] && !(m_held && !txq_wr_ins_ready && q == m_wr_ins_port) && issue_wr &&
+                     int'(bnk_col_issue_idx[4:0]) == m_hold_wait[q]) begin
           m_hold_retry[q] = 1;
         end
       end
-      if (exp_ihold_grant) begin
-        m_ihold_valid = 0;
-        m_ihold_retry = 0;
-      end else if (m_ihold_valid && issue_wr && int'(bnk_col_issue_idx[4:0]) == m_ihold_wait) begin
-        m_ihold_retry = 1;
-      end
-      // Move
-      if (m_held && !txq_wr_ins_ready) begin
-        if (m_wr_ins[132:131] == 2'd0) begin
-          if (!from_old) m_hold_seq[m_wr_ins_port] = hold_seq++;
-          if (line_waits(line_of(m_wr_ins), from_old, m_hold_seq[m_wr_ins_port])) line_moves++;
-          m_hold_valid[m_wr_ins_port] = 1;
-          m_hold_data[m_wr_ins_port] = m_wr_ins;
-          m_hold_wait[m_wr_ins_port] = m_held_wait;
-          m_hold_retry[m_wr_ins_port] = !m_held_wait_valid ||
-              (issue_wr && int'(bnk_col_issue_idx[4:0]) == m_held_wait);
-          hold_moves++;
-        end else begin
-          if (!from_old) m_ihold_seq = hold_seq++;
-          m_ihold_valid = 1;
-          m_ihold_data = m_wr_ins;
-          m_ihold_wait = m_held_wait;
-          m_ihold_retry = !m_held_wait_valid || (issue_wr && int'(bnk_col_issue_idx[4:0]) == m_held_wait);
-          ihold_moves++;
-        end
-      end
-      // The returned mark travels with the request, through the park register too
-      if (exp_wr_grant >= 0 || exp_iwr_grant || exp_ihold_grant) m_from_hold = exp_retry || exp_ihold_grant;
-      else if (m_wr_free && m_wr_park_valid) m_from_hold = m_wr_park_from;
+      if (exp_wr_grant >= 0 || exp_iwr_grant) m_from_hold = exp_retry;
+      else if (txq_wr_ins_ready || m_held) m_from_hold = 0;
       m_held = held_next;
       m_held_wait = int'(txq_wr_ins_wait_idx);
       m_held_wait_valid = txq_wr_ins_wait_valid;
@@ -573,17 +496,11 @@ module tb_qos;
         axi_wr_wbl[p*7+:7],
         axi_wr_mask[p*64+:64]
       };
-    end else if (exp_ihold_grant) begin
-      m_wr_ins_valid = 1;
-      m_wr_ins_port = 0;
-      m_wr_ins_urgent = 0;
-      m_wr_ins = m_ihold_data;
     end else if (exp_iwr_grant) begin
       if (!m_wr_free) begin
         m_wr_park_valid = 1;
         m_wr_park = m_wr_ins;
         m_wr_park_port = m_wr_ins_port;
-        m_wr_park_from = from_old;
         wr_parks++;
       end
       m_wr_ins_valid = 1;
@@ -666,10 +583,8 @@ module tb_qos;
     check(qos_wr_ins_valid == m_wr_ins_valid, "write insert valid");
     begin
       bit busy;
-      busy = (m_wr_ins_valid && m_from_hold) || m_ihold_valid;
+      busy = m_wr_ins_valid && m_from_hold;
       for (int q = 0; q < NPORT; q++) if (m_hold_valid[q]) busy = 1;
-      check(qos_wr_ins_line_held == model_line_held(), $sformatf("line hold %b, model %b", qos_wr_ins_line_held,
-                                                               model_line_held()));
       check(qos_wr_hold_busy == busy && qos_wr_drain == m_drain, $sformatf(
             "hold busy %b drain %b, model %b %b", qos_wr_hold_busy, qos_wr_drain, busy, m_drain));
     end
@@ -677,9 +592,7 @@ module tb_qos;
       check(
           int'(qos_wr_ins_port) == m_wr_ins_port && {qos_wr_ins_src, qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank,
             qos_wr_ins_bank, qos_wr_ins_row, qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask} == m_wr_ins,
-          $sformatf("write insert fields: port %0d %h, model port %0d %h", qos_wr_ins_port, {qos_wr_ins_src,
-                    qos_wr_ins_rmw, qos_wr_ins_class, qos_wr_ins_laddr, qos_wr_ins_rank, qos_wr_ins_bank, qos_wr_ins_row,
-                    qos_wr_ins_col, qos_wr_ins_wbl, qos_wr_ins_mask}, m_wr_ins_port, m_wr_ins));
+          "write insert fields");
     end
   endtask
 
@@ -725,12 +638,10 @@ module tb_qos;
   endtask
 
   task automatic new_write(input int p);
-    axi_wr_valid[p] = ($urandom_range(0, 99) < req_pct) && !wr_quiet[p];
+    axi_wr_valid[p] = ($urandom_range(0, 99) < req_pct);
     axi_wr_addr[p*33+:33] = {$urandom(), 1'b0} & 33'h1_ffff_ffe0;
-    if (line_ports[p]) axi_wr_addr[p*33+5+:28] = line_fixed;
-    else if (line_pool > 0) axi_wr_addr[p*33+5+:28] = 28'($urandom_range(0, line_pool - 1));
     axi_wr_wbl[p*7+:7] = 7'($urandom());
-    axi_wr_mask[p*64+:64] = wr_whole_words ? '1 : {$urandom(), $urandom()};
+    axi_wr_mask[p*64+:64] = {$urandom(), $urandom()};
     map_wr_rank[p] = 1'($urandom());
     map_wr_bank[p*4+:4] = 4'($urandom());
     map_wr_row[p*18+:18] = 18'($urandom());
@@ -781,8 +692,8 @@ module tb_qos;
     ecc_iwr_buf = 7'($urandom());
     ecc_iwr_mask = {$urandom(), $urandom()};
     ecc_iwr_class = 2'($urandom_range(0, 2));
-    ecc_iwr_rsv = (ecc_iwr_src == 2'd1);
-    map_iwr_laddr = (line_pool > 0) ? 28'($urandom_range(0, line_pool - 1)) : 28'($urandom());
+    ecc_iwr_rsv = 1'($urandom());
+    map_iwr_laddr = 28'($urandom());
     map_iwr_rank = 1'($urandom());
     map_iwr_bank = 4'($urandom());
     map_iwr_row = 18'($urandom());
@@ -797,7 +708,7 @@ module tb_qos;
     int freed;
     // Internal requests hold until granted
     if (ird_taken || !ecc_ird_valid) new_ird();
-    if ((iwr_taken || !ecc_iwr_valid) && !iwr_manual) new_iwr();
+    if (iwr_taken || !ecc_iwr_valid) new_iwr();
     // Port requests: next one after a handshake, idle ones may start
     for (int p = 0; p < NPORT; p++) begin
       if (rd_taken[p]) begin
@@ -921,24 +832,12 @@ module tb_qos;
     txq_wr_rel_cnt   = 2'(freed);
     // A sub-word write at the write insert holds the read insert until it goes in
     txq_rd_ins_ready = ($urandom_range(0, 99) < ready_pct) && !(qos_wr_ins_valid && qos_wr_ins_rmw);
-    // The queue holds a write for its line now and then, names the write it waits for, and never takes a
-    // write that is held behind an earlier held write of its line
-    txq_wr_ins_ready = ($urandom_range(0, 99) < ready_pct) && !qos_wr_ins_line_held;
-    txq_wr_ins_held = qos_wr_ins_valid && !txq_wr_ins_ready && (($urandom_range(0, 99) < held_pct) || qos_wr_ins_line_held);
+    txq_wr_ins_ready = ($urandom_range(0, 99) < ready_pct);
+    // The queue holds a write for its line now and then, and names the write it waits for
+    txq_wr_ins_held = qos_wr_ins_valid && !txq_wr_ins_ready && ($urandom_range(0, 99) < held_pct);
     txq_wr_ins_wait_valid = $urandom_range(0, 9) != 0;
     txq_wr_ins_wait_idx = 5'($urandom_range(0, 3));
     txq_wq_ready = $urandom() & $urandom();
-    // Directed line: the queue holds writes of the line while dir_block is set and names entry 9
-    if (dir_mode) begin
-      bit on_line;
-      on_line = qos_wr_ins_valid && qos_wr_ins_src != 2'd1 && qos_wr_ins_laddr == line_fixed;
-      txq_wr_ins_ready = !(on_line && dir_block) && !qos_wr_ins_line_held;
-      txq_wr_ins_held = qos_wr_ins_valid && !txq_wr_ins_ready;
-      txq_wr_ins_wait_valid = dir_wait;
-      txq_wr_ins_wait_idx = 5'd9;
-      txq_wq_ready[9] = 1'b1;
-      if (bnk_col_issue_wr) bnk_col_issue_idx = 6'd10;
-    end
     if (hold_port >= 0) begin
       txq_wr_ins_ready = !(qos_wr_ins_valid && hold_line && int'(qos_wr_ins_port) == hold_port);
       txq_wr_ins_held = !txq_wr_ins_ready;
@@ -979,9 +878,6 @@ module tb_qos;
       rd_ins_fill = rd_ins && m_rd_ins_urgent;
       ird_taken = qos_ird_ready;
       iwr_taken = qos_iwr_ready;
-      if (dir_mode && wr_ins && qos_wr_ins_laddr == line_fixed) begin
-        line_order.push_back((qos_wr_ins_src == 2'd0) ? wr_port : -int'(qos_wr_ins_src));
-      end
       if (ird_taken) ird_grants++;
       if (iwr_taken) iwr_grants++;
       if (ird_taken && !ecc_ird_rsv) check(m_rq_free > (csr_ecc_en ? m_keep_shared : 1), "scrub read took the ECC reserve");
@@ -1049,7 +945,7 @@ module tb_qos;
   endtask
 
   function automatic bit any_hold();
-    any_hold = m_ihold_valid;
+    any_hold = 0;
     for (int q = 0; q < NPORT; q++) if (m_hold_valid[q]) any_hold = 1;
   endfunction
 
@@ -1136,11 +1032,6 @@ module tb_qos;
     m_held_wait = 0;
     m_held_wait_valid = 0;
     m_from_hold = 0;
-    m_wr_park_from = 0;
-    m_ihold_valid = 0;
-    m_ihold_retry = 0;
-    m_ihold_wait = 0;
-    m_ihold_data = '0;
     m_drain = 0;
     txq_wr_ins_held = 1'b0;
     txq_wr_ins_wait_valid = 1'b0;
@@ -1192,16 +1083,12 @@ module tb_qos;
       queues_hold = allow_stall && ($urandom_range(0, 3) == 0);
       seq_running = !allow_stall || ($urandom_range(0, 7) != 0);
       held_pct = $urandom_range(0, 40);
-      // Every other round writes to a few lines only, so writes meet held writes of their line
-      random_rounds++;
-      line_pool = random_rounds[0] ? $urandom_range(1, 6) : 0;
-      $display("tb_qos: random round, requests %0d%%, ready %0d%%, releases %0d per mille, queues held %0d, running %0d, writes held %0d%%, lines %0d",
-               req_pct, ready_pct, rel_pct, queues_hold, seq_running, held_pct, line_pool);
+      $display("tb_qos: random round, requests %0d%%, ready %0d%%, releases %0d per mille, queues held %0d, running %0d, writes held %0d%%",
+               req_pct, ready_pct, rel_pct, queues_hold, seq_running, held_pct);
       run(1500);
       seq_running = 1'b1;
       fwd_pct = 0;
       held_pct = 0;
-      line_pool = 0;
       drain();
     end
     $display("tb_qos: random traffic against the model done, %0d forwards, %0d failed so far", forwards, n_fail);
@@ -1458,11 +1345,9 @@ module tb_qos;
   task automatic phase_ecc_credits();
     int fills;
     // ECC on, queues never release: best-effort reads stop above both reserves, real-time reads
-    // above the internal one, scrub reads and writes above the last entry, ECC fills take it.
-    // Writes cover whole words here, so no RMW fill takes a read entry.
+    // above the internal one, scrub reads and writes above the last entry, ECC fills take it
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
     csr_ecc_en = 1'b1;
-    wr_whole_words = 1'b1;
     req_pct = 100;
     ready_pct = 100;
     done_pct = 100;
@@ -1508,7 +1393,6 @@ module tb_qos;
     for (int c = 0; c < 60; c++) begin
       ecc_ird_rsv = 1'b0;
       ecc_iwr_rsv = 1'b0;
-      ecc_iwr_src = 2'd2;
       run(1);
       idle_ports();
     end
@@ -1518,7 +1402,6 @@ module tb_qos;
     for (int c = 0; c < 20; c++) begin
       ecc_ird_rsv = 1'b1;
       ecc_iwr_rsv = 1'b1;
-      ecc_iwr_src = 2'd1;
       run(1);
       idle_ports();
     end
@@ -1530,7 +1413,6 @@ module tb_qos;
     ecc_iwr_valid = 1'b0;
     queues_hold = 0;
     drain();
-    wr_whole_words = 1'b0;
     $display("tb_qos: ECC reserves done");
   endtask
 
@@ -1648,10 +1530,12 @@ module tb_qos;
     for (int r = 0; r < rounds; r++) begin
       int_pct = $urandom_range(5, 80);
       wait_pct = $urandom_range(0, 60);
+      dp_rmw_en = r[0];
       // Keep the queues moving in every round but one, so RMW writes and parks are seen on every seed
       phase_random(1, r == 2);
-      $display("tb_qos: ECC on round %0d, %0d RMW writes so far", r, rmw_grants);
+      $display("tb_qos: ECC on round %0d, RMW merge port %0d, %0d RMW writes so far", r, dp_rmw_en, rmw_grants);
     end
+    dp_rmw_en = 1'b0;
     int_pct = 0;
     wait_pct = 0;
     drain();
@@ -1659,11 +1543,8 @@ module tb_qos;
     $display("tb_qos: ECC on random traffic done, %0d internal reads and %0d writes granted, %0d RMW writes",
              ird_grants, iwr_grants, rmw_grants);
     $display("tb_qos: %0d held reads and %0d held writes parked for a fill or write-back", rd_parks, wr_parks);
-    $display("tb_qos: %0d writes moved to a port hold, %0d returned, %0d of them held behind a held write of their line",
-             hold_moves, hold_retries, line_moves);
-    $display("tb_qos: %0d scrub or init writes moved to the internal hold", ihold_moves);
+    $display("tb_qos: %0d writes moved to a port hold, %0d returned", hold_moves, hold_retries);
     check(hold_moves > 20 && hold_retries > 20, "writes held per port and returned");
-    check(line_moves > 5 && ihold_moves > 5, "writes held behind held writes of their line, and internal holds");
     check(rmw_grants > 20, "RMW writes granted");
     check(rd_parks > 10 && wr_parks > 10, "held requests parked for fills and write-backs");
     check(inherit_cycles > 50, $sformatf("late reads waiting for check bytes seen in %0d entry cycles",
@@ -1731,156 +1612,6 @@ module tb_qos;
     drain();
   endtask
 
-  // Issue entry 9, the write that the directed line waits for, in the coming cycle. The queue skips
-  // an issuing entry, so only the line hold of the arbiter can stop a write of the line now.
-  task automatic issue_awaited();
-    bnk_col_issue_valid = 1'b1;
-    bnk_col_issue_wr = 1'b1;
-    bnk_col_issue_idx = 6'd9;
-    dir_block = 1'b0;
-    dir_wait = 1'b0;
-    txq_wr_ins_ready = !qos_wr_ins_line_held;
-    txq_wr_ins_held = qos_wr_ins_valid && !txq_wr_ins_ready;
-    txq_wr_ins_wait_valid = 1'b0;
-  endtask
-
-  task automatic start_line(input logic [NPORT-1:0] ports, input logic [NPORT-1:0] quiet);
-    reset_all();
-    seq_running = 1'b1;
-    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
-    req_pct = 100;
-    ready_pct = 100;
-    rel_pct = 300;
-    done_pct = 100;
-    queues_hold = 0;
-    line_fixed = 28'h0abcde5;
-    line_ports = ports;
-    wr_quiet = quiet;
-    line_order.delete();
-    dir_mode = 1'b1;
-    dir_block = 1'b1;
-    dir_wait = 1'b1;
-    for (int c = 0; c < 100 && !m_hold_valid[3]; c++) run(1);
-    check(m_hold_valid[3], "port 3 write of the line held for entry 9");
-    line_ports[3] = 1'b0;
-  endtask
-
-  task automatic end_line();
-    dir_mode = 1'b0;
-    dir_block = 1'b0;
-    dir_wait = 1'b0;
-    line_ports = '0;
-    wr_quiet = '0;
-    drain();
-  endtask
-
-  // A write of the line that reaches the insert in the cycle of the awaited WR goes in after the
-  // held write of its port 3
-  task automatic phase_line_wr_cycle();
-    int grants;
-    start_line(8'b0010_1000, 8'b0010_0000);
-    wr_quiet[5] = 1'b0;
-    grants = wr_grants[5];
-    for (int c = 0; c < 100 && wr_grants[5] == grants; c++) run(1);
-    wr_quiet[5] = 1'b1;
-    check(qos_wr_ins_valid && qos_wr_ins_port == 5, "port 5 write of the line at the insert");
-    issue_awaited();
-    for (int c = 0; c < 100 && line_order.size() < 2; c++) run(1);
-    check(line_order.size() == 2 && line_order[0] == 3 && line_order[1] == 5, $sformatf(
-          "writes of the line go in in arrival order after the awaited WR: %p", line_order));
-    $display("tb_qos: write of the line in the cycle of the awaited WR done, order %p", line_order);
-    end_line();
-  endtask
-
-  // Port 3 holds a write of the line for entry 9. No read of the line waits any more, so the queue
-  // would take writes of the line, but those of ports 5 and 6 are held behind port 3 and go in after
-  // it, in the order in which they came.
-  task automatic phase_line_chain();
-    int first[$];
-    int grants5;
-    int grants6;
-    start_line(8'b0110_1000, 8'b0110_0000);
-    dir_block = 1'b0;
-    wr_quiet[6:5] = 2'b00;
-    grants5 = wr_grants[5];
-    grants6 = wr_grants[6];
-    for (int c = 0; c < 60; c++) begin
-      run(1);
-      if (wr_grants[5] != grants5 && !wr_quiet[5]) begin
-        wr_quiet[5] = 1'b1;
-        first.push_back(5);
-      end
-      if (wr_grants[6] != grants6 && !wr_quiet[6]) begin
-        wr_quiet[6] = 1'b1;
-        first.push_back(6);
-      end
-    end
-    check(first.size() == 2, "ports 5 and 6 granted a write of the line");
-    check(line_order.size() == 0, $sformatf("no write of the line goes in ahead of the held one: %p", line_order));
-    check(m_hold_valid[5] && m_hold_valid[6] && qos_wr_hold_busy, "writes of the line held behind port 3");
-    issue_awaited();
-    for (int c = 0; c < 100 && line_order.size() < 3; c++) run(1);
-    check(line_order.size() == 3 && line_order[0] == 3 && line_order[1] == first[0] && line_order[2] == first[1],
-          $sformatf("held chain goes in in arrival order: %p, arrivals 3 then %p", line_order, first));
-    $display("tb_qos: chain of three ports on one line done, order %p", line_order);
-    end_line();
-  endtask
-
-  // A held scrub write moves to the internal hold, so port writes go on and no new scrub or init
-  // write is granted. It returns after its awaited WR, ahead of the port writes.
-  task automatic phase_internal_hold();
-    int port_writes;
-    int scrubs;
-    reset_all();
-    seq_running = 1'b1;
-    csr_ecc_en = 1'b1;
-    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
-    req_pct = 100;
-    ready_pct = 100;
-    rel_pct = 300;
-    done_pct = 100;
-    queues_hold = 0;
-    wr_whole_words = 1'b1;
-    line_fixed = 28'h0abcde5;
-    line_order.delete();
-    dir_mode = 1'b1;
-    dir_block = 1'b1;
-    dir_wait = 1'b1;
-    iwr_manual = 1'b1;
-    ecc_iwr_valid = 1'b1;
-    ecc_iwr_rsv = 1'b0;
-    ecc_iwr_src = 2'd2;
-    ecc_iwr_class = 2'd0;
-    map_iwr_laddr = line_fixed;
-    scrubs = iwr_grants;
-    for (int c = 0; c < 40 && iwr_grants == scrubs; c++) run(1);
-    check(iwr_grants == scrubs + 1, "scrub write of the line granted");
-    // Offer a second scrub write, of another line, at once
-    ecc_iwr_valid = 1'b1;
-    map_iwr_laddr = line_fixed + 28'd1;
-    scrubs = iwr_grants;
-    run(20);
-    clear_counts();
-    run(100);
-    port_writes = 0;
-    for (int p = 0; p < NPORT; p++) port_writes += wr_grants[p];
-    check(m_ihold_valid, "held scrub write moved to the internal hold");
-    check(port_writes > 30, $sformatf("port writes go on past a held scrub write: %0d in 100 cycles", port_writes));
-    check(iwr_grants == scrubs, "no new scrub write while one is held");
-    issue_awaited();
-    for (int c = 0; c < 40 && line_order.size() < 1; c++) run(1);
-    check(line_order.size() >= 1 && line_order[0] == -2, $sformatf("held scrub write goes in after its WR: %p",
-                                                                 line_order));
-    for (int c = 0; c < 40 && iwr_grants == scrubs; c++) run(1);
-    check(iwr_grants == scrubs + 1, "next scrub write granted after the held one went in");
-    $display("tb_qos: internal hold done, %0d port writes in 100 cycles while a scrub write was held", port_writes);
-    ecc_iwr_valid = 1'b0;
-    iwr_manual = 1'b0;
-    wr_whole_words = 1'b0;
-    end_line();
-    csr_ecc_en = 1'b0;
-  endtask
-
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1892,6 +1623,7 @@ module tb_qos;
     csr_qos_depth = {NPORT{8'd1}};
     csr_age_limit = 12'd256;
     csr_ecc_en = 1'b0;
+    dp_rmw_en = 1'b0;
     axi_rd_addr = '0;
     axi_rd_rbl = '0;
     axi_wr_addr = '0;
@@ -1913,17 +1645,6 @@ module tb_qos;
     queues_hold = 0;
     reset_all();
 
-    // Run the held-write cases alone
-    if ($test$plusargs("hold_only")) begin
-      phase_hold();
-      phase_line_wr_cycle();
-      phase_line_chain();
-      phase_internal_hold();
-      $display("%0d passed, %0d failed", n_pass, n_fail);
-      if (n_fail != 0) $fatal(1, "tb_qos failed");
-      $finish;
-    end
-
     seq_running = 1'b1;
     phase_deadline();
     phase_fair();
@@ -1939,9 +1660,6 @@ module tb_qos;
     phase_ecc_random(4);
     csr_ecc_en = 1'b0;
     phase_hold();
-    phase_line_wr_cycle();
-    phase_line_chain();
-    phase_internal_hold();
     phase_credits();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");
