@@ -28,6 +28,9 @@ VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-W
 # seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
+# Compile the txq unit bench like the top level, because its four runs save more than the optimizer costs
+# (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0)
+VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^(VlCoroutine \w+___eval_initial__|.*\b\w+::__VnoInFunc_)")
 INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
@@ -373,7 +376,8 @@ def main():
         # A unit bench's runs are shorter than the optimizer's time on its model.
         if ok:
             code, output, timed_out, compile_secs, compile_cpu = run_measured(
-                compile_command(mdir, top, build_jobs, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT),
+                compile_command(mdir, top, build_jobs, VL_OPT_BENCH.get(
+                    bench, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT)),
                 os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
             ok = code == 0 and not timed_out
             secs += compile_secs
