@@ -78,6 +78,7 @@
   // Younger reads of other IDs finish while an older read waits in a busy bank, and the next AR
   // must still reach the split as long as fewer than four bursts are unfinished
   task automatic test_slot_free();
+    /*verilator no_inline_task*/
     int run_cycles;
 `ifdef ARD_GATE_NETLIST
     fail("slot_free needs the RTL's internal signals");

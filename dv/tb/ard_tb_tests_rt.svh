@@ -106,6 +106,7 @@
 
   // Saturate one port with row-missing reads and writes, partial writes and same-line chains
   task automatic saturating_traffic(input int p);
+    /*verilator no_inline_task*/
     int k = 0;
     while (!traffic_stop) begin
       int kind = $urandom_range(99);
@@ -141,6 +142,7 @@
 
   // Real-time read bound under seven saturating ports
   task automatic test_rt_bound();
+    /*verilator no_inline_task*/
     int deadline;
     int reads;
     int set;
