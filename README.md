@@ -226,18 +226,22 @@ describes the reports. The figures below are those of the last run, on the prese
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +32 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -77.4 ps (see known issues) |
-| Cells, of which registers | 484,000, of which 80,050 |
-| Cell area, macros included | 72,265 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +25 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -88.9 ps (see known issues) |
+| Cells, of which registers | 494,477, of which 81,350 |
+| Cell area, macros included | 74,102 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 3.0 minutes on two threads, at a low priority beside other runs |
+| Run time | 3.3 minutes on two threads, at a low priority beside other runs |
 
-The worst path of each unit that misses with an ideal clock in that run, in ps: `u_txq` -77.4 (the ECC
-lookup pick of `ard_txq_ecc`, from the refusal marks of the write entries to their busy flags), `u_axi`
--49.5 (a write port's BREADY into its B FIFO), `u_qos` -26.9 (the free read-entry count into the token
-buckets) and `u_sch` -21.9 (a write entry's bank into the row pick). `u_bnk` is +3.9, `u_csr` +23.6,
-`u_ecc` +51.5 and every other unit above +156.
+The worst path of each unit that misses with an ideal clock in that run, in ps: `u_bnk` -88.9 (a bank's
+activate timer into a rank's tRRD timer of another bank group), `u_ecc` -37.3 (the ECC cache's lookup tag
+into its line-full flags), `u_axi` -36.8 (a write port's response state into the write buffer's byte
+masks) and `u_qos` -18.5 (the free read-entry count into a token bucket's level). `u_csr` is +22.5,
+`u_sch` +44.5, `u_txq` +58.0 and every other unit above +166. The paths reworked since the run before
+(the ECC lookup pick of `ard_txq_ecc`, BREADY into the B FIFO, the R burst load, the row pick of
+`ard_sch_row`, the free pointer of the queues) no longer end a unit's worst path. In the separate runs of
+each rework, on its own branch, `u_bnk` was +86.7 and `u_axi` +54.3 ps, so the misses above come from the
+swing between runs that the next paragraph describes, not from the reworked logic alone.
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -386,7 +390,7 @@ the sequencer's state flops.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no case that shows the cap full) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line. The aged-write turn now bounds this: the eight writes age, get write mode and free the cap (`doc/interface.rst`, "Aging and outstanding reads"). `top_ecc_cap_subword` builds the sequence from the ports and passes (630 cycles for the read behind the sub-word write, 20,430 before the aged turns), and `top_ecc_lookup_cap` passes, but neither can show from the ports that the cap was reached. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+32 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in four units: the ECC lookup pick of `ard_txq_ecc`, from the write entries' refusal marks to their busy flags (-77.4 ps), a write port's BREADY into its B FIFO (-49.5 ps), the free read-entry count of `ard_qos` into the token buckets (-26.9 ps) and a write entry's bank into the row pick of `ard_sch_row` (-21.9 ps). The slack of a unit moves by up to 100 ps between runs when other units change, so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+25 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in four units: a bank's activate timer into a rank's tRRD timer in `ard_bnk` (-88.9 ps), the ECC cache's lookup tag into its line-full flags (-37.3 ps), a write port's response state into the write buffer's byte masks (-36.8 ps) and the free read-entry count of `ard_qos` into a token bucket (-18.5 ps). The slack of a unit moves by up to 100 ps between runs when other units change (`u_bnk` was +86.7 ps in the run of its own rework), so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level run (`make gate`) is in its own section. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
 | Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set (timers of 1 to 3 cycles), to depth 28 (`rt_deep` to 35). A break of the shortest bound is first visible at step 27, because the four-cycle pick and the two column slots are fixed, and step 27 was still undecided after more than 13 minutes of solver time, with two or four entries per queue and with two engines. Neither job is in `make formal`, and k-induction was not tried. It can fail: with the deliberate test bug M105 (no activate) it gave a counterexample at step 27 after 784 s of solver time, run by hand. Its blocking-write term is now sized to the harness, which has no write chains, so reads that wait for a write are checked with a 4-cycle term; before, that term was about 255 cycles and no such read could fail. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
