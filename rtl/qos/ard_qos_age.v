@@ -18,8 +18,7 @@ module ard_qos_age #(
   localparam VIEW_W = 8;
 
   // An aged entry sets the top bit of its view and keeps its wait past the limit in 32-cycle steps
-  // below it. Those steps fill the seven low bits only when the count saturates, so the aged stay in
-  // age order until then.
+  // below it, which fill only when the count saturates, so the aged stay in age order until then.
 
   genvar entry;
 
