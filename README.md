@@ -367,16 +367,16 @@ RTL, with the standard-cell models of the ASAP7 platform in `FLOW_HOME` and the 
 control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both command slot valids, the
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
-top-level cases. It is not run in CI. The figures are from one run on the RTL before the last merges of
-the scheduler and the write hold, on a loaded machine.
+top-level cases. It is not run in CI. The figures are from one run on the present RTL, beside a whole
+`.ci/run` on the same machine, and the extra cases from a run on the RTL before the last merges.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, two threads) | 5.0 minutes |
-| `top_smoke`, seed 1 | pass, 557 checks, 22 s |
-| `top_ecc_smoke`, seed 1 | pass, 559 checks, 25 s |
-| Control outputs 16 cycles after reset, from unknown flops | all known |
-| `top_rand_all`, `top_reset_mid`, `top_ecc_rand`, `top_freq_switch` (seed 1, with `GATE_CASES`) | pass, in 301 s, 120 s, 356 s and 219 s |
+| Synthesis (`make synth`, two threads) | 3.3 minutes |
+| `top_smoke`, seed 1 | pass, 557 checks, 156 s |
+| `top_ecc_smoke`, seed 1 | pass, 559 checks, 146 s |
+| Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
+| `top_rand_all`, `top_reset_mid`, `top_ecc_rand`, `top_freq_switch` (seed 1, with `GATE_CASES`, earlier RTL) | pass, in 301 s, 120 s, 356 s and 219 s |
 
 The check of control outputs also runs on the RTL in `top_smoke` and `top_ecc_smoke` of `make test`, where
 the simulator is four-state. It was shown able to fail on a copy of the netlist with the reset taken off
