@@ -14,10 +14,11 @@ module ard_qos_age #(
     output [ENTRIES*12-1:0] age_next
 );
 
-  localparam COUNT_W = 12;
+  localparam COUNT_W = 14;
+  localparam LIMIT_W = 12;
   localparam VIEW_W = 8;
 
-  // An aged entry sets the top bit of its view and keeps its wait past the limit in 32-cycle steps
+  // An aged entry sets the top bit of its view and keeps its wait past the limit in 128-cycle steps
   // below it, which fill only when the count saturates, so the aged stay in age order until then.
 
   genvar entry;
@@ -33,10 +34,10 @@ module ard_qos_age #(
 
       // Clear on allocation, else count up and saturate
       assign count_next = (alloc_valid && alloc_idx == entry[IDX_W-1:0]) ? {COUNT_W{1'b0}} :
-                          (&count_q) ? count_q : count_q + 12'd1;
+                          (&count_q) ? count_q : count_q + 14'd1;
 
       // Compare against the limit
-      assign past_limit = {1'b0, count_next} - {1'b0, csr_age_limit};
+      assign past_limit = {1'b0, count_next} - {{COUNT_W-LIMIT_W+1{1'b0}}, csr_age_limit};
       assign aged_next  = !past_limit[COUNT_W];
 
       always @(posedge clk or negedge rst_n) begin
@@ -55,7 +56,8 @@ module ard_qos_age #(
 
       assign age_view[entry*VIEW_W+:VIEW_W]   = view_q;
       assign age_aged[entry]                  = aged_q;
-      assign age_next[entry*COUNT_W+:COUNT_W] = count_next;
+      assign age_next[entry*LIMIT_W+:LIMIT_W] = (|count_next[COUNT_W-1:LIMIT_W]) ? {LIMIT_W{1'b1}} :
+                                                count_next[LIMIT_W-1:0];
     end
   endgenerate
 
