@@ -11,7 +11,7 @@ module tb_qos;
   localparam int CLASS_BE = 0;
   localparam int CLASS_LL = 1;
   localparam int CLASS_RT = 2;
-  localparam int AGE_MAX = 4095;
+  localparam int AGE_MAX = 16383;
 
   logic                clk;
   logic                rst_n;
@@ -684,9 +684,9 @@ module tb_qos;
     end
   endtask
 
-  // Build the pick key's age field: aged entries above the rest, in 32-cycle steps past the limit
+  // Build the pick key's age field: aged entries above the rest, in 128-cycle steps past the limit
   function automatic int model_view(input int age);
-    if (age >= int'(csr_age_limit)) return 128 + (age - int'(csr_age_limit)) / 32;
+    if (age >= int'(csr_age_limit)) return 128 + (age - int'(csr_age_limit)) / 128;
     return (age > 127) ? 127 : age;
   endfunction
 
@@ -1724,11 +1724,14 @@ module tb_qos;
   task automatic phase_age_order();
     localparam int OLD = 63;
     localparam int NEWER = 5;
-    localparam int GAP = 40;
+    localparam int GAP = 128;
+    localparam int WAIT_CYCLES = 5000;
+    localparam int COUNT_TOP = 4095;
     int checks;
+    int late_checks;
     logic [9:0] old_key;
     logic [9:0] new_key;
-    // One best-effort read in the top entry, then newer ones below it, at age limit 256
+    // One best-effort read in the top entry, then newer ones below it, one view step apart
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
     csr_age_limit = 12'd256;
     req_pct = 0;
@@ -1743,26 +1746,29 @@ module tb_qos;
       run(1);
     end
 
-    // Check the older entry's key against every newer aged entry until all have waited 1000 cycles
+    // Check the older entry's key against every newer aged entry until the newest has waited past 4,095 cycles
     checks = 0;
-    for (int c = 0; c < 1000; c++) begin
+    late_checks = 0;
+    for (int c = 0; c < WAIT_CYCLES; c++) begin
       run(1);
       old_key = {qos_rq_due[OLD], qos_rq_aged[OLD], qos_rq_age[OLD*8+:8]};
       for (int k = 0; k < NEWER; k++) begin
         if (qos_rq_aged[k]) begin
           new_key = {qos_rq_due[k], qos_rq_aged[k], qos_rq_age[k*8+:8]};
           if (old_key <= new_key) begin
-            check(0, $sformatf("aged entry %0d key %h not ahead of newer aged entry %0d key %h", OLD, old_key, k,
-                               new_key));
-            c = 1000;
+            check(0, $sformatf("aged entry %0d key %h at age %0d not ahead of newer aged entry %0d key %h at age %0d",
+                               OLD, old_key, m_rq_age[OLD], k, new_key, m_rq_age[k]));
+            c = WAIT_CYCLES;
             break;
           end
           checks++;
+          if (m_rq_age[k] > COUNT_TOP) late_checks++;
         end
       end
     end
     check(checks > 0, "older aged entry compared with newer aged entries");
-    $display("tb_qos: age order done, %0d key compares", checks);
+    check(late_checks > 0, "older aged entry compared with newer entries waiting past 4,095 cycles");
+    $display("tb_qos: age order done, %0d key compares, %0d past 4,095 cycles", checks, late_checks);
     drain();
   endtask
 
@@ -1985,7 +1991,6 @@ module tb_qos;
 
     seq_running = 1'b1;
     phase_deadline();
-    phase_age_order();
     phase_fair();
     phase_priority();
     phase_rates();
@@ -2003,6 +2008,7 @@ module tb_qos;
     phase_line_chain();
     phase_internal_hold();
     phase_credits();
+    phase_age_order();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");
     $finish;
