@@ -570,11 +570,10 @@ Fifth review
        at its reset value of 256 every aged entry ties, the lower entry wins, and an aged read in a high
        entry can be passed without limit by newer reads in lower entries.
      - High
-     - The age field of an aged entry holds 128 plus its wait past AGE in steps of 32 cycles, from the
-       12-bit count, so aged entries stay in age order to within 32 cycles. Open as a residual: the count
-       saturates at 4,095 cycles, below the aging bound with the reset values, and entries that reach it
-       tie again.
-     - ``unit_qos`` (an aged entry in entry 63 against newer aged entries at AGE 256)
+     - The age field of an aged entry holds 128 plus its wait past AGE in steps of 128 cycles, from a
+       14-bit count that saturates at 16,383 cycles, above the aging bound with the reset values for one
+       rank and for two, so aged entries stay in age order to within 128 cycles.
+     - ``unit_qos`` (an aged entry in entry 63 against newer aged entries at AGE 256, past 4,095 cycles)
    * - 58
      - Two ranks. The aging bound left out the rank-group term, which an aged read of the other rank waits
        for.

@@ -879,16 +879,14 @@ E is 105 and S 7,260 cycles with one rank, and E 175 and S 11,746 cycles with tw
 first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
 
 The order among the aged is taken from the age field of the pick keys. An aged entry's field holds 128
-plus its wait past ``AGE`` in steps of 32 cycles, and an entry that is not aged holds its wait saturated
+plus its wait past ``AGE`` in steps of 128 cycles, and an entry that is not aged holds its wait saturated
 at 127, so every aged entry is picked ahead of every entry that is neither due nor aged, and aged entries
-are ordered by age to within 32 cycles. Entries in the same 32-cycle step are ordered by entry index. A
-read allocated less than 32 cycles after an aged read can therefore go first, and with ``AGE`` of 31 or
+are ordered by age to within 128 cycles. Entries in the same 128-cycle step are ordered by entry index. A
+read allocated less than 128 cycles after an aged read can therefore go first, and with ``AGE`` of 127 or
 more every such read is already queued when the aged read ages, so the count of 63 entries ahead holds.
-The wait count saturates at 4,095 cycles, and entries that have waited that long are equal and ordered
-by entry index. S counts oldest-first order only, so it is guaranteed as stated only where it is at most
-4,095 cycles. With the reset values it is above that (7,260 cycles with one rank), and a read that has
-waited 4,095 cycles can then be passed by newer reads that have also waited 4,095 cycles, which S does
-not count.
+The wait count saturates at 16,383 cycles, where entries are equal again and ordered by entry index. This
+is above S with the reset values for one rank and for two, so S holds as derived. With other settings S
+holds where it is at most 16,383 cycles.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
