@@ -21,6 +21,17 @@ module ard_qos_age #(
   // An aged entry sets the top bit of its view and keeps its wait past the limit in 128-cycle steps
   // below it, which fill only when the count saturates, so the aged stay in age order until then.
 
+  wire [ LIMIT_W:0] limit_less;
+  wire              limit_zero;
+  wire [VIEW_W-1:0] alloc_view;
+  wire [VIEW_W-1:0] full_view;
+
+  // Share the limit terms among the entries
+  assign limit_less = {1'b0, csr_age_limit} - 13'd1;
+  assign limit_zero = ~|csr_age_limit;
+  assign alloc_view = {limit_zero, {VIEW_W - 1{1'b0}}};
+  assign full_view  = {1'b1, {COUNT_W - LIMIT_W{1'b1}}, ~csr_age_limit[LIMIT_W-1:COUNT_W-VIEW_W+1]};
+
   genvar entry;
 
   generate
@@ -28,17 +39,33 @@ module ard_qos_age #(
       reg  [COUNT_W-1:0] count_q;
       reg  [ VIEW_W-1:0] view_q;
       reg                aged_q;
+      wire               alloc_hit;
+      wire               full;
+      wire [COUNT_W-1:0] count_step;
       wire [COUNT_W-1:0] count_next;
       wire [  COUNT_W:0] past_limit;
+      wire               aged_step;
       wire               aged_next;
+      wire [ VIEW_W-1:0] view_next;
 
       // Clear on allocation, else count up and saturate
-      assign count_next = (alloc_valid && alloc_idx == entry[IDX_W-1:0]) ? {COUNT_W{1'b0}} :
-                          (&count_q) ? count_q : count_q + 14'd1;
+      assign alloc_hit  = alloc_valid && alloc_idx == entry[IDX_W-1:0];
+      assign full       = &count_q;
+      assign count_step = count_q + 14'd1;
+      assign count_next = alloc_hit ? {COUNT_W{1'b0}} : full ? count_q : count_step;
 
-      // Compare against the limit
-      assign past_limit = {1'b0, count_next} - {{COUNT_W-LIMIT_W+1{1'b0}}, csr_age_limit};
-      assign aged_next  = !past_limit[COUNT_W];
+      // Subtract the limit less one from the stored count, so the increment stays off this path.
+      // Allocation and saturation take the shared views instead.
+      assign past_limit = {1'b0, count_q} - {{COUNT_W - LIMIT_W{limit_less[LIMIT_W]}}, limit_less};
+      assign aged_step  = !past_limit[COUNT_W];
+      assign aged_next  = alloc_hit ? limit_zero : full || aged_step;
+
+      // Build the view
+      assign view_next = alloc_hit ? alloc_view :
+                         full ? full_view :
+                         aged_step ? {1'b1, past_limit[COUNT_W-1:COUNT_W-VIEW_W+1]} :
+                         (|count_q[COUNT_W-1:VIEW_W-1] || &count_q[VIEW_W-2:0]) ? {1'b0, {VIEW_W-1{1'b1}}} :
+                         {1'b0, count_step[VIEW_W-2:0]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -48,9 +75,7 @@ module ard_qos_age #(
         end else begin
           count_q <= count_next;
           aged_q  <= aged_next;
-          view_q  <= aged_next ? {1'b1, past_limit[COUNT_W-1:COUNT_W-VIEW_W+1]} :
-                     (|count_next[COUNT_W-1:VIEW_W-1]) ? {1'b0, {VIEW_W-1{1'b1}}} :
-                     {1'b0, count_next[VIEW_W-2:0]};
+          view_q  <= view_next;
         end
       end
 
