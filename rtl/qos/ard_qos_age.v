@@ -41,6 +41,7 @@ module ard_qos_age #(
       reg                aged_q;
       wire               alloc_hit;
       wire               full;
+      wire               age_full;
       wire [COUNT_W-1:0] count_step;
       wire [COUNT_W-1:0] count_next;
       wire [  COUNT_W:0] past_limit;
@@ -53,6 +54,7 @@ module ard_qos_age #(
       assign full       = &count_q;
       assign count_step = count_q + 14'd1;
       assign count_next = alloc_hit ? {COUNT_W{1'b0}} : full ? count_q : count_step;
+      assign age_full   = |count_q[COUNT_W-1:LIMIT_W] || &count_q[LIMIT_W-1:0];
 
       // Subtract the limit less one from the stored count, so the increment stays off this path.
       // Allocation and saturation take the shared views instead.
@@ -81,8 +83,9 @@ module ard_qos_age #(
 
       assign age_view[entry*VIEW_W+:VIEW_W]   = view_q;
       assign age_aged[entry]                  = aged_q;
-      assign age_next[entry*LIMIT_W+:LIMIT_W] = (|count_next[COUNT_W-1:LIMIT_W]) ? {LIMIT_W{1'b1}} :
-                                                count_next[LIMIT_W-1:0];
+      assign age_next[entry*LIMIT_W+:LIMIT_W] = alloc_hit ? {LIMIT_W{1'b0}} :
+                                                age_full ? {LIMIT_W{1'b1}} :
+                                                count_step[LIMIT_W-1:0];
     end
   endgenerate
 
