@@ -1769,6 +1769,13 @@ module tb_qos;
     check(checks > 0, "older aged entry compared with newer aged entries");
     check(late_checks > 0, "older aged entry compared with newer entries waiting past 4,095 cycles");
     $display("tb_qos: age order done, %0d key compares, %0d past 4,095 cycles", checks, late_checks);
+
+    // Wait until the older entry's count saturates, with the views compared against the model every cycle
+    while (m_rq_age[OLD] < AGE_MAX) run(1);
+    run(GAP);
+    check(int'(qos_rq_age[OLD*8+:8]) == model_view(AGE_MAX) && qos_rq_aged[OLD], $sformatf(
+          "saturated entry %0d view %0d, model %0d", OLD, qos_rq_age[OLD*8+:8], model_view(AGE_MAX)));
+    $display("tb_qos: entry %0d saturated at %0d cycles, view %0d", OLD, AGE_MAX, qos_rq_age[OLD*8+:8]);
     drain();
   endtask
 
