@@ -394,6 +394,7 @@ the sequencer's state flops.
 | Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level run (`make gate`) is in its own section. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
 | Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set (timers of 1 to 3 cycles), to depth 28 (`rt_deep` to 35). A break of the shortest bound is first visible at step 27, because the four-cycle pick and the two column slots are fixed, and step 27 was still undecided after more than 13 minutes of solver time, with two or four entries per queue and with two engines. Neither job is in `make formal`, and k-induction was not tried. It can fail: with the deliberate test bug M105 (no activate) it gave a counterexample at step 27 after 784 s of solver time, run by hand. Its blocking-write term is now sized to the harness, which has no write chains, so reads that wait for a write are checked with a 4-cycle term; before, that term was about 255 cycles and no such read could fail. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
+| Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
