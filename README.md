@@ -103,20 +103,25 @@ The tools that the flow names (simulator, synthesis and layout) are called only 
 ## Measured results
 
 Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
-test plan's timing set at 575 MHz and ECC off unless the row says otherwise.
+test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from one
+`.ci/run` on the RTL before the wider age count of the pick keys, the last RTL change.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 67.3% | `top_util_rand` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.5% (67.3% before the aged turns) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 565 cycles | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 543 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.5% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 46.2% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (11,513,387 cycles on seed 1) | 7,903 cycles (7,162 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 7,828 cycles (7,112 on seed 2) | `top_cnt_rand_ecc` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.0% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.1% | `top_ecc_util_rand` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (26,063,330 cycles on seed 1) | 8,145 cycles (6,016 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 7,957 cycles (5,897 on seed 2) | `top_cnt_rand_ecc` |
+| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 7,204 cycles | 2,000 best-effort, 1,484 low-latency (about 35,000 before the aged turns) | `top_age_wr_load` |
+| The same with ECC on | S plus the ECC fill wait, 15,697 cycles | 1,322 best-effort, 1,177 low-latency | `top_age_wr_load_ecc` |
+| Held port write under other ports' write streams, ECC on | reported only | 1,533 cycles (41,465 before the aged turns) | `top_ecc_wr_stall` |
+| Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
@@ -126,46 +131,47 @@ reads, and with ECC off a same-line write chain; with ECC on the sub-word write,
 write-back of a line past 12) where the case sends writes to the real-time read's lines, and each case
 fails on any read that exceeds it. The due-read checker bound into the scheduler checks the same terms
 from the cycle a read falls due. The table gives the worst latency from the AR handshake to the last R
-beat in one `make test` run of `.ci/run` on the present RTL, seeds 1 to 4 in seed order (seeds 1 and 3 for
+beat in one `make test` run of `.ci/run` on the RTL before the wider age count of the pick keys (the last
+RTL change, which the targeted cases of that change reran), seeds 1 to 4 in seed order (seeds 1 and 3 for
 `top_rt_ecc_modes`, whose seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
 their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line write.
 
 | Case | Settings | Bound (cycles) | Worst, simulator | Worst, Verilator |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 258 / 257 / 249 / 265 | 249 / 246 / 252 / 256 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 174 / 192 / 210 / 188 | 178 / 190 / 168 / 222 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 171 / 184 / 199 / 187 | 179 / 180 / 190 / 205 |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 237 / 262 / 242 / 256 | 247 / 243 / 249 / 253 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 354 / 349 / 304 / 320 | 356 / 385 / 304 / 307 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 253 / 238 / 254 / 249 | 239 / 248 / 251 / 245 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 379 / 384 / 373 / 391 | 378 / 370 / 370 / 364 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 253 / 247 / 235 / 227 | 243 / 246 / 220 / 230 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 317 / 312 / 289 / 284 | 319 / 245 / 295 / 338 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 404 / 431 / 409 / 417 | 423 / 399 / 404 / 452 |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 235 / 235 / 235 | 235 / 235 / 235 / 235 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 153 / 153 / 155 / 155 | 155 / 151 / 151 / 153 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 121 / 124 / 123 / 126 | 123 / 122 / 123 / 124 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 314 / 322 / 314 / 316 | 322 / 311 / 297 / 315 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 274 / 241 / 257 / 259 | 239 / 264 / 266 / 235 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 243 / 229 / 242 / 230 | 284 / 283 / 227 / 268 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 280 / 285 / 285 / 292 | 312 / 324 / 337 / 325 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 397 / 382 / 414 / 367 | 360 / 350 / 386 / 396 |
-| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 315 / 309 / 314 / 308 | 302 / 312 / 307 / 290 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 223 / 143 | 236 / 141 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 407 / 438 / 360 / 430 | 425 / 403 / 431 / 415 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 545 / 511 / 538 / 554 | 561 / 557 / 504 / 512 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 284 / 316 / 324 / 308 | 294 / 300 / 328 / 286 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 433 / 413 / 415 / 424 | 424 / 414 / 450 / 443 |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 154 / 158 / 151 / 141 | 164 / 157 / 162 / 164 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 156 / 157 / 264 / 153 | 155 / 153 / 294 / 315 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 503 / 367 / 327 / 478 | 409 / 514 / 493 / 559 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 394 / 393 / 395 / 389 | 417 / 436 / 425 / 373 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 495 / 496 / 534 / 536 | 554 / 519 / 525 / 510 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 309 / 288 / 314 / 318 | 305 / 315 / 302 / 312 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 428 / 413 / 412 / 424 | 408 / 414 / 431 / 429 |
-| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 373 / 337 / 354 / 322 | 338 / 340 / 356 / 357 |
-| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 340 / 339 / 320 / 327 | 306 / 330 / 320 / 346 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 431 / 478 / 427 / 443 | 406 / 353 / 432 / 449 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 253 / 249 / 278 / 269 | 237 / 248 / 236 / 245 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 185 / 175 / 187 / 172 | 196 / 176 / 186 / 199 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 173 / 173 / 184 / 202 | 225 / 192 / 165 / 229 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 257 / 252 / 234 / 246 | 254 / 238 / 240 / 235 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 347 / 319 / 377 / 368 | 397 / 344 / 371 / 377 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 246 / 251 / 247 / 257 | 246 / 258 / 252 / 257 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 396 / 389 / 389 / 391 | 398 / 395 / 370 / 392 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 237 / 246 / 246 / 259 | 247 / 233 / 239 / 243 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 328 / 314 / 288 / 312 | 304 / 323 / 266 / 249 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 411 / 418 / 444 / 428 | 442 / 418 / 418 / 429 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 247 / 235 / 235 | 235 / 235 / 238 / 235 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 151 / 153 / 155 / 153 | 155 / 151 / 153 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 127 / 125 / 123 / 120 | 127 / 118 / 119 / 123 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 334 / 319 / 321 / 306 | 295 / 319 / 300 / 329 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 230 / 271 / 237 / 252 | 241 / 313 / 259 / 252 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 243 / 241 / 226 / 232 | 223 / 247 / 261 / 286 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 297 / 301 / 265 / 297 | 316 / 287 / 295 / 299 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 413 / 415 / 380 / 397 | 386 / 482 / 423 / 414 |
+| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 299 / 318 / 295 / 310 | 310 / 308 / 310 / 315 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 387 / 224 | 229 / 144 | 223 / 178 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 415 / 419 / 433 / 419 | 416 / 367 / 421 / 425 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 562 / 540 / 499 / 534 | 547 / 510 / 558 / 551 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 306 / 292 / 312 / 315 | 298 / 298 / 304 / 320 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 416 / 430 / 410 / 414 | 406 / 403 / 426 / 414 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 153 / 169 / 149 / 159 | 151 / 158 / 161 / 157 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 162 / 309 / 158 / 155 | 155 / 269 / 154 / 157 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 447 / 450 / 322 / 479 | 503 / 480 / 337 / 438 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 390 / 393 / 400 / 378 | 401 / 421 / 407 / 409 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 520 / 540 / 552 / 592 | 539 / 554 / 528 / 550 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 322 / 308 / 289 / 276 | 327 / 317 / 311 / 308 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 432 / 424 / 397 / 412 | 422 / 429 / 423 / 438 |
+| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 331 / 349 / 314 / 330 | 340 / 321 / 359 / 369 |
+| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 307 / 337 / 319 / 326 | 319 / 314 / 310 / 327 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 430 / 434 / 431 / 443 | 420 / 456 / 464 / 439 |
 
 ## Proofs
 
