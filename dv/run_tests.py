@@ -28,7 +28,7 @@ VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-W
 # seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
-# Compile the txq unit bench like the top level, because its four runs save more than the optimizer costs
+# Compile the txq and scheduler unit benches like the top level, because their runs save more than the optimizer costs
 # (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0; unit_schbnk: 234 s
 # build and 80 s a seed at -O1, against runs of about 600 s a seed at -O0)
 VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP, "dv/unit/schbnk/tb.f": VL_OPT_TOP}
