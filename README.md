@@ -199,8 +199,8 @@ Every job has a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69
 catch theirs. `rt_ref` catches M63 (no activate) and M64 (a refresh below the limit allowed only while a
 read is due) through its two service rules. M62, aimed at `fv_sch bmc`, survives because it changes only
 timing, and `make mutants` does not rerun it (see known issues). M102 (`fv_sch bmc`, a read that hits its
-row not picked) failed at step 25 and M103 (`fv_sch cover`) left a cover point unreached, both run by hand;
-M104 (`rt_cover`) was killed by `make mutants`. M105 (`rt_bmc`) gave a counterexample at step 27 by hand,
+row not picked), M103 (`fv_sch cover`) and M104 (`rt_cover`) were killed by `make mutants` in the last
+`.ci/run`. M105 (`rt_bmc`) gave a counterexample at step 27 by hand,
 and `make mutants` lists it as not run, because its job is not in `make formal`. The `rt_ref` and
 `rt_cover` times are from runs on a loaded machine (load about 40 on eight cores); the other times are
 from earlier runs. The scheduler's bounded jobs now skip the solver's check of the assumptions before each
@@ -208,16 +208,21 @@ step, which cut the time to step 23 from 5:48 to 1:11 with two entries per queue
 
 ## Coverage and mutants
 
-`make coverage` in one `.ci/run` on the present RTL read the Verilator leg of `make test` (237 passing runs): 99.7% of
-the RTL's lines (4,540 of 4,555) and 98.7% of its branch arms (1,804 of 1,827) are hit, and all 85 cover
+`make coverage` in the last `.ci/run` read the Verilator leg of `make test` (246 passing runs): 99.7% of
+the RTL's lines (4,698 of 4,713) and 98.9% of its branch arms (1,866 of 1,887) are hit, and all 91 cover
 points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal, the
 inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE and
-SRX per rank, due, late and aged entries, an empty token bucket, the outstanding-read limit and the seven
-counter categories) are hit. The testbench files themselves are not counted for lines and branches
-(`dv/coverage/testbench_off.vlt`). The mutant table holds 82 rows, M02 to M101, each a deliberate test bug applied to a copy. A whole `make mutants`
-over the table on the present RTL killed 67 rows, found M37 and M101 proved equivalent by eqy and took two
-waivers, with no new survivor. The ten known survivors (M09, M34, M73, M74, M83, M88, M91, M92, M96 and
-M100) were run and still survive, and M62 was not run (see known issues).
+SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
+outstanding-read limit and the seven counter categories) are hit. The testbench files themselves are not
+counted for lines and branches (`dv/coverage/testbench_off.vlt`). That run was on the RTL before the wider
+age count of the pick keys.
+
+The mutant table holds 85 rows, M02 to M105, each a deliberate test bug applied to a copy. M44 left it
+because its line was removed with the bring-up input it changed. The `make mutants` of the last `.ci/run`
+killed 70 rows, among them M102, M103 and M104 of the scheduler proofs and M88, which the new aged phases of `unit_schbnk` now catch, found M37 and M101
+proved equivalent by eqy and took two waivers, with no new survivor. The nine known survivors (M09, M34,
+M73, M74, M83, M91, M92, M96 and M100) were run and still survive. M62 and M105 were not run (see known
+issues and the proofs section).
 
 ## Synthesis
 
@@ -403,5 +408,5 @@ the sequencer's state flops.
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M09 and M34 from before, M73, M74, M83, M88, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
-| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the present RTL (before the mutant rows were moved to their new lines) took 2,462 s on eight cores: lint 50 s, elab 2 s, `make test` 2,248 s with `make formal` beside it (1,438 s of its own), coverage 8 s and mutants 152 s. Its CPU time was 18,136 s, 151 minutes over two cores, so a two-core machine would take about 151 minutes, past the 120-minute limit. `make test` writes the CPU time of every build and run to `build/test/cpu.json`: 6,807 s for the simulator's runs, 3,771 s for the Verilator runs and 4,433 s for the Verilator builds, of which 2,628 s for the top-level bench. The earlier whole run took 3,274 s and 23,080 s of CPU. The gain comes from compiling the top-level bench's models at -O2 with the test sequences at -O0 (`top_rt_chain` seed 1 from 152 s to 25 s of CPU), from one simulator thread per case (`top_rand_all` seed 1 from 54 s to 30 s of CPU) and from `make mutants` taking its unmutated runs from the `make test` of the same run. The unit benches are still compiled at -O0, and the simulator's runs are now the largest share |
+| Surviving mutants | M09 and M34 from before, M73, M74, M83, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
+| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. The last whole `.ci/run` on a clean clone (the RTL before the wider age count) passed in 3,532 s on eight cores, beside other synthesis and test runs on the same machine: lint 41 s, elab 2 s, `make test` 3,051 s with `make formal` beside it (3,062 s of its own, nearly all in `fv_sch bmc`, which took 1,179 s before the aged turns), coverage 10 s and mutants 427 s. Its CPU time was 20,252 s, 168 minutes over two cores, so a two-core machine would exceed the 120-minute limit. The run before took 2,462 s and 18,136 s of CPU. The scheduler unit bench took about 600 s a seed in Verilator at -O0, and was moved to -O1 after that run (80 s a seed and a 234 s build, measured alone). The simulator's compile cache now works and the top-level bench's tasks are compiled out of line, but the simulator's runs, the Verilator builds and `fv_sch bmc` still take most of the time |
