@@ -41,12 +41,14 @@ command-slot PHY interface that carries two commands per cycle.
 - Continuous, bank-interleaved and XOR-hashed address maps over 8 banks, 16 banks or 4 bank groups, one or
   two ranks, 32-byte or 64-byte bursts.
 - 64-entry read and 32-entry write queues with a same-line hazard CAM, write merging and read forwarding,
-  and a hold register per port for a write that waits for an older write of its line.
+  a hold register per port for a write that waits for an older write of its line, one for scrub and
+  initialization writes, and no later port write entering ahead of a held write on its line.
 - A two-stage FR-FCFS column picker with read preference, write-drain watermarks and rank grouping, and one
   row-command sub-controller per rank with open, closed and idle-timer page policies.
 - Every timer of the timing set checked before a command is placed in one of two slots per cycle.
 - All-bank and per-bank refresh with postponement, pull-in and rank staggering.
-- Three traffic classes with deadlines, token-bucket regulators, aging and outstanding-read limits. A due
+- Three traffic classes with deadlines, token-bucket regulators, aging and outstanding-read limits. Aged
+  reads and writes get turns of the data bus against the other direction's watermarks and drains. A due
   real-time read passes its priority to the writes it waits for and to the older reads of their line; with
   ECC on a late one also passes it to a sub-word write's RMW fill and to the check-byte lookups of that
   chain. With ECC on at most one unissued write per line is queued.
