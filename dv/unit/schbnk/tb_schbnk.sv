@@ -13,6 +13,8 @@ module tb_schbnk;
   localparam int DUE_BOUND = 400;
   localparam int DRAIN_LIMIT = 20000;
   localparam int DUE_CCD_BOUND = 12;
+  localparam int DIST_MAX = 1024;
+  localparam int SOLO_LIMIT = 3000;
 
   // Test plan timing set at 575 MHz, in ARD_T_* order
   localparam int TIM575[0:29] = '{
@@ -391,9 +393,12 @@ module tb_schbnk;
       .slot_ap(bnk_slot_ap)
   );
 
-  // Bank unit on its own, with row candidates from the testbench
+  // Bank unit on its own, with row and column candidates from the testbench
   logic solo_row_valid = 0;
   logic [3:0] solo_row_code = '0;
+  logic solo_col_valid = 0;
+  logic solo_col_wr = 0;
+  logic solo_col_ap = 0;
   wire [1:0] solo_slot_valid;
   wire [7:0] solo_slot_code;
   /* verilator lint_off PINCONNECTEMPTY */
@@ -408,17 +413,17 @@ module tb_schbnk;
       .seq_cmd_valid(1'b0),
       .seq_cmd_code(4'd0),
       .seq_cmd_rank(1'b0),
-      .sch_col_valid(1'b0),
-      .sch_col_wr(1'b0),
+      .sch_col_valid(solo_col_valid),
+      .sch_col_wr(solo_col_wr),
       .sch_col_idx(6'd0),
       .sch_col_rank(1'b0),
       .sch_col_bank(4'd0),
       .sch_col_row(18'd0),
       .sch_col_colad(6'd0),
-      .sch_col_ap(1'b0),
+      .sch_col_ap(solo_col_ap),
       .sch_col_tag(9'd0),
       .sch_col_wbl(7'd0),
-      .sch_col_mask(64'd0),
+      .sch_col_mask({64{1'b1}}),
       .sch_row_valid({1'b0, solo_row_valid}),
       .sch_row_code({4'd0, solo_row_code}),
       .sch_row_bank(8'd0),
@@ -1339,6 +1344,105 @@ module tb_schbnk;
     finish("prea_rfc");
   endtask
 
+  // Offer one command to the bank unit alone until it issues, and return its issue cycle
+  task automatic solo_issue(input int code, input bit ap, output longint at);
+    int n;
+    if (code == ARD_CMD_ACT) begin
+      solo_row_code  = code[3:0];
+      solo_row_valid = 1;
+    end else begin
+      solo_col_wr    = (code == ARD_CMD_WR);
+      solo_col_ap    = ap;
+      solo_col_valid = 1;
+    end
+    #1;
+    at = -1;
+    n  = 0;
+    while (at < 0 && n < SOLO_LIMIT) begin
+      if ((solo_slot_valid[0] && solo_slot_code[3:0] == code[3:0]) ||
+          (solo_slot_valid[1] && solo_slot_code[7:4] == code[3:0]))
+        at = cyc;
+      wait_cycles(1);
+      n++;
+    end
+    solo_row_valid = 0;
+    solo_col_valid = 0;
+    solo_col_ap = 0;
+    if (at < 0) error($sformatf("command %0d not issued within %0d cycles", code, SOLO_LIMIT));
+  endtask
+
+  function automatic int tim_now(input int field);
+    return int'(csr_tim_act[field*16+:16]);
+  endfunction
+
+  // Move the earliest cycle up to one timing rule. A distance past the counter limit is timed as
+  // the limit, as the interface specification states for over-limit timing sets.
+  task automatic rule_from(inout longint earliest, input longint from, input int distance);
+    longint bound;
+    bound = from + ((distance > DIST_MAX) ? DIST_MAX : distance);
+    if (bound > earliest) earliest = bound;
+  endtask
+
+  // Directed: auto-precharge sums past the 10-bit limit hold the next ACT for 1,024 cycles
+  task automatic test_ap_limit();
+    longint t_act, t_wr, t_rd, t_next, earliest;
+    int burst;
+    int ras_sum, wr_sum;
+    $display("TEST auto-precharge distances past the counter limit, bank unit alone");
+    burst = 4;
+
+    // Close the bank by a RD with auto-precharge, with RAS + RPPB past the limit
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    csr_tim_act[ARD_T_RAS*16+:16] = 16'd1000;
+    csr_tim_act[ARD_T_RPPB*16+:16] = 16'd100;
+    csr_tim_act[ARD_T_RC*16+:16] = 16'd1010;
+    wait_cycles(4);
+    solo_issue(ARD_CMD_ACT, 0, t_act);
+    solo_issue(ARD_CMD_RD, 1, t_rd);
+    solo_issue(ARD_CMD_ACT, 0, t_next);
+
+    // Check the second ACT against RC and the auto-precharge rule
+    ras_sum  = tim_now(ARD_T_RAS) + tim_now(ARD_T_RPPB);
+    earliest = t_act;
+    rule_from(earliest, t_act, tim_now(ARD_T_RC));
+    rule_from(earliest, t_act, ras_sum);
+    rule_from(earliest, t_rd, burst + tim_now(ARD_T_RTP) + tim_now(ARD_T_RPPB));
+    $display("  RAS + RPPB %0d: RD at +%0d, next ACT at +%0d, earliest allowed +%0d", ras_sum,
+             t_rd - t_act, t_next - t_act, earliest - t_act);
+    if (t_next >= 0 && t_next < earliest)
+      error($sformatf("ACT %0d cycles early with RAS + RPPB past the limit", earliest - t_next));
+
+    // Write, then read with auto-precharge, with WDLAT + B + WR + RPPB past the limit
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    csr_tim_act[ARD_T_WDLAT*16+:16] = 16'd17;
+    csr_tim_act[ARD_T_WR*16+:16] = 16'd1003;
+    csr_tim_act[ARD_T_RPPB*16+:16] = 16'd100;
+    csr_tim_act[ARD_T_RAS*16+:16] = 16'd20;
+    csr_tim_act[ARD_T_RTP*16+:16] = 16'd5;
+    wait_cycles(4);
+    solo_issue(ARD_CMD_ACT, 0, t_act);
+    solo_issue(ARD_CMD_WR, 0, t_wr);
+
+    // Offer the RD only once tWTR has passed, as the scheduler does
+    while (cyc < t_wr + tim_now(ARD_T_WDLAT) + burst + tim_now(ARD_T_WTRL)) wait_cycles(1);
+    solo_issue(ARD_CMD_RD, 1, t_rd);
+    solo_issue(ARD_CMD_ACT, 0, t_next);
+
+    // Check the second ACT, with the write recovery carried into the auto-precharge
+    wr_sum   = tim_now(ARD_T_WDLAT) + burst + tim_now(ARD_T_WR) + tim_now(ARD_T_RPPB);
+    earliest = t_act;
+    rule_from(earliest, t_act, tim_now(ARD_T_RC));
+    rule_from(earliest, t_act, tim_now(ARD_T_RAS) + tim_now(ARD_T_RPPB));
+    rule_from(earliest, t_wr, wr_sum);
+    rule_from(earliest, t_rd, burst + tim_now(ARD_T_RTP) + tim_now(ARD_T_RPPB));
+    $display("  WDLAT + B + WR + RPPB %0d: WR at +%0d, RD at +%0d, next ACT at +%0d, earliest +%0d",
+             wr_sum, t_wr - t_act, t_rd - t_act, t_next - t_act, earliest - t_act);
+    if (t_next >= 0 && t_next < earliest)
+      error($sformatf("ACT %0d cycles early with WDLAT + B + WR + RPPB past the limit",
+                      earliest - t_next));
+    finish("ap_limit");
+  endtask
+
   // Directed: a due read that waits keeps its row open against aged misses to its bank
   task automatic test_due_ban();
     int q, w, d;
@@ -1889,6 +1993,7 @@ module tb_schbnk;
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
+    if (only == "all" || only == "ap_limit") test_ap_limit();
     if (only == "all" || only == "unready_hit") test_unready_hit();
     if (only == "all" || only == "race") begin
       test_ref_act_race(0);
