@@ -15,6 +15,8 @@ module tb_schbnk;
   localparam int DUE_CCD_BOUND = 12;
   localparam int DIST_MAX = 1024;
   localparam int SOLO_LIMIT = 3000;
+  // Pick pipeline and slot term of the real-time bound
+  localparam int PICK_BOUND = 4;
 
   // Test plan timing set at 575 MHz, in ARD_T_* order
   localparam int TIM575[0:29] = '{
@@ -1472,6 +1474,48 @@ module tb_schbnk;
     finish("due_ban");
   endtask
 
+  // Directed: aged misses that a waiting due read bans take no part in the row pick, so a younger
+  // read of their group of eight, to another bank, gets its ACT within the pick pipeline
+  task automatic test_ban_others();
+    int q, w, d, x;
+    int k_act;
+    longint t0;
+    $display("TEST entries banned by a waiting due read leave the row pick to another bank");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 1;
+    rt_deadline = 1;
+
+    // Open the due read's row, then hold the read on a locked blocking write
+    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_write_now(w, 0, 5, 10, 4, 0);
+    wq_lock_left[w] = 300;
+    put_read_now(d, 0, 5, 10, 4, ARD_CLASS_RT);
+    for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
+
+    // Let the misses age ahead of the new read, which lands in their group
+    wait_cycles(20);
+    put_read_now(x, 0, 12, 30, 0, ARD_CLASS_BE);
+    t0 = cyc;
+    if (x / 8 != q / 8) error($sformatf("read %0d is not in the group of miss %0d", x, q));
+    wait_cycles(40);
+
+    // Expect the ACT within the pick pipeline, as no other row command is pending
+    k_act = find_cmd(ARD_CMD_ACT, 0, 12, t0 - 1);
+    if (k_act < 0 || trace_cyc[k_act] - t0 > PICK_BOUND) begin
+      error(k_act < 0 ? "no ACT for the read of another bank within 40 cycles" :
+            $sformatf("ACT for the read of another bank %0d cycles after its insert, over %0d",
+                      trace_cyc[k_act] - t0, PICK_BOUND));
+      dump_state();
+    end else begin
+      $display("  ACT to bank 12 %0d cycles after its read appeared, bound %0d", trace_cyc[k_act] - t0,
+               PICK_BOUND);
+    end
+    if (rq_issued[d]) error("due read issued before the check, so the ban was not tested");
+    drain();
+    finish("ban_others");
+  endtask
+
   // Directed: a refresh reaches its limit in the issue cycle of an ACT chosen for one of its banks
   task automatic test_ref_act_race(input bit per_bank);
     int q, k_act, k_ref;
@@ -1991,6 +2035,7 @@ module tb_schbnk;
     if (only == "all" || only == "rank_group") test_rank_group();
     if (only == "all" || only == "two_due") test_two_due();
     if (only == "all" || only == "due_ban") test_due_ban();
+    if (only == "all" || only == "ban_others") test_ban_others();
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
     if (only == "all" || only == "ap_limit") test_ap_limit();
