@@ -15,6 +15,7 @@ module tb_schbnk;
   localparam int DUE_CCD_BOUND = 12;
   localparam int DIST_MAX = 1024;
   localparam int SOLO_LIMIT = 3000;
+
   // Pick pipeline and slot term of the real-time bound
   localparam int PICK_BOUND = 4;
 
