@@ -18,32 +18,85 @@ KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
 FORMAL_PREFIX = "formal:"
 EQUIV_PREFIX = "equivalent"
-EQUIV_FILE_RE = re.compile(r"\(([^()\s]+\.eqy)\)")
+EQUIV_FILE_RE = re.compile(r"\(([^()\s]+\.(?:eqy|sby))\)")
+# Run-time guesses in seconds for jobs with no recorded time, to start the longest first
+UNKNOWN_PROOF_ESTIMATE = 100000
+EQUIV_ESTIMATE = 1000
+RESTORE_RE = re.compile(r"^restores M\d+:\s*")
+SBY_MODE_RE = re.compile(r"^(?:[\w ]+:\s*)?mode\s+(\S+)")
+
+
+def row_status(row):
+    # Read a restored row by the status that follows its note
+    return RESTORE_RE.sub("", row[8])
+
+
+def sby_job_problem(job):
+    # Accept a miter job only when every task proves and every file it reads lies in gold/ or gate/
+    section = ""
+    modes = []
+    with open(job) as handle:
+        for line in handle:
+            text = line.split("#", 1)[0].strip()
+            if text.startswith("[") and text.endswith("]"):
+                section = text[1:-1].split()[0]
+                continue
+            match = SBY_MODE_RE.match(text)
+            if section == "options" and match:
+                modes.append(match.group(1))
+            if section == "files" and text:
+                source = text.split()[-1]
+                if os.path.isabs(source) or ".." in source.split("/") or \
+                        not source.startswith(("gold/", "gate/")):
+                    return f"its file {source} is not a relative path in gold/ or gate/"
+    if not modes:
+        return "it sets no mode"
+    if any(mode != "prove" for mode in modes):
+        return f"it runs mode {', '.join(sorted(set(modes)))}, and only a proof counts"
+    return ""
 
 
 def run_equiv(work, source, row, timeout):
-    # Prove the mutated copy equal to the unmutated tree with the row's eqy job
+    # Prove the mutated copy equal to the unmutated tree with the row's eqy or SymbiYosys miter job
     # The job reads gold/ and gate/ beside it, so both trees are placed in the job's own folder.
     match = EQUIV_FILE_RE.search(row[8])
     if not match:
-        return "NORUN", "an equivalent row must name its eqy job in parentheses"
+        return "NORUN", "an equivalent row must name its eqy or sby job in parentheses"
     job = os.path.join(source, match.group(1))
+    name = os.path.basename(job)
     if not os.path.exists(job):
-        return "NORUN", f"no eqy job {match.group(1)}"
+        return "NORUN", f"no equivalence job {match.group(1)}"
+    tool = "sby" if job.endswith(".sby") else "eqy"
+    if tool == "sby":
+        problem = sby_job_problem(job)
+        if problem:
+            return "NORUN", f"{name} cannot prove the row, because {problem}"
     folder = os.path.join(work, "equiv")
     os.makedirs(folder)
     os.symlink(os.path.abspath(source), os.path.join(folder, "gold"))
     os.symlink(os.path.abspath(work), os.path.join(folder, "gate"))
-    shutil.copy(job, os.path.join(folder, "job.eqy"))
+    shutil.copy(job, os.path.join(folder, "job." + tool))
+    cmd = ["eqy", "-f", "-j", "2", "job.eqy"] if tool == "eqy" else ["sby", "-f", "job.sby"]
     try:
-        proc = subprocess.run(["eqy", "-f", "-j", "2", "job.eqy"], cwd=folder, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        proc = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "TIMEOUT", f"the eqy job ran past {timeout} s"
-    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
-        return "EQUIV", f"proved equivalent by {match.group(1)}"
+        return "NORUN", f"the {tool} job {name} ran past {timeout} s, which decides nothing"
     last = proc.stdout.strip().splitlines()[-1:] or ["no output"]
-    return "NORUN", f"the eqy job did not prove it (exit {proc.returncode}: {last[0][:120]})"
+    if tool == "eqy":
+        if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+            return "EQUIV", f"proved equivalent by eqy ({name})"
+        return "NORUN", f"the eqy job {name} did not prove it (exit {proc.returncode}: {last[0][:120]})"
+
+    # Read every task's status; each must be PASS
+    statuses = []
+    for path in sorted(glob.glob(os.path.join(folder, "job*", "status"))):
+        with open(path) as handle:
+            statuses.append((handle.read().split() or ["none"])[0])
+    if proc.returncode == 0 and statuses and all(status == "PASS" for status in statuses):
+        return "EQUIV", f"proved equivalent by sby ({name}, {len(statuses)} proof task(s))"
+    return "NORUN", (f"the sby job {name} did not prove it (exit {proc.returncode}, status "
+                     f"{' '.join(statuses) or 'missing'}: {last[0][:120]})")
 
 
 def run_formal(work, test, timeout):
@@ -133,16 +186,22 @@ def main():
                 logs += handle.read()
         return proc, logs
 
-    # Take the unmutated proofs from make formal when its summary is newer than every source it reads
+    # Take the unmutated proofs from make formal when its summary is newer than every source it reads. Its
+    # times only order the jobs, so they are read from an older summary too.
     formal_passed = set()
+    formal_seconds = {}
     if args.formal_summary and os.path.exists(args.formal_summary):
         stamp = os.path.getmtime(args.formal_summary)
         sources = [os.path.join(top, name) for folder in ("rtl", os.path.join("dv", "formal"))
                    for top, _, names in os.walk(folder) for name in names]
-        if all(os.path.getmtime(path) < stamp for path in sources):
-            with open(args.formal_summary) as handle:
-                formal_passed = {line.split()[0] for line in handle if len(line.split()) > 1
-                                 and line.split()[1] == "PASS"}
+        fresh = all(os.path.getmtime(path) < stamp for path in sources)
+        with open(args.formal_summary) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) > 2 and words[2].rstrip("s").isdigit():
+                    formal_seconds[words[0]] = int(words[2].rstrip("s"))
+                if fresh and len(words) > 1 and words[1] == "PASS":
+                    formal_passed.add(words[0])
 
     # Take the unmutated tests from make test when every seed passed in the simulator and the run started
     # after the last change to any source it reads
@@ -171,22 +230,18 @@ def main():
 
     # Run each named test once on the unmutated tree. A test that already fails there cannot kill.
     def run_base(test):
-        if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
-            return test, True, "taken from the make formal run"
-        if test in test_passed:
-            return test, True, "taken from the make test run"
         work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
         if test.startswith(FORMAL_PREFIX):
-            verdict, _ = run_formal(work, test, args.formal_timeout)
+            verdict, why = run_formal(work, test, args.formal_timeout)
             ok = verdict == "PASS"
-            why = "" if ok else "proof did not pass"
+            why = "" if ok else f"proof did not pass: {verdict}, {why}"
         else:
             proc, _ = run_test(work, test)
             ok = proc.returncode == 0
             why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
         shutil.rmtree(work, ignore_errors=True)
-        return test, ok, why
+        return ok, why
 
     def run_one(row):
         mid, unit, path, line_no, kind, old, new, test, status = row
@@ -194,99 +249,175 @@ def main():
             lines = handle.readlines()
         index = int(line_no) - 1
         if index >= len(lines) or lines[index].strip() != old:
-            return row, "GONE", "the line no longer reads as in the table"
-        if not base_ok.get(test, True):
-            return row, "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
+            return "GONE", "the line no longer reads as in the table"
         lines[index] = lines[index].replace(old, new, 1)
         work = os.path.join(args.build, mid)
         copy_tree(work)
         target = os.path.join(work, path)
         with open(target, "w") as handle:
             handle.writelines(lines)
-        if status.startswith(EQUIV_PREFIX):
+        if row_status(row).startswith(EQUIV_PREFIX):
             verdict, why = run_equiv(work, os.getcwd(), row, args.formal_timeout)
             shutil.rmtree(work, ignore_errors=True)
-            return row, verdict, why
+            return verdict, why
         if test.startswith(FORMAL_PREFIX):
             result, why = run_formal(work, test, args.formal_timeout)
             shutil.rmtree(work, ignore_errors=True)
             if result == "FAIL":
-                return row, "KILLED", f"by {test}, {why}"
+                return "KILLED", f"by {test}, {why}"
             if result == "PASS":
-                return row, "SURVIVED", f"{test} still proves"
-            return row, result, why + ", which is not a kill"
+                return "SURVIVED", f"{test} still proves"
+            return "NORUN", why + ", which is not a kill"
         proc, logs = run_test(work, test)
         if "time-out" in proc.stdout:
-            verdict, why = "TIMEOUT", "wall-clock time-out, which is not a kill"
+            verdict, why = "NORUN", "wall-clock time-out, which is not a kill"
         elif "cannot run" in proc.stdout:
             verdict, why = "NORUN", "the test could not run, which is not a kill"
         elif BUILD_ERROR_RE.search(logs):
-            verdict, why = "NOBUILD", "the mutant does not build"
+            verdict, why = "NORUN", "the mutant does not build"
         elif proc.returncode == KILL_EXIT:
             verdict, why = "KILLED", f"by {test}"
         else:
             verdict, why = "SURVIVED", f"{test} still passes"
         shutil.rmtree(work, ignore_errors=True)
-        return row, verdict, why
+        return verdict, why
 
-    todo = []
-    skipped = []
-    waived = 0
-    waived_rows = [row for row in rows if row[8].startswith("waived")]
-    if len(waived_rows) > 2:
-        print(f"{len(waived_rows)} rows are waived; at most two may be")
-        print("0 passed, 1 failed")
-        return 1
+    # Pick the rows. Every row of the table runs, except the waived ones, which are only counted.
     only = re.compile(args.only) if args.only else None
-    for row in rows:
-        if row[1] not in enabled or (only and not only.search(row[0])):
-            continue
-        if row[8].startswith("waived"):
-            waived += 1
-            print(f"WAIVED   {row[0]} {row[1]} {row[2]}:{row[3]}  {row[8]}", flush=True)
-            continue
-        # Leave the known survivors of a proof to be rerun by hand: the slowest proofs are theirs, and a
-        # survivor adds no kill, so only its listing is reported
-        if not only and row[7].startswith(FORMAL_PREFIX) and row[8].startswith("known"):
-            skipped.append(row)
-            print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  known survivor of {row[7]}, rerun by hand "
-                  f"with MUTANTS_ONLY ({row[8]})", flush=True)
-            continue
-        # Leave a row whose job is not in make formal to be run by hand, and list it
-        if not only and row[8].startswith("by hand"):
-            skipped.append(row)
-            print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  {row[8]}", flush=True)
-            continue
-        todo.append(row)
+    selected = [row for row in rows if not only or only.search(row[0])]
+    waived_all = [row[0] for row in rows if row_status(row).startswith("waived")]
+    waived = []
+    not_run = []
+    todo = []
+    for row in selected:
+        if row_status(row).startswith("waived"):
+            waived.append(row[0])
+            print(f"WAIVED   {row[0]} {row[1]} {row[2]}:{row[3]}  {row_status(row)}", flush=True)
+        elif row[1] not in enabled:
+            not_run.append(row[0])
+            print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  its unit is not in {args.enabled}", flush=True)
+        else:
+            todo.append(row)
 
-    counts = {"KILLED": 0, "EQUIV": 0, "SURVIVED": 0, "TIMEOUT": 0, "NOBUILD": 0, "GONE": 0, "NORUN": 0,
-              "BASEFAIL": 0}
-    known = 0
-    print(f"mutants: {len(todo)} rows to run with {args.jobs} jobs", flush=True)
+    # Bases are needed for every named test that make test or make formal did not already pass
+    def needs_test(row):
+        return not row_status(row).startswith(EQUIV_PREFIX)
+
+    base_ok = {}
+    base_jobs = []
+    for test in sorted({row[7] for row in todo if needs_test(row)}):
+        if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
+            base_ok[test] = True
+            print(f"BASE     {test} passes without a mutant (taken from the make formal run)", flush=True)
+        elif test in test_passed:
+            base_ok[test] = True
+            print(f"BASE     {test} passes without a mutant (taken from the make test run)", flush=True)
+        else:
+            base_jobs.append(test)
+
+    # Start the longest jobs first: proofs of unknown length, then proofs by their last time, then the
+    # equivalence jobs, then the simulations in table order
+    def estimate(test, row=None):
+        if row is not None and row_status(row).startswith(EQUIV_PREFIX):
+            return EQUIV_ESTIMATE
+        if test.startswith(FORMAL_PREFIX):
+            return formal_seconds.get(formal_job_name(test), UNKNOWN_PROOF_ESTIMATE)
+        return 0
+
+    jobs = [(estimate(test), "base", test) for test in base_jobs]
+    jobs += [(estimate(row[7], row), "row", row) for row in todo]
+    jobs.sort(key=lambda job: -job[0])
+    print(f"mutants: {len(selected)} of {len(rows)} rows selected, {len(todo)} to run and {len(base_jobs)} "
+          f"unmutated runs, with {args.jobs} jobs", flush=True)
+
+    results = {}
+    pending = []
+
+    def report(row, verdict, why):
+        test = row[7]
+        if needs_test(row) and not base_ok.get(test, False):
+            verdict, why = "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
+        results[row[0]] = (verdict, why)
+        note = ""
+        if verdict == "SURVIVED" and row_status(row).startswith("known"):
+            note = f"; listed as {row_status(row)}"
+        elif verdict == "KILLED" and row_status(row).startswith(("known", "by hand")):
+            note = "; its status in the table is out of date"
+        print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note})",
+              flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base_ok = {}
-        tests = {row[7] for row in todo if not row[8].startswith(EQUIV_PREFIX)}
-        for test, passed, why in pool.map(run_base, sorted(tests)):
-            base_ok[test] = passed
-            print(f"{'BASE' if passed else 'BASEFAIL'} {test} {'passes' if passed else 'fails'} without a mutant"
-                  + (f" ({why})" if why else ""), flush=True)
-        for row, verdict, why in pool.map(run_one, todo):
-            if verdict in ("SURVIVED", "TIMEOUT") and row[8].startswith("known"):
-                known += 1
-                print(f"KNOWN    {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}; {row[8]})",
-                      flush=True)
+        futures = {}
+        for _, kind, item in jobs:
+            future = pool.submit(run_base if kind == "base" else run_one, item)
+            futures[future] = (kind, item)
+        for future in concurrent.futures.as_completed(futures):
+            kind, item = futures[future]
+            try:
+                outcome = future.result()
+            except Exception as error:
+                outcome = (False, f"the runner failed: {error}") if kind == "base" else \
+                    ("NORUN", f"the runner failed: {error}")
+            if kind == "base":
+                passed, why = outcome
+                base_ok[item] = passed
+                print(f"{'BASE' if passed else 'BASEFAIL':8s} {item} {'passes' if passed else 'fails'} without "
+                      f"a mutant" + (f" ({why})" if why else ""), flush=True)
+                for row, verdict, reason in [entry for entry in pending if entry[0][7] == item]:
+                    report(row, verdict, reason)
+                pending = [entry for entry in pending if entry[0][7] != item]
                 continue
-            counts[verdict] += 1
-            print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why})", flush=True)
-    killed = counts["KILLED"]
-    survived = counts["SURVIVED"] + counts["TIMEOUT"]
-    errors = counts["NOBUILD"] + counts["GONE"] + counts["NORUN"] + counts["BASEFAIL"]
-    print(f"known survivors, listed in the table and not counted: {known}, and {len(skipped)} more not run")
+            verdict, why = outcome
+            if needs_test(item) and item[7] not in base_ok:
+                pending.append((item, verdict, why))
+                print(f"WAITING  {item[0]} ran ({verdict.lower()}), and its verdict waits for the unmutated run of "
+                      f"{item[7]}", flush=True)
+            else:
+                report(item, verdict, why)
 
-    print(f"mutants: {killed} killed, {counts['EQUIV']} proved equivalent, {survived} survived, {errors} not run, "
-          f"{waived} waived")
-    print(f"{killed + counts['EQUIV']} passed, {survived + errors} failed")
-    return 0 if survived + errors == 0 else 1
+    for row, verdict, why in pending:
+        report(row, verdict, why)
+
+    # Count every selected row once, in table order
+    order = {row[0]: index for index, row in enumerate(rows)}
+    results = dict(sorted(results.items(), key=lambda item: order[item[0]]))
+    killed = [mid for mid, (verdict, _) in results.items() if verdict == "KILLED"]
+    equiv = {tool: [mid for mid, (verdict, why) in results.items() if verdict == "EQUIV" and f"by {tool} " in why]
+             for tool in ("eqy", "sby")}
+    known_ids = {row[0] for row in todo if row_status(row).startswith("known")}
+    survived_known = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in known_ids]
+    survived_new = [mid for mid, (verdict, _) in results.items()
+                    if verdict == "SURVIVED" and mid not in known_ids]
+    not_run += [mid for mid, (verdict, _) in results.items()
+                if verdict not in ("KILLED", "EQUIV", "SURVIVED")]
+
+    not_run.sort(key=lambda mid: order[mid])
+
+    def listed(ids):
+        return f"{len(ids)}" + (f" ({' '.join(ids)})" if ids else "")
+
+    print("mutants: counts")
+    print(f"  killed                                 {len(killed)}")
+    print(f"  proved equivalent                      {len(equiv['eqy']) + len(equiv['sby'])} (by eqy "
+          f"{listed(equiv['eqy'])}, by sby {listed(equiv['sby'])})")
+    print(f"  waived                                 {listed(waived)}")
+    print(f"  survived, listed as known              {listed(survived_known)}")
+    print(f"  survived, not listed as known (fails)  {listed(survived_new)}")
+    print(f"  not run (fails)                        {listed(not_run)}")
+
+    failures = []
+    if len(waived_all) > 2:
+        failures.append(f"{len(waived_all)} rows of the table are waived ({' '.join(waived_all)}), "
+                        f"and at most two may be")
+    if survived_new:
+        failures.append(f"{len(survived_new)} survivor(s) not listed as known")
+    if not_run:
+        failures.append(f"{len(not_run)} row(s) not run")
+    if failures:
+        print("mutants: FAIL: " + "; ".join(failures))
+        return 1
+    print("mutants: PASS")
+    return 0
 
 
 if __name__ == "__main__":
