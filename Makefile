@@ -10,6 +10,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VL_BUILD_JOBS ?= $(NPROC)
 COVERAGE ?= 1
+# Allow a mutant row's proof 90 minutes, because the unmutated rt_bmc job of the scheduler took 35 minutes
+# on a loaded machine
+MUTANTS_FORMAL_TIMEOUT ?= 5400
 
 include tools/tools.mk
 
@@ -143,6 +146,7 @@ mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --formal-summary $(FORMAL_BUILD)/summary.txt \
+	  --formal-timeout $(MUTANTS_FORMAL_TIMEOUT) \
 	  --test-results $(BUILD)/test/results.txt \
 	  $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
 

@@ -240,7 +240,11 @@ def main():
             proc, _ = run_test(work, test)
             ok = proc.returncode == 0
             why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
-        shutil.rmtree(work, ignore_errors=True)
+        # Keep a failing base run, whose logs or trace show why no row of its test can be counted
+        if ok:
+            shutil.rmtree(work, ignore_errors=True)
+        else:
+            why += f"; its run is kept in {work}"
         return ok, why
 
     def run_one(row):
