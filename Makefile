@@ -47,8 +47,8 @@ PNR_SMALL := u_rst_sync u_seq u_ref u_map u_phy u_dp u_bnk u_qos u_csr
 # synthesized for a count of its own logic only.
 PNR_AXI := ard_axi_rsplit ard_axi_wport ard_axi_rport ard_axi_wbuf ard_axi_rbuf \
   ard_axi:-ard_axi_wport,-ard_axi_rsplit,-ard_axi_rport,-ard_axi_wbuf,-ard_axi_rbuf
-PNR_TXQ := ard_txq_free ard_txq_free:N=32,W=5 ard_txq_ecc ard_txq_rq ard_txq_wq ard_txq_dep \
-  ard_txq_ins:-ard_txq_dep,-ard_txq_free,-ard_txq_hit ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc
+PNR_TXQ := ard_txq_free ard_txq_free:N=32,W=5 ard_txq_ecc ard_txq_rq ard_txq_wq ard_txq_dep ard_txq_ins \
+  ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc
 PNR_SCH := ard_sch_any2 ard_sch_col ard_sch_row ard_sch_row:RANK=1 \
   ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2
 PNR_ECC := ard_ecc_scrub ard_ecc_chkq ard_ecc_cache_wbb ard_ecc_cache_ent ard_ecc_cache_look \

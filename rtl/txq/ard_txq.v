@@ -291,6 +291,8 @@ module ard_txq (
   wire [WQ_N-1:0] wq_lock_q;
   wire [WQ_N-1:0] wq_eline_q;
   wire [WQ_N-1:0] wq_port_q;
+  wire [WQ_N-1:0] wq_covers_read;
+  wire [WQ_N-1:0] wq_ins_covers;
   wire [WQ_N-1:0] wq_elig_q;
   wire [WQ_N-1:0] wq_blocks_q;
   wire [WQ_N-1:0] wq_pred_valid_q;
@@ -356,7 +358,6 @@ module ard_txq (
   ard_txq_ins u_ins (
       .clk                (clk),
       .rst_n              (rst_n),
-      .csr_bl32           (csr_bl32),
       .csr_ecc_en         (csr_ecc_en),
       .qos_rd_ins_valid   (qos_rd_ins_valid),
       .qos_rd_ins_port    (qos_rd_ins_port),
@@ -404,8 +405,8 @@ module ard_txq (
       .wq_port_q          (wq_port_q),
       .wq_lock_q          (wq_lock_q),
       .wq_laddr_flat      (wq_laddr_flat),
-      .wq_mask            (txq_wq_mask),
-      .wq_poison          (txq_wq_poison),
+      .wq_covers_read     (wq_covers_read),
+      .wq_ins_covers      (wq_ins_covers),
       .wq_rank_pending    (wq_rank_pending),
       .fwd_wbl            (fwd_wbl),
       .young_wbl          (young_wbl),
@@ -638,6 +639,8 @@ module ard_txq (
       .wq_mask           (txq_wq_mask),
       .wq_src            (txq_wq_src),
       .wq_poison         (txq_wq_poison),
+      .wq_covers_read    (wq_covers_read),
+      .wq_ins_covers     (wq_ins_covers),
       .wq_laddr_flat     (wq_laddr_flat),
       .rmw_wbl           (txq_rmw_wbl),
       .rmw_mask          (txq_rmw_mask),

@@ -3,12 +3,10 @@
 module ard_txq_dep (
     clk,
     rst_n,
-    csr_bl32,
     csr_ecc_en,
     qos_rd_ins_laddr,
     qos_wr_ins_rmw,
     qos_wr_ins_laddr,
-    qos_wr_ins_mask,
     rd_ins_eline,
     wr_ins_eline,
     rd_ins_port,
@@ -25,8 +23,8 @@ module ard_txq_dep (
     wq_port_q,
     wq_lock_q,
     wq_laddr_flat,
-    wq_mask,
-    wq_poison,
+    wq_covers_read,
+    wq_ins_covers,
     rmw_block,
     rmw_take,
     rd_do_entry,
@@ -54,7 +52,7 @@ module ard_txq_dep (
     rq_war_q
 );
 
-  // Only widths and byte-mask sizes of the shared set are used here
+  // Only widths of the shared set are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -63,18 +61,14 @@ module ard_txq_dep (
   localparam RQ_W = ARD_RQ_W;
   localparam WQ_N = ARD_WQ_N;
   localparam WQ_W = ARD_WQ_W;
-  localparam HALF_MASK_W = ARD_MASK_W / 2;
-  localparam WORDS = ARD_MASK_W / 8;
 
   input clk;
   input rst_n;
-  input csr_bl32;
   input csr_ecc_en;
 
   input [ARD_LADDR_W-1:0] qos_rd_ins_laddr;
   input qos_wr_ins_rmw;
   input [ARD_LADDR_W-1:0] qos_wr_ins_laddr;
-  input [ARD_MASK_W-1:0] qos_wr_ins_mask;
   input rd_ins_eline;
   input wr_ins_eline;
   input rd_ins_port;
@@ -92,8 +86,8 @@ module ard_txq_dep (
   input [WQ_N-1:0] wq_port_q;
   input [WQ_N-1:0] wq_lock_q;
   input [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
-  input [WQ_N*ARD_MASK_W-1:0] wq_mask;
-  input [WQ_N*WORDS-1:0] wq_poison;
+  input [WQ_N-1:0] wq_covers_read;
+  input [WQ_N-1:0] wq_ins_covers;
 
   input rmw_block;
   input rmw_take;
@@ -130,15 +124,12 @@ module ard_txq_dep (
 
   // Insert compare
   reg [WQ_N-1:0] rd_young_hot;
-  reg [WQ_N-1:0] wq_covers_read;
   reg [WQ_N-1:0] wr_line_hot;
-  reg [WQ_N-1:0] wr_covers_old;
   reg [RQ_N-1:0] wr_older_reads;
   reg rd_young_any;
   reg wr_young_any;
   reg [RQ_N-1:0] rdmask_next;
   reg [RQ_N-1:0] rq_war_d;
-  reg [ARD_MASK_W-1:0] entry_mask;
 
   integer r;
   integer w;
@@ -150,15 +141,11 @@ module ard_txq_dep (
     rd_young_idx = {WQ_W{1'b0}};
     wr_young_idx = {WQ_W{1'b0}};
     for (w = 0; w < WQ_N; w = w + 1) begin
-      entry_mask = wq_mask[w*ARD_MASK_W+:ARD_MASK_W];
       rd_young_hot[w] = wq_valid_q[w] && wq_young_q[w] && !wr_issue_hot[w] &&
           wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] == qos_rd_ins_laddr && wq_eline_q[w] == rd_ins_eline;
-      wq_covers_read[w] = wq_port_q[w] && !(|wq_poison[w*WORDS+:WORDS]) && (&entry_mask[HALF_MASK_W-1:0]) &&
-          (!csr_bl32 || (&entry_mask[ARD_MASK_W-1:HALF_MASK_W]));
       wr_line_hot[w] = wq_valid_q[w] && wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] == qos_wr_ins_laddr &&
           wq_eline_q[w] == wr_ins_eline;
       wr_young_hot[w] = wr_line_hot[w] && wq_young_q[w] && !wr_issue_hot[w];
-      wr_covers_old[w] = ~|(entry_mask & ~qos_wr_ins_mask);
       if (rd_young_hot[w]) begin
         rd_young_idx = rd_young_idx | w[WQ_W-1:0];
       end
@@ -182,7 +169,7 @@ module ard_txq_dep (
   always @* begin
     rd_fwd_ok = rd_ins_port && |(rd_young_hot & wq_covers_read & ~wq_lock_q & ~sch_wq_busy);
     wr_merge_ok = wr_ins_port && !qos_wr_ins_rmw && |(wr_young_hot & wq_port_q & ~wq_lock_q & ~sch_wq_busy & ~wq_blocks_q);
-    wr_adopt = |(wr_young_hot & wr_covers_old);
+    wr_adopt = |(wr_young_hot & wq_ins_covers);
     wr_line_waits = |(wr_line_hot & wq_blocks_q) ||
         (csr_ecc_en && !wr_ins_eline && |(wr_line_hot & ~wr_issue_hot) && !wr_merge_ok);
     wr_rmw_waits = |(wr_line_hot & wq_blocks_q) || (csr_ecc_en && |(wr_line_hot & ~wr_issue_hot));

@@ -3,7 +3,6 @@
 module ard_txq_ins (
     clk,
     rst_n,
-    csr_bl32,
     csr_ecc_en,
     qos_rd_ins_valid,
     qos_rd_ins_port,
@@ -51,8 +50,8 @@ module ard_txq_ins (
     wq_port_q,
     wq_lock_q,
     wq_laddr_flat,
-    wq_mask,
-    wq_poison,
+    wq_covers_read,
+    wq_ins_covers,
     wq_rank_pending,
     fwd_wbl,
     young_wbl,
@@ -136,11 +135,9 @@ module ard_txq_ins (
   localparam BANK_SLOTS = ARD_NRANK * ARD_NBANK;
   localparam SLOT_W = ARD_RANK_W + ARD_BANK_W;
   localparam REL_W = 2;
-  localparam WORDS = ARD_MASK_W / 8;
 
   input clk;
   input rst_n;
-  input csr_bl32;
   input csr_ecc_en;
 
   input qos_rd_ins_valid;
@@ -191,8 +188,8 @@ module ard_txq_ins (
   input [WQ_N-1:0] wq_port_q;
   input [WQ_N-1:0] wq_lock_q;
   input [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
-  input [WQ_N*ARD_MASK_W-1:0] wq_mask;
-  input [WQ_N*WORDS-1:0] wq_poison;
+  input [WQ_N-1:0] wq_covers_read;
+  input [WQ_N-1:0] wq_ins_covers;
   input [ARD_NRANK-1:0] wq_rank_pending;
   input [ARD_WBL_W-1:0] fwd_wbl;
   input [ARD_WBL_W-1:0] young_wbl;
@@ -383,12 +380,10 @@ module ard_txq_ins (
   ard_txq_dep u_dep (
       .clk             (clk),
       .rst_n           (rst_n),
-      .csr_bl32        (csr_bl32),
       .csr_ecc_en      (csr_ecc_en),
       .qos_rd_ins_laddr(qos_rd_ins_laddr),
       .qos_wr_ins_rmw  (qos_wr_ins_rmw),
       .qos_wr_ins_laddr(qos_wr_ins_laddr),
-      .qos_wr_ins_mask (qos_wr_ins_mask),
       .rd_ins_eline    (rd_ins_eline),
       .wr_ins_eline    (wr_ins_eline),
       .rd_ins_port     (rd_ins_port),
@@ -405,8 +400,8 @@ module ard_txq_ins (
       .wq_port_q       (wq_port_q),
       .wq_lock_q       (wq_lock_q),
       .wq_laddr_flat   (wq_laddr_flat),
-      .wq_mask         (wq_mask),
-      .wq_poison       (wq_poison),
+      .wq_covers_read  (wq_covers_read),
+      .wq_ins_covers   (wq_ins_covers),
       .rmw_block       (rmw_block),
       .rmw_take        (rmw_take),
       .rd_do_entry     (rd_do_entry),

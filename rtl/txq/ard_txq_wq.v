@@ -58,6 +58,8 @@ module ard_txq_wq (
     wq_mask,
     wq_src,
     wq_poison,
+    wq_covers_read,
+    wq_ins_covers,
     wq_laddr_flat,
     rmw_wbl,
     rmw_mask,
@@ -137,6 +139,8 @@ module ard_txq_wq (
   output reg [WQ_N*ARD_MASK_W-1:0] wq_mask;
   output reg [WQ_N*ARD_WSRC_W-1:0] wq_src;
   output reg [WQ_N*WORDS-1:0] wq_poison;
+  output reg [WQ_N-1:0] wq_covers_read;
+  output reg [WQ_N-1:0] wq_ins_covers;
   output reg [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
   output [ARD_WBL_W-1:0] rmw_wbl;
   output [ARD_MASK_W-1:0] rmw_mask;
@@ -299,6 +303,15 @@ module ard_txq_wq (
       wq_src[w*ARD_WSRC_W+:ARD_WSRC_W] = wq_src_q[w];
       wq_poison[w*WORDS+:WORDS] = wq_poison_q[w];
       wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W] = wq_laddr_q[w];
+    end
+  end
+
+  // Find the port writes that hold a whole unpoisoned access and the entries that the insert covers
+  always @* begin
+    for (w = 0; w < WQ_N; w = w + 1) begin
+      wq_covers_read[w] = wq_port_q[w] && !(|wq_poison_q[w]) && (&wq_mask_q[w][HALF_MASK_W-1:0]) &&
+          (!csr_bl32 || (&wq_mask_q[w][ARD_MASK_W-1:HALF_MASK_W]));
+      wq_ins_covers[w] = ~|(wq_mask_q[w] & ~qos_wr_ins_mask);
     end
   end
 
