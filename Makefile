@@ -51,8 +51,9 @@ PNR_TXQ := ard_txq_free ard_txq_free:N=32,W=5 ard_txq_ecc ard_txq_rq ard_txq_wq 
   ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc
 PNR_SCH := ard_sch_any2 ard_sch_col ard_sch_row ard_sch_row:RANK=1 \
   ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2
-PNR_ECC := ard_ecc_scrub ard_ecc_chkq ard_ecc_cache_wbb ard_ecc_cache_ent ard_ecc_cache_look \
-  ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub
+PNR_ECC := ard_ecc_scrub ard_ecc_chkq ard_ecc_cache_wbb ard_ecc_cache_ent ard_ecc_cache_look ard_ecc_cache_line \
+  ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look,-ard_ecc_cache_line \
+  ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub
 PNR_UNITS ?= $(PNR_SMALL) $(PNR_AXI) $(PNR_TXQ) $(PNR_SCH) $(PNR_ECC)
 PNR_CORES ?= 2
 PNR_CELL_LIMIT ?= 40000

@@ -74,7 +74,6 @@ module ard_ecc_cache (
   localparam IDX_W = ARD_ECC_REQ_IDX_W;
   localparam WB_N = ARD_ECC_WB_N;
   localparam WB_W = ARD_ECC_WB_W;
-  localparam BEAT_BYTES = ARD_DATA_W / 8;
 
   input clk;
   input rst_n;
@@ -155,9 +154,10 @@ module ard_ecc_cache (
   // Line state
   reg [LINES-1:0] line_valid_q;
   reg [TAG_W-1:0] line_tag_q[0:LINES-1];
-  reg [LBITS-1:0] line_chk_q[0:LINES-1];
-  reg [LBYTES-1:0] line_cvalid_q[0:LINES-1];
-  reg [LBYTES-1:0] line_dirty_q[0:LINES-1];
+  wire [LBITS-1:0] line_chk_q[0:LINES-1];
+  wire [LBYTES-1:0] line_cvalid_q[0:LINES-1];
+  wire [LBYTES-1:0] line_dirty_q[0:LINES-1];
+  wire [LINES-1:0] line_full_d;
   reg [PIN_W-1:0] pin_gen_q[0:LINES-1];
   reg [PIN_W-1:0] pin_rt_q[0:LINES-1];
   reg [LINES-1:0] fill_pend_q;
@@ -185,7 +185,7 @@ module ard_ecc_cache (
   // Line summary
   reg [LINES-1:0] line_gen;
   reg [LINES-1:0] line_pinned;
-  reg [LINES-1:0] line_dirty_any;
+  wire [LINES-1:0] line_dirty_any;
   reg [LINES-1:0] line_taken;
   reg [LINES-1:0] line_idle;
   reg [LINES*TAG_W-1:0] line_tag_flat;
@@ -194,7 +194,6 @@ module ard_ecc_cache (
   // Lookup
   reg [LINES-1:0] touch_q;
   reg [LINES-1:0] alloc_q;
-  reg [TAG_W-1:0] alloc_tag_q;
   wire s1_wr;
   wire [IDX_W-1:0] s1_idx;
   wire [ARD_LADDR_W-1:0] s1_laddr;
@@ -230,20 +229,20 @@ module ard_ecc_cache (
   // Next state
   reg [PIN_W-1:0] pin_gen_d[0:LINES-1];
   reg [PIN_W-1:0] pin_rt_d[0:LINES-1];
-  reg [LBYTES-1:0] dirty_d[0:LINES-1];
-  reg [LBYTES-1:0] cvalid_d[0:LINES-1];
-  reg [LBITS-1:0] chk_d[0:LINES-1];
   reg [LINES-1:0] valid_d;
+  reg [LINES-1:0] alloc_line_hot;
+  reg [LINES-1:0] wb_line_hot;
+  reg [LINES-1:0] fill_line_hot;
   reg [LINES-1:0] wchk_line_hot;
   reg [LINES-1:0] rdi_line_hot;
   wire rdi_rt;
   reg [OFS_W-1:0] wchk_byte;
   reg [OFS_W-1:0] wchk_byte_odd;
   reg [LBYTES-1:0] wchk_mask;
-  reg [OFS_W-1:0] fill_byte;
 
   integer i;
-  integer k;
+
+  genvar g;
 
   `include "ard_line_fn.vh"
 
@@ -252,7 +251,6 @@ module ard_ecc_cache (
     for (i = 0; i < LINES; i = i + 1) begin
       line_gen[i] = |pin_gen_q[i];
       line_pinned[i] = line_gen[i] || (|pin_rt_q[i]);
-      line_dirty_any[i] = |line_dirty_q[i];
       line_taken[i] = line_gen[i] || line_dirty_any[i] || wb_pend_q[i];
       line_idle[i] = !line_pinned[i] && !fill_pend_q[i] && !wb_pend_q[i];
       line_tag_flat[i*TAG_W+:TAG_W] = line_tag_q[i];
@@ -286,7 +284,6 @@ module ard_ecc_cache (
       .vptr_q           (vptr_q),
       .touch_q          (touch_q),
       .alloc_q          (alloc_q),
-      .alloc_tag_q      (alloc_tag_q),
       .wbb_busy_q       (wbb_busy_q),
       .wb_pend_any      (|wb_pend_q),
       .s1_wr            (s1_wr),
@@ -358,13 +355,12 @@ module ard_ecc_cache (
 
   // Compute line next state
   always @(*) begin
-    fill_byte = {OFS_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
+      alloc_line_hot[i] = op_alloc && op_line == i[LINE_W-1:0];
+      wb_line_hot[i] = op_wb && op_line == i[LINE_W-1:0];
+      fill_line_hot[i] = csr_ecc_en && dp_fill_valid && dp_fill_line == i[LINE_W-1:0];
       pin_gen_d[i] = pin_gen_q[i];
       pin_rt_d[i] = pin_rt_q[i];
-      dirty_d[i] = line_dirty_q[i];
-      cvalid_d[i] = line_cvalid_q[i];
-      chk_d[i] = line_chk_q[i];
       valid_d[i] = line_valid_q[i];
 
       // Pins and unpins
@@ -386,42 +382,12 @@ module ard_ecc_cache (
         pin_gen_d[i] = pin_gen_d[i] - 1'b1;
       end
 
-      // Allocation, write-back copy and flush invalidation
-      if (op_alloc && op_line == i[LINE_W-1:0]) begin
+      // Allocation and flush invalidation
+      if (alloc_line_hot[i]) begin
         valid_d[i] = 1'b1;
-        dirty_d[i] = {LBYTES{1'b0}};
-        cvalid_d[i] = csr_bl32 ? {LBYTES{1'b0}} : {{(LBYTES / 2) {1'b1}}, {(LBYTES / 2) {1'b0}}};
-      end
-      if (op_wb && op_line == i[LINE_W-1:0]) begin
-        dirty_d[i] = {LBYTES{1'b0}};
       end
       if (op_inval && op_line == i[LINE_W-1:0]) begin
         valid_d[i] = 1'b0;
-      end
-
-      // Fill bytes land only where no check byte is valid yet
-      if (csr_ecc_en && dp_fill_valid && dp_fill_line == i[LINE_W-1:0]) begin
-        for (k = 0; k < BEAT_BYTES; k = k + 1) begin
-          fill_byte = {dp_fill_beat, k[3:0]};
-          if (!line_cvalid_q[i][fill_byte]) begin
-            chk_d[i][fill_byte*8+:8] = dp_fill_data[k*8+:8];
-          end
-        end
-        if (fill_last && !fill_any_err) begin
-          cvalid_d[i] = {LBYTES{1'b1}};
-        end
-      end
-
-      // Write check bytes are valid and dirty
-      if (wchk_line_hot[i]) begin
-        if (dp_wchk_en[0]) begin
-          chk_d[i][wchk_byte*8+:8] = dp_wchk_data[7:0];
-        end
-        if (dp_wchk_en[1]) begin
-          chk_d[i][wchk_byte_odd*8+:8] = dp_wchk_data[15:8];
-        end
-        cvalid_d[i] = cvalid_d[i] | wchk_mask;
-        dirty_d[i] = dirty_d[i] | wchk_mask;
       end
 
       // Free a written-back line only if it is unpinned and still clean
@@ -469,8 +435,6 @@ module ard_ecc_cache (
       touch_q <= {LINES{1'b0}};
       alloc_q <= {LINES{1'b0}};
       for (n = 0; n < LINES; n = n + 1) begin
-        line_cvalid_q[n] <= {LBYTES{1'b0}};
-        line_dirty_q[n] <= {LBYTES{1'b0}};
         pin_gen_q[n] <= {PIN_W{1'b0}};
         pin_rt_q[n] <= {PIN_W{1'b0}};
       end
@@ -482,7 +446,6 @@ module ard_ecc_cache (
     if (!rst_n) begin
       clear_lines;
       vptr_q <= {LINE_W{1'b0}};
-      alloc_tag_q <= {TAG_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
         line_tag_q[i] <= {TAG_W{1'b0}};
       end
@@ -491,11 +454,9 @@ module ard_ecc_cache (
     end else begin
       line_valid_q <= valid_d;
       for (i = 0; i < LINES; i = i + 1) begin
-        line_cvalid_q[i] <= cvalid_d[i];
-        line_dirty_q[i] <= dirty_d[i];
         pin_gen_q[i] <= pin_gen_d[i];
         pin_rt_q[i] <= pin_rt_d[i];
-        ecc_line_full[i] <= valid_d[i] && (&cvalid_d[i]);
+        ecc_line_full[i] <= valid_d[i] && line_full_d[i];
         if (op_alloc && op_line == i[LINE_W-1:0]) begin
           line_tag_q[i] <= s1_tag;
         end
@@ -534,7 +495,6 @@ module ard_ecc_cache (
       // Remember the line this cycle's operation changed
       touch_q <= {LINES{1'b0}};
       alloc_q <= {LINES{1'b0}};
-      alloc_tag_q <= s1_tag;
       if (op_alloc) begin
         alloc_q[op_line] <= 1'b1;
       end
@@ -545,12 +505,34 @@ module ard_ecc_cache (
     end
   end
 
-  // Store check bytes, which need no reset
-  always @(posedge clk) begin
-    for (i = 0; i < LINES; i = i + 1) begin
-      line_chk_q[i] <= chk_d[i];
+  // Keep each line's check bytes and their valid and dirty flags
+  generate
+    for (g = 0; g < LINES; g = g + 1) begin : g_line
+      ard_ecc_cache_line u_line (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .csr_ecc_en    (csr_ecc_en),
+          .csr_bl32      (csr_bl32),
+          .line_alloc    (alloc_line_hot[g]),
+          .line_clean    (wb_line_hot[g]),
+          .fill_hit      (fill_line_hot[g]),
+          .fill_done     (fill_last && !fill_any_err),
+          .dp_fill_beat  (dp_fill_beat),
+          .dp_fill_data  (dp_fill_data),
+          .wchk_hit      (wchk_line_hot[g]),
+          .wchk_byte     (wchk_byte),
+          .wchk_byte_odd (wchk_byte_odd),
+          .wchk_en       (dp_wchk_en),
+          .wchk_data     (dp_wchk_data),
+          .wchk_mask     (wchk_mask),
+          .line_chk_q    (line_chk_q[g]),
+          .line_cvalid_q (line_cvalid_q[g]),
+          .line_dirty_q  (line_dirty_q[g]),
+          .line_dirty_any(line_dirty_any[g]),
+          .line_full_d   (line_full_d[g])
+      );
     end
-  end
+  endgenerate
 
   // Capture a read's check bytes at its RD issue
   always @(posedge clk or negedge rst_n) begin

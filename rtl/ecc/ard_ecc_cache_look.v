@@ -25,7 +25,6 @@ module ard_ecc_cache_look (
     vptr_q,
     touch_q,
     alloc_q,
-    alloc_tag_q,
     wbb_busy_q,
     wb_pend_any,
     s1_wr,
@@ -97,7 +96,6 @@ module ard_ecc_cache_look (
   input [LINE_W-1:0] vptr_q;
   input [LINES-1:0] touch_q;
   input [LINES-1:0] alloc_q;
-  input [TAG_W-1:0] alloc_tag_q;
   input [WB_N-1:0] wbb_busy_q;
   input wb_pend_any;
 
@@ -145,6 +143,7 @@ module ard_ecc_cache_look (
   reg s1_flush;
   reg s1_inherit;
   reg [LINES-1:0] s1_hit_vec;
+  reg s1_same_tag;
   reg s1_vic_any;
   reg [LINE_W-1:0] s1_vic;
   reg s1_fl_any;
@@ -244,6 +243,7 @@ module ard_ecc_cache_look (
       s1_port <= {ARD_PORT_W{1'b0}};
       s1_tag <= {TAG_W{1'b0}};
       s1_hit_vec <= {LINES{1'b0}};
+      s1_same_tag <= 1'b0;
       s1_vic_any <= 1'b0;
       s1_vic <= {LINE_W{1'b0}};
       s1_fl_any <= 1'b0;
@@ -259,6 +259,7 @@ module ard_ecc_cache_look (
       s1_port <= txq_ecc_req_port;
       s1_tag <= req_tag;
       s1_hit_vec <= req_hit_vec;
+      s1_same_tag <= req_tag == s1_tag;
       s1_vic_any <= pick_inv_any || pick_clean_any || pick_dirty_any;
       s1_vic <= pick_inv_any ? pick_inv : (pick_clean_any ? pick_clean : pick_dirty);
       s1_fl_any <= pick_dirty_any || pick_clean_any;
@@ -312,13 +313,12 @@ module ard_ecc_cache_look (
   end
 
   // Stage two: resolve against the line touched in the previous cycle
+  // A line allocated in the previous cycle holds the tag that stage two had then, so its hit is the
+  // compare of the two requests' tags, made a cycle early in stage one. This keeps the tag compare
+  // off the path into the line-full flags.
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
-      if (alloc_q[i]) begin
-        s2_hit_vec[i] = line_valid_q[i] && alloc_tag_q == s1_tag;
-      end else begin
-        s2_hit_vec[i] = s1_hit_vec[i] && line_valid_q[i];
-      end
+      s2_hit_vec[i] = line_valid_q[i] && (alloc_q[i] ? s1_same_tag : s1_hit_vec[i]);
     end
     s2_hit = |s2_hit_vec;
     s2_hit_line = encode(s2_hit_vec);
