@@ -209,6 +209,7 @@ module ard_ecc_cache (
   wire op_inval;
   wire op_fill;
   wire [LINE_W-1:0] op_line;
+  wire [LINE_W-1:0] op_pin_line;
   wire rsp_ok;
 
   // Event decode
@@ -231,6 +232,9 @@ module ard_ecc_cache (
   reg [PIN_W-1:0] pin_rt_d[0:LINES-1];
   reg [LINES-1:0] valid_d;
   reg [LINES-1:0] alloc_line_hot;
+  reg [LINES-1:0] pin_line_hot;
+  reg [PIN_W-1:0] pin_gen_left;
+  reg [PIN_W-1:0] pin_rt_left;
   reg [LINES-1:0] wb_line_hot;
   reg [LINES-1:0] fill_line_hot;
   reg [LINES-1:0] wchk_line_hot;
@@ -301,6 +305,7 @@ module ard_ecc_cache (
       .op_inval         (op_inval),
       .op_fill          (op_fill),
       .op_line          (op_line),
+      .op_pin_line      (op_pin_line),
       .rsp_ok           (rsp_ok),
       .ecc_rsp_valid    (ecc_rsp_valid),
       .ecc_rsp_wr       (ecc_rsp_wr),
@@ -359,28 +364,15 @@ module ard_ecc_cache (
       alloc_line_hot[i] = op_alloc && op_line == i[LINE_W-1:0];
       wb_line_hot[i] = op_wb && op_line == i[LINE_W-1:0];
       fill_line_hot[i] = csr_ecc_en && dp_fill_valid && dp_fill_line == i[LINE_W-1:0];
-      pin_gen_d[i] = pin_gen_q[i];
-      pin_rt_d[i] = pin_rt_q[i];
       valid_d[i] = line_valid_q[i];
 
-      // Pins and unpins
-      if (op_pin && op_line == i[LINE_W-1:0]) begin
-        if (s1_rt) begin
-          pin_rt_d[i] = pin_rt_d[i] + 1'b1;
-        end else begin
-          pin_gen_d[i] = pin_gen_d[i] + 1'b1;
-        end
-      end
-      if (rdi_line_hot[i]) begin
-        if (rdi_rt) begin
-          pin_rt_d[i] = pin_rt_d[i] - 1'b1;
-        end else begin
-          pin_gen_d[i] = pin_gen_d[i] - 1'b1;
-        end
-      end
-      if (wchk_pop && wrq_head_line == i[LINE_W-1:0]) begin
-        pin_gen_d[i] = pin_gen_d[i] - 1'b1;
-      end
+      // Unpin first and add the late pin last
+      pin_line_hot[i] = op_pin && op_pin_line == i[LINE_W-1:0];
+      pin_gen_left = pin_gen_q[i] - {{(PIN_W - 1) {1'b0}}, rdi_line_hot[i] && !rdi_rt} -
+          {{(PIN_W - 1) {1'b0}}, wchk_pop && wrq_head_line == i[LINE_W-1:0]};
+      pin_rt_left = pin_rt_q[i] - {{(PIN_W - 1) {1'b0}}, rdi_line_hot[i] && rdi_rt};
+      pin_gen_d[i] = (pin_line_hot[i] && !s1_rt) ? pin_gen_left + 1'b1 : pin_gen_left;
+      pin_rt_d[i] = (pin_line_hot[i] && s1_rt) ? pin_rt_left + 1'b1 : pin_rt_left;
 
       // Allocation and flush invalidation
       if (alloc_line_hot[i]) begin
@@ -395,9 +387,9 @@ module ard_ecc_cache (
       // and unpins, which keeps the pin arithmetic off the valid path.
       if (wri_ecc_wb && wri_wb_line == i[LINE_W-1:0] && !line_dirty_any[i] &&
           !(wchk_line_hot[i] && (|wchk_mask)) &&
-          zero_after(pin_gen_q[i], op_pin && op_line == i[LINE_W-1:0] && !s1_rt,
+          zero_after(pin_gen_q[i], pin_line_hot[i] && !s1_rt,
                      rdi_line_hot[i] && !rdi_rt, wchk_pop && wrq_head_line == i[LINE_W-1:0]) &&
-          zero_after(pin_rt_q[i], op_pin && op_line == i[LINE_W-1:0] && s1_rt,
+          zero_after(pin_rt_q[i], pin_line_hot[i] && s1_rt,
                      rdi_line_hot[i] && rdi_rt, 1'b0)) begin
         valid_d[i] = 1'b0;
       end
@@ -479,7 +471,7 @@ module ard_ecc_cache (
           if (op_fill && op_line == i[LINE_W-1:0]) begin
             fill_pend_q[i] <= 1'b1;
           end
-          if (op_pin && op_line == i[LINE_W-1:0] && s1_rt && !s1_wr) begin
+          if (pin_line_hot[i] && s1_rt && !s1_wr) begin
             fill_rt_q[i] <= fill_pend_q[i] || op_fill;
           end
         end

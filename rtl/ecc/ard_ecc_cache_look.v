@@ -42,6 +42,7 @@ module ard_ecc_cache_look (
     op_inval,
     op_fill,
     op_line,
+    op_pin_line,
     rsp_ok,
     ecc_rsp_valid,
     ecc_rsp_wr,
@@ -115,6 +116,7 @@ module ard_ecc_cache_look (
   output reg op_inval;
   output reg op_fill;
   output reg [LINE_W-1:0] op_line;
+  output [LINE_W-1:0] op_pin_line;
   output reg rsp_ok;
 
   // Answer
@@ -313,9 +315,7 @@ module ard_ecc_cache_look (
   end
 
   // Stage two: resolve against the line touched in the previous cycle
-  // A line allocated in the previous cycle holds the tag that stage two had then, so its hit is the
-  // compare of the two requests' tags, made a cycle early in stage one. This keeps the tag compare
-  // off the path into the line-full flags.
+  // A line allocated a cycle ago hits when its tag matched this request's in stage one.
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
       s2_hit_vec[i] = line_valid_q[i] && (alloc_q[i] ? s1_same_tag : s1_hit_vec[i]);
@@ -412,5 +412,8 @@ module ard_ecc_cache_look (
       ecc_rsp_line <= op_line;
     end
   end
+
+  // Name the pinned line apart from the write-back line, which keeps the victim checks off the pin counts
+  assign op_pin_line = s2_hit ? s2_hit_line : s1_vic;
 
 endmodule
