@@ -284,7 +284,9 @@ module ard_txq (
   wire [RQ_N-1:0] rq_valid_d;
   wire [RQ_N-1:0] rq_eline_q;
   wire [RQ_N-1:0] rq_dep_valid_q;
-  wire [RQ_N-1:0] rq_dep_valid_d;
+  wire [RQ_N-1:0] rq_dep_keep;
+  wire rd_young_any;
+  wire wr_young_any;
   wire [ARD_NRANK-1:0] rq_rank_pending;
   wire [WQ_N-1:0] wq_valid_q;
   wire [WQ_N-1:0] wq_valid_d;
@@ -434,7 +436,9 @@ module ard_txq (
       .wr_young_hot       (wr_young_hot),
       .wr_adopt           (wr_adopt),
       .rq_dep_valid_q     (rq_dep_valid_q),
-      .rq_dep_valid_d     (rq_dep_valid_d),
+      .rq_dep_keep        (rq_dep_keep),
+      .rd_young_any       (rd_young_any),
+      .wr_young_any       (wr_young_any),
       .rq_dep_idx         (txq_rq_dep_idx),
       .wq_young_q         (wq_young_q),
       .wq_blocks_q        (wq_blocks_q),
@@ -560,7 +564,9 @@ module ard_txq (
       .rd_ins_hit      (rd_ins_hit),
       .wr_ins_hit      (wr_ins_hit),
       .rd_ins_eline    (rd_ins_eline),
-      .rq_dep_valid_d  (rq_dep_valid_d),
+      .rq_dep_keep     (rq_dep_keep),
+      .rd_young_any    (rd_young_any),
+      .wr_young_any    (wr_young_any),
       .rq_ecc_ok_d     (rq_ecc_ok_d),
       .rq_valid_q      (rq_valid_q),
       .rq_valid_d      (rq_valid_d),

@@ -42,6 +42,9 @@ module ard_txq_dep (
     wr_rmw_waits,
     rq_dep_valid_q,
     rq_dep_valid_d,
+    rq_dep_keep,
+    rd_young_any,
+    wr_young_any,
     rq_dep_idx,
     wq_young_q,
     wq_blocks_q,
@@ -108,6 +111,9 @@ module ard_txq_dep (
 
   output reg [RQ_N-1:0] rq_dep_valid_q;
   output reg [RQ_N-1:0] rq_dep_valid_d;
+  output reg [RQ_N-1:0] rq_dep_keep;
+  output reg rd_young_any;
+  output reg wr_young_any;
   output reg [RQ_N*WQ_W-1:0] rq_dep_idx;
   output reg [WQ_N-1:0] wq_young_q;
   output reg [WQ_N-1:0] wq_blocks_q;
@@ -126,8 +132,6 @@ module ard_txq_dep (
   reg [WQ_N-1:0] rd_young_hot;
   reg [WQ_N-1:0] wr_line_hot;
   reg [RQ_N-1:0] wr_older_reads;
-  reg rd_young_any;
-  reg wr_young_any;
   reg [RQ_N-1:0] rdmask_next;
   reg [RQ_N-1:0] rq_war_d;
 
@@ -178,10 +182,11 @@ module ard_txq_dep (
   // Compute dependency next state
   always @* begin
     for (r = 0; r < RQ_N; r = r + 1) begin
+      rq_dep_keep[r] = rq_dep_valid_q[r] && !wr_issue_hot[rq_dep_idx_q[r]];
       if (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) begin
         rq_dep_valid_d[r] = rmw_take ? wr_young_any : rd_young_any;
       end else begin
-        rq_dep_valid_d[r] = rq_dep_valid_q[r] && !wr_issue_hot[rq_dep_idx_q[r]];
+        rq_dep_valid_d[r] = rq_dep_keep[r];
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin

@@ -79,7 +79,9 @@ module ard_txq_ins (
     wr_young_hot,
     wr_adopt,
     rq_dep_valid_q,
-    rq_dep_valid_d,
+    rq_dep_keep,
+    rd_young_any,
+    wr_young_any,
     rq_dep_idx,
     wq_young_q,
     wq_blocks_q,
@@ -219,7 +221,9 @@ module ard_txq_ins (
   output [WQ_N-1:0] wr_young_hot;
   output wr_adopt;
   output [RQ_N-1:0] rq_dep_valid_q;
-  output [RQ_N-1:0] rq_dep_valid_d;
+  output [RQ_N-1:0] rq_dep_keep;
+  output rd_young_any;
+  output wr_young_any;
   output [RQ_N*WQ_W-1:0] rq_dep_idx;
   output [WQ_N-1:0] wq_young_q;
   output [WQ_N-1:0] wq_blocks_q;
@@ -292,6 +296,7 @@ module ard_txq_ins (
   wire fwd_release;
   wire mrg_release;
   wire wr_rmw_waits;
+  wire [RQ_N-1:0] rq_dep_valid_d;
 
   // Decode column issues
   always @* begin
@@ -419,6 +424,9 @@ module ard_txq_ins (
       .wr_rmw_waits    (wr_rmw_waits),
       .rq_dep_valid_q  (rq_dep_valid_q),
       .rq_dep_valid_d  (rq_dep_valid_d),
+      .rq_dep_keep     (rq_dep_keep),
+      .rd_young_any    (rd_young_any),
+      .wr_young_any    (wr_young_any),
       .rq_dep_idx      (rq_dep_idx),
       .wq_young_q      (wq_young_q),
       .wq_blocks_q     (wq_blocks_q),

@@ -33,7 +33,9 @@ module ard_txq_rq (
     rd_ins_hit,
     wr_ins_hit,
     rd_ins_eline,
-    rq_dep_valid_d,
+    rq_dep_keep,
+    rd_young_any,
+    wr_young_any,
     rq_ecc_ok_d,
     rq_valid_q,
     rq_valid_d,
@@ -97,7 +99,9 @@ module ard_txq_rq (
   input rd_ins_hit;
   input wr_ins_hit;
   input rd_ins_eline;
-  input [RQ_N-1:0] rq_dep_valid_d;
+  input [RQ_N-1:0] rq_dep_keep;
+  input rd_young_any;
+  input wr_young_any;
   input [RQ_N-1:0] rq_ecc_ok_d;
 
   output reg [RQ_N-1:0] rq_valid_q;
@@ -126,6 +130,7 @@ module ard_txq_rq (
   reg [ARD_LADDR_W-1:0] rq_laddr_q[0:RQ_N-1];
   reg [ARD_TAG_KIND_W-1:0] rq_kind_q[0:RQ_N-1];
   wire [RQ_N-1:0] rq_hit_next;
+  reg [RQ_N-1:0] rq_dep_valid_d;
 
   integer r;
 
@@ -149,12 +154,19 @@ module ard_txq_rq (
     end
   endgenerate
 
-  // Compute valid flags and pending ranks
+  // Compute valid flags, dependencies and pending ranks
+  // The new entry's dependency is picked here from the insert's compare, rather than taken from the
+  // insert unit, which keeps the per-entry select off that unit's output budget.
   always @* begin
     rq_rank_pending = {ARD_NRANK{1'b0}};
     for (r = 0; r < RQ_N; r = r + 1) begin
       rq_valid_d[r] = (rq_valid_q[r] && !rd_issue_hot[r]) ||
           (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]);
+      if (rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) begin
+        rq_dep_valid_d[r] = rmw_take ? wr_young_any : rd_young_any;
+      end else begin
+        rq_dep_valid_d[r] = rq_dep_keep[r];
+      end
       if (rq_valid_d[r]) begin
         rq_rank_pending[(rq_alloc && rq_next_idx_q == r[RQ_W-1:0]) ?
                         (rmw_take ? qos_wr_ins_rank : qos_rd_ins_rank) : rq_rank_q[r]] = 1'b1;
