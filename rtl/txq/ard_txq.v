@@ -298,8 +298,9 @@ module ard_txq (
   wire [WQ_N-1:0] wq_elig_q;
   wire [WQ_N-1:0] wq_blocks_q;
   wire [WQ_N-1:0] wq_pred_valid_q;
-  wire [WQ_N-1:0] wq_pred_valid_d;
-  wire [WQ_N-1:0] wq_rdmask_any_d;
+  wire [WQ_N-1:0] wq_pred_keep;
+  wire [WQ_N-1:0] wq_rdmask_keep;
+  wire wr_older_any;
   wire [ARD_NRANK-1:0] wq_rank_pending;
   wire [WQ_N-1:0] copy_lock;
   wire [ARD_WBL_W-1:0] fwd_wbl;
@@ -443,9 +444,10 @@ module ard_txq (
       .wq_young_q         (wq_young_q),
       .wq_blocks_q        (wq_blocks_q),
       .wq_pred_valid_q    (wq_pred_valid_q),
-      .wq_pred_valid_d    (wq_pred_valid_d),
+      .wq_pred_keep       (wq_pred_keep),
       .wq_pred_idx        (txq_wq_pred_idx),
-      .wq_rdmask_any_d    (wq_rdmask_any_d),
+      .wq_rdmask_keep     (wq_rdmask_keep),
+      .wr_older_any       (wr_older_any),
       .rq_war_q           (rq_war_q),
       .fwd_active_q       (fwd_active_q),
       .fwd_idx_q          (fwd_idx_q),
@@ -623,8 +625,10 @@ module ard_txq (
       .rd_young_idx      (rd_young_idx),
       .wr_young_idx      (wr_young_idx),
       .copy_lock         (copy_lock),
-      .wq_pred_valid_d   (wq_pred_valid_d),
-      .wq_rdmask_any_d   (wq_rdmask_any_d),
+      .wq_pred_keep      (wq_pred_keep),
+      .wq_rdmask_keep    (wq_rdmask_keep),
+      .wr_young_any      (wr_young_any),
+      .wr_older_any      (wr_older_any),
       .wq_ecc_ok_d       (wq_ecc_ok_d),
       .wq_valid_q        (wq_valid_q),
       .wq_valid_d        (wq_valid_d),

@@ -49,9 +49,10 @@ module ard_txq_dep (
     wq_young_q,
     wq_blocks_q,
     wq_pred_valid_q,
-    wq_pred_valid_d,
+    wq_pred_keep,
     wq_pred_idx,
-    wq_rdmask_any_d,
+    wq_rdmask_keep,
+    wr_older_any,
     rq_war_q
 );
 
@@ -118,9 +119,10 @@ module ard_txq_dep (
   output reg [WQ_N-1:0] wq_young_q;
   output reg [WQ_N-1:0] wq_blocks_q;
   output reg [WQ_N-1:0] wq_pred_valid_q;
-  output reg [WQ_N-1:0] wq_pred_valid_d;
+  output reg [WQ_N-1:0] wq_pred_keep;
   output reg [WQ_N*WQ_W-1:0] wq_pred_idx;
-  output reg [WQ_N-1:0] wq_rdmask_any_d;
+  output reg [WQ_N-1:0] wq_rdmask_keep;
+  output reg wr_older_any;
   output reg [RQ_N-1:0] rq_war_q;
 
   // Dependency state
@@ -132,7 +134,7 @@ module ard_txq_dep (
   reg [WQ_N-1:0] rd_young_hot;
   reg [WQ_N-1:0] wr_line_hot;
   reg [RQ_N-1:0] wr_older_reads;
-  reg [RQ_N-1:0] rdmask_next;
+  reg [WQ_N-1:0] wq_pred_valid_d;
   reg [RQ_N-1:0] rq_war_d;
 
   integer r;
@@ -163,6 +165,7 @@ module ard_txq_dep (
     end
     rd_young_any = |rd_young_hot;
     wr_young_any = |wr_young_hot;
+    wr_older_any = |wr_older_reads;
   end
 
   // Decide forward, merge and hold
@@ -190,14 +193,13 @@ module ard_txq_dep (
       end
     end
     for (w = 0; w < WQ_N; w = w + 1) begin
+      wq_pred_keep[w] = wq_pred_valid_q[w] && !wr_issue_hot[wq_pred_idx_q[w]];
+      wq_rdmask_keep[w] = |(wq_rdmask_q[w] & ~rd_issue_hot);
       if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
         wq_pred_valid_d[w] = wr_young_any;
-        rdmask_next = wr_older_reads;
       end else begin
-        wq_pred_valid_d[w] = wq_pred_valid_q[w] && !wr_issue_hot[wq_pred_idx_q[w]];
-        rdmask_next = wq_rdmask_q[w] & ~rd_issue_hot;
+        wq_pred_valid_d[w] = wq_pred_keep[w];
       end
-      wq_rdmask_any_d[w] = |rdmask_next;
     end
   end
 

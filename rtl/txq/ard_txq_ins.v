@@ -86,9 +86,10 @@ module ard_txq_ins (
     wq_young_q,
     wq_blocks_q,
     wq_pred_valid_q,
-    wq_pred_valid_d,
+    wq_pred_keep,
     wq_pred_idx,
-    wq_rdmask_any_d,
+    wq_rdmask_keep,
+    wr_older_any,
     rq_war_q,
     fwd_active_q,
     fwd_idx_q,
@@ -228,9 +229,10 @@ module ard_txq_ins (
   output [WQ_N-1:0] wq_young_q;
   output [WQ_N-1:0] wq_blocks_q;
   output [WQ_N-1:0] wq_pred_valid_q;
-  output [WQ_N-1:0] wq_pred_valid_d;
+  output [WQ_N-1:0] wq_pred_keep;
   output [WQ_N*WQ_W-1:0] wq_pred_idx;
-  output [WQ_N-1:0] wq_rdmask_any_d;
+  output [WQ_N-1:0] wq_rdmask_keep;
+  output wr_older_any;
   output [RQ_N-1:0] rq_war_q;
 
   output reg fwd_active_q;
@@ -431,9 +433,10 @@ module ard_txq_ins (
       .wq_young_q      (wq_young_q),
       .wq_blocks_q     (wq_blocks_q),
       .wq_pred_valid_q (wq_pred_valid_q),
-      .wq_pred_valid_d (wq_pred_valid_d),
+      .wq_pred_keep    (wq_pred_keep),
       .wq_pred_idx     (wq_pred_idx),
-      .wq_rdmask_any_d (wq_rdmask_any_d),
+      .wq_rdmask_keep  (wq_rdmask_keep),
+      .wr_older_any    (wr_older_any),
       .rq_war_q        (rq_war_q)
   );
 

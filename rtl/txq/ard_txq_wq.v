@@ -36,8 +36,10 @@ module ard_txq_wq (
     rd_young_idx,
     wr_young_idx,
     copy_lock,
-    wq_pred_valid_d,
-    wq_rdmask_any_d,
+    wq_pred_keep,
+    wq_rdmask_keep,
+    wr_young_any,
+    wr_older_any,
     wq_ecc_ok_d,
     wq_valid_q,
     wq_valid_d,
@@ -116,8 +118,10 @@ module ard_txq_wq (
   input [WQ_W-1:0] rd_young_idx;
   input [WQ_W-1:0] wr_young_idx;
   input [WQ_N-1:0] copy_lock;
-  input [WQ_N-1:0] wq_pred_valid_d;
-  input [WQ_N-1:0] wq_rdmask_any_d;
+  input [WQ_N-1:0] wq_pred_keep;
+  input [WQ_N-1:0] wq_rdmask_keep;
+  input wr_young_any;
+  input wr_older_any;
   input [WQ_N-1:0] wq_ecc_ok_d;
 
   output reg [WQ_N-1:0] wq_valid_q;
@@ -162,6 +166,8 @@ module ard_txq_wq (
   // Next state
   reg [WQ_N-1:0] wq_rmw_d;
   reg [WQ_N-1:0] wq_lock_d;
+  reg [WQ_N-1:0] wq_pred_valid_d;
+  reg [WQ_N-1:0] wq_rdmask_any_d;
   reg [WQ_N-1:0] rmw_done_hot;
 
   integer w;
@@ -203,12 +209,21 @@ module ard_txq_wq (
   assign fwd_wbl = wq_wbl_q[rd_young_idx];
   assign young_wbl = wq_wbl_q[wr_young_idx];
 
-  // Compute valid, RMW and lock flags
+  // Compute valid, dependency, RMW and lock flags
+  // A new entry's dependencies are picked here from the insert's compare, which keeps the per-entry
+  // select off the insert unit's output budget.
   always @* begin
     wq_rank_pending = {ARD_NRANK{1'b0}};
     for (w = 0; w < WQ_N; w = w + 1) begin
       wq_valid_d[w] = (wq_valid_q[w] && !wr_issue_hot[w]) ||
           (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]);
+      if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
+        wq_pred_valid_d[w] = wr_young_any;
+        wq_rdmask_any_d[w] = wr_older_any;
+      end else begin
+        wq_pred_valid_d[w] = wq_pred_keep[w];
+        wq_rdmask_any_d[w] = wq_rdmask_keep[w];
+      end
       rmw_done_hot[w] = dp_rmw_done_valid && dp_rmw_done_idx == w[WQ_W-1:0];
       if (wr_do_entry && wq_next_idx_q == w[WQ_W-1:0]) begin
         wq_rmw_d[w] = qos_wr_ins_rmw;
