@@ -284,18 +284,23 @@ module ard_txq (
   wire [RQ_N-1:0] rq_valid_d;
   wire [RQ_N-1:0] rq_eline_q;
   wire [RQ_N-1:0] rq_dep_valid_q;
-  wire [RQ_N-1:0] rq_dep_valid_d;
+  wire [RQ_N-1:0] rq_dep_keep;
+  wire rd_young_any;
+  wire wr_young_any;
   wire [ARD_NRANK-1:0] rq_rank_pending;
   wire [WQ_N-1:0] wq_valid_q;
   wire [WQ_N-1:0] wq_valid_d;
   wire [WQ_N-1:0] wq_lock_q;
   wire [WQ_N-1:0] wq_eline_q;
   wire [WQ_N-1:0] wq_port_q;
+  wire [WQ_N-1:0] wq_covers_read;
+  wire [WQ_N-1:0] wq_ins_covers;
   wire [WQ_N-1:0] wq_elig_q;
   wire [WQ_N-1:0] wq_blocks_q;
   wire [WQ_N-1:0] wq_pred_valid_q;
-  wire [WQ_N-1:0] wq_pred_valid_d;
-  wire [WQ_N-1:0] wq_rdmask_any_d;
+  wire [WQ_N-1:0] wq_pred_keep;
+  wire [WQ_N-1:0] wq_rdmask_keep;
+  wire wr_older_any;
   wire [ARD_NRANK-1:0] wq_rank_pending;
   wire [WQ_N-1:0] copy_lock;
   wire [ARD_WBL_W-1:0] fwd_wbl;
@@ -356,7 +361,6 @@ module ard_txq (
   ard_txq_ins u_ins (
       .clk                (clk),
       .rst_n              (rst_n),
-      .csr_bl32           (csr_bl32),
       .csr_ecc_en         (csr_ecc_en),
       .qos_rd_ins_valid   (qos_rd_ins_valid),
       .qos_rd_ins_port    (qos_rd_ins_port),
@@ -404,8 +408,8 @@ module ard_txq (
       .wq_port_q          (wq_port_q),
       .wq_lock_q          (wq_lock_q),
       .wq_laddr_flat      (wq_laddr_flat),
-      .wq_mask            (txq_wq_mask),
-      .wq_poison          (txq_wq_poison),
+      .wq_covers_read     (wq_covers_read),
+      .wq_ins_covers      (wq_ins_covers),
       .wq_rank_pending    (wq_rank_pending),
       .fwd_wbl            (fwd_wbl),
       .young_wbl          (young_wbl),
@@ -433,14 +437,17 @@ module ard_txq (
       .wr_young_hot       (wr_young_hot),
       .wr_adopt           (wr_adopt),
       .rq_dep_valid_q     (rq_dep_valid_q),
-      .rq_dep_valid_d     (rq_dep_valid_d),
+      .rq_dep_keep        (rq_dep_keep),
+      .rd_young_any       (rd_young_any),
+      .wr_young_any       (wr_young_any),
       .rq_dep_idx         (txq_rq_dep_idx),
       .wq_young_q         (wq_young_q),
       .wq_blocks_q        (wq_blocks_q),
       .wq_pred_valid_q    (wq_pred_valid_q),
-      .wq_pred_valid_d    (wq_pred_valid_d),
+      .wq_pred_keep       (wq_pred_keep),
       .wq_pred_idx        (txq_wq_pred_idx),
-      .wq_rdmask_any_d    (wq_rdmask_any_d),
+      .wq_rdmask_keep     (wq_rdmask_keep),
+      .wr_older_any       (wr_older_any),
       .rq_war_q           (rq_war_q),
       .fwd_active_q       (fwd_active_q),
       .fwd_idx_q          (fwd_idx_q),
@@ -559,7 +566,9 @@ module ard_txq (
       .rd_ins_hit      (rd_ins_hit),
       .wr_ins_hit      (wr_ins_hit),
       .rd_ins_eline    (rd_ins_eline),
-      .rq_dep_valid_d  (rq_dep_valid_d),
+      .rq_dep_keep     (rq_dep_keep),
+      .rd_young_any    (rd_young_any),
+      .wr_young_any    (wr_young_any),
       .rq_ecc_ok_d     (rq_ecc_ok_d),
       .rq_valid_q      (rq_valid_q),
       .rq_valid_d      (rq_valid_d),
@@ -616,8 +625,10 @@ module ard_txq (
       .rd_young_idx      (rd_young_idx),
       .wr_young_idx      (wr_young_idx),
       .copy_lock         (copy_lock),
-      .wq_pred_valid_d   (wq_pred_valid_d),
-      .wq_rdmask_any_d   (wq_rdmask_any_d),
+      .wq_pred_keep      (wq_pred_keep),
+      .wq_rdmask_keep    (wq_rdmask_keep),
+      .wr_young_any      (wr_young_any),
+      .wr_older_any      (wr_older_any),
       .wq_ecc_ok_d       (wq_ecc_ok_d),
       .wq_valid_q        (wq_valid_q),
       .wq_valid_d        (wq_valid_d),
@@ -638,6 +649,8 @@ module ard_txq (
       .wq_mask           (txq_wq_mask),
       .wq_src            (txq_wq_src),
       .wq_poison         (txq_wq_poison),
+      .wq_covers_read    (wq_covers_read),
+      .wq_ins_covers     (wq_ins_covers),
       .wq_laddr_flat     (wq_laddr_flat),
       .rmw_wbl           (txq_rmw_wbl),
       .rmw_mask          (txq_rmw_mask),

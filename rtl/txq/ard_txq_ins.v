@@ -3,7 +3,6 @@
 module ard_txq_ins (
     clk,
     rst_n,
-    csr_bl32,
     csr_ecc_en,
     qos_rd_ins_valid,
     qos_rd_ins_port,
@@ -51,8 +50,8 @@ module ard_txq_ins (
     wq_port_q,
     wq_lock_q,
     wq_laddr_flat,
-    wq_mask,
-    wq_poison,
+    wq_covers_read,
+    wq_ins_covers,
     wq_rank_pending,
     fwd_wbl,
     young_wbl,
@@ -80,14 +79,17 @@ module ard_txq_ins (
     wr_young_hot,
     wr_adopt,
     rq_dep_valid_q,
-    rq_dep_valid_d,
+    rq_dep_keep,
+    rd_young_any,
+    wr_young_any,
     rq_dep_idx,
     wq_young_q,
     wq_blocks_q,
     wq_pred_valid_q,
-    wq_pred_valid_d,
+    wq_pred_keep,
     wq_pred_idx,
-    wq_rdmask_any_d,
+    wq_rdmask_keep,
+    wr_older_any,
     rq_war_q,
     fwd_active_q,
     fwd_idx_q,
@@ -136,11 +138,9 @@ module ard_txq_ins (
   localparam BANK_SLOTS = ARD_NRANK * ARD_NBANK;
   localparam SLOT_W = ARD_RANK_W + ARD_BANK_W;
   localparam REL_W = 2;
-  localparam WORDS = ARD_MASK_W / 8;
 
   input clk;
   input rst_n;
-  input csr_bl32;
   input csr_ecc_en;
 
   input qos_rd_ins_valid;
@@ -191,8 +191,8 @@ module ard_txq_ins (
   input [WQ_N-1:0] wq_port_q;
   input [WQ_N-1:0] wq_lock_q;
   input [WQ_N*ARD_LADDR_W-1:0] wq_laddr_flat;
-  input [WQ_N*ARD_MASK_W-1:0] wq_mask;
-  input [WQ_N*WORDS-1:0] wq_poison;
+  input [WQ_N-1:0] wq_covers_read;
+  input [WQ_N-1:0] wq_ins_covers;
   input [ARD_NRANK-1:0] wq_rank_pending;
   input [ARD_WBL_W-1:0] fwd_wbl;
   input [ARD_WBL_W-1:0] young_wbl;
@@ -222,14 +222,17 @@ module ard_txq_ins (
   output [WQ_N-1:0] wr_young_hot;
   output wr_adopt;
   output [RQ_N-1:0] rq_dep_valid_q;
-  output [RQ_N-1:0] rq_dep_valid_d;
+  output [RQ_N-1:0] rq_dep_keep;
+  output rd_young_any;
+  output wr_young_any;
   output [RQ_N*WQ_W-1:0] rq_dep_idx;
   output [WQ_N-1:0] wq_young_q;
   output [WQ_N-1:0] wq_blocks_q;
   output [WQ_N-1:0] wq_pred_valid_q;
-  output [WQ_N-1:0] wq_pred_valid_d;
+  output [WQ_N-1:0] wq_pred_keep;
   output [WQ_N*WQ_W-1:0] wq_pred_idx;
-  output [WQ_N-1:0] wq_rdmask_any_d;
+  output [WQ_N-1:0] wq_rdmask_keep;
+  output wr_older_any;
   output [RQ_N-1:0] rq_war_q;
 
   output reg fwd_active_q;
@@ -295,6 +298,7 @@ module ard_txq_ins (
   wire fwd_release;
   wire mrg_release;
   wire wr_rmw_waits;
+  wire [RQ_N-1:0] rq_dep_valid_d;
 
   // Decode column issues
   always @* begin
@@ -383,12 +387,10 @@ module ard_txq_ins (
   ard_txq_dep u_dep (
       .clk             (clk),
       .rst_n           (rst_n),
-      .csr_bl32        (csr_bl32),
       .csr_ecc_en      (csr_ecc_en),
       .qos_rd_ins_laddr(qos_rd_ins_laddr),
       .qos_wr_ins_rmw  (qos_wr_ins_rmw),
       .qos_wr_ins_laddr(qos_wr_ins_laddr),
-      .qos_wr_ins_mask (qos_wr_ins_mask),
       .rd_ins_eline    (rd_ins_eline),
       .wr_ins_eline    (wr_ins_eline),
       .rd_ins_port     (rd_ins_port),
@@ -405,8 +407,8 @@ module ard_txq_ins (
       .wq_port_q       (wq_port_q),
       .wq_lock_q       (wq_lock_q),
       .wq_laddr_flat   (wq_laddr_flat),
-      .wq_mask         (wq_mask),
-      .wq_poison       (wq_poison),
+      .wq_covers_read  (wq_covers_read),
+      .wq_ins_covers   (wq_ins_covers),
       .rmw_block       (rmw_block),
       .rmw_take        (rmw_take),
       .rd_do_entry     (rd_do_entry),
@@ -424,13 +426,17 @@ module ard_txq_ins (
       .wr_rmw_waits    (wr_rmw_waits),
       .rq_dep_valid_q  (rq_dep_valid_q),
       .rq_dep_valid_d  (rq_dep_valid_d),
+      .rq_dep_keep     (rq_dep_keep),
+      .rd_young_any    (rd_young_any),
+      .wr_young_any    (wr_young_any),
       .rq_dep_idx      (rq_dep_idx),
       .wq_young_q      (wq_young_q),
       .wq_blocks_q     (wq_blocks_q),
       .wq_pred_valid_q (wq_pred_valid_q),
-      .wq_pred_valid_d (wq_pred_valid_d),
+      .wq_pred_keep    (wq_pred_keep),
       .wq_pred_idx     (wq_pred_idx),
-      .wq_rdmask_any_d (wq_rdmask_any_d),
+      .wq_rdmask_keep  (wq_rdmask_keep),
+      .wr_older_any    (wr_older_any),
       .rq_war_q        (rq_war_q)
   );
 
