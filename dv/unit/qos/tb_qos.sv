@@ -1186,6 +1186,9 @@ module tb_qos;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // Check the entry ages in the first cycle after reset, before any clock edge
+    compare_ages();
   endtask
 
   // Phases
