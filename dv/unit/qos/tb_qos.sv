@@ -1186,9 +1186,6 @@ module tb_qos;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
-
-    // Check the entry ages in the first cycle after reset, before any clock edge
-    compare_ages();
   endtask
 
   // Phases
@@ -1793,6 +1790,9 @@ module tb_qos;
     queues_hold = 0;
     run(500);
     reset_all();
+
+    // Check the entry ages in the first cycle after reset, before any clock edge
+    compare_ages();
     seq_running = 1'b1;
     for (int p = 0; p < NPORT; p++) begin
       new_read(p);
