@@ -1790,6 +1790,9 @@ module tb_qos;
     queues_hold = 0;
     run(500);
     reset_all();
+
+    // Check the entry ages in the first cycle after reset, before any clock edge
+    compare_ages();
     seq_running = 1'b1;
     for (int p = 0; p < NPORT; p++) begin
       new_read(p);
