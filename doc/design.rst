@@ -879,6 +879,13 @@ A withdrawn command is not offered to the bank unit, and the sub-controller choo
 cycle with the new state. An urgent refresh therefore waits only for rows opened before ``ref_urgent``
 was set.
 
+An entry held back by a due read's ban is left out of both stages of the row pick, so the rank's row
+command is chosen from the other entries as if the held-back entries were not queued. When an entry of
+another bank is the only ready entry of its rank that the row pick may choose (its PRE or ACT allowed
+by the bank timers and by the open-row rule of the interface specification, section "Aging and
+outstanding reads"), and its rank has no refresh and no power-state request, its PRE or ACT is in its
+slot within the 4 cycles of the pick pipeline (``unit_schbnk``, phase ban_others).
+
 A row command that issues in the cycle the read becomes due was chosen before, and the bound takes the
 bank as that command leaves it. Each such state needs at most one precharge-activate. A hit whose row is
 closed reopens it in RPPB + FAW + RCD, and a closed bank that is given another row can serve the read

@@ -1948,6 +1948,7 @@ WDLAT must lie between 4 and 17, because the write data path fetches each beat t
 ahead and keeps at most eight issued writes waiting.
 
 Every minimum distance of the timing rules must be at most 1,024 cycles, whether it is one field
-(such as RFCAB or XSR) or a sum (such as WDLAT + B + WR, or B + RTP + RPPB for a read with
-auto-precharge). The bank unit times these distances with 10-bit counters, and a larger distance is
-timed as 1,024 cycles. REFI, REFIPB, MRW and MRD are not limited by this rule.
+(such as RFCAB or XSR) or a sum (such as WDLAT + B + WR, and for a bank closed by auto-precharge
+RAS + RPPB, B + RTP + RPPB and WDLAT + B + WR + RPPB). The bank unit times these distances with
+10-bit counters, and a larger distance is timed as 1,024 cycles. REFI, REFIPB, MRW and MRD are not
+limited by this rule.
