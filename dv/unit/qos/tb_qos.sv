@@ -965,6 +965,7 @@ module tb_qos;
 
   // Run cycles with the model checking every output
   task automatic run(input int cycles);
+    /*verilator no_inline_task*/
     logic [NPORT-1:0] rd_taken;
     logic [NPORT-1:0] wr_taken;
     bit rd_ins;
@@ -1594,14 +1595,8 @@ module tb_qos;
     $display("tb_qos: ECC fill reserve done");
   endtask
 
-  // A write held for its line leaves the insert register for its port's hold. The other ports'
-  // writes go on, the held port gets nothing new, and the held write returns after its awaited WR.
-  task automatic phase_hold();
-    int others;
-    int own;
-    bit seen_held;
-    bit back;
-    logic [132:0] held_data;
+  // Reset into the held-write cases, every port best-effort and requesting
+  task automatic start_held_case();
     reset_all();
     seq_running = 1'b1;
     for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
@@ -1610,6 +1605,17 @@ module tb_qos;
     rel_pct = 300;
     done_pct = 100;
     queues_hold = 0;
+  endtask
+
+  // A write held for its line leaves the insert register for its port's hold. The other ports'
+  // writes go on, the held port gets nothing new, and the held write returns after its awaited WR.
+  task automatic phase_hold();
+    int others;
+    int own;
+    bit seen_held;
+    bit back;
+    logic [132:0] held_data;
+    start_held_case();
     hold_port = 3;
     hold_line = 1'b1;
     others = 0;
@@ -1817,14 +1823,7 @@ module tb_qos;
   endtask
 
   task automatic start_line(input logic [NPORT-1:0] ports, input logic [NPORT-1:0] quiet);
-    reset_all();
-    seq_running = 1'b1;
-    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
-    req_pct = 100;
-    ready_pct = 100;
-    rel_pct = 300;
-    done_pct = 100;
-    queues_hold = 0;
+    start_held_case();
     line_fixed = 28'h0abcde5;
     line_ports = ports;
     wr_quiet = quiet;
@@ -1903,15 +1902,8 @@ module tb_qos;
   task automatic phase_internal_hold();
     int port_writes;
     int scrubs;
-    reset_all();
-    seq_running = 1'b1;
+    start_held_case();
     csr_ecc_en = 1'b1;
-    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
-    req_pct = 100;
-    ready_pct = 100;
-    rel_pct = 300;
-    done_pct = 100;
-    queues_hold = 0;
     wr_whole_words = 1'b1;
     line_fixed = 28'h0abcde5;
     line_order.delete();
