@@ -19,7 +19,8 @@ TEST_LIST := dv/tests/cases/regress.txt
 KNOWN_LIST := dv/tests/cases/known_issues.txt
 TOP := ard_ddrc
 
-export VL_BUILD_JOBS SIM_RUN SIM_TOP_OPT SIM_FILE_OPT SIM_CACHE_OPT SIM_TOP_ENV SIM_RANDOM_START VERILATOR
+export VL_BUILD_JOBS SIM_RUN SIM_TOP_OPT SIM_FILE_OPT SIM_CACHE_OPT SIM_PLAIN_ENV SIM_PLAIN_CASES
+export SIM_CACHE_SPOILED SIM_RANDOM_START VERILATOR
 
 # ASAP7 platform of the layout flow, used in place
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import hashlib
 import heapq
 import json
@@ -165,8 +166,19 @@ def bench_key(bench, top):
     return bench.replace("/", "_").replace(".f", "") + "__" + top
 
 
-def cache_key(case):
-    return bench_key(case["bench"], case["top"]) + (".random_start" if "random_start" in case["flags"] else "")
+def cache_key(case, plain_cases=()):
+    key = bench_key(case["bench"], case["top"]) + (".random_start" if "random_start" in case["flags"] else "")
+    return key + (".plain" if case["name"] in plain_cases else "")
+
+
+def read_names(path):
+    names = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                names.add(line)
+    return names
 
 
 def initial_share(path):
@@ -337,7 +349,16 @@ def main():
     sim_top = os.environ.get("SIM_TOP_OPT", "--top")
     sim_file = os.environ.get("SIM_FILE_OPT", "-F")
     sim_cache = os.environ.get("SIM_CACHE_OPT", "")
-    sim_top_env = shlex.split(os.environ.get("SIM_TOP_ENV", ""))
+    plain_env = shlex.split(os.environ.get("SIM_PLAIN_ENV", ""))
+    plain_list = os.environ.get("SIM_PLAIN_CASES", "")
+    spoiled_mark = os.environ.get("SIM_CACHE_SPOILED", "")
+    plain_cases = set()
+    if "sim" in sims and plain_list:
+        if not os.path.exists(plain_list):
+            print(f"SIM_PLAIN_CASES names {plain_list}, which is missing")
+            print("0 passed, 1 failed")
+            return 1
+        plain_cases = read_names(plain_list)
     random_start = shlex.split(os.environ.get("SIM_RANDOM_START", ""))
     verilator = os.environ.get("VERILATOR", "verilator")
     build_jobs = os.environ.get("VL_BUILD_JOBS", "") or str(jobs_n)
@@ -397,13 +418,20 @@ def main():
             cmd = ["python3", case["top"], "--build", os.path.join(build, "py_" + case["name"])]
         elif sim == "sim":
             cmd = sim_run + [sim_file, case["bench"], sim_top, case["top"]]
-            if sim_top_env and case["bench"].startswith("dv/tb"):
-                cmd = ["env"] + sim_top_env + cmd
+            # Take the plain form for a listed case, and for every later run of a bench whose cache a run
+            # has marked as spoiled
+            key = cache_key(case, plain_cases)
+            fast = not key.endswith(".plain")
+            with spoiled_lock:
+                if fast and key in spoiled:
+                    key, fast = key + ".plain", False
+            if not fast and plain_env:
+                cmd = ["env"] + plain_env + cmd
             if sim_cache:
                 # Make the cache folder here, because the simulator makes no parent folders and then runs
                 # without its cache, silently. A random start compiles the bench in another form, which
                 # would replace the plain compile, so it has a folder of its own.
-                folder = os.path.join(build, "simcache", cache_key(case))
+                folder = os.path.join(build, "simcache", key)
                 os.makedirs(folder, exist_ok=True)
                 cmd += [sim_cache, folder]
             if "random_start" in case["flags"]:
@@ -426,6 +454,13 @@ def main():
         if ok and data and not os.path.exists(data):
             ok, why = False, "passed but wrote no coverage data"
         figures = [match.group(1) for match in map(FIGURE_RE.match, output.splitlines()) if match]
+        if sim == "sim" and sim_cache and fast and spoiled_mark and glob.glob(os.path.join(folder, spoiled_mark)):
+            with spoiled_lock:
+                first = key not in spoiled
+                spoiled[key] = spoiled.get(key) or tag
+            if first:
+                print(f"  note: {tag} spoiled the simulator cache {key}, so the later runs of its bench take the "
+                      "plain form", flush=True)
         return job, ok, why, secs, cpu, figures, data
 
     def run_then_release(job):
@@ -453,6 +488,8 @@ def main():
     # other runs of that bench load its compile instead of each compiling the bench again.
     vl_builds = {}
     build_cpu = {}
+    spoiled = {}
+    spoiled_lock = threading.Lock()
     bench_sources = {}
     scheduler = Scheduler(jobs_n, run_then_release)
     vl_jobs = {}
@@ -461,16 +498,17 @@ def main():
         if job[1] == "vl":
             vl_jobs.setdefault((job[0]["bench"], job[0]["top"]), []).append(job)
         elif job[1] == "sim" and sim_cache:
-            sim_jobs.setdefault(cache_key(job[0]), []).append(job)
+            sim_jobs.setdefault(cache_key(job[0], plain_cases), []).append(job)
         else:
             scheduler.add(estimate(job[0], job[1], history), job)
     scheduler.expect(sum(len(items) for items in vl_jobs.values()))
+    # Weigh each first run by all the runs it holds back, so that the caches fill before the long runs start
     first_runs = {}
     for item, items in sim_jobs.items():
         items.sort(key=lambda job: estimate(job[0], job[1], history))
         first_runs[id(items[0])] = items[1:]
         scheduler.expect(len(items) - 1)
-        scheduler.add(estimate(items[0][0], "sim", history), items[0])
+        scheduler.add(sum(estimate(job[0], "sim", history) for job in items), items[0])
 
     def release(future):
         item = future.item
@@ -566,6 +604,8 @@ def main():
         total = sum(value for key, value in run_cpu.items() if key.endswith("." + sim))
         builds = f"builds {sum(build_cpu.values()):.0f} s, " if sim == "vl" else ""
         print(f"CPU time of the {sim} leg: {builds}runs {total:.0f} s")
+    for key, tag in sorted(spoiled.items()):
+        print(f"simulator cache {key} spoiled by {tag}, later runs of its bench in the plain form")
     if failures:
         print("failed: " + ", ".join(failures))
     print(f"known issues that failed as listed (not counted): {known_failed}")
