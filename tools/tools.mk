@@ -7,10 +7,12 @@ SIM_RUN = poppy sim --stop-after-errors 20 --threads 1 --build-threads 1
 SIM_TOP_OPT = --top
 SIM_FILE_OPT = -F
 SIM_CACHE_OPT = --cache
-# Set the fold of the top-level bench off from the start. Its fold of ard_sch_any2 fails, and Poppy then
-# restarts the compile without it and keeps nothing in the cache, so each run compiled the bench twice.
-# The unit benches keep the fold, which speeds up the scheduler's bench.
-SIM_TOP_ENV = POPPY_OFF=fold
+# Keep Poppy's fold. Some runs give the folded form up part-way and leave a .slow mark in the cache, after
+# which that cache runs unfolded. The runner then sends the bench's later runs to a cache compiled without
+# the fold, and the cases of sim_plain.txt run that way from the start.
+SIM_PLAIN_ENV = POPPY_OFF=fold
+SIM_PLAIN_CASES = tools/sim_plain.txt
+SIM_CACHE_SPOILED = *.slow
 SIM_RANDOM_START = --two-state=random:{seed} --two-state-module ard_ddrc
 
 # Elaboration check: latches, loops, undriven and multiply driven nets are refused
