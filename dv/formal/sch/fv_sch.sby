@@ -25,9 +25,11 @@ rt_cover: mode cover
 rt_cover: depth 18
 
 [engines]
+# Run the open-row job on ABC's bmc3, which settles step 27 in about two minutes where the SMT solvers
+# took most of an hour
+bmc: abc bmc3
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
-bmc: smtbmc --nopresat yices
 rt_bmc: smtbmc --nopresat yices
 rt_deep: smtbmc --nopresat yices
 rt_ref: smtbmc --nopresat yices
@@ -40,6 +42,17 @@ deep: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G REF_RULE=0 -G SH
 rt_ref: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk_bank.v ard_bnk_rank.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 rt_cover: read_slang --top fv_sch -G QN=4 -G DUE_N=2 -G REF_ON=1 -G SHORT_SET=1 -G DEP_ON=1 -G BL32_ON=0 -G LONG_WAIT=6 -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk_bank.v ard_bnk_rank.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
 prep -top fv_sch
+# Flatten, map the indexed part-selects and tie their out-of-range bits to zero, which is how the SMT2
+# model reads them. The AIGER writer refuses undefined bits. Every pass keeps don't-care bits, so no
+# register loses its free initial value.
+bmc: flatten
+bmc: setundef -undriven -anyseq
+bmc: opt -fast -keepdc
+bmc: wreduce -keepdc
+bmc: opt -fast -keepdc
+bmc: techmap t:$shiftx
+bmc: setundef -zero
+bmc: opt -fast -keepdc
 
 [files]
 ../../../rtl/include/ard_defs.vh
