@@ -25,15 +25,15 @@ rt_cover: mode cover
 rt_cover: depth 18
 
 [engines]
-# Run the open-row job on ABC's bmc3, which settles step 27 in about two minutes where the SMT solvers
-# took most of an hour
+# Run the open-row job on ABC's bmc3 and its cover on btormc. Each took a few minutes, where the SMT
+# solvers took most of an hour for the proof and about nine minutes for the cover.
 bmc: abc bmc3
+cover: btor btormc
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
 rt_bmc: smtbmc --nopresat yices
 rt_deep: smtbmc --nopresat yices
 rt_ref: smtbmc --nopresat yices
-cover: smtbmc yices
 rt_cover: smtbmc yices
 
 [script]
