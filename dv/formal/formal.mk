@@ -2,17 +2,18 @@
 
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_PAR ?= 2
+# List the jobs longest first, so that the last to start are the short ones
 FORMAL_JOBS := \
-  ref/fv_ref.sby:prove \
-  ref/fv_ref.sby:cover \
-  bnk/fv_bnk.sby:prove \
-  bnk/fv_bnk.sby:cover \
-  txq/fv_txq.sby:bmc \
-  txq/fv_txq.sby:cover \
-  sch/fv_sch.sby:bmc \
   sch/fv_sch.sby:cover \
+  ref/fv_ref.sby:cover \
+  ref/fv_ref.sby:prove \
+  sch/fv_sch.sby:rt_cover \
   sch/fv_sch.sby:rt_ref \
-  sch/fv_sch.sby:rt_cover
+  bnk/fv_bnk.sby:prove \
+  sch/fv_sch.sby:bmc \
+  txq/fv_txq.sby:bmc \
+  bnk/fv_bnk.sby:cover \
+  txq/fv_txq.sby:cover
 
 # The deadline jobs rt_bmc (depth 28) and rt_deep (depth 35) of fv_sch run by hand, for example with
 # FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because neither has finished within minutes: rt_bmc spent more than

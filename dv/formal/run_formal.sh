@@ -21,12 +21,13 @@ run_one() {
   local name
   name=$(basename "$sby" .sby)_$task
   local dir=$build/$name
-  local start end status
+  local start end status cpu
   start=$(date +%s)
   (cd "$here/$unit" && sby -f "$(basename "$sby")" -d "$dir" "$task") >"$build/$name.log" 2>&1
   end=$(date +%s)
   status=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
-  printf '%-24s %-8s %4ss\n' "$name" "${status:-ERROR}" "$((end - start))"
+  cpu=$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' "$build/$name.log" | tail -n 1)
+  printf '%-24s %-8s %5ss %6s cpu\n' "$name" "${status:-ERROR}" "$((end - start))" "${cpu:-?}s"
 }
 export -f run_one
 
@@ -50,6 +51,6 @@ done
 
 total=$(wc -l <"$build/summary.txt")
 passed=$(awk '$2 == "PASS"' "$build/summary.txt" | wc -l)
-echo "formal: wall time $((end - start))s"
+echo "formal: wall time $((end - start))s, solver and model CPU time $(awk '{sub(/s$/, "", $4); sum += $4} END {print sum}' "$build/summary.txt")s"
 echo "$passed passed, $((total - passed - known)) failed, $known known failures"
 [ "$total" -eq "$#" ] && [ "$((passed + known))" -eq "$total" ]
