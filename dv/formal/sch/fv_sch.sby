@@ -25,16 +25,16 @@ rt_cover: mode cover
 rt_cover: depth 18
 
 [engines]
-# Run the open-row job on ABC's bmc3 and its cover on btormc. Each took a few minutes, where the SMT
-# solvers took most of an hour for the proof and about nine minutes for the cover.
+# Run the open-row job on ABC's bmc3 and the covers on btormc, which settle the deepest steps several
+# times faster than the SMT solvers
 bmc: abc bmc3
 cover: btor btormc
+rt_cover: btor btormc
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
 rt_bmc: smtbmc --nopresat yices
 rt_deep: smtbmc --nopresat yices
 rt_ref: smtbmc --nopresat yices
-rt_cover: smtbmc yices
 
 [script]
 ~rt: read_slang --top fv_sch -I . ard_bnk_cnt.v ard_bnk_tmr.v ard_bnk_load.v ard_bnk_chk.v ard_bnk_soon.v ard_bnk_bank.v ard_bnk_rank.v ard_bnk.v ard_sch_pick.v ard_sch_any2.v ard_sch_col.v ard_sch_row.v ard_sch.v ard_sch_open_sva.sv ard_sch_due_sva.sv fv_sch.sv
