@@ -4,15 +4,15 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_PAR ?= 2
 # List the jobs longest first, so that the last to start are the short ones
 FORMAL_JOBS := \
-  sch/fv_sch.sby:cover \
+  sch/fv_sch.sby:bmc \
   ref/fv_ref.sby:cover \
   ref/fv_ref.sby:prove \
-  sch/fv_sch.sby:rt_cover \
   sch/fv_sch.sby:rt_ref \
   bnk/fv_bnk.sby:prove \
-  sch/fv_sch.sby:bmc \
+  sch/fv_sch.sby:cover \
   txq/fv_txq.sby:bmc \
   bnk/fv_bnk.sby:cover \
+  sch/fv_sch.sby:rt_cover \
   txq/fv_txq.sby:cover
 
 # The deadline jobs rt_bmc (depth 28) and rt_deep (depth 35) of fv_sch run by hand, for example with
