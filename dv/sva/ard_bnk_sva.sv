@@ -171,12 +171,22 @@ module ard_bnk_tmr_sva #(
     input         load,
     input [W-1:0] load_val,
     input         load_later,
-    input [W-1:0] cnt_q
+    input [W-1:0] cnt_q,
+    input         load_zero,
+    input         zero
 );
 
   // The outside compare matches the load against the running count
   a_later :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> load_later == (load_val >= cnt_q));
+
+  // The outside zero flag matches the load
+  a_load_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> load_zero == (load_val == {W{1'b0}}));
+
+  // The registered zero flag follows the count
+  a_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) zero == (cnt_q == {W{1'b0}}));
 
 endmodule
 
@@ -229,7 +239,9 @@ bind ard_bnk_tmr ard_bnk_tmr_sva #(
     .load(load),
     .load_val(load_val),
     .load_later(load_later),
-    .cnt_q(cnt_q)
+    .cnt_q(cnt_q),
+    .load_zero(load_zero),
+    .zero(zero)
 );
 
 // Bank timer checker: the auto-precharge sum counter follows the precharge counter

@@ -50,7 +50,7 @@ module ard_bnk_bank #(
   // swaps in self-refresh with every precharge counter expired.
   wire pre_load = ev_act || ev_col;
   wire [CNT_W-1:0] pre_val = ev_act ? ld_ras : col_pre;
-  wire pre_later = (pre_val >= pre_cnt);
+  wire pre_later = ev_act ? (ld_ras >= pre_cnt) : (col_pre >= pre_cnt);
   reg [CNT_W:0] pre_sum_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -77,12 +77,29 @@ module ard_bnk_bank #(
   wire later_pre_ap = (pre_ap >= act_cnt);
   wire later_ap = sch_col_wr ? (wr_first ? later_wrap : later_pre_ap) :
       (rd_first ? later_rdap : later_pre_ap);
+  wire zero_ap = sch_col_wr ? (wr_first ? (ld_wrap == {CNT_W{1'b0}}) : (pre_ap == {CNT_W{1'b0}})) :
+      (rd_first ? (ld_rdap == {CNT_W{1'b0}}) : (pre_ap == {CNT_W{1'b0}}));
+
+  // Resolve the event order into one-hot selects. The events come late, so they pick the
+  // compared candidates with plain gates rather than through a chain of selects.
+  wire sel_act = ev_act;
+  wire sel_pre = ev_pre && !ev_act;
+  wire sel_prea = ev_prea && !ev_act && !ev_pre;
+  wire sel_refab = ev_refab && !ev_act && !ev_pre && !ev_prea;
+  wire sel_refpb = ev_refpb && !ev_act && !ev_pre && !ev_prea && !ev_refab;
+  wire sel_ap = ev_col && sch_col_ap && !ev_act && !ev_pre && !ev_prea && !ev_refab && !ev_refpb;
   wire act_load = ev_act || ev_pre || ev_prea || ev_refab || ev_refpb || (ev_col && sch_col_ap);
-  wire [CNT_W-1:0] act_val = ev_act ? ld_rc : ev_pre ? ld_rppb : ev_prea ? ld_rpab :
-      ev_refab ? ld_rfcab : ev_refpb ? ld_rfcpb : ap_act;
-  wire act_later = ev_act ? (ld_rc >= act_cnt) : ev_pre ? (ld_rppb >= act_cnt) :
-      ev_prea ? (ld_rpab >= act_cnt) : ev_refab ? (ld_rfcab >= act_cnt) :
-      ev_refpb ? (ld_rfcpb >= act_cnt) : later_ap;
+  wire [CNT_W-1:0] act_val = ({CNT_W{sel_act}} & ld_rc) | ({CNT_W{sel_pre}} & ld_rppb) |
+      ({CNT_W{sel_prea}} & ld_rpab) | ({CNT_W{sel_refab}} & ld_rfcab) |
+      ({CNT_W{sel_refpb}} & ld_rfcpb) | ({CNT_W{sel_ap}} & ap_act);
+  wire act_later = (sel_act && (ld_rc >= act_cnt)) || (sel_pre && (ld_rppb >= act_cnt)) ||
+      (sel_prea && (ld_rpab >= act_cnt)) || (sel_refab && (ld_rfcab >= act_cnt)) ||
+      (sel_refpb && (ld_rfcpb >= act_cnt)) || (sel_ap && later_ap);
+  wire act_zero_val = (sel_act && (ld_rc == {CNT_W{1'b0}})) ||
+      (sel_pre && (ld_rppb == {CNT_W{1'b0}})) || (sel_prea && (ld_rpab == {CNT_W{1'b0}})) ||
+      (sel_refab && (ld_rfcab == {CNT_W{1'b0}})) || (sel_refpb && (ld_rfcpb == {CNT_W{1'b0}})) ||
+      (sel_ap && zero_ap);
+  wire pre_zero_val = ev_act ? (ld_ras == {CNT_W{1'b0}}) : (col_pre == {CNT_W{1'b0}});
   wire [CNT_W-1:0] unused_col_cnt;
   wire [CNT_W-1:0] unused_mwr_cnt;
   wire unused_mwr_near;
@@ -95,18 +112,21 @@ module ard_bnk_bank #(
       .load(act_load),
       .load_val(act_val),
       .load_later(act_later),
+      .load_zero(act_zero_val),
       .cnt(act_cnt),
       .zero(act_zero),
       .near(act_near)
   );
 
-  ard_bnk_cnt #(
+  ard_bnk_tmr #(
       .W(CNT_W)
   ) u_pre (
       .clk(clk),
       .rst_n(rst_n),
       .load(pre_load),
       .load_val(pre_val),
+      .load_later(pre_later),
+      .load_zero(pre_zero_val),
       .cnt(pre_cnt),
       .zero(pre_zero),
       .near(pre_near)

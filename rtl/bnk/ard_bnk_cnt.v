@@ -15,6 +15,7 @@ module ard_bnk_cnt #(
   // Keep the later of the running and the new limit. The new limit is compared with the count
   // before its decrement, so the compare does not wait on the subtract.
   wire load_later = (load_val >= cnt);
+  wire load_zero = (load_val == {W{1'b0}});
 
   ard_bnk_tmr #(
       .W(W)
@@ -24,6 +25,7 @@ module ard_bnk_cnt #(
       .load      (load),
       .load_val  (load_val),
       .load_later(load_later),
+      .load_zero (load_zero),
       .cnt       (cnt),
       .zero      (zero),
       .near      (near)

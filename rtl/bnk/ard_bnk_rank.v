@@ -110,20 +110,29 @@ module ard_bnk_rank (
 
   wire rank_hit = (sch_col_rank == RANK);
   wire rank_act = row_go && (sch_row_code == ARD_CMD_ACT);
-  wire rank_refpb = row_go && (sch_row_code == ARD_CMD_REFPB);
+  wire row_refpb = (sch_row_code == ARD_CMD_REFPB);
+  wire rank_refpb = row_go && row_refpb;
   wire [1:0] act_grp = bg_org ? sch_row_grp : 2'd0;
   wire rank_refab = row_go && (sch_row_code == ARD_CMD_REFAB);
   wire [CNT_W-1:0] unused_pbr_cnt;
   wire [CNT_W-1:0] unused_rfc_cnt;
-  wire [CNT_W-1:0] unused_pwr_cnt;
   // Take the power command of the rank from the sequencer or from the row slot
   wire seq_rank = seq_cmd_valid && (seq_cmd_rank == RANK);
   wire [ARD_CMD_W-1:0] pwr_code = seq_rank ? seq_cmd_code : row_go ? sch_row_code : ARD_CMD_NOP;
   wire pwr_enter = (pwr_code == ARD_CMD_PDE) || (pwr_code == ARD_CMD_SRE);
   wire pwr_exit = (pwr_code == ARD_CMD_PDX) || (pwr_code == ARD_CMD_SRX);
   wire pwr_load = pwr_enter || pwr_exit;
-  wire [CNT_W-1:0] pwr_val = (pwr_code == ARD_CMD_SRE) ? ld_sr :
-      (pwr_code == ARD_CMD_SRX) ? ld_xsr : ld_xp;
+
+  // Form the residency or exit time from each source and pick one late, so that the row go
+  // reaches only the load and the selects
+  wire [CNT_W-1:0] seq_pwr_val = (seq_cmd_code == ARD_CMD_SRE) ? ld_sr :
+      (seq_cmd_code == ARD_CMD_SRX) ? ld_xsr : ld_xp;
+  wire [CNT_W-1:0] row_pwr_val = (sch_row_code == ARD_CMD_SRE) ? ld_sr :
+      (sch_row_code == ARD_CMD_SRX) ? ld_xsr : ld_xp;
+  wire [CNT_W-1:0] pwr_cnt;
+  wire [CNT_W-1:0] pwr_val = seq_rank ? seq_pwr_val : row_pwr_val;
+  wire pwr_later = seq_rank ? (seq_pwr_val >= pwr_cnt) : (row_pwr_val >= pwr_cnt);
+  wire pwr_zero_val = seq_rank ? (seq_pwr_val == {CNT_W{1'b0}}) : (row_pwr_val == {CNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,11 +155,11 @@ module ard_bnk_rank (
           sch_col_wr ? (same_grp ? ld_wtrl : ld_wtrs) : (same_grp ? ld_ccdl : ld_ccds);
       wire [CNT_W-1:0] wr_gap = !sch_col_wr ? ld_rtw :
           !rank_hit ? ld_rkwr : same_grp ? ld_ccdl : ld_ccds;
-      wire [CNT_W-1:0] rd_val = col_go ? rd_gap : {CNT_W{1'b0}};
-      wire [CNT_W-1:0] wr_val = col_go ? wr_gap : {CNT_W{1'b0}};
       wire rd_near;
       wire wr_near;
-      wire [CNT_W-1:0] rrd_val = (rank_refpb || act_grp == gg) ? ld_rrdl : ld_rrds;
+      // Select the tRRD limit from the row code alone. It is loaded only when the row slot goes,
+      // so the late go stays out of the compare in front of the counter.
+      wire [CNT_W-1:0] rrd_val = (row_refpb || act_grp == gg) ? ld_rrdl : ld_rrds;
       wire [CNT_W-1:0] unused_rd_cnt;
       wire [CNT_W-1:0] unused_wr_cnt;
       wire [CNT_W-1:0] unused_rrd_cnt;
@@ -161,7 +170,7 @@ module ard_bnk_rank (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_go),
-          .load_val(rd_val),
+          .load_val(rd_gap),
           .cnt(unused_rd_cnt),
           .zero(rd_zero[gg]),
           .near(rd_near)
@@ -173,7 +182,7 @@ module ard_bnk_rank (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_go),
-          .load_val(wr_val),
+          .load_val(wr_gap),
           .cnt(unused_wr_cnt),
           .zero(wr_zero[gg]),
           .near(wr_near)
@@ -232,14 +241,16 @@ module ard_bnk_rank (
   );
 
   // Self-refresh residency and exit times of the rank
-  ard_bnk_cnt #(
+  ard_bnk_tmr #(
       .W(CNT_W)
   ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
       .load(pwr_load),
       .load_val(pwr_val),
-      .cnt(unused_pwr_cnt),
+      .load_later(pwr_later),
+      .load_zero(pwr_zero_val),
+      .cnt(pwr_cnt),
       .zero(pwr_zero),
       .near(pwr_near)
   );

@@ -8,6 +8,7 @@ module ard_bnk_tmr #(
     input          load,
     input  [W-1:0] load_val,
     input          load_later,
+    input          load_zero,
     output [W-1:0] cnt,
     output         zero,
     output         near
@@ -32,8 +33,24 @@ module ard_bnk_tmr #(
     end
   end
 
+  // Register the zero flag from the next count. The row checks read it first thing in the cycle,
+  // and a compare there would wait on the count's wide fan-out. The caller flags a zero load
+  // beside its compares, for the same reason as the later flag.
+  reg zero_q;
+  wire dec_zero = (cnt_q <= {{(W - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_q <= 1'b1;
+    end else if (load && load_later) begin
+      zero_q <= load_zero;
+    end else begin
+      zero_q <= dec_zero;
+    end
+  end
+
   assign cnt  = cnt_q;
-  assign zero = cnt_zero;
+  assign zero = zero_q;
   assign near = (cnt_q <= NEAR_MAX);
 
 endmodule
