@@ -37,8 +37,20 @@ module ard_axi_rsplit (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AR_W = 70;
+  localparam AR_W = 95;
   localparam RQ_W = 40;
+
+  // Shift the burst length on the way into the AR FIFO, so that the check at the FIFO head
+  // starts from the add
+  wire [11:0] push_low_mask;
+  wire [12:0] push_len;
+
+  ard_axi_span u_ar_span (
+      .burst_len    (s_arlen),
+      .burst_size   (s_arsize),
+      .span_low_mask(push_low_mask),
+      .span_len     (push_len)
+  );
 
   // AR FIFO
   wire            ar_valid;
@@ -54,7 +66,7 @@ module ard_axi_rsplit (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (s_arvalid && s_arready),
-      .push_data ({lat_now, s_arid, s_araddr, s_arlen, s_arsize, s_arburst}),
+      .push_data ({push_len, push_low_mask, lat_now, s_arid, s_araddr, s_arlen, s_arsize, s_arburst}),
       .pop       (ar_pop),
       .head_valid(ar_valid),
       .head_data (ar_head),
@@ -69,19 +81,19 @@ module ard_axi_rsplit (
   wire [7:0] ar_len = ar_head[12:5];
   wire [2:0] ar_size = ar_head[4:2];
   wire [1:0] ar_burst = ar_head[1:0];
+  wire [12:0] ar_len_bytes = ar_head[94:82];
+  wire [11:0] ar_low_mask = ar_head[81:70];
 
   // Check the burst at the FIFO head
   wire [1:0] ar_resp;
   wire ar_wrap;
-  wire [11:0] ar_wmask;
 
   // An INCR split ends at its last access, a wrap after a fixed count that is one more when it
   // starts inside an access
-  wire [11:0] ar_low_mask = ~(12'hfff << ar_size);
+  wire [11:0] ar_wmask;
   // Only the access bits of the last byte are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] ar_last_lo = ((ar_addr[11:0] & ~ar_low_mask) + ({4'd0, ar_len} << ar_size)) |
-      ar_low_mask;
+  wire [12:0] ar_last_lo;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [11:0] ar_last_acc = csr_bl32 ? {ar_last_lo[11:6], 6'd0} : {ar_last_lo[11:5], 5'd0};
   wire ar_wrap_inside = csr_bl32 ? (ar_addr[5:0] != 6'd0) : (ar_addr[4:0] != 5'd0);
@@ -89,15 +101,18 @@ module ard_axi_rsplit (
   wire [4:0] ar_wrap_left = (ar_wrap_accs == 4'd0) ? 5'd0 :
       {1'b0, ar_wrap_accs} + {4'd0, ar_wrap_inside};
 
-  ard_axi_burst u_ar_burst (
+  ard_axi_burst_chk u_ar_chk (
       .burst_addr    (ar_addr),
       .burst_len     (ar_len),
       .burst_size    (ar_size),
       .burst_type    (ar_burst),
       .map_data_limit(map_data_limit),
+      .span_low_mask (ar_low_mask),
+      .span_len      (ar_len_bytes),
       .burst_resp    (ar_resp),
       .burst_wrap    (ar_wrap),
-      .burst_wmask   (ar_wmask)
+      .burst_wmask   (ar_wmask),
+      .burst_last_lo (ar_last_lo)
   );
 
   // Spare lines

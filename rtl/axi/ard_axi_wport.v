@@ -44,7 +44,7 @@ module ard_axi_wport (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AW_W = 54;
+  localparam AW_W = 79;
   localparam WF_W = 145;
   localparam RQ_W = 104;
   localparam BQ_W = 18;
@@ -63,21 +63,35 @@ module ard_axi_wport (
     end
   endfunction
 
+  // Shift the burst length on the way into the AW FIFO, so that the check at the FIFO head
+  // starts from the add
+  wire [11:0] push_low_mask;
+  wire [12:0] push_len;
+
+  ard_axi_span u_aw_span (
+      .burst_len    (s_awlen),
+      .burst_size   (s_awsize),
+      .span_low_mask(push_low_mask),
+      .span_len     (push_len)
+  );
+
   // AW FIFO
   wire            aw_valid;
   wire [AW_W-1:0] aw_head;
   wire            aw_full;
   wire            aw_pop;
 
-  ard_axi_fifo #(
+  // Keep the late burst pop off the entries' enables: a pop only moves the read pointer
+  ard_axi_ring #(
       .WIDTH(AW_W),
       .DEPTH(4),
+      .PTR_W(2),
       .CNT_W(3)
   ) u_aw_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (s_awvalid && s_awready),
-      .push_data ({s_awid, s_awaddr, s_awlen, s_awsize, s_awburst}),
+      .push_data ({push_len, push_low_mask, s_awid, s_awaddr, s_awlen, s_awsize, s_awburst}),
       .pop       (aw_pop),
       .head_valid(aw_valid),
       .head_data (aw_head),
@@ -89,21 +103,30 @@ module ard_axi_wport (
   wire [ 7:0] aw_len = aw_head[12:5];
   wire [ 2:0] aw_size = aw_head[4:2];
   wire [ 1:0] aw_burst = aw_head[1:0];
+  wire [12:0] aw_len_bytes = aw_head[78:66];
+  wire [11:0] aw_low_mask = aw_head[65:54];
 
-  // Check the burst at the FIFO head
+  // Check the burst at the FIFO head. The write port needs no last byte of its own, because each
+  // beat steps its address.
   wire [ 1:0] aw_resp;
   wire        aw_wrap;
   wire [11:0] aw_wmask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] aw_last_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  ard_axi_burst u_aw_burst (
+  ard_axi_burst_chk u_aw_chk (
       .burst_addr    (aw_addr),
       .burst_len     (aw_len),
       .burst_size    (aw_size),
       .burst_type    (aw_burst),
       .map_data_limit(map_data_limit),
+      .span_low_mask (aw_low_mask),
+      .span_len      (aw_len_bytes),
       .burst_resp    (aw_resp),
       .burst_wrap    (aw_wrap),
-      .burst_wmask   (aw_wmask)
+      .burst_wmask   (aw_wmask),
+      .burst_last_lo (aw_last_lo)
   );
 
   // W FIFO
@@ -218,7 +241,7 @@ module ard_axi_wport (
   wire               beat_new_acc = csr_bl32 ? beat_new32_q : beat_new64_q;
   wire               beat_last = beat_last_q;
   wire               beat_close = beat_last || beat_new_acc;
-  wire               beat_err = (wb_resp_q != ARD_RESP_OKAY);
+  reg                beat_err_q;
   wire    [     4:0] beat_inc = 5'd1 << wb_size_q;
   wire    [     4:0] beat_lane_hi = {1'b0, wb_addr_q[3:0] & ~(beat_inc[3:0] - 4'd1)} + beat_inc;
   reg     [    15:0] beat_strb;
@@ -235,8 +258,9 @@ module ard_axi_wport (
   wire [63:0] beat_acc_mask = acc_mask_q | beat_mask;
   wire [6:0] beat_line = acc_open_q ? acc_line_q : spare_line;
   wire beat_ok = wb_active_q && wf_valid && seq_running && (!beat_last || !bq_full);
-  wire beat_wb_req = beat_ok && !beat_err && (acc_open_q || spare_valid) && (!beat_close || !rq_full);
-  wire beat_go = (beat_ok && beat_err) || (beat_wb_req && wp_wb_gnt);
+  wire beat_wb_req = beat_ok && !beat_err_q && (acc_open_q || spare_valid) &&
+      (!beat_close || !rq_full);
+  wire beat_go = (beat_ok && beat_err_q) || (beat_wb_req && wp_wb_gnt);
 
   assign wp_wb_valid = beat_wb_req;
   assign wp_wb_beat = beat_slice;
@@ -245,8 +269,8 @@ module ard_axi_wport (
   assign wp_wb_strb = beat_strb;
 
   assign wf_pop = beat_go;
-  assign spare_pop = beat_go && !beat_err && !acc_open_q;
-  assign rq_push = beat_go && !beat_err && beat_close;
+  assign spare_pop = beat_go && !beat_err_q && !acc_open_q;
+  assign rq_push = beat_go && !beat_err_q && beat_close;
   assign rq_data = {
     wb_hi_q,
     (csr_bl32 ? {wb_addr_q[11:6], 6'd0} : {wb_addr_q[11:5], 5'd0}),
@@ -292,11 +316,11 @@ module ard_axi_wport (
         if (beat_last) begin
           wb_active_q <= 1'b0;
         end
-        if (beat_close && !beat_err) begin
+        if (beat_close && !beat_err_q) begin
           wb_nacc_q <= wb_nacc_q + 8'd1;
         end
       end
-      if (beat_go && !beat_err) begin
+      if (beat_go && !beat_err_q) begin
         acc_open_q <= !beat_close;
         acc_mask_q <= beat_close ? 64'd0 : beat_acc_mask;
       end
@@ -320,8 +344,18 @@ module ard_axi_wport (
       wb_next_q <= wb_step;
       wb_left_q <= wb_left_q - 8'd1;
     end
-    if (beat_go && !beat_err) begin
+    if (beat_go && !beat_err_q) begin
       acc_line_q <= beat_line;
+    end
+  end
+
+  // Register the error flag with the burst, to keep the response compare off the write buffer
+  // request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_err_q <= 1'b0;
+    end else if (aw_pop) begin
+      beat_err_q <= (aw_resp != ARD_RESP_OKAY);
     end
   end
 
@@ -335,7 +369,7 @@ module ard_axi_wport (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (bq_push),
-      .push_data ({wb_id_q, wb_resp_q, (beat_err ? 8'd0 : wb_nacc_q + 8'd1)}),
+      .push_data ({wb_id_q, wb_resp_q, (beat_err_q ? 8'd0 : wb_nacc_q + 8'd1)}),
       .pop       (bq_pop),
       .head_valid(bq_valid),
       .head_data (bq_head),

@@ -1,7 +1,8 @@
 ard_axi_fifo.v
 ard_axi_ring.v
 ard_axi_alloc.v
-ard_axi_burst.v
+ard_axi_span.v
+ard_axi_burst_chk.v
 ard_axi_wport.v
 ard_axi_rsplit.v
 ard_axi_rring.v
