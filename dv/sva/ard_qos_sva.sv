@@ -34,6 +34,8 @@ module ard_qos_sva (
     input [  5:0] wq_free_q,
     input [  6:0] rq_fill_held_q,
     input [  6:0] rq_rt_held_q,
+    input [  3:0] rq_over_q,
+    input [  2:0] rq_free_flag_q,
     input         rmw_grant,
     input         rd_park,
     input         wr_park,
@@ -59,6 +61,15 @@ module ard_qos_sva (
   wire [6:0] rt_short = (rq_rt_held_q < 7'd4) ? 7'd4 - rq_rt_held_q : 7'd0;
   wire [6:0] keep_rt = fill_short;
   wire [6:0] keep_shared = fill_short + rt_short;
+
+  // The registered free-entry flags match the count against the reserves of this cycle
+  wire [6:0] keep_fill = (fill_short == 7'd0) ? rt_short : 7'd0;
+  a_free_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_free_flag_q == {
+      rq_free_q > 7'd4, rq_free_q > 7'd1, rq_free_q != 7'd0});
+  a_over_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_over_q == {
+      rq_free_q > keep_shared + 7'd1, rq_free_q > keep_shared, rq_free_q > keep_rt, rq_free_q > keep_fill});
 
   // Arm the reserve invariant once the queue is empty with ECC on
   logic rsv_armed;
@@ -274,6 +285,8 @@ bind ard_qos ard_qos_sva u_sva (
     .wq_free_q       (wq_free_q),
     .rq_fill_held_q  (rq_fill_held_q),
     .rq_rt_held_q    (rq_rt_held_q),
+    .rq_over_q       (rq_over_q),
+    .rq_free_flag_q  (rq_free_flag_q),
     .rmw_grant       (rmw_grant),
     .rd_park         (rd_park),
     .wr_park         (wr_park),

@@ -141,18 +141,14 @@ module ard_qos (
   wire    [          RQ_FREE_W-1:0] rq_rt_base;
   wire                              fill_grant;
   wire    [                    3:0] outcome_sel;
-  wire    [        4*RQ_FREE_W-1:0] outcome_fill_keep;
-  wire    [        4*RQ_FREE_W-1:0] outcome_rt_keep;
-  wire    [        4*RQ_FREE_W-1:0] outcome_shared_keep;
-  wire    [        4*RQ_FREE_W-1:0] outcome_shared_plus;
-  reg     [          RQ_FREE_W-1:0] rq_fill_keep_d;
-  reg     [          RQ_FREE_W-1:0] rq_rt_keep_d;
-  reg     [          RQ_FREE_W-1:0] rq_shared_keep_d;
-  reg     [          RQ_FREE_W-1:0] rq_shared_plus_d;
-  reg     [          RQ_FREE_W-1:0] rq_fill_keep_q;
-  reg     [          RQ_FREE_W-1:0] rq_rt_keep_q;
-  reg     [          RQ_FREE_W-1:0] rq_shared_keep_q;
-  reg     [          RQ_FREE_W-1:0] rq_shared_plus_q;
+  wire    [                    2:0] taken_sel;
+  wire    [          RQ_FREE_W-1:0] rq_free_base;
+  wire    [                 4*12-1:0] outcome_over;
+  wire    [                  3*3-1:0] taken_over;
+  reg     [                    3:0] rq_over_d;
+  reg     [                    2:0] rq_free_d;
+  reg     [                    3:0] rq_over_q;
+  reg     [                    2:0] rq_free_flag_q;
   reg     [           ARD_RQ_N-1:0] rq_rt_q;
   reg     [           ARD_RQ_N-1:0] rq_fill_q;
   reg                               take_rt_q;
@@ -222,8 +218,10 @@ module ard_qos (
   integer                           port;
   integer                           word;
   integer                           outcome;
+  integer                           taken;
   genvar gport;
   genvar goutcome;
+  genvar gtaken;
 
   // Count free queue entries
   // An entry is taken at the grant, so the request waiting in the insert
@@ -290,9 +288,12 @@ module ard_qos (
   assign fill_grant = int_rd_grant && ecc_ird_rsv;
 
   // Work out what each reserve still lacks, for every outcome of this cycle's grants
-  // The grants come late, so the figures are formed for each outcome and one set is picked with
-  // plain gates just ahead of the registers. The offers then compare against a register only. A fill
-  // past the sixteenth would be a cache fault, and it then leaves the real-time reserve too.
+  // The grants come late, so the reserves are formed for each outcome and compared there with each
+  // free count the grants can leave. One set of flags is picked with plain gates just ahead of the
+  // registers, and the offers then read a register only. A fill past the sixteenth would be a cache
+  // fault, and it then leaves the real-time reserve too.
+  assign rq_free_base = rq_free_q + {{(RQ_FREE_W - 2) {1'b0}}, txq_rd_rel_cnt};
+
   generate
     for (goutcome = 0; goutcome < 4; goutcome = goutcome + 1) begin : g_outcome
       localparam [1:0] OUTCOME = goutcome;
@@ -300,6 +301,9 @@ module ard_qos (
       wire [RQ_FREE_W-1:0] rt_held;
       wire [RQ_FREE_W-1:0] fill_short;
       wire [RQ_FREE_W-1:0] rt_short;
+      wire [RQ_FREE_W-1:0] fill_keep;
+      wire [RQ_FREE_W-1:0] shared_keep;
+      wire [RQ_FREE_W-1:0] shared_plus;
 
       assign fill_held = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[0]};
       assign rt_held = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, OUTCOME[1]};
@@ -307,49 +311,74 @@ module ard_qos (
                           (ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] - fill_held) : {RQ_FREE_W{1'b0}};
       assign rt_short = (rt_held < ARD_RQ_RT_RSV[RQ_FREE_W-1:0]) ? (ARD_RQ_RT_RSV[RQ_FREE_W-1:0] - rt_held) :
                         {RQ_FREE_W{1'b0}};
+      assign fill_keep = (fill_short == {RQ_FREE_W{1'b0}}) ? rt_short : {RQ_FREE_W{1'b0}};
+      assign shared_keep = fill_short + rt_short;
+      assign shared_plus = fill_short + rt_short + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
       assign outcome_sel[goutcome] = ({rd_grant_rt, fill_grant} == OUTCOME);
-      assign outcome_fill_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
-          ((fill_short == {RQ_FREE_W{1'b0}}) ? rt_short : {RQ_FREE_W{1'b0}}) & {RQ_FREE_W{outcome_sel[goutcome]}};
-      assign outcome_rt_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] = fill_short & {RQ_FREE_W{outcome_sel[goutcome]}};
-      assign outcome_shared_keep[goutcome*RQ_FREE_W+:RQ_FREE_W] =
-          (fill_short + rt_short) & {RQ_FREE_W{outcome_sel[goutcome]}};
-      assign outcome_shared_plus[goutcome*RQ_FREE_W+:RQ_FREE_W] =
-          (fill_short + rt_short + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1}) & {RQ_FREE_W{outcome_sel[goutcome]}};
+
+      for (gtaken = 0; gtaken < 3; gtaken = gtaken + 1) begin : g_taken
+        localparam [RQ_FREE_W-1:0] TAKEN = gtaken;
+        wire [RQ_FREE_W-1:0] free_left = rq_free_base - TAKEN;
+
+        assign outcome_over[(goutcome*3+gtaken)*4+:4] = {
+          free_left > shared_plus,
+          free_left > shared_keep,
+          free_left > fill_short,
+          free_left > fill_keep
+        };
+      end
+    end
+
+    // Compare the free counts with the fixed limits used with ECC off
+    for (gtaken = 0; gtaken < 3; gtaken = gtaken + 1) begin : g_taken_fixed
+      localparam [RQ_FREE_W-1:0] TAKEN = gtaken;
+      wire [RQ_FREE_W-1:0] free_left = rq_free_base - TAKEN;
+
+      assign taken_over[gtaken*3+:3] = {
+        free_left > ARD_RQ_RT_RSV[RQ_FREE_W-1:0],
+        free_left > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1},
+        free_left != {RQ_FREE_W{1'b0}}
+      };
     end
   endgenerate
 
+  // Decode the entries taken this cycle into one-hot selects
+  assign taken_sel[0] = !(|ins_rd_grant) && !rmw_grant;
+  assign taken_sel[1] = (|ins_rd_grant) != rmw_grant;
+  assign taken_sel[2] = (|ins_rd_grant) && rmw_grant;
+
   always @(*) begin
-    rq_fill_held_d   = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, fill_grant};
-    rq_rt_held_d     = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt};
-    rq_fill_keep_d   = {RQ_FREE_W{1'b0}};
-    rq_rt_keep_d     = {RQ_FREE_W{1'b0}};
-    rq_shared_keep_d = {RQ_FREE_W{1'b0}};
-    rq_shared_plus_d = {RQ_FREE_W{1'b0}};
-    for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
-      rq_fill_keep_d   = rq_fill_keep_d | outcome_fill_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
-      rq_rt_keep_d     = rq_rt_keep_d | outcome_rt_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
-      rq_shared_keep_d = rq_shared_keep_d | outcome_shared_keep[outcome*RQ_FREE_W+:RQ_FREE_W];
-      rq_shared_plus_d = rq_shared_plus_d | outcome_shared_plus[outcome*RQ_FREE_W+:RQ_FREE_W];
+    rq_fill_held_d = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, fill_grant};
+    rq_rt_held_d   = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt};
+    rq_over_d      = 4'd0;
+    rq_free_d      = 3'd0;
+    for (taken = 0; taken < 3; taken = taken + 1) begin
+      for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
+        rq_over_d = rq_over_d |
+            ({4{outcome_sel[outcome] && taken_sel[taken]}} & outcome_over[(outcome*3+taken)*4+:4]);
+      end
+      rq_free_d = rq_free_d | ({3{taken_sel[taken]}} & taken_over[taken*3+:3]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_fill_held_q   <= {RQ_FREE_W{1'b0}};
-      rq_rt_held_q     <= {RQ_FREE_W{1'b0}};
-      rq_fill_keep_q   <= {RQ_FREE_W{1'b0}};
-      rq_rt_keep_q     <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0];
-      rq_shared_keep_q <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0];
-      rq_shared_plus_q <= ARD_RQ_FILL_RSV[RQ_FREE_W-1:0] + ARD_RQ_RT_RSV[RQ_FREE_W-1:0] + 1'b1;
-      rmw_wait_q       <= 1'b0;
+      rq_fill_held_q <= {RQ_FREE_W{1'b0}};
+      rq_rt_held_q   <= {RQ_FREE_W{1'b0}};
+      rq_over_q      <= {
+        (ARD_RQ_N > ARD_RQ_FILL_RSV + ARD_RQ_RT_RSV + 1),
+        (ARD_RQ_N > ARD_RQ_FILL_RSV + ARD_RQ_RT_RSV),
+        (ARD_RQ_N > ARD_RQ_FILL_RSV),
+        (ARD_RQ_N > 0)
+      };
+      rq_free_flag_q <= {(ARD_RQ_N > ARD_RQ_RT_RSV), (ARD_RQ_N > 1), (ARD_RQ_N != 0)};
+      rmw_wait_q     <= 1'b0;
     end else begin
-      rq_fill_held_q   <= rq_fill_held_d;
-      rq_rt_held_q     <= rq_rt_held_d;
-      rq_fill_keep_q   <= rq_fill_keep_d;
-      rq_rt_keep_q     <= rq_rt_keep_d;
-      rq_shared_keep_q <= rq_shared_keep_d;
-      rq_shared_plus_q <= rq_shared_plus_d;
-      rmw_wait_q       <= |(axi_wr_valid & wr_rmw);
+      rq_fill_held_q <= rq_fill_held_d;
+      rq_rt_held_q   <= rq_rt_held_d;
+      rq_over_q      <= rq_over_d;
+      rq_free_flag_q <= rq_free_d;
+      rmw_wait_q     <= |(axi_wr_valid & wr_rmw);
     end
   end
 
@@ -358,13 +387,13 @@ module ard_qos (
   // leaves that plus what the real-time reserve lacks. An RMW fill may be granted with a read in the
   // same cycle, so it leaves one entry more, and port reads leave that entry to a waiting sub-word
   // write so it is not starved.
-  assign rq_free_any    = (rq_free_q != {RQ_FREE_W{1'b0}});
-  assign rq_free_fill   = csr_ecc_en ? (rq_free_q > rq_fill_keep_q) : rq_free_any;
-  assign rq_free_int    = csr_ecc_en ? (rq_free_q > rq_shared_keep_q) : (rq_free_q > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1});
-  assign rq_free_rmw    = (rq_free_q > rq_shared_plus_q);
-  assign rq_free_rt     = csr_ecc_en ? (rq_free_q > rq_rt_keep_q) : rq_free_any;
-  assign rq_free_shared = csr_ecc_en ? (rq_free_q > (rmw_wait_q ? rq_shared_plus_q : rq_shared_keep_q)) :
-                                       (rq_free_q > ARD_RQ_RT_RSV[RQ_FREE_W-1:0]);
+  assign rq_free_any    = rq_free_flag_q[0];
+  assign rq_free_fill   = csr_ecc_en ? rq_over_q[0] : rq_free_any;
+  assign rq_free_int    = csr_ecc_en ? rq_over_q[2] : rq_free_flag_q[1];
+  assign rq_free_rmw    = rq_over_q[3];
+  assign rq_free_rt     = csr_ecc_en ? rq_over_q[1] : rq_free_any;
+  assign rq_free_shared = csr_ecc_en ? (rmw_wait_q ? rq_over_q[3] : rq_over_q[2]) :
+                                       rq_free_flag_q[2];
   assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
   assign wq_free_int    = (wq_free_q > {{(WQ_FREE_W - 1) {1'b0}}, 1'b1});
   assign wq_free_port   = csr_ecc_en ? (wq_free_q > ARD_WQ_INT_RSV[WQ_FREE_W-1:0]) : wq_free_any;
