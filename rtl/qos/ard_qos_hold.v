@@ -116,7 +116,8 @@ module ard_qos_hold #(
     ins_line_eq[IHOLD] = (ihold_data_q[LADDR_LSB+:ARD_LADDR_W] == qos_wr_ins_laddr);
   end
 
-  assign qos_wr_ins_line_held = qos_wr_ins_valid && ins_is_port && |(hold_all_valid & ins_line_eq & ins_older);
+  assign qos_wr_ins_line_held = qos_wr_ins_valid && ins_is_port &&
+      |(hold_all_valid & ins_line_eq & ins_older);
 
   // Return held writes oldest first and ahead of every new port write
   // A new write of the line could otherwise enter first and hold the returning write again, and
@@ -246,7 +247,8 @@ module ard_qos_hold #(
 
   // Keep initialization busy until its last write has left the insert register and the holds
   assign qos_init_held = (qos_wr_ins_valid && qos_wr_ins_src == ARD_WSRC_ZERO) ||
-      (ihold_valid_q && ihold_data_q[WR_DATA_W-1-:ARD_WSRC_W] == ARD_WSRC_ZERO) || (wr_park && init_park_q);
+      (ihold_valid_q && ihold_data_q[WR_DATA_W-1-:ARD_WSRC_W] == ARD_WSRC_ZERO) ||
+      (wr_park && init_park_q);
 
   assign ihold_ready = ihold_valid_q && ihold_retry_q;
   assign ihold_busy = ihold_valid_q || (wr_held_q && !ins_is_port);
