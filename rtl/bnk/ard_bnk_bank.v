@@ -81,14 +81,14 @@ module ard_bnk_bank #(
       (rd_first ? (ld_rdap == {CNT_W{1'b0}}) : (pre_ap == {CNT_W{1'b0}}));
 
   // Resolve the event order into one-hot selects. The events come late, so they pick the
-  // compared candidates with plain gates rather than through a chain of selects.
+  // compared candidates with plain gates rather than through a chain of selects. The timer
+  // loads only a later limit, and an event with an earlier one lets it count down as before.
   wire sel_act = ev_act;
   wire sel_pre = ev_pre && !ev_act;
   wire sel_prea = ev_prea && !ev_act && !ev_pre;
   wire sel_refab = ev_refab && !ev_act && !ev_pre && !ev_prea;
   wire sel_refpb = ev_refpb && !ev_act && !ev_pre && !ev_prea && !ev_refab;
   wire sel_ap = ev_col && sch_col_ap && !ev_act && !ev_pre && !ev_prea && !ev_refab && !ev_refpb;
-  wire act_load = ev_act || ev_pre || ev_prea || ev_refab || ev_refpb || (ev_col && sch_col_ap);
   wire [CNT_W-1:0] act_val = ({CNT_W{sel_act}} & ld_rc) | ({CNT_W{sel_pre}} & ld_rppb) |
       ({CNT_W{sel_prea}} & ld_rpab) | ({CNT_W{sel_refab}} & ld_rfcab) |
       ({CNT_W{sel_refpb}} & ld_rfcpb) | ({CNT_W{sel_ap}} & ap_act);
@@ -109,9 +109,9 @@ module ard_bnk_bank #(
   ) u_act (
       .clk(clk),
       .rst_n(rst_n),
-      .load(act_load),
+      .load(act_later),
       .load_val(act_val),
-      .load_later(act_later),
+      .load_later(1'b1),
       .load_zero(act_zero_val),
       .cnt(act_cnt),
       .zero(act_zero),
