@@ -81,11 +81,9 @@ module ard_axi_wport (
   wire            aw_full;
   wire            aw_pop;
 
-  // Keep the late burst pop off the entries' enables: a pop only moves the read pointer
-  ard_axi_ring #(
+  ard_axi_fifo #(
       .WIDTH(AW_W),
       .DEPTH(4),
-      .PTR_W(2),
       .CNT_W(3)
   ) u_aw_fifo (
       .clk       (clk),
