@@ -1,14 +1,17 @@
-// Burst check
+// Burst check against the protocol and the data limit
 
-module ard_axi_burst (
+module ard_axi_burst_chk (
     input  [32:0] burst_addr,
     input  [ 7:0] burst_len,
     input  [ 2:0] burst_size,
     input  [ 1:0] burst_type,
     input  [33:0] map_data_limit,
+    input  [11:0] span_low_mask,
+    input  [12:0] span_len,
     output [ 1:0] burst_resp,
     output        burst_wrap,
-    output [11:0] burst_wmask
+    output [11:0] burst_wmask,
+    output [12:0] burst_last_lo
 );
 
   // Only part of the shared set is used here
@@ -16,11 +19,9 @@ module ard_axi_burst (
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Shifts and one page-offset add, so the check fits one cycle
-  wire [11:0] burst_low_mask = ~(12'hfff << burst_size);
-  wire [11:0] burst_aligned = burst_addr[11:0] & ~burst_low_mask;
-  wire [12:0] burst_last_lo = ({1'b0, burst_aligned} + ({5'd0, burst_len} << burst_size)) |
-      {1'b0, burst_low_mask};
+  // One page-offset add, so the check fits one cycle
+  wire [11:0] burst_aligned = burst_addr[11:0] & ~span_low_mask;
+  assign burst_last_lo = ({1'b0, burst_aligned} + span_len) | {1'b0, span_low_mask};
   wire burst_len_wrap_ok = (burst_len == 8'd1) || (burst_len == 8'd3) || (burst_len == 8'd7) ||
       (burst_len == 8'd15);
 
@@ -45,6 +46,6 @@ module ard_axi_burst (
   assign burst_wrap = (burst_type == ARD_AXI_WRAP);
 
   // Wrap lengths are one less than a power of two
-  assign burst_wmask = ({4'd0, burst_len} << burst_size) | burst_low_mask;
+  assign burst_wmask = span_len[11:0] | span_low_mask;
 
 endmodule
