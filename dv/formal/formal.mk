@@ -5,6 +5,7 @@ FORMAL_PAR ?= 2
 # List the jobs longest first, so that the last to start are the short ones
 FORMAL_JOBS := \
   sch/fv_sch.sby:bmc \
+  sch/fv_sch.sby:rt_bmc \
   ref/fv_ref.sby:cover \
   ref/fv_ref.sby:prove \
   sch/fv_sch.sby:rt_ref \
@@ -15,12 +16,11 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:rt_cover \
   txq/fv_txq.sby:cover
 
-# The deadline jobs rt_bmc (depth 28) and rt_deep (depth 35) of fv_sch run by hand, for example with
-# FORMAL_JOBS=sch/fv_sch.sby:rt_bmc, because neither has finished within minutes: rt_bmc spent more than
-# 13 minutes of processor time in step 27 alone. The README's known issues say so.
+# The deadline job rt_deep (depth 35) of fv_sch runs by hand, with FORMAL_JOBS=sch/fv_sch.sby:rt_deep,
+# because it has not finished within minutes. The README's known issues say so.
 
 # Known failures, each in the README's known issues
-FORMAL_KNOWN :=
+FORMAL_KNOWN := sch/fv_sch.sby:rt_bmc
 
 .PHONY: formal
 

@@ -189,6 +189,7 @@ def main():
     # Take the unmutated proofs from make formal when its summary is newer than every source it reads. Its
     # times only order the jobs, so they are read from an older summary too.
     formal_passed = set()
+    formal_failed = set()
     formal_seconds = {}
     if args.formal_summary and os.path.exists(args.formal_summary):
         stamp = os.path.getmtime(args.formal_summary)
@@ -202,6 +203,8 @@ def main():
                     formal_seconds[words[0]] = int(words[2].rstrip("s"))
                 if fresh and len(words) > 1 and words[1] == "PASS":
                     formal_passed.add(words[0])
+                if fresh and len(words) > 1 and words[1] == "FAIL":
+                    formal_failed.add(words[0])
 
     # Take the unmutated tests from make test when every seed passed in the simulator and the run started
     # after the last change to any source it reads
@@ -313,6 +316,9 @@ def main():
         if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
             base_ok[test] = True
             print(f"BASE     {test} passes without a mutant (taken from the make formal run)", flush=True)
+        elif test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_failed:
+            base_ok[test] = False
+            print(f"BASEFAIL {test} fails without a mutant (taken from the make formal run)", flush=True)
         elif test in test_passed:
             base_ok[test] = True
             print(f"BASE     {test} passes without a mutant (taken from the make test run)", flush=True)
@@ -327,6 +333,10 @@ def main():
         if test.startswith(FORMAL_PREFIX):
             return formal_seconds.get(formal_job_name(test), UNKNOWN_PROOF_ESTIMATE)
         return 0
+
+    # A row whose test already fails without a mutant cannot be judged, so its mutant is not run
+    unjudged = [row for row in todo if needs_test(row) and base_ok.get(row[7]) is False]
+    todo = [row for row in todo if row not in unjudged]
 
     jobs = [(estimate(test), "base", test) for test in base_jobs]
     jobs += [(estimate(row[7], row), "row", row) for row in todo]
@@ -349,6 +359,9 @@ def main():
             note = "; its status in the table is out of date"
         print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note})",
               flush=True)
+
+    for row in unjudged:
+        report(row, "BASEFAIL", "not run")
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
@@ -392,8 +405,11 @@ def main():
     survived_known = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in known_ids]
     survived_new = [mid for mid, (verdict, _) in results.items()
                     if verdict == "SURVIVED" and mid not in known_ids]
+    # A row listed as known whose test fails without a mutant is counted apart, and does not fail the run
+    listed_known = {row[0] for row in selected if row_status(row).startswith("known")}
+    unjudged_known = [mid for mid, (verdict, _) in results.items() if verdict == "BASEFAIL" and mid in listed_known]
     not_run += [mid for mid, (verdict, _) in results.items()
-                if verdict not in ("KILLED", "EQUIV", "SURVIVED")]
+                if verdict not in ("KILLED", "EQUIV", "SURVIVED") and mid not in unjudged_known]
 
     not_run.sort(key=lambda mid: order[mid])
 
@@ -407,6 +423,7 @@ def main():
     print(f"  waived                                 {listed(waived)}")
     print(f"  survived, listed as known              {listed(survived_known)}")
     print(f"  survived, not listed as known (fails)  {listed(survived_new)}")
+    print(f"  not judged, its test fails unmutated   {listed(unjudged_known)} (listed as known)")
     print(f"  not run (fails)                        {listed(not_run)}")
 
     failures = []

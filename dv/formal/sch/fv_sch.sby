@@ -1,7 +1,7 @@
 [tasks]
-bmc
+bmc aig
 cover
-rt_bmc rt short deep
+rt_bmc rt short deep aig
 rt_deep rt short deep
 rt_ref rt
 rt_cover rt short
@@ -25,14 +25,14 @@ rt_cover: mode cover
 rt_cover: depth 18
 
 [engines]
-# Run the open-row job on ABC's bmc3 and the covers on btormc, which settle the deepest steps several
-# times faster than the SMT solvers
+# Run the open-row and deadline jobs on ABC's bmc3 and the covers on btormc, which settle the deepest
+# steps several times faster than the SMT solvers
 bmc: abc bmc3
+rt_bmc: abc bmc3
 cover: btor btormc
 rt_cover: btor btormc
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
-rt_bmc: smtbmc --nopresat yices
 rt_deep: smtbmc --nopresat yices
 rt_ref: smtbmc --nopresat yices
 
@@ -45,14 +45,14 @@ prep -top fv_sch
 # Flatten, map the indexed part-selects and tie their out-of-range bits to zero, which is how the SMT2
 # model reads them. The AIGER writer refuses undefined bits. Every pass keeps don't-care bits, so no
 # register loses its free initial value.
-bmc: flatten
-bmc: setundef -undriven -anyseq
-bmc: opt -fast -keepdc
-bmc: wreduce -keepdc
-bmc: opt -fast -keepdc
-bmc: techmap t:$shiftx
-bmc: setundef -zero
-bmc: opt -fast -keepdc
+aig: flatten
+aig: setundef -undriven -anyseq
+aig: opt -fast -keepdc
+aig: wreduce -keepdc
+aig: opt -fast -keepdc
+aig: techmap t:$shiftx
+aig: setundef -zero
+aig: opt -fast -keepdc
 
 [files]
 ../../../rtl/include/ard_defs.vh
