@@ -116,10 +116,12 @@ The registers of the queue are spread over them without a new pipeline stage.
        waits for, the older write and the older reads each write waits for, and the youngest and
        read-blocking marks of the writes.
    * - ard_txq_rq
-     - The 64 read entries with their fields, row-hit and ready flags.
+     - The 64 read entries with their fields, row-hit and ready flags. A new entry's dependency flags are
+       picked here from the insert's compare.
    * - ard_txq_wq
      - The 32 write entries with their write-buffer line, byte mask and poisoned words, the RMW and copy
-       locks, and the ready flags.
+       locks, and the ready flags. It also flags the entries that hold a whole unpoisoned access and those
+       that the inserted write covers, so the byte masks stay out of ``ard_txq_ins``.
    * - ard_txq_ecc
      - ECC line requests of the entries, described under "Queues with ECC on".
    * - ard_txq_hit
@@ -369,6 +371,8 @@ ECC cache
 (``ard_ecc_chkq``), the scrubber and the arbiter of its internal requests. Check bytes, their valid and
 dirty bits, tags and pin counts are kept in flops, because every port of the cache (fill beats, write
 check bytes, the RD capture and the write-back copy) touches a different part of a line in the same cycle.
+Each line's check bytes with their valid and dirty bits sit in its own ``ard_ecc_cache_line``, one
+instance per line.
 The line and offset of every queue entry, with the FIFO of issued writes that wait for their check bytes,
 are kept in ``ard_ecc_cache_ent``, the two lookup stages in ``ard_ecc_cache_look``, and the two write-back
 buffers in ``ard_ecc_cache_wbb``.
@@ -376,7 +380,8 @@ buffers in ``ard_ecc_cache_wbb``.
 A queue entry asks for its line on one request port, one request per cycle. Stage one compares the tag with
 all 16 tags and chooses a victim from registered state: an idle invalid line, else an idle clean line, else an
 idle dirty line, each searched from a pointer that moves past every victim taken. Stage two corrects the hit
-for the line allocated in the previous cycle, checks that the victim is still idle, applies the limit of 12
+for the line allocated in the previous cycle, with a compare of the two requests' tags made in stage one,
+checks that the victim is still idle, applies the limit of 12
 taken lines, and updates the line. The answer is registered, so it reaches ``ard_txq`` two cycles after the
 request. The cache keeps no state for a refused request, which ``ard_txq_ecc`` asks again. A read is not
 asked for while it waits for an older write, and a write only once it is otherwise eligible or, for a
@@ -574,7 +579,9 @@ fills and those held by real-time port reads. A count goes up at the grant and d
 reports the release. The kind of every entry is noted at its allocation (an ECC fill is the one read that
 is loaded by an urgent grant), so a release found at a column issue (registered to line up with the release
 count) is charged to the right count, and a release that the issue does not explain is the end of the one
-forward in flight. From the counts, two shortfalls are worked out and registered with them:
+forward in flight. From the counts, two shortfalls are worked out. The free count is compared with
+each reserve for every grant outcome and every number of entries taken, and the results are registered
+as flags, so the arbiter reads registers only:
 
 - F, what the fill reserve of 16 still lacks, and never less than 0. The cache has at most one fill
   queued for each of its 16 lines, because a line asks for a new fill only after the last beat of the
