@@ -438,13 +438,15 @@ module ard_sch_row (
       (!ref_any_open && !(|(r2_grp_hot & grp_ref_need))))));
 
   // Close idle banks under the timer and closed policies
+  // A bank activated in the last two cycles is left open, because its hits may not be in the summary yet.
+  // With a zero idle timer a close could otherwise follow every ACT of a due read, which then never issues.
   reg idle_valid;
   reg [ARD_BANK_W-1:0] idle_bank;
   always @* begin
     idle_valid = 1'b0;
     idle_bank  = {ARD_BANK_W{1'b0}};
     for (k = ARD_NBANK - 1; k >= 0; k = k - 1) begin
-      if (bank_idle_close[k] && bank_open[k] && !bank_hit_any[k] && bank_pre_soon[k]) begin
+      if (bank_idle_close[k] && bank_open[k] && !bank_fresh[k] && !bank_hit_any[k] && bank_pre_soon[k]) begin
         idle_valid = 1'b1;
         idle_bank  = k[ARD_BANK_W-1:0];
       end
