@@ -51,6 +51,7 @@ module ard_sch (
     ref_pwr_valid,
     ref_pwr_code,
     ref_pwr_down,
+    txq_rank_pending,
     bnk_open,
     bnk_open_row,
     bnk_col_issue_valid,
@@ -162,6 +163,7 @@ module ard_sch (
   input [ARD_NRANK-1:0] ref_pwr_valid;
   input [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
   input [ARD_NRANK-1:0] ref_pwr_down;
+  input [ARD_NRANK-1:0] txq_rank_pending;
 
   input [NRB-1:0] bnk_open;
   input [NRB*ARD_ROW_W-1:0] bnk_open_row;
@@ -621,6 +623,7 @@ module ard_sch (
           .pwr_valid(ref_pwr_valid[g]),
           .pwr_code(ref_pwr_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .pwr_down(ref_pwr_down[g]),
+          .rank_pending(txq_rank_pending[g]),
           .row_valid(sch_row_valid[g]),
           .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),

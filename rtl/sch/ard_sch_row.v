@@ -48,6 +48,7 @@ module ard_sch_row (
     pwr_valid,
     pwr_code,
     pwr_down,
+    rank_pending,
     row_valid,
     row_code,
     row_bank,
@@ -124,6 +125,7 @@ module ard_sch_row (
   input pwr_valid;
   input [ARD_CMD_W-1:0] pwr_code;
   input pwr_down;
+  input rank_pending;
 
   output row_valid;
   output reg [ARD_CMD_W-1:0] row_code;
@@ -459,6 +461,7 @@ module ard_sch_row (
   reg row_act_q;
   reg row_entry_cmd_q;
   reg row_early_ref_q;
+  reg row_pwr_entry_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid_q <= 1'b0;
@@ -468,6 +471,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end else if (pwr_down) begin
       row_valid_q <= pwr_valid;
       row_code <= pwr_code;
@@ -476,6 +480,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end else if (ref_allowed && ref_urgent && ref_ready) begin
       row_valid_q <= 1'b1;
       row_code <= ref_code;
@@ -484,6 +489,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end else if (entry_go) begin
       row_valid_q <= 1'b1;
       row_code <= r2_open ? ARD_CMD_PRE : ARD_CMD_ACT;
@@ -492,6 +498,7 @@ module ard_sch_row (
       row_act_q <= !r2_open;
       row_entry_cmd_q <= 1'b1;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end else if (ref_allowed && ref_ready) begin
       row_valid_q <= 1'b1;
       row_code <= ref_code;
@@ -500,6 +507,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b1;
+      row_pwr_entry_q <= 1'b0;
     end else if (idle_valid) begin
       row_valid_q <= 1'b1;
       row_code <= ARD_CMD_PRE;
@@ -508,6 +516,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end else if (pwr_valid && (!pwr_pre || rank_prea_soon)) begin
       row_valid_q <= 1'b1;
       row_code <= pwr_pre ? ARD_CMD_PREA : pwr_code;
@@ -516,6 +525,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= !pwr_pre;
     end else begin
       row_valid_q <= 1'b0;
       row_urgent <= 1'b0;
@@ -523,6 +533,7 @@ module ard_sch_row (
       row_act_q <= 1'b0;
       row_entry_cmd_q <= 1'b0;
       row_early_ref_q <= 1'b0;
+      row_pwr_entry_q <= 1'b0;
     end
   end
 
@@ -540,7 +551,12 @@ module ard_sch_row (
   wire cancel_due = row_entry_cmd_q && (|(row_hot_q & live_due_hit) ||
       (!row_urgent && |(row_hot_q & bank_due_miss)));
   wire cancel_early = row_early_ref_q && |((bank_due_hit | bank_due_miss) & ref_need);
-  assign row_valid = row_valid_q && !cancel_ref && !cancel_due && !cancel_early;
+
+  // Withdraw a PDE or SRE while an access of this rank is queued. The power request trails the
+  // queue by a cycle and an entry may wait several cycles to become legal, so without this the
+  // rank could enter the state over a waiting access and pay the minimum residency before its exit.
+  wire cancel_pwr = row_pwr_entry_q && rank_pending;
+  assign row_valid = row_valid_q && !cancel_ref && !cancel_due && !cancel_early && !cancel_pwr;
 
   // Register the bank, row and entry of the candidate. Power commands use none of them, so these
   // fields follow the other candidates only and the power terms stay off their select path.

@@ -1081,6 +1081,7 @@ module ard_ddrc (
       .ref_pwr_valid      (ref_pwr_valid),
       .ref_pwr_code       (ref_pwr_code),
       .ref_pwr_down       (ref_pwr_down),
+      .txq_rank_pending   (txq_rank_pending),
       .sch_col_valid      (sch_col_valid),
       .sch_col_wr         (sch_col_wr),
       .sch_col_idx        (sch_col_idx),

@@ -565,6 +565,7 @@ module fv_sch #(
       .ref_pwr_valid(2'b00),
       .ref_pwr_code(8'd0),
       .ref_pwr_down(2'b00),
+      .txq_rank_pending({1'b0, |txq_rq_valid || |txq_wq_valid}),
       .bnk_open(bnk_open),
       .bnk_open_row(bnk_open_row),
       .bnk_col_issue_valid(bnk_col_issue_valid),

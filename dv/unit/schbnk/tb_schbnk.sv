@@ -271,6 +271,8 @@ module tb_schbnk;
       .ref_pwr_valid(2'b00),
       .ref_pwr_code(8'd0),
       .ref_pwr_down(2'b00),
+      .txq_rank_pending({|(rq_valid & rq_rank) || |(wq_valid & wq_rank),
+                         |(rq_valid & ~rq_rank) || |(wq_valid & ~wq_rank)}),
       .bnk_open(bnk_open),
       .bnk_open_row(bnk_open_row),
       .bnk_col_issue_valid(bnk_col_issue_valid),
