@@ -6,6 +6,8 @@ module ard_sch_sva (
     input [ 1:0] csr_bank_org,
     input [63:0] txq_rq_valid,
     input [31:0] txq_wq_valid,
+    input [63:0] txq_rq_rank,
+    input [31:0] txq_wq_rank,
     input [ 1:0] ref_req,
     input [ 1:0] ref_urgent,
     input [ 1:0] ref_pwr_valid,
@@ -61,6 +63,12 @@ module ard_sch_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           (sch_row_valid[k] && (code == C_SRE || code == C_SRX || code == C_PDE || code == C_PDX))
           |-> $past(ref_pwr_valid[k]));
+      // Enter no power state over a queued access of the rank
+      wire queued = |(txq_rq_valid & (k ? txq_rq_rank : ~txq_rq_rank)) ||
+          |(txq_wq_valid & (k ? txq_wq_rank : ~txq_wq_rank));
+      a_pwr_entry_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sch_row_valid[k] && (code == C_SRE || code == C_PDE)) |-> !queued);
       a_pwr_down_exit :
       assert property (@(posedge clk) disable iff (!rst_n)
           (sch_row_valid[k] && $past(ref_pwr_down[k])) |-> (code == C_SRX || code == C_PDX));
@@ -99,6 +107,8 @@ bind ard_sch ard_sch_sva u_sva (
     .csr_bank_org(csr_bank_org),
     .txq_rq_valid(txq_rq_valid),
     .txq_wq_valid(txq_wq_valid),
+    .txq_rq_rank(txq_rq_rank),
+    .txq_wq_rank(txq_wq_rank),
     .ref_req(ref_req),
     .ref_urgent(ref_urgent),
     .ref_pwr_valid(ref_pwr_valid),
