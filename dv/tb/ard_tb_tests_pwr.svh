@@ -224,3 +224,118 @@
     figure("read_latency_beyond_rdlat_pd_off", worst[0], "cycles", "<=", 12);
     figure("read_latency_beyond_rdlat_pd_on", worst[1], "cycles", "<=", 12 + wake_cost);
   endtask
+
+  // Wait for a queued access of the rank, then for the queue of the rank to empty
+  task automatic wait_queue_empty(input int rank);
+    /*verilator no_inline_task*/
+    int n = 0;
+    while (!u_dut.txq_rank_pending[rank] && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    while (u_dut.txq_rank_pending[rank] && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 4000, $sformatf("the queue of rank %0d emptied", rank));
+  endtask
+
+  // A read queued in the last cycle before a waiting PDE or SRE is taken
+  task automatic test_pwr_entry_race();
+    /*verilator no_inline_task*/
+    int idle_count = 16;
+    int bound[2];
+    int window_hits[2] = '{0, 0};
+    int over_queue[2] = '{0, 0};
+    int worst[2] = '{-1, -1};
+    bit pending_last = 0;
+    bit stop_watch = 0;
+    bit entry_seen;
+    bit sample_hit;
+    bring_up();
+    bound[0] = 12 + tset[0][ARD_T_XP];
+    bound[1] = 12 + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
+
+    // Watch for entry commands offered over a queued access, and mark a read queued while an entry
+    // is requested and not yet issued
+    fork
+      while (!stop_watch) begin
+        logic [ARD_CMD_W-1:0] row_code;
+        logic [ARD_CMD_W-1:0] pwr_code;
+        @(posedge clk);
+        row_code = u_dut.sch_row_code[ARD_CMD_W-1:0];
+        pwr_code = u_dut.ref_pwr_code[ARD_CMD_W-1:0];
+        if (u_dut.sch_row_valid[0] && (row_code == ARD_CMD_PDE || row_code == ARD_CMD_SRE) &&
+            u_dut.txq_rank_pending[0]) begin
+          $display("cycle %0d: %s offered with an access of rank 0 queued", cycle,
+                   row_code == ARD_CMD_PDE ? "PDE" : "SRE");
+          over_queue[row_code == ARD_CMD_SRE]++;
+        end
+        if (u_dut.u_ref.ref_pde_ev[0] || u_dut.u_ref.ref_sre_ev[0]) entry_seen = 1;
+        if (u_dut.ref_pwr_valid[0] && !u_dut.ref_pwr_down[0] && !entry_seen &&
+            u_dut.txq_rank_pending[0] && !pending_last &&
+            (pwr_code == ARD_CMD_PDE || pwr_code == ARD_CMD_SRE))
+          sample_hit = 1;
+        pending_last = u_dut.txq_rank_pending[0];
+      end
+    join_none
+
+    for (int mode = 0; mode < 2; mode++) begin
+      int lead = -1;
+      logic [ARD_CMD_W-1:0] entry_code = mode ? ARD_CMD_SRE : ARD_CMD_PDE;
+      apb_write(ARD_REG_PWR, mode ? (idle_count << ARD_PWR_SR_IDLE_LSB) : idle_count);
+
+      // Find how long after the queue of the rank empties the entry is chosen
+      for (int tries = 0; tries < 3; tries++) begin
+        int n = 0;
+        post_read(0, 64'h10_0000 + tries * 64'h2_0040, 3, 4, ARD_AXI_INCR, 1);
+        wait_queue_empty(0);
+        while (n < 4000 && !(u_dut.sch_row_valid[0] &&
+               u_dut.sch_row_code[ARD_CMD_W-1:0] == entry_code)) begin
+          @(posedge clk);
+          n++;
+        end
+        lead = (n < 4000) ? n : -1;
+        wait_idle(4000, "calibration read");
+      end
+      $display("cycle %0d: %s chosen %0d cycles after the queue of rank 0 empties", cycle,
+               mode ? "SRE" : "PDE", lead);
+      check(lead >= idle_count, $sformatf("calibration found the %s", mode ? "SRE" : "PDE"));
+      if (lead < idle_count) continue;
+
+      // Sweep the second read across the cycles before the entry
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int offset = 12; offset >= -2; offset--) begin
+          longint a = 64'h10_0000 + (offset + 2) * 64'h2_0040 + pass * 64'h40_0000;
+          post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
+          wait_queue_empty(0);
+          entry_seen = 0;
+          sample_hit = 0;
+          repeat (lead - offset) @(posedge clk);
+          post_read(0, a + 1024, 3, 4, ARD_AXI_INCR, 1);
+          wait_idle(4000, "read before the entry");
+          $display("cycle %0d: %s, read posted %0d cycles ahead of the entry, %s, latency beyond RDLAT %0d",
+                   cycle, mode ? "SRE" : "PDE", offset, sample_hit ? "race" : "no race",
+                   lat_last[0] - tset[0][ARD_T_RDLAT]);
+          if (sample_hit) begin
+            window_hits[mode]++;
+            if (lat_last[0] - tset[0][ARD_T_RDLAT] > worst[mode])
+              worst[mode] = lat_last[0] - tset[0][ARD_T_RDLAT];
+          end
+          repeat (4 * idle_count) @(posedge clk);
+        end
+      end
+      apb_write(ARD_REG_PWR, 0);
+      wait_idle(4000, "power states off");
+    end
+    stop_watch = 1;
+
+    // Take the bounds from the wake-up table of the specification
+    for (int mode = 0; mode < 2; mode++) begin
+      check(window_hits[mode] > 0, $sformatf("a read reached the %s race window", mode ? "SRE" : "PDE"));
+      check(over_queue[mode] == 0, $sformatf("%0d %s over a queued access", over_queue[mode],
+                                             mode ? "SRE" : "PDE"));
+    end
+    figure("race_read_latency_beyond_rdlat_pd", worst[0], "cycles", "<=", bound[0]);
+    figure("race_read_latency_beyond_rdlat_sr", worst[1], "cycles", "<=", bound[1]);
+  endtask

@@ -1040,6 +1040,10 @@ module tb;
         cfg_page = ARD_PAGE_OPEN;
         test_pwr_latency();
       end
+      "pwr_entry_race": begin
+        cfg_page = ARD_PAGE_OPEN;
+        test_pwr_entry_race();
+      end
       "cnt_rand": begin
         cfg_page = ARD_PAGE_OPEN;
         test_cnt_rand();
