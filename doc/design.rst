@@ -1230,7 +1230,10 @@ and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PD
 of ``ard_bnk``, so a request stays raised until the command is seen and a stale request is refused by
 ``ard_bnk``. The rank's row sub-controller in ``ard_sch`` issues the commands. An exit is its first
 choice and the only one while the rank is down. An entry is its last choice, after refreshes and
-idle precharges, and a self-refresh entry becomes a PREA while a bank is open.
+idle precharges, and a self-refresh entry becomes a PREA while a bank is open. A PDE or SRE candidate
+is withdrawn in every cycle in which the queue holds an access for its rank. The power request follows
+the queue a cycle late, and an entry can wait several cycles to become legal, so without the withdrawal
+a rank could be entered over a waiting access (``top_pwr_entry_race``).
 
 ``ard_bnk`` keeps one power timer per rank, loaded with XP at PDE and PDX, SR at SRE and XSR at SRX,
 and a power-down flag per rank. A command to a rank whose timer runs or that is down is refused,

@@ -13,8 +13,11 @@ rules for a waiting write under the cap of eight writes, with the lookup state w
 A fifth review, under the same rules, covered three later changes from their written proposals: turns
 between reads and writes for aged entries, the refusal of configuration writes while accesses are queued,
 and the hold of a port write behind an earlier held write of its line, with a hold of its own for scrub and
-initialization writes. A row of the third, fourth or fifth review whose fault is still open says so. The last column names the
-regression case that covers the row, or says that no such case exists yet.
+initialization writes. A sixth review, under the same rules, covered two rules that were added to the
+specification from a written proposal without a change of RTL: the row pick while a due read bans other
+entries of its bank, and the limit of the timing sets. A row of the third to sixth review whose fault is
+still open says so. The last column names the regression case that covers the row, or says that no such
+case exists yet.
 
 First review
 ------------
@@ -586,3 +589,69 @@ Fifth review
      - High
      - An aged miss does not close a row that holds an aged ready hit.
      - ``unit_schbnk`` (chained reads of one bank)
+
+Sixth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 60
+     - The proposed rule promised a PRE or ACT within 4 cycles to every entry of another bank whose command
+       was legal. A miss to a bank whose open row holds a ready hit is never given a PRE by the open-row
+       rule, and a read whose check bytes are not valid is not ready, so neither gets its command.
+     - Medium
+     - The rule covers only an entry that the row pick may choose, by the bank timers and the open-row rule.
+     - ``unit_schbnk`` (phase ban_others)
+   * - 61
+     - "No other row command pending" was not defined. With two ranks, an urgent refresh PREA of the other
+       rank in the same cycle as a column command defers the ACT, and an aged entry that becomes eligible a
+       cycle later then wins the pick, so the ACT comes 6 cycles after the entry appears.
+     - Medium
+     - The rule states that entries held back by the ban are left out of both pick stages, and gives the
+       4 cycles only when the entry is the only one its rank may choose and its rank has no refresh and no
+       power-state request.
+     - ``unit_schbnk`` (phase ban_others)
+   * - 62
+     - One rank, PD_IDLE or SR_IDLE of 16. A read is queued in the cycle a PDE or SRE is chosen, or while it
+       waits to become legal. The entry still issued, because the power request follows the queue a cycle
+       late and no withdrawal covered it, so the read paid a second XP (21 cycles past RDLAT against 17) or
+       SR before the SRX could be issued.
+     - Medium
+     - The row sub-controller withdraws a PDE or SRE candidate in every cycle in which its rank has an
+       access queued. A read queued in the cycle after a PDE or SRE has issued still pays the XP or SR that
+       must pass before the exit, and the wake-up table of the interface specification now counts it
+       (19 cycles past RDLAT measured against 22 in ``top_pwr_entry_race``, which does not assert on
+       those reads).
+     - ``top_pwr_entry_race``, assertion ``a_pwr_entry_idle``
+   * - 63
+     - WDLAT 17, BL32, WR 1003, RPPB 100. Every sum that the proposed limit named stayed within 1,024
+       cycles, but WDLAT + B + WR + RPPB did not, and a read with auto-precharge after the write reached the
+       saturating arm of the bank's precharge count.
+     - Low
+     - The limit names WDLAT + B + WR + RPPB beside RAS + RPPB and B + RTP + RPPB.
+     - ``unit_schbnk`` (phase ap_limit)
+   * - 64
+     - The specification also states the behaviour past the limit ("a larger distance is timed as 1,024
+       cycles"), so the saturating arm is not unreachable, and a proof over legal timing sets only cannot
+       show a fault in it equivalent.
+     - Low
+     - The arm is tested with two timing sets past the limit. The next ACT must come no earlier than the
+       first command of each distance plus the smaller of the distance and 1,024 cycles.
+     - ``unit_schbnk`` (phase ap_limit)
+   * - 65
+     - Found by the deadline proof, not by the review. Idle-timer page policy with a timer of 0 and a short
+       timing set (RAS of 1). The idle close chose a PRE to a bank in the cycle of a due read's own ACT,
+       before the hit summary showed the read, and no withdrawal covered an idle close. The PRE issued,
+       the read's RD was dropped, and the same ACT and PRE followed every 6 cycles, so the read never
+       issued.
+     - High
+     - The idle close leaves out a bank activated in the last two cycles, as the entries' PRE already did.
+       The timing sets of the regression (RAS of 9 cycles or more) cannot reach the loop.
+     - ``fv_sch rt_bmc``

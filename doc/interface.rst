@@ -435,11 +435,13 @@ state. An SR_IDLE at or below PD_IDLE sends an idle rank straight to self-refres
      - at most 12 cycles
      - 12
    * - Power-down
-     - at most 12 + XP cycles
-     - 17
+     - at most 12 + XP cycles for a read queued before the PDE is issued, else 12 + 2 x XP, because the
+       exit waits XP after the PDE
+     - 17 or 22
    * - Self-refresh
-     - at most 12 + XSR + RCD cycles, because the row was closed for SRE
-     - 189
+     - at most 12 + XSR + RCD cycles for a read queued before the SRE is issued, because the row was closed
+       for SRE, else 12 + SR + XSR + RCD, because the exit waits SR after the SRE
+     - 189 or 198
 
 Frequency switch
 ~~~~~~~~~~~~~~~~
