@@ -884,42 +884,46 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, each a one-line fault from a fixed list of
-operators (comparison, logic and arithmetic operator swaps, inverted constants and removed negations). Thirty
-rows were drawn once with ``shuf`` from a fixed random source over the RTL of every unit, 15 from lines that
-the drawing script classes as control and 15 from the rest. Six rows of that first draw left the table because
-later fixes changed their lines, and a second draw with another fixed source added six rows in their place.
-Eleven more rows are aimed at logic that was added after those draws. For each, the script is given a short
-line range and draws one line of it with ``shuf`` (``--region``), so the fault still comes from the operator
-list. A third draw gave one row to each RTL file that had none (M70 to M101), again with ``--region`` over
-the whole file, so the table covers every unit as it is now. Three files take no operator from the list
-(``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row.
+``dv/mutants/mutants.tsv`` holds 94 deliberate test bugs (M02 to M114), each a one-line fault from a fixed
+list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
+negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
+unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
+logic that was added after that draw. For each, the script is given a short line range and draws one line
+of it with ``shuf`` (``--region``), so the fault still comes from the operator list. A third draw gave one row
+to each RTL file that had none (M70 to M101), again with ``--region`` over the whole file. Three files take no
+operator from the list (``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row.
 
-Rows M60 to M64 (status ``aimed``) show that the formal jobs can fail. Each was chosen by hand on a line that
-one job checks, with its fault taken from the operator list, and its test names the job as
-``formal:<sby file>:<task>``. M60 (RAW order in ``fv_txq bmc``) and M61 (the merge cover of ``fv_txq cover``)
-made their jobs end in FAIL. M64 (a refresh that is not urgent chosen ahead of a due read) and M63 (no
-activate) are caught by ``fv_sch rt_ref`` at steps 8 and 11, through its two service rules, as described
-above. M63 was first aimed at ``rt_bmc``, which still passed at depth 27, because the first read falls due
-in step 4, passes its shortest bound of 21 cycles in step 26, and the clocked assertion reports that in step
-27. M62 (other entries may close a due read's row) survives ``fv_sch bmc`` at depth 28. Stage two of the row
-pick and the issue cycle both check the same ban again, so the fault never lets a PRE or ACT through. It only
-lets a banned entry win the first stage of its group of eight and be refused in stage two, which delays the
-other entries of that group while the due read waits. The due read wins its group on its due bit, so the
-fault changes timing only, and no proof or simulation check measures that. The two cover jobs of ``fv_sch``
-have no row. A fault that keeps every read from being picked left the issue cover of ``cover`` unreached,
-and the M63 fault left two covers of ``rt_cover`` unreached, so both jobs ended in FAIL.
+The table only grows. Seven rows of the first draw (M01, M07, M13, M15, M21, M26 and M29) were once taken
+out when their lines moved to other line numbers or files, and a second draw added M31 to M37 in their
+place. Those seven faults are back, unchanged, as M106 to M112 on the lines that now hold them. M44 tied
+the merge enable of the data path low, which kept the RMW flag of every port write low. The enable was
+removed, so M113 puts the same fault on the line that now sets that flag (``wr_rmw`` in ``ard_qos``). M40
+was drawn on a read yield of a held sub-word write, which was removed from the design with its logic, so it
+has no successor. Some rows were changed after their draw: M05's line gained a term and kept its fault in
+the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
+``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
+entry over a queued access (``top_pwr_entry_race``).
 
-``make mutants`` first runs every named test once on the unmodified tree. It then applies each fault to a copy
-of the tree and runs its test in the simulator. A fault is killed when that test fails on a check, an assertion
-or its cycle watchdog. A build failure or a wall-clock time-out is not a kill. A row whose test already fails
-without the fault is reported as not run, because that test cannot kill it.
+Rows M60 to M69 and M102 to M105 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
+was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
+names the job as ``formal:<sby file>:<task>``. M62 (other entries may close a due read's row) survived
+``fv_sch bmc``, because stage two of the row pick and the issue cycle check the same ban again. It lets a
+banned entry win the first stage of its group of eight, which delays the other entries of that group while
+the due read waits, and phase ban_others of ``unit_schbnk`` now catches that delay (ACT 2 cycles after the
+read appears, against 4, and none within 40 cycles with the fault).
 
-A test named ``formal:<sby file>:<task>`` runs that SymbiYosys task of ``dv/formal`` on the mutated copy. The
-fault is killed only when the task fails with a counterexample. A pass is a survival, and an error or a
-time-out is reported as not run. A row whose status reads ``equivalent`` names an eqy job in
-``dv/mutants/equiv``, which ``make mutants`` runs with the unmodified tree as gold and the mutated copy as
-gate. The row passes only when eqy proves the two equal.
+``make mutants`` runs every row of the table except the waived ones, the longest jobs first. It first runs
+every named test once on the unmodified tree, or takes that result from the same run's ``make test`` and
+``make formal``. It then applies each fault to a copy of the tree and runs its test. A fault is killed when
+that test fails on a check, an assertion or its cycle watchdog. A build failure or a wall-clock time-out is
+not a kill. A test named ``formal:<sby file>:<task>`` runs that SymbiYosys task on the mutated copy, and the
+fault is killed only when the task fails with a counterexample. A row whose status reads ``equivalent``
+names an eqy job or a SymbiYosys proof job in ``dv/mutants/equiv``, which runs with the unmodified tree as
+gold and the mutated copy as gate, and passes only when the tool proves the two equal. The script prints
+the counts of killed, proved, waived, known and new survivors and rows not run. It fails on a survivor that
+is not listed as known, on a row that is not run, and when more than two rows of the table are waived. A
+row listed as known whose test already fails without the fault is counted apart and not run, because its
+test cannot kill it.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -927,64 +931,21 @@ gate. The row passes only when eqy proves the two equal.
    * - Result
      - Rows
    * - Killed
-     - M02 to M06, M08, M10 to M12, M14, M16 to M19, M22 to M24, M27, M28, M30 to M33, M35, M36, M38, M39,
-       M41 to M48 (35 rows)
-   * - Killed, rows of the per-file draw
-     - M70 to M72, M75 to M82, M84 to M87, M89, M90, M93 to M95, M97 to M99
+     - Every row not listed below, among them M62, M73 (phase ap_limit of ``unit_schbnk``, which programs
+       distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88
+       and M106 to M114
    * - Proved equivalent by eqy
-     - M37, M101
+     - M09, M20, M37, M100, M101
    * - Waived as equivalent (at most two), reason in the table
-     - M20, M25
+     - M25
    * - Surviving, listed as known issues in the table and the README
-     - M09, M34, M73, M74, M83, M88, M91, M92, M96, M100
+     - M34, M74, M91, M92, M96
+   * - Not judged, because its proof fails without the fault
+     - M105 (``fv_sch rt_bmc``)
 
-The rows aimed at the added logic are listed below with the test that runs each. M40 was drawn on a read
-yield of a held sub-word write that was later removed from the design, so its row was taken out with it.
-
-.. list-table:: Rows on the added logic
-   :header-rows: 1
-
-   * - Row
-     - Logic
-     - Test
-     - Result
-   * - M38
-     - Park register of the QoS insert stage (``ard_qos_ins``)
-     - ``unit_qos``
-     - Killed
-   * - M39
-     - ECC fill ahead of a held sub-word write (``rd_ins_fill``)
-     - ``unit_txq``
-     - Killed
-   * - M41
-     - No idle pull-in of refresh under power-down, except ahead of self-refresh
-     - ``unit_ref``
-     - Killed
-   * - M42
-     - First cycle after empty queues counted as command bus (``s1_was_empty_q``)
-     - ``unit_csr``
-     - Killed
-   * - M43
-     - Poison of a merged word in the read-modify-write merge (``ard_dp_rmw``)
-     - ``unit_dp``
-     - Killed
-   * - M45
-     - Write-back buffer release of the ECC cache (``ard_ecc_cache_wbb``)
-     - ``unit_ecc_cache``
-     - Killed
-   * - M46
-     - Load condition of the bank timer (``ard_bnk_tmr``)
-     - ``unit_schbnk``
-     - Killed
-   * - M47
-     - Sum of two timing parameters (``ard_bnk_load``)
-     - ``unit_schbnk``
-     - Killed
-   * - M48
-     - Head valid of the pointer FIFO (``ard_axi_ring``)
-     - ``unit_axi``
-     - Killed
-
-A known row is still applied and run on every ``make mutants`` and reported without failing the target. A
-waived row is listed with its reason and not run. The script fails on any other survivor and on any row that
-is not run.
+M09 is proved on the return stages of the read port flattened with their FIFOs, M20 on the insert stage of
+the queue, and M100 on the ECC unit's own logic with its unchanged submodules as black boxes. The eqy jobs
+of M74 and M96 are kept in ``dv/mutants/equiv`` but have not closed: M74's scope split into 12,129
+partitions and M96's into 597, of which one stayed open after 15 minutes. M34, M91 and M92 are reset values
+of fields that are reloaded before a valid entry reads them, but their readers span most of the controller,
+and eqy jobs on the queue with the QoS unit (M92) or with the ECC cache (M91) did not finish.

@@ -20,7 +20,7 @@ FORMAL_JOBS := \
 # because it has not finished within minutes. The README's known issues say so.
 
 # Known failures, each in the README's known issues
-FORMAL_KNOWN := sch/fv_sch.sby:rt_bmc
+FORMAL_KNOWN :=
 
 .PHONY: formal
 
