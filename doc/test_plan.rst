@@ -838,15 +838,15 @@ write) and 28 cycles (all-bank refresh, a blocking write and one other due read)
 step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
 step 26, and no later than step 33 if it breaks it for the first read that falls due. The clocked assertion
 reports a break one step later, so the ``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound
-of the first due read. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_bmc``) and not by
-``make formal``, because alone on a loaded machine it ran for more than 25 minutes at depth 27 without a
-verdict and would set the length of the CI run. At depth 27 it still passed with mutant M63 (no activate),
-which is the missing step. The job has not been run at depth 28. The ``rt_deep`` job runs the same check to
-depth 35, which holds the whole 28-cycle bound. It is run by hand (``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``). Both use the
-smtbmc engine with yices, which reached step 18 of the deeper check after about 20 minutes on a loaded
-machine. The ``abc bmc3`` engine, run outside SymbiYosys on the same model, passed steps 0 to 26 in 96 s
-and was still at step 27 after 10 minutes. Inside SymbiYosys it needs the undefined bits of the model
-replaced before the AIGER export, and the replacement tried so far gave a false failure at step 1.
+of the first due read. It runs in ``make formal`` on the ``abc bmc3`` engine over a flattened model, whose
+undefined bits are tied to zero as the SMT2 model reads them, and passes. Its first run to the end failed
+at step 27: with the idle-timer policy and a timer of 0, the idle close chose a PRE to a due read's bank in
+the cycle of the read's own ACT, before the hit summary showed the read, and the read never issued. The idle
+close now leaves a bank activated in the last two cycles open, as the entries' PRE already did, and M115
+puts the old term back as a deliberate test bug for this job. The ``rt_deep`` job runs the same check to
+depth 35, which holds the whole 28-cycle bound. It is run by hand
+(``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``) on the smtbmc engine with yices, and has not been
+decided.
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
@@ -884,7 +884,7 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 94 deliberate test bugs (M02 to M114), each a one-line fault from a fixed
+``dv/mutants/mutants.tsv`` holds 95 deliberate test bugs (M02 to M115), each a one-line fault from a fixed
 list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
 negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
 unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
@@ -902,9 +902,10 @@ was drawn on a read yield of a held sub-word write, which was removed from the d
 has no successor. Some rows were changed after their draw: M05's line gained a term and kept its fault in
 the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
 ``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
-entry over a queued access (``top_pwr_entry_race``).
+entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
+(``fv_sch rt_bmc``).
 
-Rows M60 to M69 and M102 to M105 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
+Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
 names the job as ``formal:<sby file>:<task>``. M62 (other entries may close a due read's row) survived
 ``fv_sch bmc``, because stage two of the row pick and the issue cycle check the same ban again. It lets a
@@ -932,16 +933,14 @@ test cannot kill it.
      - Rows
    * - Killed
      - Every row not listed below, among them M62, M73 (phase ap_limit of ``unit_schbnk``, which programs
-       distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88
-       and M106 to M114
+       distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88,
+       M105 and M106 to M115
    * - Proved equivalent by eqy
      - M09, M20, M37, M100, M101
    * - Waived as equivalent (at most two), reason in the table
      - M25
    * - Surviving, listed as known issues in the table and the README
      - M34, M74, M91, M92, M96
-   * - Not judged, because its proof fails without the fault
-     - M105 (``fv_sch rt_bmc``)
 
 M09 is proved on the return stages of the read port flattened with their FIFOs, M20 on the insert stage of
 the queue, and M100 on the ECC unit's own logic with its unchanged submodules as black boxes. The eqy jobs

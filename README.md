@@ -240,22 +240,24 @@ describes the reports. The figures below are those of the last run, on the prese
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +25 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -88.9 ps (see known issues) |
-| Cells, of which registers | 494,477, of which 81,350 |
-| Cell area, macros included | 74,102 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +2.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -101.0 ps (see known issues) |
+| Cells, of which registers | 505,260, of which 82,898 |
+| Cell area, macros included | 75,355 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 3.3 minutes on two threads, at a low priority beside other runs |
+| Run time | 8.3 minutes on two threads, at a low priority beside a CI run |
 
-The worst path of each unit that misses with an ideal clock in that run, in ps: `u_bnk` -88.9 (a bank's
-activate timer into a rank's tRRD timer of another bank group), `u_ecc` -37.3 (the ECC cache's lookup tag
-into its line-full flags), `u_axi` -36.8 (a write port's response state into the write buffer's byte
-masks) and `u_qos` -18.5 (the free read-entry count into a token bucket's level). `u_csr` is +22.5,
-`u_sch` +44.5, `u_txq` +58.0 and every other unit above +166. The paths reworked since the run before
-(the ECC lookup pick of `ard_txq_ecc`, BREADY into the B FIFO, the R burst load, the row pick of
-`ard_sch_row`, the free pointer of the queues) no longer end a unit's worst path. In the separate runs of
-each rework, on its own branch, `u_bnk` was +86.7 and `u_axi` +54.3 ps, so the misses above come from the
-swing between runs that the next paragraph describes, not from the reworked logic alone.
+That run was on the RTL before two small changes of the row sub-controller (the idle close of a fresh
+bank and the withdrawal of a power-state entry), which were not synthesized. The worst path of each unit
+with an ideal clock, in ps: `u_axi` -101.0 (a read port's burst split accumulator into its AR FIFO),
+`u_txq` -60.6 (the retry count of the waiting ECC lookup into the write entries' busy flags), `u_csr`
+-54.3 (an APB address into a timing-set register), `u_sch` +21.6, `u_qos` +34.8, `u_ecc` +44.2, `u_bnk`
++51.3, and every other unit above +196. The paths reworked since the run before no longer end a unit's
+worst path: a bank's activate timer into a rank's tRRD timer (-88.9 before, +194.3 in the rework's own
+run), the ECC cache's lookup tag into its line-full flags (-37.3 before, +110.1), and the free read-entry
+count of `ard_qos` into a token bucket (-18.5 before). In the separate runs of the reworks, on their own
+branches, `u_bnk` was +52.0, `u_qos` +45.7 and `u_ecc` +3.6 ps, and `u_axi` missed by -30.9 ps in the
+write buffer's byte masks, which is not the path that misses now.
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -298,20 +300,19 @@ it is not laid out, so its row always fails. The run prints one line per unit an
 | Unit | Cells | Laid out as | Left out |
 |---|---|---|---|
 | `u_axi` | 130,119 | `ard_axi_wport`, `ard_axi_rsplit` and `ard_axi_rport` (eight instances each), `ard_axi_wbuf`, `ard_axi_rbuf` | own logic, 87 cells |
-| `u_txq` | 69,703 | `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` | own logic of `ard_txq_ins` (1,508 cells) and of `ard_txq` (44 cells) |
+| `u_txq` | 69,703 | `ard_txq_ins` (whole, with `ard_txq_dep` and both `ard_txq_free`), `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` | own logic of `ard_txq` (300 cells) |
 | `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic, 20,822 cells |
-| `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_ent`, `ard_ecc_cache_wbb`, `ard_ecc_cache_look` | own logic of `ard_ecc_cache`, 56,710 cells, and of `ard_ecc`, 554 cells |
+| `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_line` (16 instances), `ard_ecc_cache_ent`, `ard_ecc_cache_wbb`, `ard_ecc_cache_look` | own logic of `ard_ecc_cache`, 14,517 cells, and of `ard_ecc`, 554 cells |
 
 The transaction queue is split into `ard_txq_rq` (read entries), `ard_txq_wq` (write entries),
 `ard_txq_dep` (same-line compare and dependency state), `ard_txq_ins` (insert decisions, holding
-`ard_txq_dep` and both `ard_txq_free`) and `ard_txq_hit`, each below 40,000 cells. `ard_txq_ins` laid out
-whole (20,771 cells with `ard_txq_dep`) stops at pin placement: its ports carry the write entries' byte
-masks and poison bits, 7,383 pins against 6,944 places on the die edge of the shared configuration, so its
-own logic is only counted. The own logic of `ard_ecc_cache` (the line state and the 16 lines of stored check
-bytes) is past 40,000 cells by itself, and has no parameter that shrinks it. It needs its stored lines moved
-into a submodule or behind the RAM wrapper before it can be laid out. The own logic of `ard_sch`
-is below the limit but is not laid out either, because its black boxes have no layout view and `make pnr`
-does not cut them out of the netlist.
+`ard_txq_dep` and both `ard_txq_free`) and `ard_txq_hit`, each below 40,000 cells. The write entries'
+byte masks and poison bits stay in `ard_txq_wq`, which flags the entries that a read needs whole and
+those that a new write covers, so `ard_txq_ins` has 5,252 pins and is laid out whole. The stored check
+bytes of the ECC cache, with their valid and dirty bits, are kept in one `ard_ecc_cache_line` per line,
+which leaves 14,517 cells of own logic in `ard_ecc_cache`. The own logic of `ard_sch`, `ard_ecc_cache`,
+`ard_ecc` and `ard_txq` is below the limit but is not laid out, because its black boxes have no layout
+view and `make pnr` does not cut them out of the netlist.
 
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
@@ -339,9 +340,10 @@ the equivalence proof, on a machine shared with other jobs.
 | `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 1.6 min |
 | `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 1.2 min |
 | `ard_txq_ecc` | 8,363 / 12,691 | yes | 0 | 128.6 | 0.0 | 10.7 | pass | 2.8 min |
-| `ard_txq_rq` | 19,389 / 26,758 | yes | 0 | 157.3 | 0.0 | 14.5 | pass | 3.2 min |
-| `ard_txq_wq` | 22,323 / 29,907 | yes | 0 | 167.9 | 0.0 | 12.9 | pass | 3.9 min |
-| `ard_txq_dep` | 20,061 / 29,216 | yes | 0 | 41.1 | 0.0 | 15.7 | pass | 4.7 min |
+| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 4.4 min |
+| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 3.5 min |
+| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 4.7 min |
+| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 8.9 min |
 | `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 1.4 min |
 | `ard_sch_col` | 16,943 / 25,218 | yes | 0 | 111.1 | 0.0 | 11.7 | pass | 4.0 min |
 | `ard_sch_row` | 22,059 / 27,687 | yes | 0 | 152.0 | 0.0 | 14.3 | pass | 6.0 min |
@@ -350,12 +352,16 @@ the equivalence proof, on a machine shared with other jobs.
 | `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 2.2 min |
 | `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.8 min |
 | `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 2.7 min |
-| `ard_ecc_cache_look` | 1,767 / 3,501 | yes | 0 | 54.1 | 0.0 | 11.9 | pass | 2.2 min |
+| `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 1.8 min |
+| `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 1.9 min |
 
-All 29 rows that are laid out pass. The six rows of own logic are only synthesized, so they fail.
-`ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` and `ard_ecc_cache_look` were laid out after the split of their
-parents, with `PNR_UNITS` set to them; the other rows come from the run before the split. The changes made
-after these runs to `ard_axi_rport`, `ard_sch_col`, `u_csr` and `ard_txq_ecc` were not laid out again.
+All 31 rows that are laid out pass. The rows of own logic are only synthesized, so they fail.
+`ard_txq_ins`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep`, `ard_ecc_cache_look` and `ard_ecc_cache_line`
+were laid out on the RTL of their last change, with `PNR_UNITS` set to them (`ard_txq_ins` passes setup by
+only 9.1 ps, on paths from its address inputs through to its outputs within the 500 ps port budgets); the
+other rows come from earlier runs. The changes made after those runs to `ard_axi_rport`, `ard_axi_wport`,
+`ard_axi_rsplit`, `u_bnk`, `u_qos`, `ard_sch_col`, `ard_sch_row`, `u_csr` and `ard_txq_ecc` were not laid
+out again.
 
 The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only units with register-file macros,
 eight each. The M4 pins of the macro lie along one edge, 24 nm from the macro's own M4 supply straps, and
@@ -404,12 +410,16 @@ the sequencer's state flops.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no case that shows the cap full) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line. The aged-write turn now bounds this: the eight writes age, get write mode and free the cap (`doc/interface.rst`, "Aging and outstanding reads"). `top_ecc_cap_subword` builds the sequence from the ports and passes (630 cycles for the read behind the sub-word write, 20,430 before the aged turns), and `top_ecc_lookup_cap` passes, but neither can show from the ports that the cap was reached. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+25 ps in the last run). With an ideal clock and wires by fan-out, the last run misses in four units: a bank's activate timer into a rank's tRRD timer in `ard_bnk` (-88.9 ps), the ECC cache's lookup tag into its line-full flags (-37.3 ps), a write port's response state into the write buffer's byte masks (-36.8 ps) and the free read-entry count of `ard_qos` into a token bucket (-18.5 ps). The slack of a unit moves by up to 100 ps between runs when other units change (`u_bnk` was +86.7 ps in the run of its own rework), so none of these paths has margin. The APB input delay is budgeted at 550 ps, the same as the AXI ports |
-| Layout and equivalence (`make pnr`) | The nine small units and 20 submodules of `u_axi`, `u_txq`, `u_sch` and `u_ecc` are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof. The own logic of `ard_ecc_cache` (56,710 cells) is past the 40,000-cell limit of the specification and needs its stored lines split out; `ard_txq_ins` laid out whole stops at pin placement (7,383 pins against 6,944 places), so only its own logic is counted; the own logic of `ard_txq_ins`, `ard_txq`, `ard_sch`, `ard_ecc` and `ard_axi` is counted but not laid out, so `make pnr` fails on these rows. The rows of `u_csr`, `ard_axi_rport`, `ard_sch_col` and `ard_txq_ecc` were laid out before their last RTL change and not again. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole. The gate-level run (`make gate`) is in its own section. This round's changes to `ard_qos`, `ard_txq_ins`, `ard_txq_dep`, `ard_txq`, `ard_sch`, `ard_phy`, `ard_csr` and `ard_ecc_cache` were not laid out; `ard_sch_row` (+123.5 ps setup at WC, +15.9 ps hold), `ard_ecc_cache_look` (+66.0 ps) and `ard_txq_ecc` (+5.6 ps) were laid out again, routed with no DRC violation and proved equal, on the RTL of their own changes before the merge |
-| Formal real-time bound | `fv_sch rt_bmc` checks the bound of `doc/design.rst` on a short timing set (timers of 1 to 3 cycles), to depth 28 (`rt_deep` to 35). A break of the shortest bound is first visible at step 27, because the four-cycle pick and the two column slots are fixed, and step 27 was still undecided after more than 13 minutes of solver time, with two or four entries per queue and with two engines. Neither job is in `make formal`, and k-induction was not tried. It can fail: with the deliberate test bug M105 (no activate) it gave a counterexample at step 27 after 784 s of solver time, run by hand. Its blocking-write term is now sized to the harness, which has no write chains, so reads that wait for a write are checked with a 4-cycle term; before, that term was about 255 cycles and no such read could fail. The bound is checked in simulation by the same checker in `unit_schbnk` and at the top level |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
+| Layout and equivalence (`make pnr`) | 31 units and submodules are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof, each on the RTL of its last layout. `ard_txq_ins` is now laid out whole (+9.1 ps setup) and the stored lines of the ECC cache are in `ard_ecc_cache_line`. The own logic of `ard_sch`, `ard_ecc_cache`, `ard_ecc` and `ard_txq` is counted but not laid out, so `make pnr` fails on these rows. The rows of `ard_axi_rport`, `ard_axi_wport`, `ard_axi_rsplit`, `u_bnk`, `u_qos`, `u_csr`, `ard_sch_col`, `ard_sch_row` and `ard_txq_ecc` were laid out before their last RTL change and not again, and one `make pnr` over the whole unit list on one commit has not been run. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole |
+| Formal real-time bound | `fv_sch rt_bmc` now passes at depth 28 in `make formal`, which holds the whole bound of the first read that falls due with per-bank refresh (21 cycles). The deeper `rt_deep` job (depth 35, the 28-cycle bound with all-bank refresh, a blocking write and a second due read) still runs by hand and has not been decided. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M09 and M34 from before, M73, M74, M83, M91, M92, M96 and M100 from the draw over every RTL file, and M62 of the scheduler proofs survive their tests; each has its reason in `dv/mutants/mutants.tsv`. M62 changes only the order of the first-stage row pick while a due read waits, which no check measures. An eqy run on M09 proved 20 of its 21 partitions and left one open after 20 minutes. M37 and M101 are proved equivalent by eqy. M67 is killed by the refresh proof but survives `top_pwr_states`, which never ends a refresh interval while a rank is in self-refresh |
+| Surviving mutants | M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
+| Bank timing checker of the scheduler bench | `schbnk_timing_chk` times an auto-precharge's close from that command alone. It leaves out the recovery of an earlier WR without auto-precharge to the same bank, and it does not cap a distance at 1,024 cycles. Phase ap_limit checks the bank unit alone for the cap, but the checker would pass an ACT that follows such a write too early |
+| Wake-up after a power-state entry | `top_pwr_entry_race` asserts the wake-up bound only for reads queued before the PDE or SRE issues (12 + XP and 12 + XSR + RCD). A read queued just after the entry took 19 cycles against the bound of 12 + 2 x XP = 22 of the interface specification, and that figure is printed but not asserted |
+| Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
+| Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
 | CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. The last whole `.ci/run` on a clean clone (the RTL before the wider age count) passed in 3,532 s on eight cores, beside other synthesis and test runs on the same machine: lint 41 s, elab 2 s, `make test` 3,051 s with `make formal` beside it (3,062 s of its own, nearly all in `fv_sch bmc`, which took 1,179 s before the aged turns), coverage 10 s and mutants 427 s. Its CPU time was 20,252 s, 168 minutes over two cores, so a two-core machine would exceed the 120-minute limit. The run before took 2,462 s and 18,136 s of CPU. The scheduler unit bench took about 600 s a seed in Verilator at -O0, and was moved to -O1 after that run (80 s a seed and a 234 s build, measured alone). The simulator's compile cache now works and the top-level bench's tasks are compiled out of line, but the simulator's runs, the Verilator builds and `fv_sch bmc` still take most of the time |
