@@ -376,6 +376,10 @@ fill was uncorrectable.
      - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
        one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device
        model checks XP, XSR, SR and the refresh interval
+   * - ``top_pwr_entry_race``
+     - Power-down, then self-refresh, with a second page-hit read queued at every offset from 12 cycles
+       before the entry is chosen to 2 after. No PDE or SRE may be offered while the rank has an access
+       queued, and the reads of the race window keep the wake-up bound of the interface specification
    * - ``top_pwr_latency``
      - Idle page-hit read latency with power-down off (at most 12 cycles beyond RDLAT) and on (at most
        12 cycles plus the wake-up cost)
@@ -544,7 +548,11 @@ fill was uncorrectable.
        refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready.
        Aged phases keep a write stream above the low watermark while reads age, keep reads streaming while
        writes age below the high watermark, age both at once, and chain 32 reads of one bank at 200 MHz,
-       and check each entry against the aging bound of the interface specification
+       and check each entry against the aging bound of the interface specification. Phase ban_others holds
+       a due read on its blocking write beside aged misses of its bank and expects the ACT of a read to
+       another bank of the same group of eight within the 4 cycles of the pick pipeline. Phase ap_limit
+       drives the bank unit alone with two timing sets past the limit of 1,024 cycles and expects the next
+       ACT no earlier than each distance, capped at 1,024 cycles, allows
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
