@@ -1448,11 +1448,10 @@ module tb_schbnk;
     finish("ap_limit");
   endtask
 
-  // Directed: a due read that waits keeps its row open against aged misses to its bank
-  task automatic test_due_ban();
-    int q, w, d;
-    longint t0, id_d;
-    $display("TEST due read keeps its bank while it waits for its blocker");
+  // Open bank 5's row 10, hold a due read of it on a locked blocking write, and queue six aged misses
+  // to row 20 of the same bank behind it
+  task automatic hold_due_read(output int q, output int d);
+    int w;
     start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
     age_limit   = 1;
     rt_deadline = 1;
@@ -1461,8 +1460,16 @@ module tb_schbnk;
     put_write_now(w, 0, 5, 10, 4, 0);
     wq_lock_left[w] = 300;
     put_read_now(d, 0, 5, 10, 4, ARD_CLASS_RT);
-    id_d = rq_id[d];
     for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
+  endtask
+
+  // Directed: a due read that waits keeps its row open against aged misses to its bank
+  task automatic test_due_ban();
+    int q, d;
+    longint t0, id_d;
+    $display("TEST due read keeps its bank while it waits for its blocker");
+    hold_due_read(q, d);
+    id_d = rq_id[d];
     t0 = cyc;
     wait_cycles(250);
     for (int k = 0; k < trace_code.size(); k++) begin
@@ -1480,21 +1487,11 @@ module tb_schbnk;
   // Directed: aged misses that a waiting due read bans take no part in the row pick, so a younger
   // read of their group of eight, to another bank, gets its ACT within the pick pipeline
   task automatic test_ban_others();
-    int q, w, d, x;
+    int q, d, x;
     int k_act;
     longint t0;
     $display("TEST entries banned by a waiting due read leave the row pick to another bank");
-    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
-    age_limit   = 1;
-    rt_deadline = 1;
-
-    // Open the due read's row, then hold the read on a locked blocking write
-    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
-    wait_cycles(60);
-    put_write_now(w, 0, 5, 10, 4, 0);
-    wq_lock_left[w] = 300;
-    put_read_now(d, 0, 5, 10, 4, ARD_CLASS_RT);
-    for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
+    hold_due_read(q, d);
 
     // Let the misses age ahead of the new read, which lands in their group
     wait_cycles(20);
