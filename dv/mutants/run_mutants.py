@@ -289,18 +289,14 @@ def main():
         shutil.rmtree(work, ignore_errors=True)
         return verdict, why
 
-    # Pick the rows. Every row of the table runs, except the waived ones, which are only counted.
+    # Pick the rows. Every row of the table runs, the waived ones too, whose survival is counted as waived.
     only = re.compile(args.only) if args.only else None
     selected = [row for row in rows if not only or only.search(row[0])]
     waived_all = [row[0] for row in rows if row_status(row).startswith("waived")]
-    waived = []
     not_run = []
     todo = []
     for row in selected:
-        if row_status(row).startswith("waived"):
-            waived.append(row[0])
-            print(f"WAIVED   {row[0]} {row[1]} {row[2]}:{row[3]}  {row_status(row)}", flush=True)
-        elif row[1] not in enabled:
+        if row[1] not in enabled:
             not_run.append(row[0])
             print(f"NOT RUN  {row[0]} {row[1]} {row[2]}:{row[3]}  its unit is not in {args.enabled}", flush=True)
         else:
@@ -353,9 +349,9 @@ def main():
             verdict, why = "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
         results[row[0]] = (verdict, why)
         note = ""
-        if verdict == "SURVIVED" and row_status(row).startswith("known"):
+        if verdict == "SURVIVED" and row_status(row).startswith(("known", "waived")):
             note = f"; listed as {row_status(row)}"
-        elif verdict == "KILLED" and row_status(row).startswith(("known", "by hand")):
+        elif verdict == "KILLED" and row_status(row).startswith(("known", "waived", "by hand")):
             note = "; its status in the table is out of date"
         print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note})",
               flush=True)
@@ -402,9 +398,11 @@ def main():
     equiv = {tool: [mid for mid, (verdict, why) in results.items() if verdict == "EQUIV" and f"by {tool} " in why]
              for tool in ("eqy", "sby")}
     known_ids = {row[0] for row in todo if row_status(row).startswith("known")}
+    waived_ids = {row[0] for row in todo if row_status(row).startswith("waived")}
+    waived = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in waived_ids]
     survived_known = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in known_ids]
     survived_new = [mid for mid, (verdict, _) in results.items()
-                    if verdict == "SURVIVED" and mid not in known_ids]
+                    if verdict == "SURVIVED" and mid not in known_ids | waived_ids]
     # A row listed as known whose test fails without a mutant is counted apart, and does not fail the run
     listed_known = {row[0] for row in selected if row_status(row).startswith("known")}
     unjudged_known = [mid for mid, (verdict, _) in results.items() if verdict == "BASEFAIL" and mid in listed_known]
@@ -420,7 +418,7 @@ def main():
     print(f"  killed                                 {len(killed)}")
     print(f"  proved equivalent                      {len(equiv['eqy']) + len(equiv['sby'])} (by eqy "
           f"{listed(equiv['eqy'])}, by sby {listed(equiv['sby'])})")
-    print(f"  waived                                 {listed(waived)}")
+    print(f"  survived, waived                       {listed(waived)}")
     print(f"  survived, listed as known              {listed(survived_known)}")
     print(f"  survived, not listed as known (fails)  {listed(survived_new)}")
     print(f"  not judged, its test fails unmutated   {listed(unjudged_known)} (listed as known)")

@@ -179,35 +179,34 @@ their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with
 
 `make formal` runs the SymbiYosys jobs of `dv/formal` at one rank, four banks and four entries per queue.
 Each property is also a concurrent assertion bound at the top level (`dv/sva`). The table gives the result,
-depth and run time of each job in the last `.ci/run`, beside other work on the same machine, so an idle
-machine takes less.
+depth and wall time of each job in a whole `.ci/run` on a clean clone, beside the regression and other work
+on the same machine, so an idle machine takes less. The open-row and deadline jobs of the scheduler run on
+the `abc bmc3` engine over a flattened model, the two scheduler covers on `btormc`, and the other jobs on
+smtbmc with yices.
 
 | Job | What it proves | Result | Depth | Run time |
 |---|---|---|---|---|
-| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 283 s |
-| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 141 s |
-| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 344 s |
-| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 363 s |
-| `fv_txq bmc` | Same-line hazard order of the queues | pass | bounded, 10 | 236 s |
-| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 99 s |
-| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 3,036 s |
-| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 527 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 332 s |
-| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 340 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, run by hand | undecided at step 27 after 13 minutes of solver time | 28 | not in `make formal` |
+| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 246 s |
+| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 186 s |
+| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 326 s |
+| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 405 s |
+| `fv_txq bmc` | Same-line hazard order of the queues | pass | bounded, 10 | 127 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 111 s |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 663 s |
+| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 387 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 483 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 219 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, for the first read that falls due | pass | bounded, 28 | 490 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read), run by hand | not decided | 35 | not in `make formal` |
 
-Every job has a deliberate test bug in `dv/mutants/mutants.tsv` (rows M60 to M69 and M102 to M105), which
-`make mutants` applies to a copy and runs against its job. The bank, refresh and queue jobs and `rt_ref`
-catch theirs. `rt_ref` catches M63 (no activate) and M64 (a refresh below the limit allowed only while a
-read is due) through its two service rules. M62, aimed at `fv_sch bmc`, survives because it changes only
-timing, and `make mutants` does not rerun it (see known issues). M102 (`fv_sch bmc`, a read that hits its
-row not picked), M103 (`fv_sch cover`) and M104 (`rt_cover`) were killed by `make mutants` in the last
-`.ci/run`. M105 (`rt_bmc`) gave a counterexample at step 27 by hand,
-and `make mutants` lists it as not run, because its job is not in `make formal`. The run
-times are those of the last `.ci/run`, beside `make test` on a loaded machine (the run before the wider
-age count of the pick keys). `fv_sch bmc` took 1,179 s before the aged turns of the scheduler. The
-scheduler's bounded jobs now skip the solver's check of the assumptions before each
-step, which cut the time to step 23 from 5:48 to 1:11 with two entries per queue.
+The `rt_bmc` figure is from a run of the job alone beside the regression, on the final RTL. The run in
+the same `.ci/run` as the other rows was on the RTL before the idle close left fresh banks open, where it
+failed at step 27 as a listed known failure (design review row 65). Every job has a deliberate test bug in
+`dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105 and M115), which `make mutants` applies to a copy
+and runs against its job, and each is killed with a counterexample. `rt_ref` catches M63 (no activate) and
+M64 (a refresh below the limit allowed only while a read is due) through its two service rules. M62, first
+aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught by phase ban_others of
+`unit_schbnk`. `fv_sch bmc` took 3,036 s on the smtbmc engine in the `.ci/run` before the engine change.
 
 ## Coverage and mutants
 
