@@ -96,8 +96,9 @@ reported but not counted. `ONLY=regex` runs part of the list and `SIMS=sim` skip
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
-CI runs `.ci/run`, which installs its packages and runs lint, elab, test, coverage, formal and mutants
-with job counts from the core count, and prints each stage's wall and CPU time. The Verilator leg of
+CI runs `.ci/run`, which installs its packages, starts `make formal` in the background and runs lint,
+elab, test, coverage and mutants beside it, with job counts from the core count, and prints each stage's
+wall and CPU time. The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
@@ -210,21 +211,30 @@ aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught
 
 ## Coverage and mutants
 
-`make coverage` in the last `.ci/run` read the Verilator leg of `make test` (246 passing runs): 99.7% of
-the RTL's lines (4,698 of 4,713) and 98.9% of its branch arms (1,866 of 1,887) are hit, and all 91 cover
-points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal, the
-inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE and
-SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
-outstanding-read limit and the seven counter categories) are hit. The testbench files themselves are not
-counted for lines and branches (`dv/coverage/testbench_off.vlt`). That run was on the RTL before the wider
-age count of the pick keys.
+`make coverage` in a whole `.ci/run` on a clean clone read the Verilator leg of `make test` (246 passing
+runs): 99.7% of the RTL's lines (4,721 of 4,736) and 99.0% of its branch arms (1,886 of 1,906) are hit, and
+all 91 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
+the inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE
+and SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
+outstanding-read limit and the seven counter categories) are hit. The testbench files and bound checkers
+are not counted for lines and branches (`dv/coverage/testbench_off.vlt`); their cover points are. That run
+was on the RTL before the idle close of a fresh bank, the power-entry withdrawal and `top_pwr_entry_race`.
 
-The mutant table holds 85 rows, M02 to M105, each a deliberate test bug applied to a copy. M44 left it
-because its line was removed with the bring-up input it changed. The `make mutants` of the last `.ci/run`
-killed 70 rows, among them M102, M103 and M104 of the scheduler proofs and M88, which the new aged phases of `unit_schbnk` now catch, found M37 and M101
-proved equivalent by eqy and took two waivers, with no new survivor. The nine known survivors (M09, M34,
-M73, M74, M83, M91, M92, M96 and M100) were run and still survive. M62 and M105 were not run (see known
-issues and the proofs section).
+The mutant table holds 95 rows, M02 to M115, each a deliberate test bug applied to a copy. The table only
+grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
+back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
+M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
+included, the longest jobs first, and prints the counts. It fails on a survivor that is not listed as
+known, on a row that is not run, and when more than two rows are waived. `doc/test_plan.rst` lists the
+rows and how they were drawn.
+
+In that `.ci/run` (93 rows, before M114 and M115 were added), `make mutants` killed 81 rows, among them
+M62 (phase ban_others of `unit_schbnk`), M73 (phase ap_limit), M83 and the eight restored rows. eqy proved
+M09, M20, M37, M100 and M101 equivalent. M25 is waived, and M34, M74, M91, M92 and M96 survive as listed
+known issues. M105 was counted apart, because its proof failed without the fault on that RTL. On the final
+RTL, `make mutants MUTANTS_ONLY=...` killed M105 and M115 with counterexamples of `rt_bmc` (whose
+unmutated run passes), killed M114 with `top_pwr_entry_race`, and ran the waived M25, which survives
+`unit_dp` as its waiver says.
 
 ## Synthesis
 
@@ -421,4 +431,4 @@ the sequencer's state flops.
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts the wake-up bound only for reads queued before the PDE or SRE issues (12 + XP and 12 + XSR + RCD). A read queued just after the entry took 19 cycles against the bound of 12 + 2 x XP = 22 of the interface specification, and that figure is printed but not asserted |
 | Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
 | Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
-| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. The last whole `.ci/run` on a clean clone (the RTL before the wider age count) passed in 3,532 s on eight cores, beside other synthesis and test runs on the same machine: lint 41 s, elab 2 s, `make test` 3,051 s with `make formal` beside it (3,062 s of its own, nearly all in `fv_sch bmc`, which took 1,179 s before the aged turns), coverage 10 s and mutants 427 s. Its CPU time was 20,252 s, 168 minutes over two cores, so a two-core machine would exceed the 120-minute limit. The run before took 2,462 s and 18,136 s of CPU. The scheduler unit bench took about 600 s a seed in Verilator at -O0, and was moved to -O1 after that run (80 s a seed and a 234 s build, measured alone). The simulator's compile cache now works and the top-level bench's tasks are compiled out of line, but the simulator's runs, the Verilator builds and `fv_sch bmc` still take most of the time |
+| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the merged RTL before the last two scheduler changes passed in 2,506 s on eight cores, beside a synthesis run and two proof runs on the same machine: lint 64 s, elab 2 s, `make test` 2,070 s with `make formal` beside it (935 s of its own, the longest job `rt_bmc`), coverage 9 s and mutants 359 s. Its CPU time was 16,049 s, 133 minutes over two cores, so a two-core machine would take about 135 minutes and exceed the 120-minute limit. The run before took 3,532 s and 20,252 s of CPU. Since then the scheduler's open-row proof moved to the `abc bmc3` engine (663 s against 3,036 s), the qos unit bench builds in 47 s of CPU instead of 1,198 s, the top-level bench keeps the simulator's fold, and the Verilator leg counts no lines or branches of the checkers. The simulator leg and the Verilator leg of the top-level cases still take most of the time, and the mutants stage now also runs the deadline proof twice on mutated copies |
