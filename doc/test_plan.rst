@@ -760,9 +760,9 @@ checker next to it, which the unit testbench also runs.
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
-     - bounded, depth 28 by hand (job ``rt_bmc``, bound only, short timing set, BL16), depth 35 by hand
-       (job ``rt_deep``); the refresh and service rules bounded at depth 16 (job ``rt_ref``, in ``make
-       formal``)
+     - bounded, depth 28 (job ``rt_bmc``, in ``make formal``, bound only, short timing set, BL16), depth 35
+       by hand and not decided (job ``rt_deep``); the refresh and service rules bounded at depth 16 (job
+       ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
 unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
