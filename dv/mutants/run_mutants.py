@@ -351,7 +351,7 @@ def main():
         note = ""
         if verdict == "SURVIVED" and row_status(row).startswith(("known", "waived")):
             note = f"; listed as {row_status(row)}"
-        elif verdict == "KILLED" and row_status(row).startswith(("known", "waived", "by hand")):
+        elif verdict == "KILLED" and row_status(row).startswith(("known", "waived")):
             note = "; its status in the table is out of date"
         print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note})",
               flush=True)
@@ -397,15 +397,14 @@ def main():
     killed = [mid for mid, (verdict, _) in results.items() if verdict == "KILLED"]
     equiv = {tool: [mid for mid, (verdict, why) in results.items() if verdict == "EQUIV" and f"by {tool} " in why]
              for tool in ("eqy", "sby")}
-    known_ids = {row[0] for row in todo if row_status(row).startswith("known")}
-    waived_ids = {row[0] for row in todo if row_status(row).startswith("waived")}
+    known_ids = {row[0] for row in selected if row_status(row).startswith("known")}
+    waived_ids = {row[0] for row in selected if row_status(row).startswith("waived")}
     waived = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in waived_ids]
     survived_known = [mid for mid, (verdict, _) in results.items() if verdict == "SURVIVED" and mid in known_ids]
     survived_new = [mid for mid, (verdict, _) in results.items()
                     if verdict == "SURVIVED" and mid not in known_ids | waived_ids]
     # A row listed as known whose test fails without a mutant is counted apart, and does not fail the run
-    listed_known = {row[0] for row in selected if row_status(row).startswith("known")}
-    unjudged_known = [mid for mid, (verdict, _) in results.items() if verdict == "BASEFAIL" and mid in listed_known]
+    unjudged_known = [mid for mid, (verdict, _) in results.items() if verdict == "BASEFAIL" and mid in known_ids]
     not_run += [mid for mid, (verdict, _) in results.items()
                 if verdict not in ("KILLED", "EQUIV", "SURVIVED") and mid not in unjudged_known]
 
