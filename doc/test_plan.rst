@@ -405,8 +405,8 @@ fill was uncorrectable.
      - ECC on, every port best-effort: ports 0 to 3 read a line and then write a word of it, each line in an
        ECC line of its own, ports 4 and 5 write full lines and read them back twice so that the writes are
        locked by forwards, and ports 6 and 7 read lines spread over many ECC lines. Every read is checked
-       against the best-effort worst wait, and every response must arrive. The case does not show that the
-       cap of eight writes was reached
+       against the best-effort worst wait, and every response must arrive. The case also fills the cap of
+       eight writes while a sub-word write waits (``c_lookup_cap_subword``)
    * - ``top_ecc_cap_subword``
      - ECC on, every port best-effort: six ports stream row-hit reads of one ECC line each, port 4 writes
        eight full lines in another row of the same banks and, before any of them issues, port 5 writes 4
@@ -628,7 +628,7 @@ Cover points
 
 The cover points are ``cover property`` statements in checkers that ``dv/sva/ard_ddrc_cover.sv`` binds to
 ``ard_ddrc`` and to the units whose state they read (``ard_qos``, ``ard_qos_bucket``, ``ard_seq``,
-``ard_csr_cnt``, ``ard_ecc_cache`` and ``ard_ecc_cache_look``). Only the top-level testbench reads that file,
+``ard_csr_cnt``, ``ard_ecc_cache``, ``ard_ecc_cache_look`` and ``ard_txq_ecc``). Only the top-level testbench reads that file,
 so every point must be hit by a top-level case. ``c_ecc_taken_refusal`` is declared by the ECC cache testbench,
 because it needs that testbench's count of taken lines. ``make coverage`` fails when any point is never hit
 over the whole regression and names it.
@@ -689,6 +689,9 @@ over the whole regression and names it.
      - ``c_cache_rd_issue``, ``c_cache_write_*``, ``c_cache_fill_*``, ``c_cache_write_back_*``
    * - An ECC cache request refused while 12 lines are taken (ECC cache testbench)
      - ``c_ecc_taken_refusal``
+   * - The cap of eight writes full while a sub-word write, which has its RMW fill queued, waits to ask
+       for its ECC line
+     - ``c_lookup_cap_subword``
 
 Only real-time ports have a deadline, so due and late points exist for the real-time class alone. The unit
 testbenches cover the finer cases, such as merge, forward and pick on one entry in every cycle order

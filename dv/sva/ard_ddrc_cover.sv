@@ -302,6 +302,39 @@ module ard_ecc_cache_cover (
 
 endmodule
 
+// Cover points of the queue-side ECC requests
+
+module ard_txq_ecc_cover (
+    input         clk,
+    input         rst_n,
+    input         ecc_en,
+    input [ 63:0] rq_valid,
+    input [127:0] rq_kind,
+    input [447:0] rq_rbl,
+    input [ 31:0] wq_elig,
+    input [ 31:0] wq_early_q,
+    input [ 31:0] wq_ok_q,
+    input [ 31:0] wq_busy_q,
+    input [ 31:0] wq_inherit,
+    input         wr_room_q
+);
+
+  // Find the writes that have an RMW fill queued, that is the sub-word writes
+  logic [31:0] subword;
+  always_comb begin
+    subword = 32'd0;
+    for (int r = 0; r < 64; r++)
+      if (rq_valid[r] && rq_kind[r*2+:2] == 2'd3 && !rq_rbl[r*7+6]) subword[rq_rbl[r*7+:5]] = 1'b1;
+  end
+
+  // General write lookups that are due to be asked, and kept back only by the cap
+  wire [31:0] general_wait = (wq_elig | wq_early_q) & ~wq_ok_q & ~wq_busy_q & ~wq_inherit;
+
+  // Cover the cap of eight writes full while a sub-word write waits for its line
+  c_lookup_cap_subword: cover property (@(posedge clk) rst_n && ecc_en && !wr_room_q && |(general_wait & subword));
+
+endmodule
+
 bind ard_ddrc ard_ddrc_cover u_cover (
     .clk               (clk),
     .rst_core_n        (rst_core_n),
@@ -400,4 +433,19 @@ bind ard_ecc_cache ard_ecc_cache_cover u_cover (
     .fill_retry      (fill_last && fill_any_err),
     .write_back_issue(wri_ecc_wb),
     .write_back_free (wri_ecc_wb && line_valid_q[wri_wb_line] && !valid_d[wri_wb_line])
+);
+
+bind ard_txq_ecc ard_txq_ecc_cover u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ecc_en    (ecc_en),
+    .rq_valid  (rq_valid),
+    .rq_kind   (rq_kind),
+    .rq_rbl    (rq_rbl),
+    .wq_elig   (wq_elig),
+    .wq_early_q(wq_early_q),
+    .wq_ok_q   (wq_ok_q),
+    .wq_busy_q (wq_busy_q),
+    .wq_inherit(wq_inherit),
+    .wr_room_q (wr_room_q)
 );
