@@ -467,8 +467,9 @@ Fourth review
      - An aged ready write that hits its open row enters write mode once read mode has lasted 64 cycles
        (row 47). The writes that hold the cap age from their allocation, so they issue and free room
        without waiting for a read.
-     - ``top_ecc_cap_subword`` (the sub-word write and its read behind eight waiting writes; it cannot
-       show from the ports that the cap was full), ``unit_schbnk`` (aged writes below the high watermark)
+     - ``top_ecc_cap_subword`` (the sub-word write and its read behind eight waiting writes, both held
+       to S + F, with the full cap shown by ``c_lookup_cap_subword``), ``unit_schbnk`` (aged writes below
+       the high watermark)
    * - 47
      - With the hold per port, writes of other ports are no longer throttled by a held write. In
        ``top_ecc_wr_stall``, seed 1 in the simulator, three ports keep the write queue above its low

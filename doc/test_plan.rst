@@ -408,13 +408,19 @@ fill was uncorrectable.
        against the best-effort worst wait, and every response must arrive. The case also fills the cap of
        eight writes while a sub-word write waits (``c_lookup_cap_subword``)
    * - ``top_ecc_cap_subword``
-     - ECC on, every port best-effort: six ports stream row-hit reads of one ECC line each, port 4 writes
-       eight full lines in another row of the same banks and, before any of them issues, port 5 writes 4
-       bytes of a line in a bank of its own and reads the line after its B. The read must return the
-       written bytes within the best-effort worst wait of section "Waiting for a line", and so must every
-       other read (first beat). The streams stop when the read completes or after 20,000 cycles, and the
-       case prints the cycles of the WR commands and the read's wait. The bound is about 2.1 million
-       cycles, so the case can only catch a wait longer than the streams
+     - ECC on, every port best-effort: six ports stream 256 B row-hit reads of one ECC line each, so the
+       read queue always holds ready row hits, port 4 writes eight full lines in another row of the same
+       banks and, before any of them issues, port 5 writes 4 bytes of a line in a bank of its own and
+       reads the line after its B. The eight writes hold the cap of eight writes while the sub-word write
+       waits for its line (``c_lookup_cap_subword``). The B of the sub-word write, from its AW, and the
+       read, from its AR to its last beat, must each come within S + F: the aging bound of section "Aging
+       and outstanding reads" and one ECC fill of the worst-wait table of section "Waiting for a line",
+       computed from AGE and ECC_CTRL.DRAIN_AFTER as read back. The specification states no term of its
+       own for a write kept back by the cap, so the case counts the writes that hold it as older aged
+       entries, which S covers. The case fails as soon as either wait passes its bound, and the streams
+       run until the read completes or its bound has passed. The read must return the written bytes, and
+       the first beat of every other read must meet the best-effort worst wait. The case prints the cycles
+       of the WR commands and both waits
    * - ``top_ecc_hold_overtake``
      - ECC on: port 1 (low-latency) writes 4 bytes of a line, and port 2 (best-effort) then writes the
        line (a full line or 8 bytes) and is held. After 100 cycles without a B for port 2, port 1 writes the

@@ -211,14 +211,24 @@
           bound_wr_t.push_back(cycle);
 
   // A sub-word write and a read of its line behind eight full-line writes that hold the cap of eight
-  // With ECC on, eight granted writes below WR_HI wait for write mode while six ports keep the read queue
-  // busy. A sub-word write of a line in another ECC line then needs a ninth grant before its RMW fill,
-  // and the read of that line waits for the write. The sub-word line lies in a bank of its own. The case
-  // touches eight ECC lines, so no lookup is refused. The read streams stop once the checked read has
-  // completed, or after CAP_STREAM cycles.
-  localparam int CAP_STREAM = 20000;
+  // With ECC on, eight granted writes below WR_HI wait for write mode while six ports keep the read
+  // queue full of row hits. A sub-word write of a line in another ECC line then needs a ninth grant
+  // before its RMW fill, and the read of that line waits for the write. The sub-word line lies in a bank
+  // of its own. The case touches eight ECC lines, so no lookup is refused, and the B of the sub-word
+  // write and the read of its line are each held to S + F, the aging bound and one ECC fill. The read
+  // streams stop once the checked read has completed, or once its wait has passed that bound.
   localparam int CAP_PORT = 4;
   localparam int SUB_PORT = 5;
+  localparam int SUB_READ_ID = 2;
+
+  // Cycle of the last AW handshake of the sub-word port
+  longint sub_aw_t;
+  always @(posedge clk) if (rst_n && s_awvalid[SUB_PORT] && s_awready[SUB_PORT]) sub_aw_t = cycle;
+
+  // Stream 256 B reads of the two halves of a port's 512 B, one ID
+  task automatic cap_reader(input int p, input longint base);
+    while (!bound_stop) post_read(p, base + (longint'($urandom_range(1)) << 8), 15, 4, ARD_AXI_INCR, 0);
+  endtask
 
   task automatic test_ecc_cap_subword();
     int classes[NPORT];
@@ -226,25 +236,38 @@
     longint line = BOUND_READS + 64'h20_0240;
     int issued_before;
     int issued;
+    longint scheduled;
+    longint fill;
+    longint sub_bound;
     longint t_read;
+    longint t_ar;
     int n;
     ecc_bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = ARD_CLASS_BE;
     bound_classes(classes);
     wait_start();
-    bound_limit[SUB_PORT] = wait_be_bound + 3;
+
+    // Bound the B of the sub-word write from its AW and the read behind it from its AR to its last beat
+    // by S + F, because the specification states no term of its own for either. The insert waits for a
+    // read entry, which a queued read frees within its S + F. The writes that hold the cap are older
+    // aged entries, which S counts, and the RMW fill of the write needs one ECC fill.
+    bound_aging(scheduled);
+    bound_fill(scheduled, fill);
+    sub_bound = scheduled + fill;
+    bound_limit[SUB_PORT] = sub_bound;
+    $display("sub-word write B and read bound: S + F = %0d cycles", sub_bound);
     set_all_knobs(0, 0, 0, 100, 100, 8);
     set_knobs(SUB_PORT, 0, 0, 0, 100, 100, 1);
     bound_stop = 0;
     bound_start();
 
-    // Start the read streams, one ECC line per port, all in one row of banks 0 to 7, so that the
-    // reads keep the data bus busy with row hits
+    // Start the read streams, one ECC line per port, all in one row of banks 0 to 7. Their 256 B
+    // bursts keep ready row hits in the read queue, so that only the aged turn gives the writes write mode.
     for (int p = 0; p < NPORT; p++) begin
       automatic int pp = p;
       if (pp == CAP_PORT || pp == SUB_PORT) continue;
       fork
-        bound_reader(pp, BOUND_READS + pp * 1024, 8);
+        cap_reader(pp, BOUND_READS + pp * 1024);
       join_none
     end
     repeat (1000) @(posedge clk);
@@ -266,26 +289,37 @@
     check(issued == 0, $sformatf("the eight full-line writes still wait when the sub-word write comes (%0d issued)",
                                  issued));
 
-    // Sub-word write of another line, then a read of that line after its B
+    // Sub-word write of another line, held to its bound from AW to B
     $display("cycle %0d: port %0d writes 4 bytes of line 0x%0h, then reads the line", cycle, SUB_PORT, line);
+    wr_wait_max[SUB_PORT] = 0;
+    wr_wait_count[SUB_PORT] = 0;
+    wr_wait_bound[SUB_PORT] = int'(sub_bound);
+    sub_aw_t = -1;
     post_write(SUB_PORT, line + 4, 0, 2, ARD_AXI_INCR, 1);
+    while (wr_wait_count[SUB_PORT] == 0 && (sub_aw_t < 0 || cycle - sub_aw_t <= sub_bound)) @(posedge clk);
+    wr_wait_bound[SUB_PORT] = 0;
+    check(wr_wait_count[SUB_PORT] == 1,
+          $sformatf("the sub-word write gets its B within %0d cycles of its AW", sub_bound));
     while (cmdq[SUB_PORT].size() != 0 || outstanding[SUB_PORT] != 0) @(posedge clk);
-    $display("cycle %0d: sub-word write answered", cycle);
+    $display("cycle %0d: sub-word write answered %0d cycles after its AW", cycle, wr_wait_max[SUB_PORT]);
+    figure("subword_write_b_wait", wr_wait_max[SUB_PORT], "cycles", "<=", sub_bound);
+
+    // Read of the line after the B, failed as soon as its wait passes the bound
     t_read = cycle;
-    post_read(SUB_PORT, line, 3, 4, ARD_AXI_INCR, 2);
-    n = 0;
-    while ((cmdq[SUB_PORT].size() != 0 || outstanding[SUB_PORT] != 0) && n < CAP_STREAM) begin
+    post_read(SUB_PORT, line, 3, 4, ARD_AXI_INCR, SUB_READ_ID);
+    while (bound_flight[SUB_PORT][SUB_READ_ID].size() == 0 && cycle - t_read < sub_bound) @(posedge clk);
+    t_ar = t_read;
+    if (bound_flight[SUB_PORT][SUB_READ_ID].size() > 0) t_ar = bound_flight[SUB_PORT][SUB_READ_ID][0];
+    while ((cmdq[SUB_PORT].size() != 0 || outstanding[SUB_PORT] != 0) && cycle - t_ar <= sub_bound)
       @(posedge clk);
-      n++;
-    end
-    $display("cycle %0d: read of line 0x%0h %s after %0d cycles of read streams", cycle, line,
-             (n < CAP_STREAM) ? "completed" : "still waits", n);
+    check(cmdq[SUB_PORT].size() == 0 && outstanding[SUB_PORT] == 0,
+          $sformatf("read of line 0x%0h completes within %0d cycles of its AR (still waits at cycle %0d)", line,
+                    sub_bound, cycle));
+    $display("cycle %0d: read of line 0x%0h %s %0d cycles after its AR", cycle, line,
+             (outstanding[SUB_PORT] == 0) ? "completed" : "still waits", cycle - t_ar);
     bound_stop = 1;
     wait fork;
     wait_idle(100000, "cap traffic");
-    if (n >= CAP_STREAM)
-      $display("cycle %0d: read of line 0x%0h completed %0d cycles after the read streams stopped", cycle, line,
-               cycle - t_read - n);
     check(bound_writes_issued() - issued_before >= 9, "the eight writes and the sub-word write issued");
     foreach (bound_wr_t[i]) if (i < 12) $display("write command %0d at cycle %0d", i, bound_wr_t[i]);
     bound_finish("sub-word write behind the cap");
