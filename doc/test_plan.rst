@@ -420,7 +420,8 @@ fill was uncorrectable.
        entries, which S covers. The case fails as soon as either wait passes its bound, and the streams
        run until the read completes or its bound has passed. The read must return the written bytes, and
        the first beat of every other read must meet the best-effort worst wait. The case prints the cycles
-       of the WR commands and both waits
+       of the WR commands and both waits. M124 (no write ages) keeps the eight writes until the streams
+       stop, and the case fails on the read's bound
    * - ``top_ecc_hold_overtake``
      - ECC on: port 1 (low-latency) writes 4 bytes of a line, and port 2 (best-effort) then writes the
        line (a full line or 8 bytes) and is held. After 100 cycles without a B for port 2, port 1 writes the
@@ -920,7 +921,8 @@ has no successor. Some rows were changed after their draw: M05's line gained a t
 the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
 ``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
-(``fv_sch rt_bmc``).
+(``fv_sch rt_bmc``). M124 stops writes from aging, which is what frees the cap of eight writes in
+``top_ecc_cap_subword``.
 
 Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test

@@ -417,7 +417,7 @@ the sequencer's state flops.
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
-| Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (15,809 cycles with the reset values at 575 MHz). `make test` of the two cases, seed 1, measured 12 cycles to the B and 643 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop, but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
+| Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (15,809 cycles with the reset values at 575 MHz). `make test` of the two cases, seed 1, measured 12 cycles to the B and 643 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
 | Layout and equivalence (`make pnr`) | 31 units and submodules are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof, each on the RTL of its last layout. `ard_txq_ins` is now laid out whole (+9.1 ps setup) and the stored lines of the ECC cache are in `ard_ecc_cache_line`. The own logic of `ard_sch`, `ard_ecc_cache`, `ard_ecc` and `ard_txq` is counted but not laid out, so `make pnr` fails on these rows. The rows of `ard_axi_rport`, `ard_axi_wport`, `ard_axi_rsplit`, `u_bnk`, `u_qos`, `u_csr`, `ard_sch_col`, `ard_sch_row` and `ard_txq_ecc` were laid out before their last RTL change and not again, and one `make pnr` over the whole unit list on one commit has not been run. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole |
