@@ -405,16 +405,23 @@ fill was uncorrectable.
      - ECC on, every port best-effort: ports 0 to 3 read a line and then write a word of it, each line in an
        ECC line of its own, ports 4 and 5 write full lines and read them back twice so that the writes are
        locked by forwards, and ports 6 and 7 read lines spread over many ECC lines. Every read is checked
-       against the best-effort worst wait, and every response must arrive. The case does not show that the
-       cap of eight writes was reached
+       against the best-effort worst wait, and every response must arrive. The case also fills the cap of
+       eight writes while a sub-word write waits (``c_lookup_cap_subword``)
    * - ``top_ecc_cap_subword``
-     - ECC on, every port best-effort: six ports stream row-hit reads of one ECC line each, port 4 writes
-       eight full lines in another row of the same banks and, before any of them issues, port 5 writes 4
-       bytes of a line in a bank of its own and reads the line after its B. The read must return the
-       written bytes within the best-effort worst wait of section "Waiting for a line", and so must every
-       other read (first beat). The streams stop when the read completes or after 20,000 cycles, and the
-       case prints the cycles of the WR commands and the read's wait. The bound is about 2.1 million
-       cycles, so the case can only catch a wait longer than the streams
+     - ECC on, every port best-effort: six ports stream 256 B row-hit reads of one ECC line each, so the
+       read queue always holds ready row hits, port 4 writes eight full lines in another row of the same
+       banks and, before any of them issues, port 5 writes 4 bytes of a line in a bank of its own and
+       reads the line after its B. The eight writes hold the cap of eight writes while the sub-word write
+       waits for its line (``c_lookup_cap_subword``). The B of the sub-word write, from its AW, and the
+       read, from its AR to its last beat, must each come within S + F: the aging bound of section "Aging
+       and outstanding reads" and one ECC fill of the worst-wait table of section "Waiting for a line",
+       computed from AGE and ECC_CTRL.DRAIN_AFTER as read back. The specification states no term of its
+       own for a write kept back by the cap, so the case counts the writes that hold it as older aged
+       entries, which S covers. The case fails as soon as either wait passes its bound, and the streams
+       run until the read completes or its bound has passed. The read must return the written bytes, and
+       the first beat of every other read must meet the best-effort worst wait. The case prints the cycles
+       of the WR commands and both waits. M124 (no write ages) keeps the eight writes until the streams
+       stop, and the case fails on the read's bound
    * - ``top_ecc_hold_overtake``
      - ECC on: port 1 (low-latency) writes 4 bytes of a line, and port 2 (best-effort) then writes the
        line (a full line or 8 bytes) and is held. After 100 cycles without a B for port 2, port 1 writes the
@@ -628,7 +635,7 @@ Cover points
 
 The cover points are ``cover property`` statements in checkers that ``dv/sva/ard_ddrc_cover.sv`` binds to
 ``ard_ddrc`` and to the units whose state they read (``ard_qos``, ``ard_qos_bucket``, ``ard_seq``,
-``ard_csr_cnt``, ``ard_ecc_cache`` and ``ard_ecc_cache_look``). Only the top-level testbench reads that file,
+``ard_csr_cnt``, ``ard_ecc_cache``, ``ard_ecc_cache_look`` and ``ard_txq_ecc``). Only the top-level testbench reads that file,
 so every point must be hit by a top-level case. ``c_ecc_taken_refusal`` is declared by the ECC cache testbench,
 because it needs that testbench's count of taken lines. ``make coverage`` fails when any point is never hit
 over the whole regression and names it.
@@ -689,6 +696,9 @@ over the whole regression and names it.
      - ``c_cache_rd_issue``, ``c_cache_write_*``, ``c_cache_fill_*``, ``c_cache_write_back_*``
    * - An ECC cache request refused while 12 lines are taken (ECC cache testbench)
      - ``c_ecc_taken_refusal``
+   * - The cap of eight writes full while a sub-word write, which has its RMW fill queued, waits to ask
+       for its ECC line
+     - ``c_lookup_cap_subword``
 
 Only real-time ports have a deadline, so due and late points exist for the real-time class alone. The unit
 testbenches cover the finer cases, such as merge, forward and pick on one entry in every cycle order
@@ -911,7 +921,8 @@ has no successor. Some rows were changed after their draw: M05's line gained a t
 the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
 ``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
-(``fv_sch rt_bmc``).
+(``fv_sch rt_bmc``). M124 stops writes from aging, which is what frees the cap of eight writes in
+``top_ecc_cap_subword``.
 
 Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
