@@ -240,6 +240,135 @@
     check(n < 4000, $sformatf("the queue of rank %0d emptied", rank));
   endtask
 
+  // Slot-interface and AR events of rank 0 and port 0, by issue cycle. An entry is logged as twice its
+  // cycle plus one for an SRE.
+  longint pwr_entries[$];
+  longint pwr_rd_at = -1;
+  longint pwr_ref_at = -1;
+  longint pwr_ar_at = -1;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      logic [ARD_CMD_W-1:0] code;
+      code = phy_cmd_code[s*ARD_CMD_W+:ARD_CMD_W];
+      if (phy_cmd_valid[s] && phy_cmd_rank[s] == 1'b0) begin
+        if (code == ARD_CMD_PDE) pwr_entries.push_back(2 * cycle);
+        if (code == ARD_CMD_SRE) pwr_entries.push_back(2 * cycle + 1);
+        if (code == ARD_CMD_RD) pwr_rd_at = cycle;
+        if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) pwr_ref_at = cycle;
+      end
+    end
+    if (s_arvalid[0] && s_arready[0]) pwr_ar_at = cycle;
+  end
+
+  // First logged PDE (mode 0) or SRE (mode 1) after a cycle, or -1
+  function automatic longint pwr_entry_after(input int mode, input longint after);
+    foreach (pwr_entries[i])
+      if (pwr_entries[i] % 2 == mode && pwr_entries[i] / 2 > after) return pwr_entries[i] / 2;
+    return -1;
+  endfunction
+
+  // Open a row, then queue a page-hit read of it near the PDE (mode 0) or SRE (mode 1) of rank 0 that
+  // follows. The first delays count from the entry seen on the slot interface, which the test notices a
+  // cycle late, so the AR handshake lands two or more cycles after the entry. The last ones count from
+  // the entry cycle predicted by those samples, so the handshake also lands in the cycle of the entry,
+  // the one after and the two before.
+  task automatic pwr_after_entry(input int mode, input int bound, output int worst, output int asserted,
+                                 output int early);
+    /*verilator no_inline_task*/
+    int exit_wait = mode ? tset[0][ARD_T_SR] : tset[0][ARD_T_XP];
+    string name = mode ? "SRE" : "PDE";
+    int lead = -1;
+    int delays[$];
+    bit predicted[$];
+    worst = -1;
+    asserted = 0;
+    early = 0;
+    for (int d = 0; d <= exit_wait + 2; d++) begin
+      delays.push_back(d);
+      predicted.push_back(0);
+    end
+    for (int d = 1; d >= -3; d--) begin
+      delays.push_back(d);
+      predicted.push_back(1);
+    end
+
+    foreach (delays[k]) begin
+      int delay = delays[k];
+      bit done = 0;
+      for (int tries = 0; tries < 3 && !done; tries++) begin
+        longint a = 64'h80_0000 + mode * 64'h40_0000 + (k * 3 + tries) * 64'h2_0040;
+        longint opened;
+        longint entry;
+        longint ar_offset;
+        int n = 0;
+        int wake;
+        bit refreshed;
+
+        // Open the row and wait for its RD
+        pwr_entries.delete();
+        opened = pwr_rd_at;
+        post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
+        while (pwr_rd_at == opened && n < 4000) begin
+          @(posedge clk);
+          n++;
+        end
+        check(n < 4000, "RD of the row-opening read");
+        if (n >= 4000) return;
+        opened = pwr_rd_at;
+
+        // Queue the page-hit read relative to the entry seen or predicted
+        if (!predicted[k]) begin
+          n = 0;
+          while (pwr_entry_after(mode, opened) < 0 && n < 4000) begin
+            @(posedge clk);
+            n++;
+          end
+          check(n < 4000, $sformatf("%s of rank 0 after the row-opening read", name));
+          if (n >= 4000) return;
+          while (cycle < pwr_entry_after(mode, opened) + delay) @(posedge clk);
+        end else begin
+          if (lead < 0) break;
+          while (cycle < opened + lead + delay) @(posedge clk);
+        end
+        post_read(0, a + 1024, 3, 4, ARD_AXI_INCR, 1);
+        wait_idle(4000, $sformatf("reads near the %s", name));
+        wake = lat_last[0] - tset[0][ARD_T_RDLAT];
+        entry = pwr_entry_after(mode, opened);
+        ar_offset = pwr_ar_at - entry;
+
+        // Skip a power-down sample whose row a refresh closed; self-refresh restarts the count at SRX
+        refreshed = (mode == 0) && pwr_ref_at > opened;
+        if (entry < 0) begin
+          $display("cycle %0d: no %s after the row-opening read, latency beyond RDLAT %0d", cycle, name,
+                   wake);
+        end else begin
+          $display("cycle %0d: %s at cycle %0d, AR handshake %0d cycles %s it, latency beyond RDLAT %0d%s",
+                   cycle, name, entry, ar_offset < 0 ? -ar_offset : ar_offset,
+                   ar_offset < 0 ? "before" : "after", wake,
+                   refreshed ? ", refresh in the window, not counted" : "");
+        end
+        repeat (4 * tset[0][ARD_T_XP]) @(posedge clk);
+        if (refreshed) continue;
+        done = 1;
+        if (!predicted[k]) lead = int'(entry - opened);
+        if (entry < 0 || ar_offset < -exit_wait) continue;
+
+        // Hold the read to the bound of a read queued after the entry. A read whose AR handshake comes
+        // shortly before the entry may be queued on either side of it, so it is held to the larger bound.
+        check(wake <= bound, $sformatf(
+              "read with its AR handshake %0d cycles %s the %s took %0d cycles beyond RDLAT, bound %0d",
+              ar_offset < 0 ? -ar_offset : ar_offset, ar_offset < 0 ? "before" : "after", name, wake, bound));
+        if (ar_offset < 0) continue;
+        asserted++;
+        if (ar_offset < exit_wait) early++;
+        if (wake > worst) worst = wake;
+      end
+      if (!predicted[k])
+        check(done, $sformatf("a sample without refresh %0d cycles after the %s", delay, name));
+    end
+  endtask
+
   // A read queued in the last cycle before a waiting PDE or SRE is taken
   task automatic test_pwr_entry_race();
     /*verilator no_inline_task*/
@@ -252,6 +381,10 @@
     bit stop_watch = 0;
     bit entry_seen;
     bit sample_hit;
+    int after_bound[2];
+    int after_worst[2];
+    int after_asserted[2];
+    int after_early[2];
     bring_up();
     bound[0] = 12 + tset[0][ARD_T_XP];
     bound[1] = 12 + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
@@ -338,4 +471,21 @@
     end
     figure("race_read_latency_beyond_rdlat_pd", worst[0], "cycles", "<=", bound[0]);
     figure("race_read_latency_beyond_rdlat_sr", worst[1], "cycles", "<=", bound[1]);
+
+    // Queue reads after the entry has issued, at every cycle of the exit wait and two beyond
+    after_bound[0] = 12 + 2 * tset[0][ARD_T_XP];
+    after_bound[1] = 12 + tset[0][ARD_T_SR] + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
+    for (int mode = 0; mode < 2; mode++) begin
+      apb_write(ARD_REG_PWR, mode ? (idle_count << ARD_PWR_SR_IDLE_LSB) : idle_count);
+      pwr_after_entry(mode, after_bound[mode], after_worst[mode], after_asserted[mode],
+                      after_early[mode]);
+      apb_write(ARD_REG_PWR, 0);
+      wait_idle(4000, "power states off");
+      $display("cycle %0d: %0d reads asserted after the %s, %0d of them within its exit wait", cycle,
+               after_asserted[mode], mode ? "SRE" : "PDE", after_early[mode]);
+      check(after_early[mode] > 0, $sformatf("a read handshaked within the exit wait after the %s",
+                                              mode ? "SRE" : "PDE"));
+    end
+    figure("after_entry_read_latency_beyond_rdlat_pd", after_worst[0], "cycles", "<=", after_bound[0]);
+    figure("after_entry_read_latency_beyond_rdlat_sr", after_worst[1], "cycles", "<=", after_bound[1]);
   endtask
