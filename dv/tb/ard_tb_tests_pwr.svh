@@ -382,12 +382,18 @@
     bit entry_seen;
     bit sample_hit;
     int after_bound[2];
-    int after_worst[2];
+    int exit_wait[2];
+    int after_worst[2] = '{-1, -1};
     int after_asserted[2];
     int after_early[2];
+    int phase_worst;
     bring_up();
     bound[0] = 12 + tset[0][ARD_T_XP];
     bound[1] = 12 + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
+    after_bound[0] = 12 + 2 * tset[0][ARD_T_XP];
+    after_bound[1] = 12 + tset[0][ARD_T_SR] + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
+    exit_wait[0] = tset[0][ARD_T_XP];
+    exit_wait[1] = tset[0][ARD_T_SR];
 
     // Watch for entry commands offered over a queued access, and mark a read queued while an entry
     // is requested and not yet issued
@@ -440,6 +446,11 @@
       for (int pass = 0; pass < 2; pass++) begin
         for (int offset = 12; offset >= -2; offset--) begin
           longint a = 64'h10_0000 + (offset + 2) * 64'h2_0040 + pass * 64'h40_0000;
+          longint started;
+          longint entry;
+          longint ar_offset;
+          int wake;
+          started = cycle;
           post_read(0, a, 3, 4, ARD_AXI_INCR, 1);
           wait_queue_empty(0);
           entry_seen = 0;
@@ -447,13 +458,25 @@
           repeat (lead - offset) @(posedge clk);
           post_read(0, a + 1024, 3, 4, ARD_AXI_INCR, 1);
           wait_idle(4000, "read before the entry");
+          wake = lat_last[0] - tset[0][ARD_T_RDLAT];
+          entry = pwr_entry_after(mode, started);
+          ar_offset = pwr_ar_at - entry;
           $display("cycle %0d: %s, read posted %0d cycles ahead of the entry, %s, latency beyond RDLAT %0d",
-                   cycle, mode ? "SRE" : "PDE", offset, sample_hit ? "race" : "no race",
-                   lat_last[0] - tset[0][ARD_T_RDLAT]);
+                   cycle, mode ? "SRE" : "PDE", offset, sample_hit ? "race" : "no race", wake);
           if (sample_hit) begin
             window_hits[mode]++;
-            if (lat_last[0] - tset[0][ARD_T_RDLAT] > worst[mode])
-              worst[mode] = lat_last[0] - tset[0][ARD_T_RDLAT];
+            if (wake > worst[mode]) worst[mode] = wake;
+          end
+
+          // Hold a read that meets an issued entry to the larger bound, as in the phase below
+          if (entry >= 0 && ar_offset >= -exit_wait[mode] && pwr_ref_at <= started) begin
+            string side = $sformatf("%0d cycles %s the %s", ar_offset < 0 ? -ar_offset : ar_offset,
+                                    ar_offset < 0 ? "before" : "after", mode ? "SRE" : "PDE");
+            $display("cycle %0d: AR handshake %s on the slot interface", cycle, side);
+            check(wake <= after_bound[mode], $sformatf(
+                  "read with its AR handshake %s took %0d cycles beyond RDLAT, bound %0d", side, wake,
+                  after_bound[mode]));
+            if (ar_offset >= 0 && wake > after_worst[mode]) after_worst[mode] = wake;
           end
           repeat (4 * idle_count) @(posedge clk);
         end
@@ -473,12 +496,10 @@
     figure("race_read_latency_beyond_rdlat_sr", worst[1], "cycles", "<=", bound[1]);
 
     // Queue reads after the entry has issued, at every cycle of the exit wait and two beyond
-    after_bound[0] = 12 + 2 * tset[0][ARD_T_XP];
-    after_bound[1] = 12 + tset[0][ARD_T_SR] + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
     for (int mode = 0; mode < 2; mode++) begin
       apb_write(ARD_REG_PWR, mode ? (idle_count << ARD_PWR_SR_IDLE_LSB) : idle_count);
-      pwr_after_entry(mode, after_bound[mode], after_worst[mode], after_asserted[mode],
-                      after_early[mode]);
+      pwr_after_entry(mode, after_bound[mode], phase_worst, after_asserted[mode], after_early[mode]);
+      if (phase_worst > after_worst[mode]) after_worst[mode] = phase_worst;
       apb_write(ARD_REG_PWR, 0);
       wait_idle(4000, "power states off");
       $display("cycle %0d: %0d reads asserted after the %s, %0d of them within its exit wait", cycle,
