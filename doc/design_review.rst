@@ -626,9 +626,9 @@ Sixth review
      - Medium
      - The row sub-controller withdraws a PDE or SRE candidate in every cycle in which its rank has an
        access queued. A read queued in the cycle after a PDE or SRE has issued still pays the XP or SR that
-       must pass before the exit, and the wake-up table of the interface specification now counts it
-       (19 cycles past RDLAT measured against 22 in ``top_pwr_entry_race``, which does not assert on
-       those reads).
+       must pass before the exit, and the wake-up table of the interface specification now counts it.
+       ``top_pwr_entry_race`` holds reads whose AR handshake falls at or after the entry to that bound
+       (17 cycles past RDLAT against 22 for power-down, 190 against 198 for self-refresh).
      - ``top_pwr_entry_race``, assertion ``a_pwr_entry_idle``
    * - 63
      - WDLAT 17, BL32, WR 1003, RPPB 100. Every sum that the proposed limit named stayed within 1,024

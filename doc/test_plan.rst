@@ -379,7 +379,14 @@ fill was uncorrectable.
    * - ``top_pwr_entry_race``
      - Power-down, then self-refresh, with a second page-hit read queued at every offset from 12 cycles
        before the entry is chosen to 2 after. No PDE or SRE may be offered while the rank has an access
-       queued, and the reads of the race window keep the wake-up bound of the interface specification
+       queued, and the reads of the race window keep the bound of a read queued before the entry
+       (12 + XP, or 12 + XSR + RCD). A second phase watches the slot interface for the PDE or SRE of
+       rank 0 after a row-opening read and queues the page-hit read so that its AR handshake falls from
+       2 cycles before the entry to 12 after it. Each read handshaked at or after the entry keeps the
+       bound of a read queued after it (12 + 2 x XP, or 12 + SR + XSR + RCD, from the programmed set).
+       A read handshaked up to XP or SR cycles before an issued entry, in either phase, may be queued on
+       either side of it and keeps the same larger bound. Both entries must see a read within their exit
+       wait. A power-down sample in which a refresh closed the row is taken again
    * - ``top_pwr_latency``
      - Idle page-hit read latency with power-down off (at most 12 cycles beyond RDLAT) and on (at most
        12 cycles plus the wake-up cost)
@@ -910,8 +917,9 @@ was drawn on a read yield of a held sub-word write, which was removed from the d
 has no successor. Some rows were changed after their draw: M05's line gained a term and kept its fault in
 the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
 ``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
-entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
-(``fv_sch rt_bmc``).
+entry over a queued access (``top_pwr_entry_race``), M115 at the idle close of a fresh bank
+(``fv_sch rt_bmc``), and M120 at the power-down exit wait that a read queued after a PDE pays
+(``top_pwr_entry_race``, phase after the entry).
 
 Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
