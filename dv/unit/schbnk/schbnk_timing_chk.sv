@@ -16,6 +16,8 @@ module schbnk_timing_chk (
 
   localparam longint NEVER = -100000;
   localparam int MAP_N = 1024;
+  // Longest distance that a timing set can ask for; a longer one is timed as this
+  localparam int DIST_LIMIT = 1024;
   // Read latency at the PHY boundary includes the PHY model's delay, not seen on the DRAM bus
   localparam int PHY_DELAY = 3;
 
@@ -26,6 +28,9 @@ module schbnk_timing_chk (
   int errors;
   longint cyc;
   longint n_rd, n_wr, n_act, n_pre, n_refab, n_refpb;
+  // Cases that the auto-precharge and limit rules saw
+  longint n_ap_wr_bind, n_ap_wr_tight, n_capped, n_capped_tight;
+  bit ap_wr_bind[2][16];
 
   longint last_act[2][16];
   longint last_pre[2][16];
@@ -33,6 +38,15 @@ module schbnk_timing_chk (
   longint last_wr[2][16];
   longint last_mwr[2][16];
   longint ap_close[2][16];
+  longint ap_own_from[2][16];
+  longint ap_ras_from[2][16];
+  longint ap_wr_from[2][16];
+  longint ap_rd_from[2][16];
+  int ap_own_need[2][16];
+  int ap_ras_need[2][16];
+  int ap_wr_need[2][16];
+  int ap_rd_need[2][16];
+  string ap_own_name[2][16];
   longint last_refpb_bank[2][16];
   longint last_rd_grp[2][4];
   longint last_wr_grp[2][4];
@@ -62,11 +76,26 @@ module schbnk_timing_chk (
     $display("[%0t] TIMING ERROR: %s (rank %0d bank %0d cycle %0d)", $time, what, r, b, cyc);
   endtask
 
-  // Check one gap against its minimum
-  task automatic gap(input longint prev, input int min, input string what, input int r,
+  // Distance as the timers apply it
+  function automatic int capped(input longint d);
+    return (d > DIST_LIMIT) ? DIST_LIMIT : int'(d);
+  endfunction
+
+  // Check one gap against its minimum, capped at the limit
+  task automatic gap(input longint prev, input longint min, input string what, input int r,
                      input int b);
-    if (prev != NEVER && cyc - prev < min) begin
-      fail($sformatf("%s gap %0d < %0d", what, cyc - prev, min), r, b);
+    int need;
+    if (prev == NEVER) return;
+    need = capped(min);
+    if (min > DIST_LIMIT) begin
+      n_capped++;
+      if (cyc - prev == need) n_capped_tight++;
+    end
+    if (cyc - prev < need) begin
+      if (min > DIST_LIMIT)
+        fail($sformatf("%s gap %0d < %0d (%0d capped at the limit)", what, cyc - prev, need, min),
+             r, b);
+      else fail($sformatf("%s gap %0d < %0d", what, cyc - prev, min), r, b);
     end
   endtask
 
@@ -78,6 +107,10 @@ module schbnk_timing_chk (
     n_pre = 0;
     n_refab = 0;
     n_refpb = 0;
+    n_ap_wr_bind = 0;
+    n_ap_wr_tight = 0;
+    n_capped = 0;
+    n_capped_tight = 0;
     for (int r = 0; r < 2; r++) begin
       for (int b = 0; b < 16; b++) begin
         last_act[r][b] = NEVER;
@@ -86,6 +119,16 @@ module schbnk_timing_chk (
         last_wr[r][b] = NEVER;
         last_mwr[r][b] = NEVER;
         ap_close[r][b] = NEVER;
+        ap_own_from[r][b] = NEVER;
+        ap_ras_from[r][b] = NEVER;
+        ap_wr_from[r][b] = NEVER;
+        ap_rd_from[r][b] = NEVER;
+        ap_own_need[r][b] = 0;
+        ap_ras_need[r][b] = 0;
+        ap_wr_need[r][b] = 0;
+        ap_rd_need[r][b] = 0;
+        ap_own_name[r][b] = "";
+        ap_wr_bind[r][b] = 0;
         last_refpb_bank[r][b] = NEVER;
         is_open[r][b] = 0;
         open_row[r][b] = 0;
@@ -125,8 +168,18 @@ module schbnk_timing_chk (
     if (is_open[r][b]) fail({what, " to an open bank"}, r, b);
     gap(last_pre[r][b], t(1), {"PRE->", what}, r, b);
     gap(last_prea[r], t(2), {"PREA->", what}, r, b);
-    if (ap_close[r][b] != NEVER && cyc < ap_close[r][b] + t(1))
-      fail({"auto-precharge->", what}, r, b);
+    gap(ap_ras_from[r][b], ap_ras_need[r][b], {"auto-precharge ", what, ", ACT + tRAS + tRPpb"}, r,
+        b);
+    gap(ap_own_from[r][b], ap_own_need[r][b], {"auto-precharge ", what, ", ", ap_own_name[r][b]}, r,
+        b);
+    gap(ap_rd_from[r][b], ap_rd_need[r][b], {
+        "auto-precharge ", what, ", earlier RD + B + tRTP + tRPpb"}, r, b);
+    if (what == "ACT" && ap_wr_bind[r][b]) begin
+      if (cyc - ap_wr_from[r][b] == capped(ap_wr_need[r][b])) n_ap_wr_tight++;
+      ap_wr_bind[r][b] = 0;
+    end
+    gap(ap_wr_from[r][b], ap_wr_need[r][b], {
+        "auto-precharge ", what, ", earlier WR + WDLAT + B + tWR + tRPpb"}, r, b);
     gap(last_refab[r], t(18), {"REFAB->", what}, r, b);
     gap(last_refpb_bank[r][b], t(19), {"REFPB->", what}, r, b);
   endtask
@@ -154,6 +207,10 @@ module schbnk_timing_chk (
         open_row[r][b] = row;
       end
       C_RD, C_WR, C_MWR: begin
+        longint prev_rd;
+        longint prev_wr;
+        prev_rd = last_rd[r][b];
+        prev_wr = last_wr[r][b];
         if (!is_open[r][b]) fail("column command to a closed bank", r, b);
         else if (open_row[r][b] != row) fail("column command to the wrong row", r, b);
         gap(last_act[r][b], t(0), "ACT->column tRCD", r, b);
@@ -191,14 +248,50 @@ module schbnk_timing_chk (
           last_wr_grp[r][g] = cyc;
           bus(cyc + t(29), burst, r, b);
         end
+        // The auto-precharge is the bank's precharge, so it also waits for the column commands
+        // issued earlier to the same row. Each term is one distance of the timing rules.
         if (ap) begin
+          int rd_pre;
+          int wr_pre;
+          int own_pre;
           longint close;
-          close = last_act[r][b] + t(3);
-          if (code == C_RD && cyc + burst + t(14) > close) close = cyc + burst + t(14);
-          if (code != C_RD && cyc + t(29) + burst + t(13) > close)
-            close = cyc + t(29) + burst + t(13);
+          longint wr_act;
+          longint other_act;
+          rd_pre  = burst + t(14);
+          wr_pre  = t(29) + burst + t(13);
+          own_pre = (code == C_RD) ? rd_pre : wr_pre;
+          if (prev_rd <= last_act[r][b]) prev_rd = NEVER;
+          if (prev_wr <= last_act[r][b]) prev_wr = NEVER;
+          ap_ras_from[r][b] = last_act[r][b];
+          ap_ras_need[r][b] = t(3) + t(1);
+          ap_own_from[r][b] = cyc;
+          ap_own_need[r][b] = own_pre + t(1);
+          ap_own_name[r][b] = (code == C_RD) ? "RD + B + tRTP + tRPpb" :
+              "WR + WDLAT + B + tWR + tRPpb";
+          ap_rd_from[r][b] = prev_rd;
+          ap_rd_need[r][b] = rd_pre + t(1);
+          ap_wr_from[r][b] = prev_wr;
+          ap_wr_need[r][b] = wr_pre + t(1);
+
+          // Close for a later PREA
+          close = last_act[r][b] + capped(t(3));
+          if (cyc + capped(own_pre) > close) close = cyc + capped(own_pre);
+          if (prev_rd != NEVER && prev_rd + capped(rd_pre) > close)
+            close = prev_rd + capped(rd_pre);
+          if (prev_wr != NEVER && prev_wr + capped(wr_pre) > close)
+            close = prev_wr + capped(wr_pre);
           ap_close[r][b] = close;
-          is_open[r][b]  = 0;
+
+          // Count the closes that the earlier write holds back
+          other_act = last_act[r][b] + capped(ap_ras_need[r][b]);
+          if (cyc + capped(ap_own_need[r][b]) > other_act)
+            other_act = cyc + capped(ap_own_need[r][b]);
+          if (prev_rd != NEVER && prev_rd + capped(ap_rd_need[r][b]) > other_act)
+            other_act = prev_rd + capped(ap_rd_need[r][b]);
+          wr_act = prev_wr + capped(ap_wr_need[r][b]);
+          ap_wr_bind[r][b] = (prev_wr != NEVER) && (wr_act > other_act);
+          if (ap_wr_bind[r][b]) n_ap_wr_bind++;
+          is_open[r][b] = 0;
         end
       end
       C_PRE: begin

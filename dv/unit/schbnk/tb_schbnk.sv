@@ -1448,6 +1448,177 @@ module tb_schbnk;
     finish("ap_limit");
   endtask
 
+  // Wait until the entry with the given insert number has issued
+  task automatic wait_id(input longint id, input int limit);
+    int n;
+    n = 0;
+    while (!id_issue_cyc.exists(id) && n < limit) begin
+      wait_cycles(1);
+      n++;
+    end
+    if (!id_issue_cyc.exists(id))
+      error($sformatf("entry %0d not issued within %0d cycles", id, limit));
+  endtask
+
+  // Index of the first column command with auto-precharge to a bank after a cycle
+  function automatic int find_ap(input int r, input int b, input longint after);
+    for (int k = 0; k < trace_code.size(); k++) begin
+      if (trace_ap[k] && trace_rank[k] == r && trace_bank[k] == b && trace_cyc[k] > after &&
+          trace_code[k] != ARD_CMD_ACT && trace_code[k] != ARD_CMD_PRE)
+        return k;
+    end
+    return -1;
+  endfunction
+
+  // Directed: a RD with auto-precharge soon after a WR or MWR of its row, then an ACT of another
+  // row of the bank, which the write recovery holds back past the RD's own close
+  task automatic test_wr_recovery(input bit bl32);
+    int w, q, b;
+    longint id_w;
+    $display("TEST write recovery carried into the auto-precharge of a later RD, BL%0d",
+             bl32 ? 32 : 16);
+    start(ARD_ORG_BG, 1, ARD_PAGE_CLOSED, 0);
+    csr_bl32 = bl32;
+    wait_cycles(4);
+    for (int n = 0; n < 8; n++) begin
+      b = (5 * n + 2) % 16;
+
+      // The read of the written line waits for the write, so the WR leaves the row open
+      put_write_now(w, 0, b, 10, 2 * n, n % 2 == 1);
+      id_w = wq_id[w];
+      put_read_now(q, 0, b, 10, 2 * n, ARD_CLASS_BE);
+      wait_id(id_w, 200);
+
+      // Queue a miss at once, so that its ACT follows the auto-precharge as early as allowed
+      put_read_now(q, 0, b, 11, 2 * n, ARD_CLASS_BE);
+      wait_cycles(60);
+    end
+    drain();
+    $display("  %0d auto-precharges held back by an earlier write, %0d ACTs on that bound",
+             u_chk.n_ap_wr_bind, u_chk.n_ap_wr_tight);
+    if (u_chk.n_ap_wr_tight == 0)
+      error("no ACT on the write recovery bound of an auto-precharge, so the rule was not reached");
+    finish(bl32 ? "wr_recovery_bl32" : "wr_recovery_bl16");
+  endtask
+
+  // Check the ACT that follows an auto-precharge against the capped bound of each distance
+  task automatic limit_act(input string what, input int b, input longint t0, input longint t_wr);
+    int k_act, k_ap, k_next;
+    longint earliest;
+    int burst;
+    burst = 4;
+    k_act = find_cmd(ARD_CMD_ACT, 0, b, t0);
+    k_ap = find_ap(0, b, t0);
+    if (k_act < 0 || k_ap < 0) begin
+      error($sformatf("%s: no ACT or no auto-precharge to bank %0d", what, b));
+      return;
+    end
+    k_next = find_cmd(ARD_CMD_ACT, 0, b, trace_cyc[k_ap]);
+    if (k_next < 0) begin
+      error($sformatf("%s: no ACT after the auto-precharge", what));
+      return;
+    end
+    earliest = trace_cyc[k_act];
+    rule_from(earliest, trace_cyc[k_act], tim_now(ARD_T_RC));
+    rule_from(earliest, trace_cyc[k_act], tim_now(ARD_T_RAS) + tim_now(ARD_T_RPPB));
+    if (trace_code[k_ap] == ARD_CMD_RD)
+      rule_from(earliest, trace_cyc[k_ap], burst + tim_now(ARD_T_RTP) + tim_now(ARD_T_RPPB));
+    else
+      rule_from(earliest, trace_cyc[k_ap], tim_now(ARD_T_WDLAT) + burst + tim_now(ARD_T_WR) +
+                tim_now(ARD_T_RPPB));
+    if (t_wr >= 0)
+      rule_from(earliest, t_wr, tim_now(ARD_T_WDLAT) + burst + tim_now(ARD_T_WR) +
+                tim_now(ARD_T_RPPB));
+    $display("  %s: from the ACT, auto-precharge at +%0d, next ACT at +%0d, bound +%0d", what,
+             trace_cyc[k_ap] - trace_cyc[k_act], trace_cyc[k_next] - trace_cyc[k_act],
+             earliest - trace_cyc[k_act]);
+    if (trace_cyc[k_next] < earliest)
+      error($sformatf("%s: next ACT %0d cycles before the capped bound", what,
+                      earliest - trace_cyc[k_next]));
+  endtask
+
+  // Directed: distances past the limit of 1,024 cycles through the scheduler, checked by the
+  // timing checker, which caps each distance as the bank unit must
+  task automatic test_dist_limit();
+    int w, q;
+    int k_wr, k_pre;
+    longint id_w, id_q, t0, t_wr;
+    int burst;
+    $display("TEST distances past the counter limit through the scheduler");
+    burst = 4;
+
+    // Open page: WR + WDLAT + B + WR past the limit, then a PRE for a miss
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    csr_tim_act[ARD_T_WR*16+:16] = 16'd1100;
+    wait_cycles(4);
+    t0 = cyc;
+    put_write_now(w, 0, 3, 5, 0, 0);
+    put_read_now(q, 0, 3, 5, 0, ARD_CLASS_BE);
+    id_q = rq_id[q];
+    wait_id(id_q, 200);
+    put_read_now(q, 0, 3, 6, 0, ARD_CLASS_BE);
+    wait_cycles(1100);
+    k_wr  = find_cmd(ARD_CMD_WR, 0, 3, t0);
+    k_pre = find_cmd(ARD_CMD_PRE, 0, 3, t0);
+    if (k_wr < 0 || k_pre < 0) error("limit_wr_pre: no WR or no PRE");
+    else begin
+      $display("  WR to PRE: PRE %0d cycles after the WR, WDLAT + B + WR %0d, limit %0d",
+               trace_cyc[k_pre] - trace_cyc[k_wr],
+               tim_now(ARD_T_WDLAT) + burst + tim_now(ARD_T_WR), DIST_MAX);
+      if (trace_cyc[k_pre] - trace_cyc[k_wr] < DIST_MAX)
+        error("limit_wr_pre: PRE before the capped bound");
+    end
+    drain();
+    if (u_chk.n_capped_tight == 0)
+      error("no command on a capped bound, so the cap was not reached");
+    finish("limit_wr_pre");
+
+    // Closed page: auto-precharge sums past the limit
+    start(ARD_ORG_BG, 1, ARD_PAGE_CLOSED, 0);
+    csr_tim_act[ARD_T_WR*16+:16] = 16'd1003;
+    csr_tim_act[ARD_T_RAS*16+:16] = 16'd1000;
+    csr_tim_act[ARD_T_RC*16+:16] = 16'd1010;
+    csr_tim_act[ARD_T_RPPB*16+:16] = 16'd100;
+    wait_cycles(4);
+
+    // WR with auto-precharge, alone in its row
+    t0 = cyc;
+    put_write_now(w, 0, 2, 5, 0, 0);
+    id_w = wq_id[w];
+    wait_id(id_w, 200);
+    put_read_now(q, 0, 2, 6, 0, ARD_CLASS_BE);
+    wait_cycles(1100);
+    limit_act("limit_wr_ap", 2, t0, -1);
+
+    // WR without auto-precharge, then a RD of the line with it
+    t0 = cyc;
+    put_write_now(w, 0, 6, 5, 0, 0);
+    put_read_now(q, 0, 6, 5, 0, ARD_CLASS_BE);
+    id_q = rq_id[q];
+    wait_id(id_q, 200);
+    put_read_now(q, 0, 6, 6, 0, ARD_CLASS_BE);
+    wait_cycles(1100);
+    k_wr = find_cmd(ARD_CMD_WR, 0, 6, t0);
+    t_wr = (k_wr < 0) ? -1 : trace_cyc[k_wr];
+    if (k_wr < 0 || trace_ap[k_wr]) error("limit_wr_rd_ap: no WR without auto-precharge");
+    limit_act("limit_wr_rd_ap", 6, t0, t_wr);
+
+    // RD with auto-precharge, held by RAS + RPPB
+    t0 = cyc;
+    put_read_now(q, 0, 10, 5, 0, ARD_CLASS_BE);
+    id_q = rq_id[q];
+    wait_id(id_q, 200);
+    put_read_now(q, 0, 10, 6, 0, ARD_CLASS_BE);
+    wait_cycles(1100);
+    limit_act("limit_ras_ap", 10, t0, -1);
+    drain();
+    $display("  %0d distances capped at the limit, %0d commands on a capped bound",
+             u_chk.n_capped, u_chk.n_capped_tight);
+    if (u_chk.n_capped_tight == 0)
+      error("no command on a capped bound, so the cap was not reached");
+    finish("limit_ap");
+  endtask
+
   // Open bank 5's row 10, hold a due read of it on a locked blocking write, and queue six aged misses
   // to row 20 of the same bank behind it
   task automatic hold_due_read(output int q, output int d);
@@ -2039,6 +2210,11 @@ module tb_schbnk;
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
     if (only == "all" || only == "ap_limit") test_ap_limit();
+    if (only == "all" || only == "wr_recovery") begin
+      test_wr_recovery(1);
+      test_wr_recovery(0);
+    end
+    if (only == "all" || only == "dist_limit") test_dist_limit();
     if (only == "all" || only == "unready_hit") test_unready_hit();
     if (only == "all" || only == "race") begin
       test_ref_act_race(0);
