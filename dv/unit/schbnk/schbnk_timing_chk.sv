@@ -16,7 +16,7 @@ module schbnk_timing_chk (
 
   localparam longint NEVER = -100000;
   localparam int MAP_N = 1024;
-  // Longest distance that a timing set can ask for; a longer one is timed as this
+  // A distance past the limit of the timing sets is timed as the limit
   localparam int DIST_LIMIT = 1024;
   // Read latency at the PHY boundary includes the PHY model's delay, not seen on the DRAM bus
   localparam int PHY_DELAY = 3;
