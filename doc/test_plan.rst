@@ -550,9 +550,17 @@ fill was uncorrectable.
        writes age below the high watermark, age both at once, and chain 32 reads of one bank at 200 MHz,
        and check each entry against the aging bound of the interface specification. Phase ban_others holds
        a due read on its blocking write beside aged misses of its bank and expects the ACT of a read to
-       another bank of the same group of eight within the 4 cycles of the pick pipeline. Phase ap_limit
-       drives the bank unit alone with two timing sets past the limit of 1,024 cycles and expects the next
-       ACT no earlier than each distance, capped at 1,024 cycles, allows
+       another bank of the same group of eight within the 4 cycles of the pick pipeline. The checker
+       treats an auto-precharge as the bank's precharge, so the next ACT or refresh of the bank waits RPPB
+       after the latest of ACT + RAS, the command's own RD-to-PRE or WR-to-PRE distance and that of every
+       earlier RD, WR or MWR of the same row. It caps every minimum distance, sums included, at 1,024
+       cycles, as the timing-set limit of the interface specification states. Phase wr_recovery issues a
+       RD with auto-precharge 17 cycles after a WR or MWR of its row, with BL32 and BL16, and fails unless
+       the ACT of a queued miss lands on the bound that the earlier write sets. Phase dist_limit drives,
+       through the scheduler, a WR-to-PRE with WR 1100 and, with WR 1003, RAS 1000 and RPPB 100, a WR with
+       auto-precharge, a RD with auto-precharge after a WR and one after an ACT, and fails unless a
+       command lands on a capped bound. Phase ap_limit drives the bank unit alone with two timing sets past
+       the limit and expects the next ACT no earlier than each distance, capped at 1,024 cycles
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
@@ -892,7 +900,7 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 95 deliberate test bugs (M02 to M115), each a one-line fault from a fixed
+``dv/mutants/mutants.tsv`` holds 98 deliberate test bugs (M02 to M118), each a one-line fault from a fixed
 list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
 negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
 unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
@@ -911,7 +919,12 @@ has no successor. Some rows were changed after their draw: M05's line gained a t
 the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 27, and was then given to
 ``rt_ref``. Its fault is carried on ``rt_bmc`` by M105. M114 is aimed at the withdrawal of a power-state
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
-(``fv_sch rt_bmc``).
+(``fv_sch rt_bmc``). M116 to M118 are aimed at the auto-precharge and limit rules of the scheduler bench's
+timing checker. M116 makes a RD with auto-precharge ignore the bank's running precharge count, which phase
+wr_recovery catches through the recovery of the earlier write. M117 lets a single distance past the limit
+wrap in its 10-bit load, and M118 saturates the auto-precharge sums to 0, which phase dist_limit catches
+through the capped WR-to-PRE and auto-precharge rules. The scheduler bench as it was before these two
+phases passed with M117 and with M118.
 
 Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
@@ -942,7 +955,7 @@ test cannot kill it.
    * - Killed
      - Every row not listed below, among them M62, M73 (phase ap_limit of ``unit_schbnk``, which programs
        distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88,
-       M105 and M106 to M115
+       M105, M106 to M115 and M116 to M118 (phases wr_recovery and dist_limit of ``unit_schbnk``)
    * - Proved equivalent by eqy
      - M09, M20, M37, M100, M101
    * - Waived as equivalent (at most two), reason in the table

@@ -220,7 +220,7 @@ outstanding-read limit and the seven counter categories) are hit. The testbench 
 are not counted for lines and branches (`dv/coverage/testbench_off.vlt`); their cover points are. That run
 was on the RTL before the idle close of a fresh bank, the power-entry withdrawal and `top_pwr_entry_race`.
 
-The mutant table holds 95 rows, M02 to M115, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 98 rows, M02 to M118, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
@@ -427,7 +427,7 @@ the sequencer's state flops.
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
-| Bank timing checker of the scheduler bench | `schbnk_timing_chk` times an auto-precharge's close from that command alone. It leaves out the recovery of an earlier WR without auto-precharge to the same bank, and it does not cap a distance at 1,024 cycles. Phase ap_limit checks the bank unit alone for the cap, but the checker would pass an ACT that follows such a write too early |
+| Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The auto-precharge row of the interface specification's timing rules names only the command's own distance, and the checker reads the WR-to-PRE row into it. The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts the wake-up bound only for reads queued before the PDE or SRE issues (12 + XP and 12 + XSR + RCD). A read queued just after the entry took 19 cycles against the bound of 12 + 2 x XP = 22 of the interface specification, and that figure is printed but not asserted |
 | Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
 | Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
