@@ -921,10 +921,11 @@ the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
 (``fv_sch rt_bmc``). M116 to M118 are aimed at the auto-precharge and limit rules of the scheduler bench's
 timing checker. M116 makes a RD with auto-precharge ignore the bank's running precharge count, which phase
-wr_recovery catches through the recovery of the earlier write. M117 lets a single distance past the limit
-wrap in its 10-bit load, and M118 saturates the auto-precharge sums to 0, which phase dist_limit catches
-through the capped WR-to-PRE and auto-precharge rules. The scheduler bench as it was before these two
-phases passed with M117 and with M118.
+wr_recovery catches through the recovery of the earlier write. It also shortens ACT + RAS + RPPB by the
+cycle by which RC is shorter, which the older rules of the bench catch as well. M117 lets a single distance
+past the limit wrap in its 10-bit load, and M118 saturates the auto-precharge sums to 0, which phase
+dist_limit catches through the capped WR-to-PRE and auto-precharge rules. The scheduler bench as it was
+before these two phases passed with M117 and with M118.
 
 Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test

@@ -234,7 +234,8 @@ M09, M20, M37, M100 and M101 equivalent. M25 is waived, and M34, M74, M91, M92 a
 known issues. M105 was counted apart, because its proof failed without the fault on that RTL. On the final
 RTL, `make mutants MUTANTS_ONLY=...` killed M105 and M115 with counterexamples of `rt_bmc` (whose
 unmutated run passes), killed M114 with `top_pwr_entry_race`, and ran the waived M25, which survives
-`unit_dp` as its waiver says.
+`unit_dp` as its waiver says. `make mutants MUTANTS_ONLY='^M11[6-9]$' JOBS=2` killed M116 to M118 with
+`unit_schbnk` (18 s wall), after an unmutated run that passed.
 
 ## Synthesis
 
