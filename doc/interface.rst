@@ -328,8 +328,9 @@ bank counts as being in one group, so the ``_L`` values apply.
    * - WR or MWR to PRE, same bank
      - WDLAT + B + WR
    * - Auto-precharge
-     - The bank closes at max(ACT + RAS, RD + B + RTP), or max(ACT + RAS, WR + WDLAT + B + WR), and its next
-       ACT is at least RPPB after that
+     - The bank closes at the latest of ACT + RAS and the RD-to-PRE or WR-to-PRE distance above, taken from
+       the auto-precharge command and from every earlier RD, WR or MWR to the open row. Its next ACT is at
+       least RPPB after that
    * - REFAB
      - Every bank of the rank closed (RPPB after its PRE, RPAB after a PREA); no command to the rank for RFCAB
    * - REFPB
