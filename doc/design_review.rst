@@ -16,8 +16,8 @@ and the hold of a port write behind an earlier held write of its line, with a ho
 initialization writes. A sixth review, under the same rules, covered two rules that were added to the
 specification from a written proposal without a change of RTL: the row pick while a due read bans other
 entries of its bank, and the limit of the timing sets. A row of the third to sixth review whose fault is
-still open says so. The last column names the regression case that covers the row, or says that no such
-case exists yet.
+still open says so. The last column names the regression case, the formal job, the model of ``make model``
+or the bound assertion that covers the row, or says that no such case exists yet.
 
 First review
 ------------
@@ -228,11 +228,12 @@ Third review
        WR, so the writes of every port wait behind it. Reads stay eligible and the write queue cannot reach
        its watermark, so only aging drains the first write once its read has a line.
      - High
-     - Open at the third review, and listed as a known issue. The hold is kept, and the lookup rules of
-       rows 27 and 29 bound the older write's wait. The fourth review covers the hold register per port
-       and the write-mode cause that replace the stall of every port (rows 40 to 43, 46 and 47).
-     - ``unit_txq_stall``, and ``top_ecc_wr_stall``, which measures the writes of other ports beside a
-       held write
+     - Open at the third review. The hold is kept, and the lookup rules of rows 27 and 29 bound the older
+       write's wait. The hold register per port and the write-mode cause of the fourth review (rows 40 to
+       43, 46 and 47) replace the stall of every port, so a held write now holds only the later writes of
+       its own port.
+     - ``unit_txq_stall`` (a write to another line enters while the write is held), and
+       ``top_ecc_wr_stall``, which measures the writes of other ports beside a held write
    * - 24
      - A blocking write waits for every older read of its line, and those reads now inherit the real-time
        read's priority. The proposed term counted 62 reads at one column command each. With ECC off 63
@@ -259,9 +260,9 @@ Third review
        checker sees a 13th taken line.
      - Medium
      - The pin of a read or RMW fill that inherits counts as a real-time pin, and its line is not taken.
-       The section on real-time deadlines states it. The taken-line rule of the ECC cache section is still
-       to be aligned.
-     - ``unit_txq`` (older read of an inheriting write). ``unit_ecc_cache`` was not run for it
+       The section on real-time deadlines and the taken-line rule of the ECC cache section state it.
+     - ``unit_txq`` (the older read of an inheriting write asks for its line as real-time). The ECC cache
+       receives such a request as a real-time read, which ``unit_ecc_cache`` covers
    * - 27
      - 12 lines are taken and a line past 12 waits for its write-back. A real-time read that needs a new
        line is refused every 6 cycles, and general lookups that hit taken lines are granted in between.
@@ -316,7 +317,9 @@ Third review
      - Low
      - Liveness is argued from the cap instead. At most eight such writes pin lines, so at least four
        taken lines are released by reads and write-backs.
-     - No test yet
+     - No directed case. ``top_ecc_lookup_cap`` sends sub-word writes behind reads of their own lines
+       while reads of many ECC lines keep lines taken, and requires every response, but it does not show
+       that a write held its line while its read had none
    * - 33
      - The proposed steps of the sub-word term added up to 224 cycles at 575 MHz against a stated total
        of 227, and the inheritance step left out one cycle.
@@ -535,7 +538,7 @@ Fifth review
        the new writes of every port.
      - Low
      - Only holds that may be offered stop new port writes.
-     - ``unit_qos_hold`` (random rounds on one to six lines against the unit model)
+     - ``unit_qos`` (random rounds on one to six lines against the unit model)
    * - 53
      - The proposal did not say when a hold's age and line bits clear. A bit that outlived the write it
        named could make two ports wait on each other.
@@ -655,4 +658,4 @@ Sixth review
      - High
      - The idle close leaves out a bank activated in the last two cycles, as the entries' PRE already did.
        The timing sets of the regression (RAS of 9 cycles or more) cannot reach the loop.
-     - ``fv_sch rt_bmc``
+     - Job ``rt_bmc`` of ``fv_sch.sby`` in ``make formal``
