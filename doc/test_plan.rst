@@ -554,6 +554,17 @@ fill was uncorrectable.
    * - ``unit_txq``
      - ard_txq against a version-numbered reference of the ordering rules: merge, forward and pick on one entry
        at every cycle offset, the youngest-merge case, full queues, the hold rule, random traffic
+   * - ``unit_txq_stall``
+     - ECC on: a sub-word write held at insert behind an earlier write of its line, which a read of the
+       line holds back. The held write must name the write it waits for, a write to another line must
+       enter meanwhile, the write queue must never report itself empty while the write is held, and the
+       held write must enter only after the earlier write's WR. The full ``unit_txq`` run leaves this
+       case out
+   * - ``unit_txq_lookwait``
+     - ECC on: a write becomes the waiting lookup and is locked by a long forward copy, while reads of
+       eight other lines are refused and sub-word writes of those lines follow. The cap of eight writes
+       must not fill while the waiting write has no lookup in flight, and the queues must drain once the
+       copy ends. The full ``unit_txq`` run includes this case
    * - ``unit_schbnk``
      - ard_sch with ard_bnk against a timing checker written from the specification: direction rules, rank
        groups, due real-time reads, page policies, refresh, random mixes in every organization. Every row
@@ -582,6 +593,11 @@ fill was uncorrectable.
      - Arbiter priority and fairness, regulator rates, outstanding limits, credits and due and aged timing
        against a cycle model. A bucket phase offers a read and a write of one port every cycle and checks
        that the level never falls below zero and that the grants stay within the stated tolerance
+   * - ``unit_qos_hold``
+     - The held-write phases of ``unit_qos`` alone: a port write moved to its hold while other ports'
+       writes go on and the awaited write is drained as aged, its return with its fields after the awaited
+       WR, a write of the line in the cycle of that WR, a chain of three ports' writes of one line entering
+       in arrival order, and a held scrub write in the internal hold while port writes go on
    * - ``unit_ref``, ``unit_seq``, ``unit_phy``
      - Refresh credits, postponement, pull-in and rotation; initialization and quiesce; slot packing, read
        alignment and PHY faults
@@ -790,9 +806,9 @@ checker next to it, which the unit testbench also runs.
        ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
-unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
-known issues for fields above 1,024 cycles). A model of the sequencer takes the slots from an awake rank,
-issues PREA and SRE once ``bnk_quiet`` is set, may swap the active set while the rank is in self-refresh,
+unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (phase
+ap_limit of ``unit_schbnk`` tests the limit of 1,024 cycles). A model of the sequencer takes the slots from
+an awake rank, issues PREA and SRE once ``bnk_quiet`` is set, may swap the active set while the rank is in self-refresh,
 and issues SRX no earlier than SR of the new set after the swap. The checker forgets a rank's bank history
 at SRE, because every bank is closed and the device refreshes itself, so only SR and XSR bind across
 self-refresh. Mode-register commands of the sequencer are passed and not timed, because the sequencer keeps
