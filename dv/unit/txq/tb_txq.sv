@@ -2527,7 +2527,7 @@ module tb_txq;
       $finish;
     end
 
-    // Run the write insert stall alone, as it is a listed known issue
+    // Run the write insert stall alone, as its own case unit_txq_stall
     if ($test$plusargs("insert_stall")) begin
       csr_ecc_en = 1'b1;
       directed_insert_stall();
