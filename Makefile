@@ -47,8 +47,8 @@ SYN_THREADS ?= 4
 PNR_SMALL := u_rst_sync u_seq u_ref u_map u_phy u_dp u_bnk u_qos u_csr
 
 # Take the four units past the cell limit by their submodules. A parameter is set as in the parent's
-# instance (MODULE:NAME=VALUE), and a parent with its submodules left out (MODULE:-SUBMODULE) is
-# synthesized for a count of its own logic only.
+# instance (MODULE:NAME=VALUE), and a parent with its submodules left out (MODULE:-SUBMODULE) is laid
+# out as its own logic, with the submodules cut out and their pins made ports.
 PNR_AXI := ard_axi_rsplit ard_axi_wport ard_axi_rport ard_axi_wbuf ard_axi_rbuf \
   ard_axi:-ard_axi_wport,-ard_axi_rsplit,-ard_axi_rport,-ard_axi_wbuf,-ard_axi_rbuf
 PNR_TXQ := ard_txq_free ard_txq_free:N=32,W=5 ard_txq_ecc ard_txq_rq ard_txq_wq ard_txq_dep ard_txq_ins \
@@ -60,6 +60,10 @@ PNR_ECC := ard_ecc_scrub ard_ecc_chkq ard_ecc_cache_wbb ard_ecc_cache_ent ard_ec
   ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub
 PNR_UNITS ?= $(PNR_SMALL) $(PNR_AXI) $(PNR_TXQ) $(PNR_SCH) $(PNR_ECC)
 PNR_CORES ?= 2
+# Lay out this many units side by side, each on PNR_CORES cores
+PNR_PARALLEL ?= 1
+# Buffer cell and pins that carry a submodule output through a parent's own logic to a port it keeps
+PNR_FEED_BUFFER := BUFx2_ASAP7_75t_R A Y
 PNR_CELL_LIMIT ?= 40000
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/ard_unit.sdc

@@ -33,16 +33,27 @@ export MACRO_ROWS_HALO_X = 4
 
 # Keep M5 off the macro pin columns, so the pins are reached along M4 from outside the macro
 export POST_PDN_TCL = $(UNIT_CONFIG_DIR)macro_pin_access.tcl
+else ifeq ($(DESIGN_NAME),ard_ecc_cache)
+# Put the pins of the ECC cache's own logic on two layers each way and spread its cells, because the
+# stored lines that it reads from its submodules give it about 10,800 pins for 14,500 cells
+export CORE_UTILIZATION ?= 20
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
-ifneq ($(DESIGN_NAME),ard_rst_sync)
-export CORE_UTILIZATION ?= 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-else
+ifeq ($(DESIGN_NAME),ard_txq)
+# Size the die of the queue's own logic by its 877 pins. A die sized from its 296 cells is overfilled
+# once placement buffers every port.
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else ifeq ($(DESIGN_NAME),ard_rst_sync)
 # Give the reset synchronizer a fixed 20 um die, because its few cells leave no room for the
 # power straps
 export DIE_AREA = 0 0 20 20
 export CORE_AREA = 2 2 18 18
+else
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 endif
 export PLACE_DENSITY ?= 0.60
 
