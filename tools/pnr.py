@@ -2,12 +2,16 @@
 """Synthesize, lay out and check each unit of the design in turn."""
 
 import argparse
+import concurrent.futures
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
 import time
+
+import pnr_cut
 
 
 class StepError(Exception):
@@ -71,6 +75,9 @@ def synthesize(args, unit, module, params, boxes, unit_dir):
                "--stages", stages, "-o", netlist] + parameter_options(params)
     for box in boxes:
         command += ["--blackbox", box]
+    # Name a box by its parameters, as the reference does, so that the stitched netlist matches it
+    if boxes:
+        command += ["--boxes-by-parameters"]
     for lib in args.libs_wc:
         command += ["--lib", lib]
     for lef in args.lefs:
@@ -133,28 +140,65 @@ def report_figures(args, results, unit_dir):
     return figures
 
 
-def check_equivalence(args, module, params, results, stages, unit_dir):
+def write_reference(args, module, params, boxes, unit_dir):
+    """Write the RTL reference, with the same black boxes as the synthesized netlist."""
+    ref_dir = os.path.join(unit_dir, "ref")
+    shutil.rmtree(ref_dir, ignore_errors=True)
+    os.makedirs(ref_dir)
+    command = ["gatesyn", "ref", "--top", module, "-o", os.path.join(ref_dir, "ref.v"),
+               "--findings", os.path.join(ref_dir, "ref.found")] + parameter_options(params)
+    for box in boxes:
+        command += ["--blackbox", box]
+    if boxes:
+        command += ["--boxes-by-parameters"]
+    for lib in args.libs_wc:
+        command += ["--lib", lib]
+    command += ["-F", args.files]
+    log_path = os.path.join(unit_dir, "ref.log")
+    code = log_run(command, log_path, timeout=args.step_timeout * 60)
+    if code != 0:
+        raise StepError(f"reference exited with {code}; see {log_path}")
+    # Keep golden_x free, so an x of the RTL must be matched whatever value it takes
+    kinds = set(line.split()[0] for line in read_text(os.path.join(ref_dir, "ref.found")).splitlines() if line.strip())
+    if kinds & {"z", "latch", "stop"}:
+        raise StepError(f"reference findings {', '.join(sorted(kinds & {'z', 'latch', 'stop'}))}; see {ref_dir}/ref.found")
+    return ref_dir
+
+
+def cut_boxes(args, module, netlist, ref_dir, unit_dir):
+    """Cut the black boxes out of the parent's netlist and keep the plan that puts them back."""
+    box_ports = pnr_cut.read_box_ports(read_text(os.path.join(ref_dir, "ref.v.boxes")))
+    try:
+        text, plan, summary = pnr_cut.cut(read_text(netlist), box_ports, args.feed_buffer)
+    except pnr_cut.CutError as error:
+        raise StepError(f"cut of the black boxes: {error}")
+    cut_netlist = os.path.join(unit_dir, module + ".cut.v")
+    with open(cut_netlist, "w") as handle:
+        handle.write(text)
+    with open(os.path.join(unit_dir, "cut.json"), "w") as handle:
+        json.dump(plan, handle, indent=1)
+    return cut_netlist, plan, summary
+
+
+def check_equivalence(args, module, results, stages, ref_dir, plan, unit_dir):
     eq_dir = os.path.join(unit_dir, "eq")
     shutil.rmtree(eq_dir, ignore_errors=True)
     in_dir = os.path.join(eq_dir, "in")
     os.makedirs(in_dir)
+    for name in ["ref.v", "ref.v.boxes"]:
+        shutil.copy(os.path.join(ref_dir, name), os.path.join(in_dir, name))
 
-    # Write the reference from the RTL
-    command = ["gatesyn", "ref", "--top", module, "-o", os.path.join(in_dir, "ref.v"),
-               "--findings", os.path.join(in_dir, "ref.found")] + parameter_options(params)
-    for lib in args.libs_wc:
-        command += ["--lib", lib]
-    command += ["-F", args.files]
-    code = log_run(command, os.path.join(eq_dir, "ref.log"), timeout=args.step_timeout * 60)
-    if code != 0:
-        raise StepError(f"reference exited with {code}; see {eq_dir}/ref.log")
-    # Keep golden_x free, so an x of the RTL must be matched whatever value it takes
-    kinds = set(line.split()[0] for line in read_text(os.path.join(in_dir, "ref.found")).splitlines() if line.strip())
-    if kinds & {"z", "latch", "stop"}:
-        raise StepError(f"reference findings {', '.join(sorted(kinds & {'z', 'latch', 'stop'}))}; see {in_dir}/ref.found")
-
-    # Copy the routed netlist and the synthesis hints below the run folder
-    shutil.copy(os.path.join(results, "6_final.v"), os.path.join(in_dir, "net.v"))
+    # Copy the routed netlist and the synthesis hints below the run folder. A cut netlist gets its black
+    # boxes back first, each pin joined to the port that was cut from it.
+    if plan is None:
+        shutil.copy(os.path.join(results, "6_final.v"), os.path.join(in_dir, "net.v"))
+    else:
+        try:
+            text = pnr_cut.stitch(read_text(os.path.join(results, "6_final.v")), plan)
+        except pnr_cut.CutError as error:
+            raise StepError(f"stitch of the black boxes: {error}")
+        with open(os.path.join(in_dir, "net.v"), "w") as handle:
+            handle.write(text)
     shutil.copytree(stages, os.path.join(in_dir, "st"))
     libs = ", ".join(f"'{lib}'" for lib in args.libs_wc)
     # List the clock only where the unit has one, since a unit of logic alone has no clk pin
@@ -198,10 +242,16 @@ def run_unit(args, unit):
         os.makedirs(unit_dir, exist_ok=True)
         print(f"pnr: {unit}: synthesis", flush=True)
         netlist, stages, cells = synthesize(args, unit, module, params, boxes, unit_dir)
-        row["cells"] = str(cells)
+        ref_dir = write_reference(args, module, params, boxes, unit_dir)
+        plan = None
         if boxes:
-            row["note"] = f"own logic only, not laid out: {cells} cells without {', '.join(boxes)}"
-            return row
+            netlist, plan, summary = cut_boxes(args, module, netlist, ref_dir, unit_dir)
+            # Count the own logic without the box instances, which synthesis counts as cells
+            cells -= summary["boxes"]
+            print(f"pnr: {unit}: {summary['boxes']} black boxes cut out, {summary['inputs']} inputs and "
+                  f"{summary['outputs']} outputs added ({summary['feeds']} inputs buffered to a port), "
+                  f"{summary['dropped']} ports that only boxes use left out", flush=True)
+        row["cells"] = str(cells)
         if cells > args.cell_limit:
             row["note"] = f"not laid out: {cells} cells, past the limit of {args.cell_limit}"
             return row
@@ -219,7 +269,7 @@ def run_unit(args, unit):
         row["hold"] = f"{figures['hold_wns_BC']:.1f}"
         other = min(figures["hold_wns_WC"], figures["setup_wns_BC"])
         print(f"pnr: {unit}: equivalence", flush=True)
-        row["eq"] = check_equivalence(args, module, params, results, stages, unit_dir)
+        row["eq"] = check_equivalence(args, module, results, stages, ref_dir, plan, unit_dir)
         timing_met = min(figures["setup_wns_WC"], figures["hold_wns_BC"], other) >= 0
         row["pass"] = unrouted == 0 and drc == 0 and timing_met and row["eq"] == "pass"
         if other < 0:
@@ -246,7 +296,10 @@ def main():
     parser.add_argument("--dont-use", nargs="*", default=[])
     parser.add_argument("--flow-home", default=os.environ.get("FLOW_HOME", ""))
     parser.add_argument("--layout-exe", default="laypnr")
+    parser.add_argument("--feed-buffer", nargs=3, metavar=("CELL", "IN", "OUT"),
+                        help="buffer cell and pins that carry a black box's output to a port of a cut parent")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--parallel", type=int, default=1, help="units laid out side by side")
     parser.add_argument("--cell-limit", type=int, default=40000)
     parser.add_argument("--step-timeout", type=int, default=60, help="minutes for each step")
     parser.add_argument("--out", required=True)
@@ -267,8 +320,12 @@ def main():
     args.sdc = os.path.abspath(args.sdc)
     os.makedirs(args.out, exist_ok=True)
 
-    # Take the units one at a time
-    rows = [run_unit(args, unit) for unit in args.units]
+    # Take the units one at a time, or several side by side, each on --threads cores
+    if args.parallel > 1:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+            rows = list(pool.map(lambda unit: run_unit(args, unit), args.units))
+    else:
+        rows = [run_unit(args, unit) for unit in args.units]
 
     # Print the summary
     lines = [f"{'unit':<22} {'cells syn/placed':>17} {'routed':>8} {'DRC':>5} {'WNS WC':>8} {'TNS WC':>9} "

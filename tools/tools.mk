@@ -31,7 +31,8 @@ PNR_LAYOUT_EXE = laypnr
 PNR_RUN = python3 tools/pnr.py --units $(PNR_UNITS) --files $(RTL_SYN_F) --sdc $(PNR_SDC) --config $(PNR_CONFIG) \
   --report-tcl $(PNR_REPORT) --libs-wc $(SYN_LIBS) --libs-bc $(PNR_LIBS_BC) --lefs $(SYN_LEFS) \
   --dont-use $(SYN_DONT_USE) --flow-home $(FLOW_HOME) --layout-exe $(PNR_LAYOUT_EXE) \
-  --threads $(PNR_CORES) --cell-limit $(PNR_CELL_LIMIT) --out $(BUILD)/pnr
+  --feed-buffer $(PNR_FEED_BUFFER) --threads $(PNR_CORES) --parallel $(PNR_PARALLEL) \
+  --cell-limit $(PNR_CELL_LIMIT) --out $(BUILD)/pnr
 
 # Gate-level simulation: the netlist runs from unknown flops with the cell models' timing off
 GATE_SIM = poppy sim --stop-after-errors 20 --threads 1 --build-threads 1 -nospecify --cache $(BUILD)/gate/simcache
