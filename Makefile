@@ -58,7 +58,12 @@ PNR_SCH := ard_sch_any2 ard_sch_col ard_sch_row ard_sch_row:RANK=1 \
 PNR_ECC := ard_ecc_scrub ard_ecc_chkq ard_ecc_cache_wbb ard_ecc_cache_ent ard_ecc_cache_look ard_ecc_cache_line \
   ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look,-ard_ecc_cache_line \
   ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub
-PNR_UNITS ?= $(PNR_SMALL) $(PNR_AXI) $(PNR_TXQ) $(PNR_SCH) $(PNR_ECC)
+# Take the top level's own logic with every unit of SYN_UNITS cut out
+PNR_EMPTY :=
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+PNR_COMMA := ,
+PNR_TOP := $(TOP):$(subst $(PNR_SPACE),$(PNR_COMMA),$(patsubst u_%,-ard_%,$(SYN_UNITS)))
+PNR_UNITS ?= $(PNR_SMALL) $(PNR_AXI) $(PNR_TXQ) $(PNR_SCH) $(PNR_ECC) $(PNR_TOP)
 PNR_CORES ?= 2
 # Lay out this many units side by side, each on PNR_CORES cores
 PNR_PARALLEL ?= 1
