@@ -305,21 +305,25 @@ with the same values (`ard_sch_row:RANK=1`), and one layout stands for every ins
 such as the eight port slices of `u_axi`. The run prints one line per unit and ends with
 `N passed, N failed`. The logs stay in `build/pnr/<unit>`, and `tools/README.rst` describes the steps.
 
-The logic of a parent outside its submodules (its own logic) is laid out as a unit of its own. The parent
-is synthesized with the submodules as black boxes (`ard_sch:-ard_sch_col,...`), and the box instances are
-then cut out of the netlist. A net that a submodule drives and the own logic reads becomes an input of the
+The logic of a parent outside its submodules (its own logic) is laid out as a unit of its own. The parent is
+synthesized with the submodules as black boxes (`ard_sch:-ard_sch_col,...`), and the box instances are then
+cut out of the netlist. A net that a submodule drives and the own logic reads becomes an input of the
 layout, and a net that the own logic drives and a submodule reads becomes an output. The shared SDC gives
-each new port the same 500 ps budgets as a unit boundary. Ports of the parent that only submodules use are left
-out. For the equivalence proof the submodules are put back into a copy of the routed netlist, each pin
+each new port the same 500 ps budgets as a unit boundary. Ports of the parent that only submodules use are
+left out. For the equivalence proof the submodules are put back into a copy of the routed netlist, each pin
 joined to the port cut from it, and that copy is proved equal to the parent's RTL with the same submodules
 as black boxes, which are compared at their pins. The proof covers every routed cell of the own logic and
-every connection between the parent's ports, its own logic and the submodule pins. The submodules are
-proved in their own rows. The own logic of `ard_ecc_cache` reads the stored lines of its 16
-`ard_ecc_cache_line` instances and has about 10,800 pins for 14,500 cells, so `syn/pnr/config.mk` gives it
-a 20% core and pins on M4 and M6 at the sides and M5 and M7 at the top and bottom. With the shared settings
-the pin placer refused it, because its pins needed a die perimeter of 517 um and the die had 284 um. The own logic of `ard_txq` (877 pins for 296
-cells) gets a fixed 30 um die, because the port buffers overfilled a die sized from its cells. The other
-parents use the shared settings.
+every connection between the parent's ports, its own logic and the submodule pins. The submodules are proved
+in their own rows.
+
+The top level's own logic (`PNR_TOP`, 407 cells of idle and ready terms and of the column tag, write source
+and poison selects) is laid out the same way, with all 13 unit instances cut out. The own logic of
+`ard_ecc_cache` reads the stored lines of its 16 `ard_ecc_cache_line` instances and has about 10,800 pins
+for 14,500 cells, so `syn/pnr/config.mk` gives it a 20% core and pins on M4 and M6 at the sides and M5 and
+M7 at the top and bottom. With the shared settings the pin placer refused it, because its pins needed a die
+perimeter of 517 um and the die had 284 um. The own logic of `ard_txq` (877 pins for 296 cells) gets a fixed
+30 um die, because the port buffers overfilled a die sized from its cells. The other parents use the shared
+settings.
 
 | Unit | Cells | Submodules laid out | Own logic laid out |
 |---|---|---|---|
@@ -327,6 +331,7 @@ parents use the shared settings.
 | `u_txq` | 69,703 | `ard_txq_ins` (whole, with `ard_txq_dep` and both `ard_txq_free`), `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` | own logic of `ard_txq`, 296 cells |
 | `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic of `ard_sch`, 29,839 cells |
 | `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_line` (16 instances), `ard_ecc_cache_ent`, `ard_ecc_cache_wbb`, `ard_ecc_cache_look` | own logic of `ard_ecc_cache`, 14,498 cells, and of `ard_ecc`, 551 cells |
+| `ard_ddrc` (top level) | | the 13 unit instances above | own logic of `ard_ddrc`, 407 cells |
 
 The transaction queue is split into `ard_txq_rq` (read entries), `ard_txq_wq` (write entries),
 `ard_txq_dep` (same-line compare and dependency state), `ard_txq_ins` (insert decisions, holding
@@ -339,8 +344,8 @@ which leaves 14,498 cells of own logic in `ard_ecc_cache`.
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
 checked and are positive for every unit. Every row comes from one `make pnr PNR_CORES=1 PNR_PARALLEL=3`
-over the whole unit list on commit fca7c43, with the stock flow. It took 9.7 minutes of wall time and
-1,347 s of CPU time (1,244 s user and 104 s system), on a machine shared with other jobs. The run times
+over the whole unit list on commit 472daea, with the stock flow. It took 10.1 minutes of wall time and
+1,408 s of CPU time (1,298 s user and 111 s system), on a machine shared with other jobs. The run times
 include synthesis, the cut and the equivalence proof. A cell count in the own-logic rows leaves out the
 black-box instances.
 
@@ -349,41 +354,42 @@ black-box instances.
 | `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 0.4 min |
 | `u_seq` | 660 / 867 | yes | 0 | 276.6 | 0.0 | 12.3 | pass | 0.4 min |
 | `u_ref` | 665 / 820 | yes | 0 | 172.2 | 0.0 | 13.8 | pass | 0.4 min |
-| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 0.3 min |
-| `u_phy` | 2,514 / 3,699 | yes | 0 | 605.6 | 0.0 | 10.5 | pass | 0.4 min |
-| `u_dp` | 12,631 / 14,765 | yes | 0 | 237.1 | 0.0 | 10.1 | pass | 0.6 min |
-| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.2 min |
-| `u_qos` | 33,589 / 40,397 | yes | 0 | 71.5 | 0.0 | 10.8 | pass | 1.4 min |
-| `u_csr` | 21,773 / 25,505 | yes | 0 | 158.6 | 0.0 | 9.8 | pass | 1.0 min |
+| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 0.4 min |
+| `u_phy` | 2,514 / 3,699 | yes | 0 | 605.6 | 0.0 | 10.5 | pass | 0.5 min |
+| `u_dp` | 12,631 / 14,765 | yes | 0 | 237.1 | 0.0 | 10.1 | pass | 0.7 min |
+| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.4 min |
+| `u_qos` | 33,589 / 40,397 | yes | 0 | 71.5 | 0.0 | 10.8 | pass | 1.5 min |
+| `u_csr` | 21,773 / 25,505 | yes | 0 | 158.6 | 0.0 | 9.8 | pass | 1.1 min |
 | `ard_axi_rsplit` | 1,928 / 2,249 | yes | 0 | 51.5 | 0.0 | 14.0 | pass | 0.5 min |
 | `ard_axi_wport` | 3,942 / 4,613 | yes | 0 | 140.1 | 0.0 | 12.9 | pass | 0.6 min |
 | `ard_axi_rport` | 7,763 / 9,216 | yes | 0 | 315.2 | 0.0 | 10.9 | pass | 0.6 min |
-| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 0.9 min |
-| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.2 min |
-| `ard_axi` (own logic) | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.4 min |
-| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.4 min |
-| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.4 min |
+| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 1.0 min |
+| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.3 min |
+| `ard_axi` (own logic) | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.5 min |
+| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.5 min |
+| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.5 min |
 | `ard_txq_ecc` | 17,285 / 22,761 | yes | 0 | 138.9 | 0.0 | 10.1 | pass | 1.1 min |
-| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 0.9 min |
-| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.1 min |
-| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 1.0 min |
-| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.2 min |
-| `ard_txq` (own logic) | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.4 min |
+| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 1.0 min |
+| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.2 min |
+| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 1.1 min |
+| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.3 min |
+| `ard_txq` (own logic) | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.5 min |
 | `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.4 min |
-| `ard_sch_col` | 16,138 / 24,660 | yes | 0 | 177.6 | 0.0 | 11.3 | pass | 1.2 min |
-| `ard_sch_row` | 23,389 / 29,475 | yes | 0 | 130.9 | 0.0 | 12.2 | pass | 1.4 min |
-| `ard_sch_row:RANK=1` | 23,301 / 29,323 | yes | 0 | 136.4 | 0.0 | 11.8 | pass | 1.4 min |
+| `ard_sch_col` | 16,138 / 24,660 | yes | 0 | 177.6 | 0.0 | 11.3 | pass | 1.1 min |
+| `ard_sch_row` | 23,389 / 29,475 | yes | 0 | 130.9 | 0.0 | 12.2 | pass | 1.3 min |
+| `ard_sch_row:RANK=1` | 23,301 / 29,323 | yes | 0 | 136.4 | 0.0 | 11.8 | pass | 1.3 min |
 | `ard_sch` (own logic) | 29,839 / 36,658 | yes | 0 | 144.9 | 0.0 | 7.9 | pass | 1.4 min |
 | `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.5 min |
-| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.7 min |
-| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.6 min |
-| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.8 min |
+| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.6 min |
+| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.5 min |
+| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.7 min |
 | `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 0.5 min |
 | `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 0.5 min |
 | `ard_ecc_cache` (own logic) | 14,498 / 26,618 | yes | 0 | 172.3 | 0.0 | 11.5 | pass | 1.0 min |
-| `ard_ecc` (own logic) | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.3 min |
+| `ard_ecc` (own logic) | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.4 min |
+| `ard_ddrc` (own logic) | 407 / 1,026 | yes | 0 | 253.0 | 0.0 | 52.4 | pass | 0.5 min |
 
-All 36 rows pass, so every cell of the design is in a row that is laid out. `ard_txq_ins` passes setup by
+All 37 rows pass, so every cell of the design is in a row that is laid out. `ard_txq_ins` passes setup by
 only 9.1 ps, on paths from its address inputs through to its outputs within the 500 ps port budgets.
 `u_qos` has 33,589 cells from synthesis, below the limit, but 40,397 once placed with its buffers and
 clock tree.
@@ -435,7 +441,7 @@ the sequencer's state flops.
 | Cap of eight writes (no case that shows the cap full) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line. The aged-write turn now bounds this: the eight writes age, get write mode and free the cap (`doc/interface.rst`, "Aging and outstanding reads"). `top_ecc_cap_subword` builds the sequence from the ports and passes (630 cycles for the read behind the sub-word write, 20,430 before the aged turns), and `top_ecc_lookup_cap` passes, but neither can show from the ports that the cap was reached. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
-| Layout and equivalence (`make pnr`) | All 36 rows of one `make pnr` over the whole unit list on commit fca7c43 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache` and `ard_ecc`, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the top level has not been laid out |
+| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 472daea pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_bmc` now passes at depth 28 in `make formal`, which holds the whole bound of the first read that falls due with per-bank refresh (21 cycles). The deeper `rt_deep` job (depth 35, the 28-cycle bound with all-bank refresh, a blocking write and a second due read) still runs by hand and has not been decided. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
