@@ -11,7 +11,7 @@ FORMAL_JOBS := \
   sch/fv_sch.sby:rt_ref \
   bnk/fv_bnk.sby:prove \
   sch/fv_sch.sby:cover \
-  txq/fv_txq.sby:bmc \
+  txq/fv_txq.sby:prove \
   bnk/fv_bnk.sby:cover \
   sch/fv_sch.sby:rt_cover \
   txq/fv_txq.sby:cover

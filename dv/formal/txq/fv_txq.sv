@@ -120,6 +120,10 @@ module fv_txq (
   wire [ARD_WQ_N-1:0] txq_wq_lock;
   wire txq_rd_dep_wr;
   wire [ARD_WQ_N-1:0] txq_wq_blocks_rd;
+  wire [ARD_RQ_N-1:0] txq_rq_dep_valid;
+  wire [ARD_RQ_N*ARD_WQ_W-1:0] txq_rq_dep_idx;
+  wire [ARD_WQ_N-1:0] txq_wq_pred_valid;
+  wire [ARD_WQ_N*ARD_WQ_W-1:0] txq_wq_pred_idx;
 
   ard_txq u_txq (
       .clk(clk),
@@ -240,7 +244,11 @@ module fv_txq (
       .txq_wq_lock(txq_wq_lock),
       .txq_wq_ecc_wait(),
       .txq_rd_dep_wr(txq_rd_dep_wr),
-      .txq_wq_blocks_rd(txq_wq_blocks_rd)
+      .txq_wq_blocks_rd(txq_wq_blocks_rd),
+      .txq_rq_dep_valid(txq_rq_dep_valid),
+      .txq_rq_dep_idx(txq_rq_dep_idx),
+      .txq_wq_pred_valid(txq_wq_pred_valid),
+      .txq_wq_pred_idx(txq_wq_pred_idx)
   );
 
   // Pick only a ready, idle entry; a write also needs its lock clear
@@ -340,6 +348,157 @@ module fv_txq (
       .txq_wq_valid(txq_wq_valid),
       .txq_wq_ready(txq_wq_ready)
   );
+
+  // Induction helpers, each proved with the ordering rules. The checker's age bits order its live
+  // entries as a chain, the queue's wait pointers name the youngest older write of the line, and every
+  // older write of that line is the one named or older than it.
+  localparam CHK = 8;
+
+  function automatic [ARD_WQ_W-1:0] dep_of(input integer r);
+    dep_of = txq_rq_dep_idx[r*ARD_WQ_W+:ARD_WQ_W];
+  endfunction
+
+  function automatic [ARD_WQ_W-1:0] pred_of(input integer w);
+    pred_of = txq_wq_pred_idx[w*ARD_WQ_W+:ARD_WQ_W];
+  endfunction
+
+  function automatic [28:0] rq_line_of(input integer r);
+    rq_line_of = {u_txq.rq_eline_q[r], u_txq.rq_laddr_flat[r*ARD_LADDR_W+:ARD_LADDR_W]};
+  endfunction
+
+  function automatic [28:0] wq_line_of(input integer w);
+    wq_line_of = {u_txq.wq_eline_q[w], u_txq.wq_laddr_flat[w*ARD_LADDR_W+:ARD_LADDR_W]};
+  endfunction
+
+  function automatic [3:0] ones(input [CHK-1:0] bits);
+    integer i;
+    ones = 4'd0;
+    for (i = 0; i < CHK; i = i + 1) ones = ones + {3'd0, bits[i]};
+  endfunction
+
+  reg inv_line_ok;
+  reg inv_age_ok;
+  reg inv_raw_ok;
+  reg inv_waw_ok;
+  reg inv_war_ok;
+  reg inv_young_ok;
+  reg inv_ready_ok;
+  reg inv_busy_ok;
+  integer ir;
+  integer iw;
+  integer iv;
+
+  // Lines, age order and wait pointers of the checked entries
+  always @(*) begin
+    inv_line_ok = 1'b1;
+    inv_age_ok = 1'b1;
+    inv_raw_ok = 1'b1;
+    inv_waw_ok = 1'b1;
+    inv_war_ok = 1'b1;
+    inv_young_ok = 1'b1;
+    inv_ready_ok = 1'b1;
+    inv_busy_ok = 1'b1;
+    for (ir = 0; ir < CHK; ir = ir + 1) begin
+      if (u_fv_sva.rq_live_c[ir]) begin
+        if (u_fv_sva.rq_line_c[ir] != rq_line_of(ir) || u_fv_sva.rq_line_c[ir][28:1] != 28'd0)
+          inv_line_ok = 1'b0;
+        if (txq_rq_dep_valid[ir] && (dep_of(ir) >= CHK || !u_fv_sva.wq_live_c[dep_of(ir)] ||
+            u_fv_sva.wq_line_c[dep_of(ir)] != u_fv_sva.rq_line_c[ir] ||
+            !u_fv_sva.rd_after_wr_c[ir][dep_of(ir)]))
+          inv_raw_ok = 1'b0;
+      end
+      for (iw = 0; iw < CHK; iw = iw + 1) begin
+        if (u_fv_sva.rq_live_c[ir] && u_fv_sva.wq_live_c[iw]) begin
+          if (u_fv_sva.rd_after_wr_c[ir][iw] == u_fv_sva.wr_after_rd_c[iw][ir]) inv_age_ok = 1'b0;
+          if (u_fv_sva.rq_line_c[ir] == u_fv_sva.wq_line_c[iw]) begin
+            if (u_fv_sva.rd_after_wr_c[ir][iw] && !(txq_rq_dep_valid[ir] && (dep_of(ir) == iw ||
+                u_fv_sva.wr_after_wr_c[dep_of(ir)][iw])))
+              inv_raw_ok = 1'b0;
+            if (u_fv_sva.wr_after_rd_c[iw][ir] && !u_txq.u_ins.u_dep.wq_rdmask_q[iw][ir])
+              inv_war_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (iw = 0; iw < CHK; iw = iw + 1) begin
+      if (u_fv_sva.wq_live_c[iw]) begin
+        if (u_fv_sva.wq_line_c[iw] != wq_line_of(iw) || u_fv_sva.wq_line_c[iw][28:1] != 28'd0)
+          inv_line_ok = 1'b0;
+        if (u_fv_sva.wr_after_wr_c[iw][iw]) inv_age_ok = 1'b0;
+        if (txq_wq_pred_valid[iw] && (pred_of(iw) >= CHK || !u_fv_sva.wq_live_c[pred_of(iw)] ||
+            u_fv_sva.wq_line_c[pred_of(iw)] != u_fv_sva.wq_line_c[iw] ||
+            !u_fv_sva.wr_after_wr_c[iw][pred_of(iw)]))
+          inv_waw_ok = 1'b0;
+        if (u_txq.wq_young_q[iw] != !(|(u_fv_sva.wq_live_c & younger_than(iw))))
+          inv_young_ok = 1'b0;
+      end
+      for (iv = 0; iv < CHK; iv = iv + 1) begin
+        if (iv != iw && u_fv_sva.wq_live_c[iw] && u_fv_sva.wq_live_c[iv]) begin
+          if (u_fv_sva.wr_after_wr_c[iw][iv] == u_fv_sva.wr_after_wr_c[iv][iw]) inv_age_ok = 1'b0;
+          if (u_fv_sva.wr_after_wr_c[iw][iv] && |(u_fv_sva.wr_after_wr_c[iv] & u_fv_sva.wq_live_c &
+              ~u_fv_sva.wr_after_wr_c[iw]))
+            inv_age_ok = 1'b0;
+          if (u_fv_sva.wq_line_c[iw] == u_fv_sva.wq_line_c[iv] && u_fv_sva.wr_after_wr_c[iw][iv] &&
+              !(txq_wq_pred_valid[iw] && (pred_of(iw) == iv || u_fv_sva.wr_after_wr_c[pred_of(iw)][iv])))
+            inv_waw_ok = 1'b0;
+        end
+      end
+    end
+
+    // A ready or picked entry waits for nothing
+    if (|(txq_rq_ready & ~txq_rq_valid) || |(txq_rq_ready & txq_rq_dep_valid)) inv_ready_ok = 1'b0;
+    if (|(txq_wq_ready & ~txq_wq_valid) || |(txq_wq_ready & txq_wq_pred_valid)) inv_ready_ok = 1'b0;
+    if (|(sch_rq_busy & ~txq_rq_valid) || |(sch_rq_busy & txq_rq_dep_valid)) inv_busy_ok = 1'b0;
+    if (|(sch_wq_busy & ~txq_wq_valid) || |(sch_wq_busy & txq_wq_pred_valid)) inv_busy_ok = 1'b0;
+    for (iw = 0; iw < CHK; iw = iw + 1) begin
+      if ((txq_wq_ready[iw] || sch_wq_busy[iw]) && |u_txq.u_ins.u_dep.wq_rdmask_q[iw]) begin
+        inv_ready_ok = 1'b0;
+      end
+    end
+  end
+
+  // Live writes of an entry's line that are younger than it
+  function automatic [CHK-1:0] younger_than(input integer w);
+    integer v;
+    for (v = 0; v < CHK; v = v + 1)
+    younger_than[v] = u_fv_sva.wq_line_c[v] == u_fv_sva.wq_line_c[w] && u_fv_sva.wr_after_wr_c[v][w];
+  endfunction
+
+  always @(*) begin
+    if (rst_n) begin
+      inv_line : assert (inv_line_ok);
+      inv_age : assert (inv_age_ok);
+      inv_raw : assert (inv_raw_ok);
+      inv_waw : assert (inv_waw_ok);
+      inv_war : assert (inv_war_ok);
+      inv_young : assert (inv_young_ok);
+      inv_ready : assert (inv_ready_ok);
+      inv_busy : assert (inv_busy_ok);
+
+      // Free pointers name free entries in the checked range
+      inv_rq_free : assert (!u_txq.rq_next_valid_q ||
+                            (u_txq.rq_next_idx_q < CHK && !txq_rq_valid[u_txq.rq_next_idx_q]));
+      inv_wq_free : assert (!u_txq.wq_next_valid_q ||
+                            (u_txq.wq_next_idx_q < CHK && !txq_wq_valid[u_txq.wq_next_idx_q]));
+      inv_rd_alloc : assert (!txq_rd_alloc_valid ||
+                             (txq_rd_alloc_idx < CHK && !u_fv_sva.rq_live[txq_rd_alloc_idx]));
+      inv_wr_alloc : assert (!txq_wr_alloc_valid ||
+                             (txq_wr_alloc_idx < CHK && !u_fv_sva.wq_live[txq_wr_alloc_idx]));
+
+      // Counts of the insert model
+      inv_rd_count : assert (rd_count_q <= LIMIT && {1'b0, rd_count_q} ==
+                             ones(txq_rq_valid[CHK-1:0]) + {3'd0, txq_fwd_valid});
+      inv_wr_count : assert (wr_count_q <= LIMIT && {1'b0, wr_count_q} ==
+                             ones(txq_wq_valid[CHK-1:0]) + {3'd0, wr_took_q && !txq_wr_alloc_valid});
+      inv_rd_hold : assert (!rd_hold_q || rd_count_q < LIMIT);
+      inv_wr_hold : assert (!wr_hold_q || wr_count_q < LIMIT);
+      inv_wr_took : assert (!txq_wr_alloc_valid || wr_took_q);
+
+      // Insert lines and kinds of the checker
+      inv_ins_lines : assert (u_fv_sva.rd_line_q[28:1] == 28'd0 && u_fv_sva.wr_line_q[28:1] == 28'd0 &&
+                              !u_fv_sva.wr_rmw_q && !txq_rd_alloc_int);
+    end
+  end
 
   // Reach each hazard and its release
   always @(*) begin
