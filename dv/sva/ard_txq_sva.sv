@@ -132,6 +132,9 @@ module ard_txq_sva (
   a_rd_ready_no_dep :
   assert property (@(posedge clk) disable iff (!rst_n)
     (txq_rq_ready & rq_dep_valid_q) == 64'd0);
+  a_wr_ready_no_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txq_wq_ready & wq_pred_valid_q) == 32'd0);
   a_dep_summary :
   assert property (@(posedge clk) disable iff (!rst_n)
     txq_rd_dep_wr == |(txq_rq_valid & rq_dep_valid_q));
