@@ -10,17 +10,15 @@ FORMAL_JOBS := \
   ref/fv_ref.sby:prove \
   sch/fv_sch.sby:rt_ref \
   bnk/fv_bnk.sby:prove \
+  sch/fv_sch.sby:rt_deep \
   sch/fv_sch.sby:cover \
-  txq/fv_txq.sby:prove \
   bnk/fv_bnk.sby:cover \
   sch/fv_sch.sby:rt_cover \
+  txq/fv_txq.sby:prove \
   txq/fv_txq.sby:cover
 
-# The deadline job rt_deep (depth 35) of fv_sch runs by hand, with FORMAL_JOBS=sch/fv_sch.sby:rt_deep,
-# because it has not finished within minutes. The README's known issues say so.
-
 # Known failures, each in the README's known issues
-FORMAL_KNOWN :=
+FORMAL_KNOWN := sch/fv_sch.sby:rt_deep
 
 .PHONY: formal
 

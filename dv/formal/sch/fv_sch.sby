@@ -2,7 +2,7 @@
 bmc aig
 cover
 rt_bmc rt short deep aig
-rt_deep rt short deep
+rt_deep rt short deep aig
 rt_ref rt
 rt_cover rt short
 
@@ -11,9 +11,10 @@ bmc: mode bmc
 bmc: depth 28
 cover: mode cover
 cover: depth 24
-# A read first falls due in step 4, and a clocked assertion reports a break one step late. Depth 28
-# holds the bound of a lone due read with per-bank refresh (21 cycles), and depth 35 the longest bound
-# of the short set (28 cycles, all-bank refresh, a blocking write and a second due read).
+# A read can first fall due in step 4, and a clocked assertion reports a break one step late. For a read
+# that falls due in step 4, depth 28 holds its whole bound with per-bank refresh (21 cycles), and depth
+# 35 the longest bound of the short set (28 cycles, all-bank refresh, a blocking write and a second due
+# read). A read that falls due later is checked only up to the last step.
 rt_bmc: mode bmc
 rt_bmc: depth 28
 rt_deep: mode bmc
@@ -29,11 +30,11 @@ rt_cover: depth 18
 # steps several times faster than the SMT solvers
 bmc: abc bmc3
 rt_bmc: abc bmc3
+rt_deep: abc bmc3
 cover: btor btormc
 rt_cover: btor btormc
 # Skip the assumption check before each step, which took most of the run time. The cover tasks on the
 # same harness and the deliberate test bugs of dv/mutants show that the assumptions leave deep traces.
-rt_deep: smtbmc --nopresat yices
 rt_ref: smtbmc --nopresat yices
 
 [script]
