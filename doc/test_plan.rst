@@ -746,7 +746,7 @@ checker next to it, which the unit testbench also runs.
      - Hazard order on one line: no read ready while an older write is unissued, no write ready while an older
        read waits, writes in order
      - at most 4 entries per queue on 2 lines
-     - bounded, depth 10
+     - proof by induction, length 2 (base case to depth 10)
    * - ard_sch with ard_bnk
      - A due real-time read that is ready with its row open is issued within 16 cycles, with one real-time
        read due at a time
@@ -761,8 +761,8 @@ checker next to it, which the unit testbench also runs.
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
      - bounded, depth 28 (job ``rt_bmc``, in ``make formal``, bound only, short timing set, BL16), depth 35
-       by hand and not decided (job ``rt_deep``); the refresh and service rules bounded at depth 16 (job
-       ``rt_ref``, in ``make formal``)
+       (job ``rt_deep``, in ``make formal``, fails at step 28, a known issue); the refresh and service rules
+       bounded at depth 16 (job ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
 unit reads is cut to 0 to 7 cycles to keep the proof short, so it says nothing about large values (see the
@@ -791,10 +791,24 @@ The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/a
 the same modules that the proofs instantiate, and ``sva.f`` binds them into the top-level testbench, where
 they check two ranks and 16 banks under the programmed sets.
 
-The hazard-order proof of ``ard_txq`` stays bounded. Run as an unbounded proof with ``abc pdr``, with
-constant registers removed first, it proved one of its five assertions and left the other four open after 30
-minutes. Depth 10 covers the first ten cycles after reset, not the whole life of an entry, which the
-scheduler model can hold for any number of cycles.
+The hazard-order proof of ``ard_txq`` is unbounded. A bounded run cannot cover the whole life of an entry,
+because the scheduler model may leave an entry unpicked, or picked and unissued, for any number of cycles.
+The harness therefore adds induction helpers, which are proved together with the order rules:
+
+- the checker's age bits order every pair of its live entries one way and form a chain,
+- each entry's line in the checker is the line held in the queue,
+- a read that waits names a live older write of its line, and every older write of its line is that write
+  or older than it, and the same holds for a write and its predecessor,
+- exactly the youngest live write of a line carries the young mark,
+- a write's read mask holds every older read of its line,
+- a ready or picked entry waits for nothing,
+- the free pointers name free entries among the first eight, and the harness's insert counts match the
+  live entries.
+
+With these the proof closes at induction length 2 on a flattened model, with the bitwuzla solver. The base
+case runs to depth 10, so that a fault in the queue ends with a counterexample (M60, M132 and M133) rather
+than a failed induction step. Before the helpers, ``abc pdr`` proved one of the five assertions and left the
+other four open after 30 minutes.
 
 The real-time bound proof takes the bound of the design document (real-time read bound) from the cycle a
 read becomes due to the cycle its RD issues, with the terms that fall in that span. Its jobs ``rt_bmc`` and
@@ -843,18 +857,22 @@ plus one), so that no wait sees a second refresh, as with a real interval that i
 
 The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
 write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
-step 4, and it is late once its wait passes its bound. A trace therefore breaks the bound no earlier than
-step 26, and no later than step 33 if it breaks it for the first read that falls due. The clocked assertion
-reports a break one step later, so the ``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound
-of the first due read. It runs in ``make formal`` on the ``abc bmc3`` engine over a flattened model, whose
+step 4, and it is late once its wait passes its bound. The clocked assertion reports a break one step
+later, so the ``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound of a read that falls due
+in step 4. A read that falls due later is followed only up to the last step. It runs in ``make formal`` on the ``abc bmc3`` engine over a flattened model, whose
 undefined bits are tied to zero as the SMT2 model reads them, and passes. Its first run to the end failed
 at step 27: with the idle-timer policy and a timer of 0, the idle close chose a PRE to a due read's bank in
 the cycle of the read's own ACT, before the hit summary showed the read, and the read never issued. The idle
 close now leaves a bank activated in the last two cycles open, as the entries' PRE already did, and M115
 puts the old term back as a deliberate test bug for this job. The ``rt_deep`` job runs the same check to
-depth 35, which holds the whole 28-cycle bound. It is run by hand
-(``make formal FORMAL_JOBS=sch/fv_sch.sby:rt_deep``) on the smtbmc engine with yices, and has not been
-decided.
+depth 35, which holds the whole 28-cycle bound of a read that falls due in step 4. It runs in ``make formal``
+on the ``abc bmc3`` engine and fails at step 28, a listed known failure. A read that fell due in step 5 with
+per-bank refresh, and with no blocking write and no other due read, issued its RD 22 cycles later, one past
+its bound. An ACT chosen before it fell due had opened its bank to another row. Reads that were not due then
+hit that row in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read
+would have become legal, so that PRE issued only in step 21. The due read's ban stops PRE and ACT of other
+entries to its bank, not their column commands, and the bound counts the recovery of one column command
+before the precharge. On the smtbmc engine with yices the job had not been decided.
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
@@ -913,7 +931,8 @@ the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
 (``fv_sch rt_bmc``).
 
-Rows M60 to M69, M102 to M105 and M115 (status ``aimed`` or ``chosen``) show that the formal jobs can fail. Each
+Rows M60 to M69, M102 to M105, M115, M132 and M133 (status ``aimed`` or ``chosen``) show that the formal jobs can
+fail, except ``rt_deep``, which fails on the unmodified RTL. Each
 was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
 names the job as ``formal:<sby file>:<task>``. M62 (other entries may close a due read's row) survived
 ``fv_sch bmc``, because stage two of the row pick and the issue cycle check the same ban again. It lets a

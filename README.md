@@ -181,9 +181,9 @@ their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with
 `make formal` runs the SymbiYosys jobs of `dv/formal` at one rank, four banks and four entries per queue.
 Each property is also a concurrent assertion bound at the top level (`dv/sva`). The table gives the result,
 depth and wall time of each job in a whole `.ci/run` on a clean clone, beside the regression and other work
-on the same machine, so an idle machine takes less. The open-row and deadline jobs of the scheduler run on
-the `abc bmc3` engine over a flattened model, the two scheduler covers on `btormc`, and the other jobs on
-smtbmc with yices.
+on the same machine, so an idle machine takes less. The jobs `bmc`, `rt_bmc` and `rt_deep` of the scheduler
+run on the `abc bmc3` engine over a flattened model, the two scheduler covers on `btormc`, the queue's proof
+on smtbmc with bitwuzla, and the other jobs on smtbmc with yices.
 
 | Job | What it proves | Result | Depth | Run time |
 |---|---|---|---|---|
@@ -191,20 +191,23 @@ smtbmc with yices.
 | `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 186 s |
 | `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 326 s |
 | `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 405 s |
-| `fv_txq bmc` | Same-line hazard order of the queues | pass | bounded, 10 | 127 s |
-| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 111 s |
+| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 38 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 10 s |
 | `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 663 s |
 | `fv_sch cover` | Picks after waits are reachable | pass | 24 | 387 s |
 | `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 483 s |
 | `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 219 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, for the first read that falls due | pass | bounded, 28 | 490 s |
-| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read), run by hand | not decided | 35 | not in `make formal` |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 490 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 28) | 266 s |
 
 The `rt_bmc` figure is from a run of the job alone beside the regression, on the final RTL. The run in
 the same `.ci/run` as the other rows was on the RTL before the idle close left fresh banks open, where it
-failed at step 27 as a listed known failure (design review row 65). Every job has a deliberate test bug in
-`dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105 and M115), which `make mutants` applies to a copy
-and runs against its job, and each is killed with a counterexample. `rt_ref` catches M63 (no activate) and
+failed at step 27 as a listed known failure (design review row 65). The `fv_txq` and `rt_deep` figures are
+from `make formal` with only those three jobs, two at a time, on the shared machine (50 s, 9 s and 248 s of
+processor time). Every job has a deliberate test bug in
+`dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132 and M133), which `make mutants`
+applies to a copy and runs against its job, and each is killed with a counterexample. `rt_deep` has none,
+because it fails on the unmodified RTL. `rt_ref` catches M63 (no activate) and
 M64 (a refresh below the limit allowed only while a read is due) through its two service rules. M62, first
 aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught by phase ban_others of
 `unit_schbnk`. `fv_sch bmc` took 3,036 s on the smtbmc engine in the `.ci/run` before the engine change.
@@ -421,8 +424,8 @@ the sequencer's state flops.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
 | Layout and equivalence (`make pnr`) | 31 units and submodules are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof, each on the RTL of its last layout. `ard_txq_ins` is now laid out whole (+9.1 ps setup) and the stored lines of the ECC cache are in `ard_ecc_cache_line`. The own logic of `ard_sch`, `ard_ecc_cache`, `ard_ecc` and `ard_txq` is counted but not laid out, so `make pnr` fails on these rows. The rows of `ard_axi_rport`, `ard_axi_wport`, `ard_axi_rsplit`, `u_bnk`, `u_qos`, `u_csr`, `ard_sch_col`, `ard_sch_row` and `ard_txq_ecc` were laid out before their last RTL change and not again, and one `make pnr` over the whole unit list on one commit has not been run. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole |
-| Formal real-time bound | `fv_sch rt_bmc` now passes at depth 28 in `make formal`, which holds the whole bound of the first read that falls due with per-bank refresh (21 cycles). The deeper `rt_deep` job (depth 35, the 28-cycle bound with all-bank refresh, a blocking write and a second due read) still runs by hand and has not been decided. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
-| Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure. A read that fell due in step 5, with per-bank refresh, BL16, no blocking write and no other due read (bound 21 cycles), issued its RD 22 cycles later. An ACT chosen before it fell due had opened its bank to another row, and reads that were not due then hit that row with RDs in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read would have become legal (B + RTP after the RD before). The PRE, offered from step 10, issued in step 21. The due read's ban covers PRE and ACT of entries that are not due, not their column commands, and the bound of `doc/design.rst` counts the recovery of one column command before the precharge. Whether a longer stream of such hits holds the read further was not checked. `rt_bmc` passes at depth 28 because it follows the whole bound only of a read that falls due in step 4. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
+| Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
