@@ -855,24 +855,24 @@ cover. Refresh credits come from a free tick, and the credit starts anywhere wit
 can be urgent from the first cycle. Ticks are at least 32 cycles apart (the longest bound plus one RFCAB
 plus one), so that no wait sees a second refresh, as with a real interval that is far longer than the bound.
 
-The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking
-write) and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in
-step 4, and it is late once its wait passes its bound. The clocked assertion reports a break one step
-later, so the ``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound of a read that falls due
-in step 4. A read that falls due later is followed only up to the last step. It runs in ``make formal`` on the ``abc bmc3`` engine over a flattened model, whose
-undefined bits are tied to zero as the SMT2 model reads them, and passes. Its first run to the end failed
-at step 27: with the idle-timer policy and a timer of 0, the idle close chose a PRE to a due read's bank in
-the cycle of the read's own ACT, before the hit summary showed the read, and the read never issued. The idle
-close now leaves a bank activated in the last two cycles open, as the entries' PRE already did, and M115
-puts the old term back as a deliberate test bug for this job. The ``rt_deep`` job runs the same check to
-depth 35, which holds the whole 28-cycle bound of a read that falls due in step 4. It runs in ``make formal``
-on the ``abc bmc3`` engine and fails at step 28, a listed known failure. A read that fell due in step 5 with
-per-bank refresh, and with no blocking write and no other due read, issued its RD 22 cycles later, one past
-its bound. An ACT chosen before it fell due had opened its bank to another row. Reads that were not due then
-hit that row in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read
-would have become legal, so that PRE issued only in step 21. The due read's ban stops PRE and ACT of other
-entries to its bank, not their column commands, and the bound counts the recovery of one column command
-before the precharge. On the smtbmc engine with yices the job had not been decided.
+The bound in the harness lies between 21 cycles (per-bank refresh, no other due read and no blocking write)
+and 28 cycles (all-bank refresh, a blocking write and one other due read). A read can first be due in step 4,
+and it is late once its wait passes its bound. The clocked assertion reports a break one step later, so the
+``rt_bmc`` job runs to depth 28, which holds the whole 21-cycle bound of a read that falls due in step 4, and
+follows a read that falls due later only up to the last step. The job runs in ``make formal`` on the ``abc
+bmc3`` engine over a flattened model, whose undefined bits are tied to zero as the SMT2 model reads them, and
+passes. Its first run to the end failed at step 27: with the idle-timer policy and a timer of 0, the idle
+close chose a PRE to a due read's bank in the cycle of the read's own ACT, before the hit summary showed the
+read, and the read never issued. The idle close now leaves a bank activated in the last two cycles open, as
+the entries' PRE already did, and M115 puts the old term back as a deliberate test bug for this job. The
+``rt_deep`` job runs the same check to depth 35, which holds the whole 28-cycle bound of a read that falls due
+in step 4. It runs in ``make formal`` on the ``abc bmc3`` engine and fails at step 28, a listed known failure.
+A read that fell due in step 5 with per-bank refresh, and with no blocking write and no other due read, issued
+its RD 22 cycles later, one past its bound. An ACT chosen before it fell due had opened its bank to another
+row. Reads that were not due then hit that row in steps 9, 12, 15 and 18, the last three each in the cycle in
+which the PRE for the due read would have become legal, so that PRE issued only in step 21. The due read's ban
+stops PRE and ACT of other entries to its bank, not their column commands, and the bound counts the recovery
+of one column command before the precharge. On the smtbmc engine with yices the job had not been decided.
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
@@ -931,9 +931,8 @@ the new text, and M63 was first aimed at ``rt_bmc``, where it survived at depth 
 entry over a queued access (``top_pwr_entry_race``), and M115 at the idle close of a fresh bank
 (``fv_sch rt_bmc``).
 
-Rows M60 to M69, M102 to M105, M115, M132 and M133 (status ``aimed`` or ``chosen``) show that the formal jobs can
-fail, except ``rt_deep``, which fails on the unmodified RTL. Each
-was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
+Rows M60 to M69, M102 to M105, M115, M132 and M133 (status ``aimed`` or ``chosen``) show that the formal
+jobs can fail, except ``rt_deep``, which fails on the unmodified RTL. Each was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
 names the job as ``formal:<sby file>:<task>``. M62 (other entries may close a due read's row) survived
 ``fv_sch bmc``, because stage two of the row pick and the issue cycle check the same ban again. It lets a
 banned entry win the first stage of its group of eight, which delays the other entries of that group while
