@@ -875,7 +875,7 @@ stops PRE and ACT of other entries to its bank, not their column commands, and t
 of one column command before the precharge. On the smtbmc engine with yices the job had not been decided. A run by hand on a copy
 of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 by another path,
 in which two due reads to different rows of one bank, one of them waiting for a write, closed each other's
-row twice before the ready one's RD (README, known issues).
+row twice before the ready one's RD (see the known issues).
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.

@@ -424,7 +424,7 @@ the sequencer's state flops.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
 | Layout and equivalence (`make pnr`) | 31 units and submodules are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof, each on the RTL of its last layout. `ard_txq_ins` is now laid out whole (+9.1 ps setup) and the stored lines of the ECC cache are in `ard_ecc_cache_line`. The own logic of `ard_sch`, `ard_ecc_cache`, `ard_ecc` and `ard_txq` is counted but not laid out, so `make pnr` fails on these rows. The rows of `ard_axi_rport`, `ard_axi_wport`, `ard_axi_rsplit`, `u_bnk`, `u_qos`, `u_csr`, `ard_sch_col`, `ard_sch_row` and `ard_txq_ecc` were laid out before their last RTL change and not again, and one `make pnr` over the whole unit list on one commit has not been run. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure. A read that fell due in step 5, with per-bank refresh, BL16, no blocking write and no other due read (bound 21 cycles), issued its RD 22 cycles later. An ACT chosen before it fell due had opened its bank to another row, and reads that were not due then hit that row with RDs in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read would have become legal (B + RTP after the RD before). The PRE, offered from step 10, issued in step 21. The due read's ban covers PRE and ACT of entries that are not due, not their column commands, and the bound of `doc/design.rst` counts the recovery of one column command before the precharge. Whether a longer stream of such hits holds the read further was not checked. A run by hand on a copy of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 in 348 s by another path: with all-bank refresh, two reads due at once to different rows of bank 0, one of them waiting for a write of its line, bank 0 was activated for the ready read's row in steps 8 and 18 and precharged for the other due read in steps 10 and 20, each time before the ready read's RD, which had not issued 32 cycles after it fell due (bound 28). `rt_bmc` passes at depth 28 because it follows the whole bound only of a read that falls due in step 4. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure. A read that fell due in step 5, with per-bank refresh, BL16, no blocking write and no other due read (bound 21 cycles), issued its RD 22 cycles later. An ACT chosen before it fell due had opened its bank to another row, and reads that were not due then hit that row with RDs in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read would have become legal (B + RTP after the RD before). The PRE, offered from step 10, issued in step 21. The due read's ban covers PRE and ACT of entries that are not due, not their column commands, and the design document's real-time read bound counts the recovery of one column command before the precharge. Whether a longer stream of such hits holds the read further was not checked. A run by hand on a copy of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 in 348 s by another path: with all-bank refresh, two reads due at once to different rows of bank 0, one of them waiting for a write of its line, bank 0 was activated for the ready read's row in steps 8 and 18 and precharged for the other due read in steps 10 and 20, each time before the ready read's RD, which had not issued 32 cycles after it fell due (bound 28). `rt_bmc` passes at depth 28 because it follows the whole bound only of a read that falls due in step 4. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
