@@ -15,8 +15,11 @@ between reads and writes for aged entries, the refusal of configuration writes w
 and the hold of a port write behind an earlier held write of its line, with a hold of its own for scrub and
 initialization writes. A sixth review, under the same rules, covered two rules that were added to the
 specification from a written proposal without a change of RTL: the row pick while a due read bans other
-entries of its bank, and the limit of the timing sets. A row of the third to sixth review whose fault is
-still open says so. The last column names the regression case, the formal job, the model of ``make model``
+entries of its bank, and the limit of the timing sets. A seventh review, under the same rules, covered two
+changes to the due-read rules from a written proposal: a hold on column commands of entries that are not
+due to a bank that holds a due miss, and a hold of a row just opened for a due entry against the PRE of
+another entry. It was done by reading the RTL and working cases by hand, without a run. A row of the third
+to seventh review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
 or the bound assertion that covers the row, or says that no such case exists yet.
 
 First review
@@ -659,3 +662,53 @@ Sixth review
      - The idle close leaves out a bank activated in the last two cycles, as the entries' PRE already did.
        The timing sets of the regression (RAS of 9 cycles or more) cannot reach the loop.
      - Job ``rt_bmc`` of ``fv_sch.sby`` in ``make formal``
+
+Seventh review
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 66
+     - One rank, ECC off, 575 MHz. Bank 0 is held open at row R0 by hits while 60 best-effort reads of line
+       L (row R1) and then a write W to L wait. Real-time reads D1 of L and D2 of row R2 of bank 0 fall due
+       in one cycle, D1 first. D1's row opens, and the due-hit ban keeps bank 0 on R1 through the 60 reads
+       (4 cycles each), RTW, W's WR and its recovery. D2 then needs RPPB, RCD and its read, at least D + 351
+       cycles against its bound of D + 320. The term for a further real-time read ahead (RAS + RPPB) leaves
+       out that read's own blocking write, older reads and write chain, and the FAW wait of the second ACT.
+       The proposed rule that a due entry keeps its fresh row makes this the case for every two due reads of
+       one bank.
+     - High
+     - Each further outstanding real-time read ahead adds one precharge-activate term and its own additions
+       to the bound. Open until the design document and B0 are changed.
+     - No case yet. A directed top-level case ``top_rt_two_due_chain`` is proposed. ``fv_sch`` job
+       ``rt_deep`` cannot reach it with 4-entry queues.
+   * - 67
+     - Short timing set (RAS 2, RPPB 1, RCD 1), no real-time port. Reads H and M of two rows of closed bank 0,
+       in different groups. In the cycle H's ACT is in the slot, stage one still sees the bank closed and
+       picks M's ACT. Stage two sees the bank open, skips H as stale and registers M as a PRE, which never
+       passed the fresh-bank check or the open-row rule. The PRE issues two cycles after the ACT, before H's
+       RD, and the same steps repeat with the roles swapped, so neither read issues. With M due this is the
+       path of the deadline proof's second counterexample. The proposed rule covered only ACTs of due
+       entries.
+     - Medium
+     - Stage two drops a winner whose bank opened after stage one picked it as an ACT. The fresh-bank check
+       and the due-hit ban then cover every later pick, and no window per bank is needed. Open until the
+       RTL is changed.
+     - Job ``rt_deep`` of ``fv_sch.sby``, with an assertion that no PRE for an entry issues in the two cycles
+       after an ACT to its bank
+   * - 68
+     - Two ranks, read mode in rank 0. Rank 0 holds a due miss in bank 0 and ready hits only in bank 0, which
+       the proposed column hold keeps back. They still count as available, so the rank group neither counts
+       nor switches, and rank 1's ready hits wait until the due read's PRE, up to about 43 cycles at 575 MHz.
+       No bound is broken.
+     - Low
+     - Entries held back by the column hold, or by the refresh column hold, do not count as available for
+       the rank and direction decisions. Open until the RTL is changed.
+     - No case yet. A two-rank phase of ``unit_schbnk`` is proposed.
