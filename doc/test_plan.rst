@@ -207,6 +207,17 @@ fill was uncorrectable.
    * - ``top_same_id_ranks``
      - Two ranks. Same-ID reads that miss on rank 0 alternate with hits on rank 1, the device must see a rank 1
        read ahead of an older rank 0 read, and R order per ID is checked
+   * - ``top_axi_long``, ``top_axi_long_ecc``
+     - Two ranks, ECC off (seed 1) and on (seed 2). Every port writes whole 4 KB pages of its own regions in
+       both ranks with 256-beat bursts, and four ports fill a shared region the same way. Each port then reads
+       one whole page of each rank and sends 40 random bursts: INCR bursts of 65 to 256 beats, WRAP bursts of
+       2, 4, 8 and 16 beats and short INCR bursts, with full and narrow sizes, unaligned starts, random
+       strobes and IDs from 0 to 255. No INCR burst crosses a 4 KB boundary. Every fourth burst is a read with
+       the port's stream ID, alternating ranks, so same-ID reads must return in AR order across ranks. No R
+       burst may be interleaved, every port's B responses must follow its AW order, and the case fails if a
+       burst kind, WRAP length or ID band was not sent. With ECC on nothing may be logged, and after a flush
+       every stored check byte of the regions must match its data. The most read bursts open at one port,
+       from the AR handshake to RLAST, is printed
    * - ``top_reset_mid``
      - Reset under random traffic (no ready, no PREADY and no PHY command while ``rst_n`` is low), accesses
        presented in the first cycle after reset, then the continuous map and BL16 programmed before

@@ -126,3 +126,243 @@
     figure("split_behind_finished", slot_passed, "bursts", ">=", 20);
     figure("ar_wait_max", slot_wait_max, "cycles", "<=", 3);
   endtask
+
+  // Long INCR bursts, every WRAP length and the whole ID range on two ranks
+  localparam longint LONG_REGION_BYTES = 64'h2000;
+
+  bit long_on;
+  bit long_r_busy[NPORT];
+  logic [7:0] long_r_id[NPORT];
+  logic [7:0] long_aw_id_q[NPORT][$];
+  int long_ar_open[NPORT];
+  int long_ar_peak[NPORT];
+  int long_bursts_whole;
+  int long_b_in_order;
+
+  // Bursts seen at the AR and AW handshakes, by direction (0 read, 1 write)
+  int long_seen_long[2];
+  int long_seen_long_narrow[2];
+  int long_seen_long_unaligned[2];
+  int long_seen_full_page[2];
+  int long_seen_wrap[2][4];
+  int long_seen_id_band[2][3];
+  int long_stream_rank_changes;
+
+  function automatic void long_note(input int wr, input longint addr, input int len, input int size,
+                                    input int burst, input int id);
+    if (burst == ARD_AXI_INCR && len >= 64) begin
+      long_seen_long[wr]++;
+      if (size < 4) long_seen_long_narrow[wr]++;
+      if (addr % (longint'(1) << size) != 0) long_seen_long_unaligned[wr]++;
+      if (len == 255 && size == 4) long_seen_full_page[wr]++;
+    end
+    if (burst == ARD_AXI_WRAP)
+      case (len)
+        1: long_seen_wrap[wr][0]++;
+        3: long_seen_wrap[wr][1]++;
+        7: long_seen_wrap[wr][2]++;
+        15: long_seen_wrap[wr][3]++;
+        default: fail($sformatf("WRAP burst of %0d beats posted", len + 1));
+      endcase
+    long_seen_id_band[wr][(id < 16) ? 0 : (id < 128) ? 1 : 2]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        long_r_busy[p] = 0;
+        long_aw_id_q[p].delete();
+        long_ar_open[p] = 0;
+      end
+    end else if (long_on) begin
+      for (int p = 0; p < NPORT; p++) begin
+        // Note the requests
+        if (s_arvalid[p] && s_arready[p]) begin
+          long_note(0, s_araddr[p*33+:33], s_arlen[p*8+:8], s_arsize[p*3+:3], s_arburst[p*2+:2],
+                    s_arid[p*8+:8]);
+          long_ar_open[p]++;
+          if (long_ar_open[p] > long_ar_peak[p]) long_ar_peak[p] = long_ar_open[p];
+        end
+        if (s_awvalid[p] && s_awready[p]) begin
+          long_note(1, s_awaddr[p*33+:33], s_awlen[p*8+:8], s_awsize[p*3+:3], s_awburst[p*2+:2],
+                    s_awid[p*8+:8]);
+          long_aw_id_q[p].push_back(s_awid[p*8+:8]);
+        end
+
+        // Keep every R burst whole
+        if (s_rvalid[p] && s_rready[p]) begin
+          if (long_r_busy[p] && s_rid[p*8+:8] != long_r_id[p])
+            fail($sformatf("port %0d R burst of ID %0d interleaved with ID %0d", p, long_r_id[p],
+                           s_rid[p*8+:8]));
+          long_r_busy[p] = !s_rlast[p];
+          long_r_id[p] = s_rid[p*8+:8];
+          if (s_rlast[p]) begin
+            long_ar_open[p]--;
+            long_bursts_whole++;
+          end
+        end
+
+        // Check B order against AW order, whatever the IDs
+        if (s_bvalid[p] && s_bready[p]) begin
+          if (long_aw_id_q[p].size() == 0)
+            fail($sformatf("port %0d B with ID %0d before any open AW", p, s_bid[p*8+:8]));
+          else if (s_bid[p*8+:8] != long_aw_id_q[p][0])
+            fail($sformatf("port %0d B with ID %0d, but the oldest open AW has ID %0d", p,
+                           s_bid[p*8+:8], long_aw_id_q[p][0]));
+          else long_b_in_order++;
+          if (long_aw_id_q[p].size() > 0) void'(long_aw_id_q[p].pop_front());
+        end
+      end
+    end
+  end
+
+  // Base of a port's private region (port 0 to 7) or of the shared region (port -1) in one rank
+  function automatic longint long_region(input int p, input int rank);
+    longint rank_base = rank ? capacity / 2 : 0;
+    return rank_base + ((p < 0) ? 64'h40_0000 : 64'h100_0000 + p * 64'h40_0000);
+  endfunction
+
+  // Start of an INCR burst inside one 4 KB page of a region, so it never crosses a 4 KB boundary
+  function automatic longint long_incr_start(input longint region, input int len, input int size,
+                                             input bit unaligned);
+    longint span = longint'(len + 1) << size;
+    longint page = region + (longint'($urandom_range(int'(LONG_REGION_BYTES / 4096) - 1)) << 12);
+    longint a = page + (longint'($urandom_range(int'((4096 - span) >> size))) << size);
+    if (unaligned && size > 0) a += $urandom_range((1 << size) - 1);
+    return a;
+  endfunction
+
+  // One random burst: kind 0 a long INCR (65 to 256 beats), 1 a WRAP, 2 a short INCR
+  function automatic cmd_t long_cmd(input bit wr, input int kind, input longint region, input int id);
+    cmd_t c;
+    c.wr = wr;
+    c.resp = 0;
+    c.id = id;
+    c.strb_pct = (wr && $urandom_range(1) == 0) ? $urandom_range(20, 95) : 100;
+    c.size = ($urandom_range(1) == 0) ? 4 : $urandom_range(3);
+    if (kind == 1) begin
+      c.burst = ARD_AXI_WRAP;
+      c.len = (2 << $urandom_range(3)) - 1;
+      c.addr = region + ($urandom_range(int'(LONG_REGION_BYTES) - 1) & ~((1 << c.size) - 1));
+    end else begin
+      c.burst = ARD_AXI_INCR;
+      c.len = (kind == 0) ? $urandom_range(64, 255) : $urandom_range(15);
+      c.addr = long_incr_start(region, c.len, c.size, $urandom_range(1));
+    end
+    return c;
+  endfunction
+
+  // Random long, WRAP and short bursts on one port, with a same-ID read stream that alternates ranks
+  task automatic long_traffic(input int p, input int count);
+    /*verilator no_inline_task*/
+    int stream_id = $urandom_range(16, 255);
+    int stream_rank = 0;
+
+    // Read a whole page of each rank with the stream's ID, rank 0 first
+    for (int rank = 0; rank < 2; rank++)
+      post_read(p, long_region(p, rank) + 4096 * $urandom_range(1), 255, 4, ARD_AXI_INCR, stream_id);
+
+    for (int i = 0; i < count; i++) begin
+      cmd_t c;
+      int pick = $urandom_range(99);
+      int rank = $urandom_range(1);
+      longint region = long_region(($urandom_range(3) == 0) ? -1 : p, rank);
+      if (i % 4 == 3) begin
+        c = long_cmd(0, $urandom_range(1) ? 0 : 2, long_region(p, stream_rank), stream_id);
+        stream_rank = !stream_rank;
+        long_stream_rank_changes++;
+      end else begin
+        c = long_cmd($urandom_range(1), (pick < 40) ? 0 : (pick < 65) ? 1 : 2, region,
+                     $urandom_range(255));
+      end
+      post(p, c);
+    end
+  endtask
+
+  task automatic test_axi_long();
+    /*verilator no_inline_task*/
+    int count;
+    int total_peak = 0;
+    bit ecc = $test$plusargs("ecc");
+    if (!$value$plusargs("long_count=%d", count)) count = 40;
+    cfg_two_ranks = 1;
+    if (ecc) ecc_bring_up();
+    else bring_up();
+    for (int p = 0; p < NPORT; p++)
+      set_knobs(p, $urandom_range(3), $urandom_range(3), $urandom_range(3), $urandom_range(50, 100),
+                $urandom_range(50, 100), $urandom_range(6, 16));
+    long_on = 1;
+
+    // Fill every region with whole 4 KB pages, so every read byte has a known value
+    $display("cycle %0d: 256-beat page writes to the regions of both ranks", cycle);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        begin
+          for (int k = 0; k < 4; k++)
+            post_write(pp, long_region(pp, k / 2) + (k % 2) * 4096, 255, 4, ARD_AXI_INCR,
+                       $urandom_range(255));
+          if (pp < 4)
+            post_write(pp, long_region(-1, pp / 2) + (pp % 2) * 4096, 255, 4, ARD_AXI_INCR,
+                       $urandom_range(255));
+        end
+      join_none
+    end
+    wait fork;
+    wait_idle(100000, "page writes");
+
+    // Mix long, WRAP and short bursts from all ports
+    $display("cycle %0d: %0d long, WRAP and short bursts per port", cycle, count);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        long_traffic(pp, count);
+      join_none
+    end
+    wait fork;
+    wait_idle(300000, "long bursts");
+    long_on = 0;
+
+    // Check that the bursts the case is about were sent
+    for (int wr = 0; wr < 2; wr++) begin
+      string dir = wr ? "write" : "read";
+      $display("%s: %0d long INCR (%0d narrow, %0d unaligned, %0d full pages), WRAP 2/4/8/16: %0d %0d %0d %0d, IDs 0-15/16-127/128-255: %0d %0d %0d",
+               dir, long_seen_long[wr], long_seen_long_narrow[wr], long_seen_long_unaligned[wr],
+               long_seen_full_page[wr], long_seen_wrap[wr][0], long_seen_wrap[wr][1],
+               long_seen_wrap[wr][2], long_seen_wrap[wr][3], long_seen_id_band[wr][0],
+               long_seen_id_band[wr][1], long_seen_id_band[wr][2]);
+      check(long_seen_long[wr] >= 20 && long_seen_long_narrow[wr] > 0 && long_seen_long_unaligned[wr] > 0,
+            $sformatf("long INCR %ss sent: %0d, %0d narrow, %0d unaligned", dir, long_seen_long[wr],
+                      long_seen_long_narrow[wr], long_seen_long_unaligned[wr]));
+      for (int k = 0; k < 4; k++)
+        check(long_seen_wrap[wr][k] > 0, $sformatf("WRAP %ss of %0d beats sent", dir, 2 << k));
+      check(long_seen_id_band[wr][1] > 0 && long_seen_id_band[wr][2] > 0,
+            $sformatf("%s IDs above 15 sent", dir));
+    end
+    check(long_seen_full_page[0] >= 16 && long_seen_full_page[1] >= 36, $sformatf(
+          "256-beat page reads and writes sent: %0d and %0d", long_seen_full_page[0],
+          long_seen_full_page[1]));
+    for (int p = 0; p < NPORT; p++) if (long_ar_peak[p] > total_peak) total_peak = long_ar_peak[p];
+    $display("%0d R bursts whole, %0d B responses in AW order, %0d same-ID reads alternating ranks, at most %0d reads open at one port",
+             long_bursts_whole, long_b_in_order, long_stream_rank_changes, total_peak);
+    report_figure("reads_open_at_port_max", total_peak, "bursts");
+    check(long_bursts_whole == long_seen_id_band[0][0] + long_seen_id_band[0][1] + long_seen_id_band[0][2],
+          $sformatf("%0d R bursts ended with RLAST for %0d AR handshakes", long_bursts_whole,
+                    long_seen_id_band[0][0] + long_seen_id_band[0][1] + long_seen_id_band[0][2]));
+    check(long_b_in_order == long_seen_id_band[1][0] + long_seen_id_band[1][1] + long_seen_id_band[1][2],
+          $sformatf("%0d B responses in AW order for %0d AW handshakes", long_b_in_order,
+                    long_seen_id_band[1][0] + long_seen_id_band[1][1] + long_seen_id_band[1][2]));
+
+    // With ECC on, nothing may be logged and the check bytes must match the data
+    if (ecc) begin
+      expect_no_errors("long bursts");
+      ecc_flush("long bursts");
+      for (int rank = 0; rank < 2; rank++) begin
+        audit_check_bytes(long_region(-1, rank), long_region(-1, rank) + LONG_REGION_BYTES,
+                          $sformatf("shared region of rank %0d", rank));
+        for (int p = 0; p < NPORT; p++)
+          audit_check_bytes(long_region(p, rank), long_region(p, rank) + LONG_REGION_BYTES,
+                            $sformatf("port %0d region of rank %0d", p, rank));
+      end
+    end
+  endtask

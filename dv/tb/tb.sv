@@ -1031,6 +1031,7 @@ module tb;
       "qos_max_rd": test_qos_max_rd();
       "qos_ll_latency": test_qos_ll_latency();
       "id_return": test_id_return();
+      "axi_long": test_axi_long();
       "slot_free": test_slot_free();
       "freq_multi": test_freq_multi();
       "freq_ref_rt": test_freq_ref_rt();
