@@ -213,11 +213,14 @@ fill was uncorrectable.
        one whole page of each rank and sends 40 random bursts: INCR bursts of 65 to 256 beats, WRAP bursts of
        2, 4, 8 and 16 beats and short INCR bursts, with full and narrow sizes, unaligned starts, random
        strobes and IDs from 0 to 255. No INCR burst crosses a 4 KB boundary. Every fourth burst is a read with
-       the port's stream ID, alternating ranks, so same-ID reads must return in AR order across ranks. No R
-       burst may be interleaved, every port's B responses must follow its AW order, and the case fails if a
-       burst kind, WRAP length or ID band was not sent. With ECC on nothing may be logged, and after a flush
-       every stored check byte of the regions must match its data. The most read bursts open at one port,
-       from the AR handshake to RLAST, is printed
+       the port's stream ID, alternating ranks, so same-ID reads must return in AR order across ranks. Last,
+       each port reads and writes a long INCR burst across a 4 KB boundary, a WRAP burst of 3, 5, 32 or 256
+       beats and a WRAP burst whose start is not aligned to its size, between good reads of one ID. These
+       must get SLVERR on every beat with zero data, or on B, in their ID's order. No R burst may be
+       interleaved, every port's B responses must follow its AW order, and the case fails if a burst kind,
+       WRAP length or ID band was not sent. With ECC on nothing may be logged, and after a flush every stored
+       check byte of the regions must match its data. The most read bursts open at one port, from the AR
+       handshake to RLAST, is printed
    * - ``top_reset_mid``
      - Reset under random traffic (no ready, no PREADY and no PHY command while ``rst_n`` is low), accesses
        presented in the first cycle after reset, then the continuous map and BL16 programmed before

@@ -145,24 +145,31 @@
   int long_seen_long_unaligned[2];
   int long_seen_full_page[2];
   int long_seen_wrap[2][4];
+  int long_seen_wrap_bad[2];
+  int long_seen_cross[2];
+  int long_error_beats;
   int long_seen_id_band[2][3];
   int long_stream_rank_changes;
 
   function automatic void long_note(input int wr, input longint addr, input int len, input int size,
                                     input int burst, input int id);
-    if (burst == ARD_AXI_INCR && len >= 64) begin
+    longint nbytes = longint'(1) << size;
+    bit crosses_page = ((addr / nbytes * nbytes + nbytes * (len + 1) - 1) >> 12) != (addr >> 12);
+    if (burst == ARD_AXI_INCR && crosses_page) long_seen_cross[wr]++;
+    else if (burst == ARD_AXI_INCR && len >= 64) begin
       long_seen_long[wr]++;
       if (size < 4) long_seen_long_narrow[wr]++;
       if (addr % (longint'(1) << size) != 0) long_seen_long_unaligned[wr]++;
       if (len == 255 && size == 4) long_seen_full_page[wr]++;
     end
-    if (burst == ARD_AXI_WRAP)
+    if (burst == ARD_AXI_WRAP && addr % nbytes != 0) long_seen_wrap_bad[wr]++;
+    else if (burst == ARD_AXI_WRAP)
       case (len)
         1: long_seen_wrap[wr][0]++;
         3: long_seen_wrap[wr][1]++;
         7: long_seen_wrap[wr][2]++;
         15: long_seen_wrap[wr][3]++;
-        default: fail($sformatf("WRAP burst of %0d beats posted", len + 1));
+        default: long_seen_wrap_bad[wr]++;
       endcase
     long_seen_id_band[wr][(id < 16) ? 0 : (id < 128) ? 1 : 2]++;
   endfunction
@@ -194,6 +201,12 @@
           if (long_r_busy[p] && s_rid[p*8+:8] != long_r_id[p])
             fail($sformatf("port %0d R burst of ID %0d interleaved with ID %0d", p, long_r_id[p],
                            s_rid[p*8+:8]));
+          if (s_rresp[p*2+:2] == ARD_RESP_SLVERR) begin
+            long_error_beats++;
+            if (s_rdata[p*128+:128] != '0)
+              fail($sformatf("port %0d SLVERR beat of ID %0d carries data 0x%032h", p, s_rid[p*8+:8],
+                             s_rdata[p*128+:128]));
+          end
           long_r_busy[p] = !s_rlast[p];
           long_r_id[p] = s_rid[p*8+:8];
           if (s_rlast[p]) begin
@@ -279,6 +292,31 @@
     end
   endtask
 
+  // Bursts that break AXI rules between good reads of one ID: a long INCR across a 4 KB boundary, a WRAP
+  // of an illegal length and a WRAP whose start is not aligned to its size, each read and written
+  task automatic long_rule_breakers(input int p);
+    /*verilator no_inline_task*/
+    int stream_id = $urandom_range(16, 255);
+    int bad_len[4] = '{2, 4, 31, 255};
+    for (int wr = 0; wr < 2; wr++) begin
+      cmd_t c;
+      int len = $urandom_range(64, 255);
+      longint page = long_region(p, wr) + 4096;
+      longint span = longint'(len + 1) << 4;
+      if (!wr) post(p, long_cmd(0, 0, long_region(p, 0), stream_id));
+      c = make_cmd(wr, page - $urandom_range(16, int'(span) - 16), len, 4, ARD_AXI_INCR, stream_id,
+                   ARD_RESP_SLVERR, 100);
+      post(p, c);
+      c = make_cmd(wr, long_region(p, 1) + 256 * $urandom_range(31), bad_len[$urandom_range(3)],
+                   $urandom_range(4), ARD_AXI_WRAP, stream_id, ARD_RESP_SLVERR, 100);
+      post(p, c);
+      c = make_cmd(wr, long_region(p, 0) + 64 * $urandom_range(127) + 1, (2 << $urandom_range(3)) - 1,
+                   $urandom_range(1, 4), ARD_AXI_WRAP, stream_id, ARD_RESP_SLVERR, 100);
+      post(p, c);
+      post(p, long_cmd(wr, 2, long_region(p, 1), stream_id));
+    end
+  endtask
+
   task automatic test_axi_long();
     /*verilator no_inline_task*/
     int count;
@@ -321,6 +359,17 @@
     end
     wait fork;
     wait_idle(300000, "long bursts");
+
+    // Send bursts that must be refused with SLVERR, between good reads of the same ID
+    $display("cycle %0d: bursts that break AXI rules", cycle);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      fork
+        long_rule_breakers(pp);
+      join_none
+    end
+    wait fork;
+    wait_idle(100000, "bursts that break AXI rules");
     long_on = 0;
 
     // Check that the bursts the case is about were sent
@@ -339,6 +388,13 @@
       check(long_seen_id_band[wr][1] > 0 && long_seen_id_band[wr][2] > 0,
             $sformatf("%s IDs above 15 sent", dir));
     end
+    $display("refused: %0d INCR across 4 KB and %0d bad WRAP reads, %0d and %0d writes, %0d SLVERR beats",
+             long_seen_cross[0], long_seen_wrap_bad[0], long_seen_cross[1], long_seen_wrap_bad[1],
+             long_error_beats);
+    for (int wr = 0; wr < 2; wr++)
+      check(long_seen_cross[wr] == NPORT && long_seen_wrap_bad[wr] == 2 * NPORT, $sformatf(
+            "%0d INCR bursts across 4 KB and %0d bad WRAP bursts sent as %ss, expected %0d and %0d",
+            long_seen_cross[wr], long_seen_wrap_bad[wr], wr ? "write" : "read", NPORT, 2 * NPORT));
     check(long_seen_full_page[0] >= 16 && long_seen_full_page[1] >= 36, $sformatf(
           "256-beat page reads and writes sent: %0d and %0d", long_seen_full_page[0],
           long_seen_full_page[1]));
