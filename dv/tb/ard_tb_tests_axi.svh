@@ -229,6 +229,26 @@
     end
   end
 
+  // Ranks of data RDs at the slot interface, BG organization. Rows from long_ecc_row up in rank 1 hold check
+  // bytes and are left out, and rank 0 rows from 0x2000 up, the load of the other ports, are logged as 2.
+  bit long_rank_on;
+  int long_rank_log[$];
+  int long_open_row[2][16];
+  int long_ecc_row;
+
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int slot = 0; slot < 2; slot++) begin
+        automatic int r = phy_cmd_rank[slot];
+        automatic int b = {phy_cmd_ba[slot*4+:2], phy_cmd_bg[slot*2+:2]};
+        if (phy_cmd_valid[slot] && phy_cmd_code[slot*4+:4] == ARD_CMD_ACT)
+          long_open_row[r][b] = phy_cmd_row[slot*18+:18];
+        else if (long_rank_on && phy_cmd_valid[slot] && phy_cmd_code[slot*4+:4] == ARD_CMD_RD &&
+                 !(r == 1 && long_open_row[r][b] >= long_ecc_row))
+          long_rank_log.push_back((r == 0 && long_open_row[r][b] >= 16'h2000) ? 2 : r);
+      end
+  end
+
   // Base of a port's private region (port 0 to 7) or of the shared region (port -1) in one rank
   function automatic longint long_region(input int p, input int rank);
     longint rank_base = rank ? capacity / 2 : 0;
@@ -317,6 +337,53 @@
     end
   endtask
 
+  // Whole-page reads of rank 0, each followed by a short read of rank 1 with the same ID on port 2. The
+  // device can serve the short read first, and the port must still return it second. With ECC off, ports 3
+  // to 7 keep rank 0 busy with row-missing reads, so that it happens on every seed. With ECC on the load
+  // would need a fill of rank 1 for every read and keep rank 1 busy as well, so it is left out and the count
+  // is only printed.
+  task automatic long_rank_order(input bit load);
+    /*verilator no_inline_task*/
+    int stream_id = $urandom_range(16, 255);
+    int seen0 = 0;
+    int seen1 = 0;
+    int inversions = 0;
+    set_knobs(2, 0, 0, 0, 100, 100, 16);
+    long_rank_log.delete();
+    long_rank_on = 1;
+    for (int p = 3; p < NPORT && load; p++) begin
+      automatic int pp = p;
+      fork
+        for (int k = 0; k < 32; k++)
+          post_read(pp, 64'h1000_0000 + (longint'($urandom_range(32'h3f_ffff)) << 6), 3, 4, ARD_AXI_INCR,
+                    $urandom_range(255));
+      join_none
+    end
+    for (int k = 0; k < 8; k++) begin
+      post_read(2, long_region(2, 0) + (k % 2) * 4096, 255, 4, ARD_AXI_INCR, stream_id);
+      post_read(2, long_region(2, 1) + 64 * $urandom_range(127), 3, 4, ARD_AXI_INCR, stream_id);
+    end
+    wait fork;
+    wait_idle(50000, "same-ID reads across ranks");
+    long_rank_on = 0;
+
+    // Count rank 1 RDs issued before the 64 RDs of the older page read
+    foreach (long_rank_log[i]) begin
+      if (long_rank_log[i] == 2) continue;
+      if (long_rank_log[i] == 0) seen0++;
+      else begin
+        seen1++;
+        if (seen1 > seen0 / 64) inversions++;
+      end
+    end
+    $display("cycle %0d: port 2 same-ID reads: %0d rank 0 and %0d rank 1 RDs, %0d rank 1 reads served early",
+             cycle, seen0, seen1, inversions);
+    check(seen0 == 8 * 64 && seen1 == 8, $sformatf("%0d rank 0 and %0d rank 1 RDs for 8 page and 8 line reads",
+                                                   seen0, seen1));
+    if (load) figure("same_id_rank1_served_early", inversions, "reads", ">=", 1);
+    else report_figure("same_id_rank1_served_early", inversions, "reads");
+  endtask
+
   task automatic test_axi_long();
     /*verilator no_inline_task*/
     int count;
@@ -326,6 +393,7 @@
     cfg_two_ranks = 1;
     if (ecc) ecc_bring_up();
     else bring_up();
+    long_ecc_row = ecc ? int'((data_limit - capacity / 2) >> 15) : 1 << 18;
     for (int p = 0; p < NPORT; p++)
       set_knobs(p, $urandom_range(3), $urandom_range(3), $urandom_range(3), $urandom_range(50, 100),
                 $urandom_range(50, 100), $urandom_range(6, 16));
@@ -359,6 +427,10 @@
     end
     wait fork;
     wait_idle(300000, "long bursts");
+
+    // Let the device serve a younger same-ID read on the other rank first
+    $display("cycle %0d: same-ID page and line reads across ranks on port 2", cycle);
+    long_rank_order(!ecc);
 
     // Send bursts that must be refused with SLVERR, between good reads of the same ID
     $display("cycle %0d: bursts that break AXI rules", cycle);
