@@ -216,9 +216,8 @@ fill was uncorrectable.
        the port's stream ID, alternating ranks, so same-ID reads must return in AR order across ranks. Port 2
        then reads eight whole pages of rank 0, each followed by a 64 B read of rank 1 with the same ID. With
        ECC off, ports 3 to 7 load rank 0 with row-missing reads, and the slot interface must show at least one
-       rank 1 RD ahead of the last RD of its older page read (3 to 7 with seeds 1 to 8). With ECC on the load
-       is left out, because its fills would keep rank 1 busy too, and the count is only printed. Last,
-       each port reads and writes a long INCR burst across a 4 KB boundary, a WRAP burst of 3, 5, 32 or 256
+       rank 1 RD ahead of the last RD of its older page read. With ECC on the load is left out, because its
+       fills would keep rank 1 busy too, and the count is only printed. Last, each port reads and writes a long INCR burst across a 4 KB boundary, a WRAP burst of 3, 5, 32 or 256
        beats and a WRAP burst whose start is not aligned to its size, between good reads of one ID. These
        must get SLVERR on every beat with zero data, or on B, in their ID's order. No R burst may be
        interleaved, every port's B responses must follow its AW order, and the case fails if a burst kind,
