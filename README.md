@@ -455,6 +455,7 @@ the sequencer's state flops.
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
+| Read bursts open per port | The interface specification allows four accepted read bursts without a finished R transfer per port, but it does not give the depth of the AR FIFO and split stages in front of them, so the number of AR handshakes a port takes before it stalls cannot be checked from the specification. `top_axi_long` (`make test`) saw up to 10 AR handshakes without their RLAST at one port and prints the figure without a limit |
 | Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
 | Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
 | CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the merged RTL before the last two scheduler changes passed in 2,506 s on eight cores, beside a synthesis run and two proof runs on the same machine: lint 64 s, elab 2 s, `make test` 2,070 s with `make formal` beside it (935 s of its own, the longest job `rt_bmc`), coverage 9 s and mutants 359 s. Its CPU time was 16,049 s, 133 minutes over two cores, so a two-core machine would take about 135 minutes and exceed the 120-minute limit. The run before took 3,532 s and 20,252 s of CPU. Since then the scheduler's open-row proof moved to the `abc bmc3` engine (663 s against 3,036 s), the qos unit bench builds in 47 s of CPU instead of 1,198 s, the top-level bench keeps the simulator's fold, and the Verilator leg counts no lines or branches of the checkers. The simulator leg and the Verilator leg of the top-level cases still take most of the time, and the mutants stage now also runs the deadline proof twice on mutated copies |
