@@ -352,7 +352,7 @@ bind ard_axi_rport ard_axi_rport_sva u_sva (
     .sl_open_q   (sl_open_q),
     .sl_wait_q   (sl_wait_q),
     .sl_same_q   (sl_same_q),
-    .sl_split_q  (sl_split),
+    .sl_split_q  (sl_split_q),
     .sl_done_q   (sl_done_q),
     .sl_info_q   (sl_info_q),
     .s_rvalid    (s_rvalid),
@@ -394,6 +394,36 @@ bind ard_axi_rring ard_axi_rring_sva u_sva (
     .rg_fill     (rg_fill_q),
     .rg_held_q   (rg_held_q),
     .rg_alloc    (rg_alloc)
+);
+
+// Read split checker
+module ard_axi_rsplit_sva (
+    input        clk,
+    input        rst_n,
+    input        sp_active_q,
+    input        sp_final_q,
+    input        sp_wrap_q,
+    input [ 4:0] sp_left_q,
+    input [11:0] sp_acc_q,
+    input [11:0] sp_last_q
+);
+
+  // The kept final flag matches the split's last access
+  a_split_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_active_q |-> sp_final_q == (sp_wrap_q ? (sp_left_q == 5'd0) : (sp_acc_q == sp_last_q)));
+
+endmodule
+
+bind ard_axi_rsplit ard_axi_rsplit_sva u_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sp_active_q(sp_active_q),
+    .sp_final_q (sp_final_q),
+    .sp_wrap_q  (sp_wrap_q),
+    .sp_left_q  (sp_left_q),
+    .sp_acc_q   (sp_acc_q),
+    .sp_last_q  (sp_last_q)
 );
 
 // Port FIFO checker
@@ -524,6 +554,56 @@ bind ard_axi_fifo ard_axi_fifo_sva u_sva (
     .rst_n(rst_n),
     .push (push),
     .full (full)
+);
+
+// Port FIFO order checker: the head is the oldest accepted entry, against a queue model
+module ard_axi_fifo_order_sva #(
+    parameter WIDTH = 8
+) (
+    input             clk,
+    input             rst_n,
+    input             push,
+    input [WIDTH-1:0] push_data,
+    input             pop,
+    input             head_valid,
+    input [WIDTH-1:0] head_data,
+    input             full
+);
+
+  logic [WIDTH-1:0] model_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_q.delete();
+    end else begin
+      a_fifo_valid :
+      assert (head_valid == (model_q.size() != 0));
+      if (head_valid && model_q.size() != 0) begin
+        a_fifo_head :
+        assert (head_data == model_q[0]);
+      end
+      if (pop && head_valid && model_q.size() != 0) begin
+        void'(model_q.pop_front());
+      end
+      if (push && !full) begin
+        model_q.push_back(push_data);
+      end
+    end
+  end
+
+endmodule
+
+bind ard_axi_fifo ard_axi_fifo_order_sva #(
+    .WIDTH(WIDTH)
+) u_order_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .push_data (push_data),
+    .pop       (pop),
+    .head_valid(head_valid),
+    .head_data (head_data),
+    .full      (full)
 );
 
 bind ard_axi_ring ard_axi_fifo_sva u_sva (

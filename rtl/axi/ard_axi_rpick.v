@@ -18,9 +18,11 @@ module ard_axi_rpick #(
     output [      NSLOT-1:0] pick_sw_hot,
     output [      REC_W-1:0] rec_sw,
     output                   pick_ld_ok,
+    output                   pick_ld_rdy,
     output [     SLOT_W-1:0] pick_ld,
     output [      NSLOT-1:0] pick_ld_hot,
-    output [      REC_W-1:0] rec_ld
+    output [      REC_W-1:0] rec_rdy,
+    output [      REC_W-1:0] rec_all
 );
 
   // A burst may start when no older burst of its ID is unfinished, and when it is fully split or is
@@ -63,7 +65,7 @@ module ard_axi_rpick #(
 
   // Switch target: the oldest other burst whose first beat is in the buffer. Next burst: the oldest
   // ready one, else the oldest one allowed. Both next-burst picks and their fields are formed side by
-  // side and chosen last, to keep the ready check off the age compare.
+  // side and handed out apart, so the port chooses between them only at its registers.
   wire [NSLOT-1:0] sw_set = el_cur & sl_rdy;
   wire [NSLOT-1:0] rdy_set = el_next & sl_rdy;
   wire rdy_any = (rdy_set != {NSLOT{1'b0}});
@@ -136,8 +138,10 @@ module ard_axi_rpick #(
   assign rec_sw      = rec_sw_sel;
 
   assign pick_ld_ok  = (el_next != {NSLOT{1'b0}});
+  assign pick_ld_rdy = rdy_any;
   assign pick_ld     = rdy_any ? rdy_slot : all_slot;
   assign pick_ld_hot = rdy_any ? rdy_hot : all_hot;
-  assign rec_ld      = rdy_any ? rec_rdy_sel : rec_all_sel;
+  assign rec_rdy     = rec_rdy_sel;
+  assign rec_all     = rec_all_sel;
 
 endmodule

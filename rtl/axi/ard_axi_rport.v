@@ -116,19 +116,8 @@ module ard_axi_rport (
 
   assign rs_info_full = &sl_live_q;
 
-  // A burst with an error response is split and ready from its fill. Both flags read the response
-  // kept in the slot, because the response arrives late in the fill cycle.
-  reg [NSLOT-1:0] sl_err;
-  integer se;
-
-  always @(*) begin
-    for (se = 0; se < NSLOT; se = se + 1) begin
-      sl_err[se] = (sl_info_q[se*INFO_W+:2] != ARD_RESP_OKAY);
-    end
-  end
-
-  wire [NSLOT-1:0] sl_split = sl_split_q | sl_err;
-  wire [NSLOT-1:0] sl_rdy = sl_rdy_q | sl_err;
+  // A burst with an error response is split and ready from its fill
+  wire fill_err = (rs_info_data[1:0] != ARD_RESP_OKAY);
 
   // Oldest slot still being split
   reg [SLOT_W-1:0] sp_slot;
@@ -139,7 +128,7 @@ module ard_axi_rport (
   integer sb;
 
   always @(*) begin
-    sp_open = sl_live_q & ~sl_split;
+    sp_open = sl_live_q & ~sl_split_q;
     sp_slot = {SLOT_W{1'b0}};
     sp_hot  = {NSLOT{1'b0}};
     for (sa = 0; sa < NSLOT; sa = sa + 1) begin
@@ -161,6 +150,7 @@ module ard_axi_rport (
   wire [SLOT_W-1:0] pick_sw;
   wire [NSLOT-1:0] pick_sw_hot;
   wire pick_ld_ok;
+  wire pick_ld_rdy;
   wire [SLOT_W-1:0] pick_ld;
   wire [NSLOT-1:0] pick_ld_hot;
 
@@ -240,7 +230,7 @@ module ard_axi_rport (
   wire re_end = beat_go && beat_last;
   wire go_ld = pick_ld_ok && beat_last;
   wire idle_ld = pick_ld_ok && !re_active_q;
-  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy & sl_cur_q)) && pick_sw_ok;
+  wire wait_sw = re_active_q && !re_started_q && !(|(sl_rdy_q & sl_cur_q)) && pick_sw_ok;
   wire ld_switch = !beat_go && wait_sw;
   // The bound checker reads the load and its slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,7 +364,8 @@ module ard_axi_rport (
 
   // Pack each slot's load fields
   reg [NSLOT*REC_W-1:0] sl_rec;
-  wire [REC_W-1:0] rec_ld;
+  wire [REC_W-1:0] rec_rdy;
+  wire [REC_W-1:0] rec_all;
   wire [REC_W-1:0] rec_sw;
   integer si;
 
@@ -400,72 +391,93 @@ module ard_axi_rport (
       .sl_cur_q   (sl_cur_q),
       .sl_older_q (sl_older_q),
       .sl_same_q  (sl_same_q),
-      .sl_split   (sl_split),
-      .sl_rdy     (sl_rdy),
+      .sl_split   (sl_split_q),
+      .sl_rdy     (sl_rdy_q),
       .sl_rec     (sl_rec),
       .pick_sw_ok (pick_sw_ok),
       .pick_sw    (pick_sw),
       .pick_sw_hot(pick_sw_hot),
       .rec_sw     (rec_sw),
       .pick_ld_ok (pick_ld_ok),
+      .pick_ld_rdy(pick_ld_rdy),
       .pick_ld    (pick_ld),
       .pick_ld_hot(pick_ld_hot),
-      .rec_ld     (rec_ld)
+      .rec_rdy    (rec_rdy),
+      .rec_all    (rec_all)
   );
-  wire [STAMP_LSB-1:0] info_ld;
-  wire [STAMP_LSB-1:0] info_sw;
-  wire [11:0] next_ld;
-  wire [11:0] next_sw;
-  wire [RING_W-1:0] start_ld;
-  wire [RING_W-1:0] start_sw;
-  wire [6:0] first_ld;
-  wire [6:0] first_sw;
-  wire valid_ld;
-  wire valid_sw;
-  assign {info_ld, next_ld, start_ld, first_ld, valid_ld} = rec_ld;
-  assign {info_sw, next_sw, start_sw, first_sw, valid_sw} = rec_sw;
+
+  // Running burst as one vector: ring position, line count, line valid, line, then the fields
+  localparam RUN_W = RING_W + LCNT_W + 1 + 7 + STAMP_LSB + 12;
+
+  function [RUN_W-1:0] run_load;
+    input [REC_W-1:0] rec;
+    begin
+      run_load = {
+        rec[8+:RING_W],
+        {LCNT_W{1'b0}},
+        rec[0],
+        rec[1+:7],
+        rec[REC_W-1-:STAMP_LSB],
+        rec[8+RING_W+:12]
+      };
+    end
+  endfunction
 
   wire valid_stay = (re_lidx_q < cur_nlines);
   wire valid_step = (lidx_step < cur_nlines);
+
+  // Next burst state for a beat sent, and while a loaded burst waits
+  wire [RUN_W-1:0] run_step = {
+    beat_pops ? pos_step : pos_stay,
+    beat_pops ? lidx_step : re_lidx_q,
+    beat_pops ? valid_step : valid_stay,
+    beat_pops ? line_step : line_stay,
+    re_id_q,
+    re_left_q - 8'd1,
+    re_size_q,
+    re_wrap_q,
+    re_next_q,
+    re_wmask_q,
+    re_resp_q,
+    step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q)
+  };
+  wire [RUN_W-1:0] run_hold = {
+    pos_stay,
+    re_lidx_q,
+    valid_stay,
+    line_stay,
+    re_id_q,
+    re_left_q,
+    re_size_q,
+    re_wrap_q,
+    re_addr_q,
+    re_wmask_q,
+    re_resp_q,
+    re_next_q
+  };
+  wire [RUN_W-1:0] run_wait = wait_sw ? run_load(rec_sw) : run_hold;
+
+  // Load the next burst at the last beat and while none runs, whether or not a burst is allowed,
+  // because an idle port reads none of these registers. The wide selects then need no pick, and the
+  // ready check only chooses between the two picked records.
+  wire [REC_W-1:0] rec_ld = pick_ld_rdy ? rec_rdy : rec_all;
+  wire [RUN_W-1:0] run_go = beat_last ? run_load(rec_ld) : run_step;
+  wire [RUN_W-1:0] run_nogo = re_active_q ? run_wait : run_load(rec_ld);
+  wire [RUN_W-1:0] run_d = beat_go ? run_go : run_nogo;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_pos_q        <= {RING_W{1'b0}};
       re_lidx_q       <= {LCNT_W{1'b0}};
       re_line_valid_q <= 1'b0;
-    end else if (beat_go) begin
-      if (go_ld) begin
-        re_pos_q        <= start_ld;
-        re_lidx_q       <= {LCNT_W{1'b0}};
-        re_line_valid_q <= valid_ld;
-      end else if (beat_pops) begin
-        re_pos_q        <= pos_step;
-        re_lidx_q       <= lidx_step;
-        re_line_valid_q <= valid_step;
-      end else begin
-        re_pos_q        <= pos_stay;
-        re_line_valid_q <= valid_stay;
-      end
-    end else if (wait_sw) begin
-      re_pos_q        <= start_sw;
-      re_lidx_q       <= {LCNT_W{1'b0}};
-      re_line_valid_q <= valid_sw;
-    end else if (idle_ld) begin
-      re_pos_q        <= start_ld;
-      re_lidx_q       <= {LCNT_W{1'b0}};
-      re_line_valid_q <= valid_ld;
     end else begin
-      re_pos_q        <= pos_stay;
-      re_line_valid_q <= valid_stay;
+      {re_pos_q, re_lidx_q, re_line_valid_q} <= run_d[RUN_W-1-:RING_W+LCNT_W+1];
     end
   end
 
-  // Pick the line for a beat sent and for none, then select by the beat
-  wire [6:0] line_go = go_ld ? first_ld : beat_pops ? line_step : line_stay;
-  wire [6:0] line_wait = wait_sw ? first_sw : idle_ld ? first_ld : line_stay;
-
   always @(posedge clk) begin
-    re_line_q <= beat_go ? line_go : line_wait;
+    {re_line_q, re_id_q, re_left_q, re_size_q, re_wrap_q, re_addr_q, re_wmask_q, re_resp_q, re_next_q} <=
+        run_d[7+STAMP_LSB+12-1:0];
   end
 
   // Slot table
@@ -530,8 +542,8 @@ module ard_axi_rport (
             end
           end
         end
-        sl_split_q[sl_tail] <= 1'b0;
-        sl_rdy_q[sl_tail] <= 1'b0;
+        sl_split_q[sl_tail] <= fill_err;
+        sl_rdy_q[sl_tail] <= fill_err;
         sl_nlines_q[sl_tail*LCNT_W+:LCNT_W] <= {LCNT_W{1'b0}};
       end
     end
@@ -547,39 +559,6 @@ module ard_axi_rport (
         sl_start_q[sf*RING_W+:RING_W] <= rg_alloc;
         sl_first_q[sf*7+:7] <= rs_line_data;
       end
-    end
-  end
-
-  // Load the burst fields, or step them with each beat
-  wire [STAMP_LSB-1:0] info_wait = wait_sw ? info_sw : info_ld;
-  wire [11:0] next_wait = wait_sw ? next_sw : next_ld;
-  wire [11:0] next_step = step_addr(re_next_q, re_size_q, re_wrap_q, re_wmask_q);
-
-  always @(posedge clk) begin
-    if (beat_go) begin
-      if (go_ld) begin
-        re_id_q    <= info_ld[45:38];
-        re_left_q  <= info_ld[37:30];
-        re_size_q  <= info_ld[29:27];
-        re_wrap_q  <= info_ld[26];
-        re_addr_q  <= info_ld[25:14];
-        re_next_q  <= next_ld;
-        re_wmask_q <= info_ld[13:2];
-        re_resp_q  <= info_ld[1:0];
-      end else begin
-        re_addr_q <= re_next_q;
-        re_next_q <= next_step;
-        re_left_q <= re_left_q - 8'd1;
-      end
-    end else if (wait_sw || idle_ld) begin
-      re_id_q    <= info_wait[45:38];
-      re_left_q  <= info_wait[37:30];
-      re_size_q  <= info_wait[29:27];
-      re_wrap_q  <= info_wait[26];
-      re_addr_q  <= info_wait[25:14];
-      re_next_q  <= next_wait;
-      re_wmask_q <= info_wait[13:2];
-      re_resp_q  <= info_wait[1:0];
     end
   end
 

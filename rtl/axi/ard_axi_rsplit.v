@@ -152,13 +152,21 @@ module ard_axi_rsplit (
   reg [11:0] sp_last_q;
   reg sp_wrap_q;
   reg [11:0] sp_wmask_q;
+  reg sp_final_q;
 
   wire [11:0] sp_acc_bytes = csr_bl32 ? 12'd64 : 12'd32;
   wire [11:0] sp_acc_sum = sp_acc_q + sp_acc_bytes;
   wire [    11:0] sp_acc_next = sp_wrap_q ? ((sp_acc_q & ~sp_wmask_q) | (sp_acc_sum & sp_wmask_q)) :
       sp_acc_sum;
   wire sp_emit = sp_active_q && seq_running && spare_valid && !rq_full && !rs_line_full;
-  wire sp_done = sp_emit && (sp_wrap_q ? (sp_left_q == 5'd0) : (sp_acc_q == sp_last_q));
+  wire sp_done = sp_emit && sp_final_q;
+
+  // Decide a cycle ahead whether the next access ends the split, which keeps the compares off the
+  // AR FIFO pop
+  wire [11:0] ar_first_acc = csr_bl32 ? {ar_addr[11:6], 6'd0} : {ar_addr[11:5], 5'd0};
+  wire ar_final = ar_wrap ? (ar_wrap_left == 5'd0) : (ar_first_acc == ar_last_acc);
+  wire [4:0] sp_left_next = sp_left_q - 5'd1;
+  wire sp_final_next = sp_wrap_q ? (sp_left_next == 5'd0) : (sp_acc_next == sp_last_q);
 
   ard_axi_fifo #(
       .WIDTH(RQ_W),
@@ -233,14 +241,16 @@ module ard_axi_rsplit (
   always @(posedge clk) begin
     if (ar_pop) begin
       sp_hi_q    <= ar_addr[32:12];
-      sp_acc_q   <= csr_bl32 ? {ar_addr[11:6], 6'd0} : {ar_addr[11:5], 5'd0};
+      sp_acc_q   <= ar_first_acc;
       sp_left_q  <= ar_wrap_left;
       sp_last_q  <= ar_last_acc;
       sp_wrap_q  <= ar_wrap;
       sp_wmask_q <= ar_wmask;
+      sp_final_q <= ar_final;
     end else if (sp_emit) begin
-      sp_acc_q  <= sp_acc_next;
-      sp_left_q <= sp_left_q - 5'd1;
+      sp_acc_q   <= sp_acc_next;
+      sp_left_q  <= sp_left_next;
+      sp_final_q <= sp_final_next;
     end
   end
 
