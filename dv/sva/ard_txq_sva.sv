@@ -310,6 +310,7 @@ module ard_txq_ecc_sva (
     input        wait_wr_q,
     input [ 5:0] wait_idx_q,
     input [ 2:0] wait_tries_q,
+    input        wait_frozen_q,
     input        wait_flight_q
 );
 
@@ -421,6 +422,10 @@ module ard_txq_ecc_sva (
     wait_idx_prev <= wait_idx_q;
     rd_free_prev <= rq_rt | rmw_inherit_q | rq_rmw_fill;
   end
+  // The kept frozen flag matches the waiting lookup's retry count
+  a_frozen_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_frozen_q == (wait_q && wait_tries_q >= 3'd4));
+
   a_wait_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && frozen_prev |->
@@ -482,5 +487,6 @@ bind ard_txq_ecc ard_txq_ecc_sva u_sva (
     .wait_wr_q        (wait_wr_q),
     .wait_idx_q       (wait_idx_q),
     .wait_tries_q     (wait_tries_q),
+    .wait_frozen_q    (wait_frozen_q),
     .wait_flight_q    (wait_flight_q)
 );

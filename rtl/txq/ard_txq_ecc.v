@@ -64,6 +64,7 @@ module ard_txq_ecc (
   // Retries of the waiting lookup after which no other general lookup is asked
   localparam WAIT_TRIES = 4;
   localparam TRY_W = 3;
+  localparam [TRY_W-1:0] TRIES_LAST = WAIT_TRIES - 1;
 
   input clk;
   input rst_n;
@@ -162,6 +163,7 @@ module ard_txq_ecc (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [2*RQ_N-1:0] wr_fresh_pick;
   reg [2*RQ_N-1:0] wr_marked_pick;
+  reg [RQ_N-1:0] wr_free_below;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [WQ_N-1:0] wr_gen_hot;
   reg [WQ_N-1:0] wr_first_hot;
@@ -179,7 +181,8 @@ module ard_txq_ecc (
   reg pick_rd;
   reg pick_wr;
 
-  // Refused general lookups, served one at a time in rotation
+  // Refused general lookups, served one at a time in rotation. The frozen flag is set with the retry
+  // that reaches WAIT_TRIES, so the count's compare stays out of the pick.
   reg [RQ_N-1:0] rq_refused_q;
   reg [WQ_N-1:0] wq_refused_q;
   reg [RQ_N-1:0] rd_fresh_mask_q;
@@ -190,9 +193,9 @@ module ard_txq_ecc (
   reg wait_wr_q;
   reg [REQ_W-1:0] wait_idx_q;
   reg [TRY_W-1:0] wait_tries_q;
+  reg wait_frozen_q;
   reg wait_flight_q;
   wire refused_any;
-  wire wait_frozen;
   reg rsp_general;
   reg rsp_was_refused;
 
@@ -232,25 +235,41 @@ module ard_txq_ecc (
     end
   end
 
+  // Mark the entries that have a set bit below them
+  // The OR is formed in doubling steps rather than as a borrow chain, so its depth grows with the log
+  // of the queue size.
+  function automatic [RQ_N-1:0] set_below;
+    input [RQ_N-1:0] vec;
+    reg [RQ_N-1:0] acc;
+    integer span;
+    begin
+      acc = vec << 1;
+      for (span = 1; span < RQ_N; span = span * 2) begin
+        acc = acc | (acc << span);
+      end
+      set_below = acc;
+    end
+  endfunction
+
   // Find the first candidate at or after a rotation pointer, as a one-hot vector, and the mask of the
   // entries above it
   // The pointer is kept as the mask of the entries at or after it. The lowest candidate in the mask and
   // the lowest of all are found side by side and chosen last, so the reduction of the masked part does
-  // not feed the search. One decrement gives both the pick and the mask above it, which is the pointer
-  // one past the pick. That mask is empty past the last entry, and the first candidate from an empty
-  // mask is the same as from a full one. Write vectors are passed zero-extended to the read width, so
-  // one function serves both queues.
+  // not feed the search. The entries with a candidate below them give both the pick and the mask above
+  // it, which is the pointer one past the pick. That mask is empty past the last entry, and the first
+  // candidate from an empty mask is the same as from a full one. Write vectors are passed zero-extended
+  // to the read width, so one function serves both queues.
   function automatic [2*RQ_N-1:0] first_pick;
     input [RQ_N-1:0] cand;
     input [RQ_N-1:0] mask;
     reg [RQ_N-1:0] upper;
-    reg [RQ_N-1:0] upper_low;
-    reg [RQ_N-1:0] cand_low;
+    reg [RQ_N-1:0] upper_above;
+    reg [RQ_N-1:0] cand_above;
     begin
       upper = cand & mask;
-      upper_low = upper ^ (upper - 1'b1);
-      cand_low = cand ^ (cand - 1'b1);
-      first_pick = (|upper) ? {~upper_low, upper & upper_low} : {~cand_low, cand & cand_low};
+      upper_above = set_below(upper);
+      cand_above = set_below(cand);
+      first_pick = (|upper) ? {upper_above, upper & ~upper_above} : {cand_above, cand & ~cand_above};
     end
   endfunction
 
@@ -292,7 +311,6 @@ module ard_txq_ecc (
   // answered. A marked write is not counted as marked while the cap is full, so the reads that the
   // writes holding the cap wait for are not held behind it.
   assign refused_any = (|(rq_refused_q & rq_valid)) || (wr_room_q && (|wq_refused_q));
-  assign wait_frozen = wait_q && (wait_tries_q >= WAIT_TRIES[TRY_W-1:0]);
 
   always @* begin
     // Ask for nothing while ECC is off, because the cache drops every request then
@@ -311,10 +329,10 @@ module ard_txq_ecc (
     // waits and one is marked. Without a waiting lookup or a mark, the fresh pool holds every general
     // candidate, because a marked candidate always counts in refused_any. The reduction of the marks
     // therefore only chooses between two finished picks.
-    rd_fresh_pool = rd_gen & ~rq_refused_q & {RQ_N{!wait_frozen}};
+    rd_fresh_pool = rd_gen & ~rq_refused_q & {RQ_N{!wait_frozen_q}};
     rd_marked_pool = rd_gen & rq_refused_q;
     wr_fresh_pool = wr_gen & ~wq_refused_q &
-        {WQ_N{!wait_frozen && !(wait_q && wait_wr_q && !wait_flight_q)}};
+        {WQ_N{!wait_frozen_q && !(wait_q && wait_wr_q && !wait_flight_q)}};
     wr_marked_pool = wr_gen & wq_refused_q;
     rd_fresh_any = |rd_fresh_pool;
     rd_marked_any = |rd_marked_pool;
@@ -347,8 +365,9 @@ module ard_txq_ecc (
     end
 
     // Take the lowest lookup free of the count first
-    rd_first_hot = (|rd_free) ? (rd_free_pool & (~rd_free_pool + 1'b1)) : rd_gen_hot;
-    wr_first_hot = (|wr_free) ? (wr_free & (~wr_free + 1'b1)) : wr_gen_hot;
+    wr_free_below = set_below({{(RQ_N - WQ_N) {1'b0}}, wr_free});
+    rd_first_hot = (|rd_free) ? (rd_free_pool & ~set_below(rd_free_pool)) : rd_gen_hot;
+    wr_first_hot = (|wr_free) ? (wr_free & ~wr_free_below[WQ_N-1:0]) : wr_gen_hot;
 
     rd_any  = (|rd_free) || rd_pick_gen;
     wr_any  = (|wr_free) || wr_pick_gen;
@@ -494,12 +513,14 @@ module ard_txq_ecc (
       wait_wr_q <= 1'b0;
       wait_idx_q <= {REQ_W{1'b0}};
       wait_tries_q <= {TRY_W{1'b0}};
+      wait_frozen_q <= 1'b0;
       wait_flight_q <= 1'b0;
     end else if (!ecc_en) begin
       // Drop every mark and the waiting lookup while ECC is off, so none outlives its entry
       rq_refused_q <= {RQ_N{1'b0}};
       wq_refused_q <= {WQ_N{1'b0}};
       wait_q <= 1'b0;
+      wait_frozen_q <= 1'b0;
       wait_flight_q <= 1'b0;
     end else begin
       // Track the waiting write's request in flight
@@ -517,6 +538,7 @@ module ard_txq_ecc (
         end
         if (wait_q && wait_wr_q == ecc_rsp_wr && wait_idx_q == ecc_rsp_idx) begin
           wait_q <= 1'b0;
+          wait_frozen_q <= 1'b0;
         end
       end else if (ecc_rsp_valid && rsp_general) begin
         if (ecc_rsp_wr) begin
@@ -526,13 +548,15 @@ module ard_txq_ecc (
         end
         if (wait_q && wait_wr_q == ecc_rsp_wr && wait_idx_q == ecc_rsp_idx) begin
           if (wait_tries_q != {TRY_W{1'b1}}) begin
-            wait_tries_q <= wait_tries_q + 1'b1;
+            wait_tries_q  <= wait_tries_q + 1'b1;
+            wait_frozen_q <= (wait_tries_q >= TRIES_LAST);
           end
         end else if (!wait_q && rsp_was_refused) begin
           wait_q <= 1'b1;
           wait_wr_q <= ecc_rsp_wr;
           wait_idx_q <= ecc_rsp_idx;
           wait_tries_q <= {{(TRY_W - 1) {1'b0}}, 1'b1};
+          wait_frozen_q <= 1'b0;
         end
       end
 
@@ -541,12 +565,14 @@ module ard_txq_ecc (
         rq_refused_q[rd_alloc_idx] <= 1'b0;
         if (wait_q && !wait_wr_q && wait_idx_q[RQ_W-1:0] == rd_alloc_idx) begin
           wait_q <= 1'b0;
+          wait_frozen_q <= 1'b0;
         end
       end
       if (wr_alloc) begin
         wq_refused_q[wr_alloc_idx] <= 1'b0;
         if (wait_q && wait_wr_q && wait_idx_q[WQ_W-1:0] == wr_alloc_idx) begin
           wait_q <= 1'b0;
+          wait_frozen_q <= 1'b0;
           wait_flight_q <= 1'b0;
         end
       end
