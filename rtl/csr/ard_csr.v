@@ -146,9 +146,17 @@ module ard_csr (
   wire [4:0] apb_group;
   wire [4:0] apb_word;
   wire [1:0] apb_qos_reg;
-  wire [31:0] apb_bits;
+  wire [31:0] wr_bits;
   reg apb_defined;
   reg apb_static;
+  reg apb_ready_q;
+  reg wr_go_q;
+  reg [11:0] wr_addr_q;
+  reg [31:0] wr_data_q;
+  reg [3:0] wr_strb_q;
+  wire apb_capture;
+  wire [4:0] wr_group;
+  wire [4:0] wr_word;
 
   // Register state without a port of its own
   reg status_phy_fault_q;
@@ -180,12 +188,38 @@ module ard_csr (
 
   // Decode the address
   assign apb_setup = psel && !penable;
-  assign apb_write = psel && penable && pwrite && pready && !pslverr;
+  assign apb_write = wr_go_q && !pslverr;
   assign apb_word_addr = {paddr[11:2], 2'b00};
   assign apb_group = paddr[11:7];
   assign apb_word = paddr[6:2];
   assign apb_qos_reg = paddr[3:2];
-  assign apb_bits = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  // Take a write with its address, data and strobes in the setup phase, which APB holds stable into
+  // the access phase. The write then runs in the access phase from registers alone, because the
+  // port's inputs arrive late and would drive every writable register. An access phase held by PREADY
+  // in the first cycle after reset is taken again, and its write runs unchecked as PSLVERR is low
+  // for it.
+  assign apb_capture = psel && (!penable || !apb_ready_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_go_q   <= 1'b0;
+      wr_addr_q <= 12'd0;
+      wr_data_q <= 32'd0;
+      wr_strb_q <= 4'd0;
+    end else begin
+      wr_go_q <= apb_capture && pwrite;
+      if (apb_capture) begin
+        wr_addr_q <= paddr;
+        wr_data_q <= pwdata;
+        wr_strb_q <= pstrb;
+      end
+    end
+  end
+
+  assign wr_group = wr_addr_q[11:7];
+  assign wr_word  = wr_addr_q[6:2];
+  assign wr_bits  = {{8{wr_strb_q[3]}}, {8{wr_strb_q[2]}}, {8{wr_strb_q[1]}}, {8{wr_strb_q[0]}}};
 
   always @(*) begin
     apb_static = 1'b0;
@@ -260,7 +294,6 @@ module ard_csr (
   // Answer in the access phase from registers loaded in the setup phase. Each group's word and
   // the one-hot group choice are registered apart, so the address only reaches the group
   // multiplexers before the edge and PRDATA is an AND-OR of registers after it.
-  reg apb_ready_q;
   reg [RD_SRC_N-1:0] rd_src_q;
   reg [31:0] rd_main_q;
   reg [31:0] rd_qos_q;
@@ -315,13 +348,13 @@ module ard_csr (
       csr_init_start <= 1'b0;
       csr_freq_start <= 1'b0;
       csr_ecc_flush  <= 1'b0;
-      if (apb_write && (paddr == ARD_REG_CTRL)) begin
-        csr_init_start <= pwdata[ARD_CTRL_INIT_START] && pstrb[0];
-        csr_freq_start <= pwdata[ARD_CTRL_FREQ_START] && pstrb[0];
-        csr_ecc_flush  <= pwdata[ARD_CTRL_ECC_FLUSH] && pstrb[1];
-        if (pstrb[0]) begin
-          csr_quiesce_req <= pwdata[ARD_CTRL_QUIESCE];
-          csr_freq_target <= pwdata[ARD_CTRL_FREQ_TARGET_LSB+:2];
+      if (apb_write && (wr_addr_q == ARD_REG_CTRL)) begin
+        csr_init_start <= wr_data_q[ARD_CTRL_INIT_START] && wr_strb_q[0];
+        csr_freq_start <= wr_data_q[ARD_CTRL_FREQ_START] && wr_strb_q[0];
+        csr_ecc_flush  <= wr_data_q[ARD_CTRL_ECC_FLUSH] && wr_strb_q[1];
+        if (wr_strb_q[0]) begin
+          csr_quiesce_req <= wr_data_q[ARD_CTRL_QUIESCE];
+          csr_freq_target <= wr_data_q[ARD_CTRL_FREQ_TARGET_LSB+:2];
         end
       end
     end
@@ -333,11 +366,11 @@ module ard_csr (
       int_status_q <= 32'd0;
       int_enable_q <= 32'd0;
     end else begin
-      if (apb_write && (paddr == ARD_REG_INT_ENABLE)) begin
-        int_enable_q <= ((int_enable_q & ~apb_bits) | (pwdata & apb_bits)) & INT_BITS;
+      if (apb_write && (wr_addr_q == ARD_REG_INT_ENABLE)) begin
+        int_enable_q <= ((int_enable_q & ~wr_bits) | (wr_data_q & wr_bits)) & INT_BITS;
       end
-      int_status_q <= ((apb_write && (paddr == ARD_REG_INT_STATUS)) ?
-                       (int_status_q & ~(pwdata & apb_bits)) : int_status_q) |
+      int_status_q <= ((apb_write && (wr_addr_q == ARD_REG_INT_STATUS)) ?
+                       (int_status_q & ~(wr_data_q & wr_bits)) : int_status_q) |
           ({31'd0, phy_fault} << ARD_INT_PHY_FAULT) |
           ({31'd0, ecc_int_ce} << ARD_INT_ECC_CE) |
           ({31'd0, ecc_int_ue} << ARD_INT_ECC_UE) |
@@ -388,9 +421,9 @@ module ard_csr (
       cnt_clear_q  <= 1'b0;
     end else begin
       cnt_clear_q <= 1'b0;
-      if (apb_write && (paddr == ARD_REG_CNT_CTRL) && pstrb[0]) begin
-        cnt_freeze_q <= pwdata[ARD_CNT_FREEZE];
-        cnt_clear_q  <= pwdata[ARD_CNT_CLEAR];
+      if (apb_write && (wr_addr_q == ARD_REG_CNT_CTRL) && wr_strb_q[0]) begin
+        cnt_freeze_q <= wr_data_q[ARD_CNT_FREEZE];
+        cnt_clear_q  <= wr_data_q[ARD_CNT_CLEAR];
       end
     end
   end
@@ -400,12 +433,15 @@ module ard_csr (
       .clk             (clk),
       .rst_n           (rst_n),
       .apb_write       (apb_write),
-      .qos_wr_en       (apb_write && (apb_group == GRP_QOS)),
+      .qos_wr_en       (apb_write && (wr_group == GRP_QOS)),
       .pwrite          (pwrite),
       .apb_static      (apb_static),
-      .paddr           (paddr),
+      .paddr           (paddr[11:2]),
+      .wr_addr         (wr_addr_q),
       .pwdata          (pwdata),
       .pstrb           (pstrb),
+      .wr_data         (wr_data_q),
+      .wr_strb         (wr_strb_q),
       .cfg_refused     (cfg_refused),
       .cfg_rd_word     (cfg_rd_word),
       .qos_rd_word     (qos_rd_word),
@@ -449,11 +485,11 @@ module ard_csr (
   ard_csr_tset u_tset (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tset_wr_en   (apb_write && (apb_group >= GRP_TSET0) && (apb_group <= GRP_TSET2)),
-      .tset_wr_set  (paddr[8:7]),
-      .tset_wr_field(apb_word),
-      .tset_wr_data (pwdata[15:0]),
-      .tset_wr_strb (pstrb[1:0]),
+      .tset_wr_en   (apb_write && (wr_group >= GRP_TSET0) && (wr_group <= GRP_TSET2)),
+      .tset_wr_set  (wr_addr_q[8:7]),
+      .tset_wr_field(wr_word),
+      .tset_wr_data (wr_data_q[15:0]),
+      .tset_wr_strb (wr_strb_q[1:0]),
       .tset_rd_set  (paddr[8:7]),
       .tset_rd_field(apb_word),
       .tset_rd_data (tset_rd_data),
@@ -466,10 +502,10 @@ module ard_csr (
   ard_csr_mrw u_mrw (
       .clk          (clk),
       .rst_n        (rst_n),
-      .mrw_wr_en    (apb_write && (apb_group == GRP_MRW)),
-      .mrw_wr_idx   (apb_word),
-      .mrw_wr_data  (pwdata),
-      .mrw_wr_strb  (pstrb),
+      .mrw_wr_en    (apb_write && (wr_group == GRP_MRW)),
+      .mrw_wr_idx   (wr_word),
+      .mrw_wr_data  (wr_data_q),
+      .mrw_wr_strb  (wr_strb_q),
       .mrw_rd_idx   (apb_word),
       .mrw_rd_data  (mrw_rd_data),
       .seq_mrw_idx  (seq_mrw_idx),
@@ -480,10 +516,10 @@ module ard_csr (
   ard_csr_ecc u_ecc (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ecc_wr_en         (apb_write && (apb_group == GRP_ECC)),
-      .ecc_wr_word       (apb_word[2:0]),
-      .ecc_wr_data       (pwdata),
-      .ecc_wr_strb       (pstrb),
+      .ecc_wr_en         (apb_write && (wr_group == GRP_ECC)),
+      .ecc_wr_word       (wr_word[2:0]),
+      .ecc_wr_data       (wr_data_q),
+      .ecc_wr_strb       (wr_strb_q),
       .ecc_rd_word       (apb_word[2:0]),
       .ecc_rd_data       (ecc_rd_data),
       .csr_scrub_en      (csr_scrub_en),
@@ -531,10 +567,10 @@ module ard_csr (
       .axi_rlat          (axi_rlat),
       .dp_ecc_ce         (dp_ecc_ce),
       .dp_ecc_ue         (dp_ecc_ue),
-      .cnt_bound_wr      (apb_write && (apb_group == GRP_CNT2) && (apb_word[4:3] == 2'd1)),
-      .cnt_bound_idx     (apb_word[2:0]),
-      .cnt_bound_data    (pwdata[15:0]),
-      .cnt_bound_strb    (pstrb[1:0]),
+      .cnt_bound_wr      (apb_write && (wr_group == GRP_CNT2) && (wr_word[4:3] == 2'd1)),
+      .cnt_bound_idx     (wr_word[2:0]),
+      .cnt_bound_data    (wr_data_q[15:0]),
+      .cnt_bound_strb    (wr_strb_q[1:0]),
       .cnt_rd_grp        (apb_group == GRP_CNT2),
       .cnt_rd_word       (apb_word),
       .cnt_rd_data       (cnt_rd_word)

@@ -7,9 +7,12 @@ module ard_csr_cfg (
     input              qos_wr_en,
     input              pwrite,
     input              apb_static,
-    input      [ 11:0] paddr,
+    input      [ 11:2] paddr,
+    input      [ 11:0] wr_addr,
     input      [ 31:0] pwdata,
     input      [  3:0] pstrb,
+    input      [ 31:0] wr_data,
+    input      [  3:0] wr_strb,
     output             cfg_refused,
     output reg [ 31:0] cfg_rd_word,
     output reg [ 31:0] qos_rd_word,
@@ -72,6 +75,8 @@ module ard_csr_cfg (
   wire cfg_idle;
   wire cfg_stopped;
   wire [31:0] cfg_diff;
+  wire [31:0] base_diff;
+  wire cfg_is_cfg;
   wire cfg_late_change;
   wire cfg_ecc_clear;
 
@@ -81,12 +86,18 @@ module ard_csr_cfg (
   wire [11:0] apb_word_addr;
   wire [2:0] apb_qos_port;
   wire [1:0] apb_qos_reg;
+  wire [2:0] wr_qos_port;
+  wire [1:0] wr_qos_reg;
   wire [31:0] apb_bits;
+  wire [31:0] wr_bits;
 
   assign apb_word_addr = {paddr[11:2], 2'b00};
   assign apb_qos_port = paddr[6:4];
   assign apb_qos_reg = paddr[3:2];
+  assign wr_qos_port = wr_addr[6:4];
+  assign wr_qos_reg = wr_addr[3:2];
   assign apb_bits = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign wr_bits = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
 
   // Assemble register words
   wire [31:0] reg_cfg;
@@ -160,11 +171,13 @@ module ard_csr_cfg (
   assign cfg_idle = cfg_idle_now && (cfg_idle_cnt_q == IDLE_HISTORY);
   assign cfg_stopped = !seq_running && !seq_init_busy && !seq_freq_busy && !csr_init_start &&
       (!init_seen_q || csr_quiesce_req);
-  assign cfg_diff = (apb_word_addr == ARD_REG_CFG) ? ((pwdata ^ reg_cfg) & apb_bits) :
-      ((pwdata ^ reg_ecc_base) & apb_bits & {5'd0, {27{1'b1}}});
-  assign cfg_ecc_clear = (apb_word_addr == ARD_REG_CFG) && cfg_diff[ARD_CFG_ECC_EN] && csr_ecc_en;
-  assign cfg_late_change = (apb_word_addr == ARD_REG_CFG) ?
-      ((|(cfg_diff & CFG_DRAM_BITS)) || (cfg_diff[ARD_CFG_ECC_EN] && !csr_ecc_en)) : (|cfg_diff);
+  // Form the changes to both static registers side by side, so the address only chooses the result
+  assign cfg_is_cfg = (apb_word_addr == ARD_REG_CFG);
+  assign cfg_diff = (pwdata ^ reg_cfg) & apb_bits;
+  assign base_diff = (pwdata ^ reg_ecc_base) & apb_bits & {5'd0, {27{1'b1}}};
+  assign cfg_ecc_clear = cfg_is_cfg && cfg_diff[ARD_CFG_ECC_EN] && csr_ecc_en;
+  assign cfg_late_change = cfg_is_cfg ?
+      ((|(cfg_diff & CFG_DRAM_BITS)) || (cfg_diff[ARD_CFG_ECC_EN] && !csr_ecc_en)) : (|base_diff);
   assign cfg_refused = pwrite && apb_static &&
       (!cfg_stopped || (init_seen_q && cfg_late_change) || (cfg_ecc_clear && !cfg_idle));
 
@@ -178,7 +191,7 @@ module ard_csr_cfg (
       end else if (cfg_idle_cnt_q != IDLE_HISTORY) begin
         cfg_idle_cnt_q <= cfg_idle_cnt_q + 1'b1;
       end
-      if (apb_write && (paddr == ARD_REG_CTRL) && pwdata[ARD_CTRL_INIT_START] && pstrb[0]) begin
+      if (apb_write && (wr_addr == ARD_REG_CTRL) && wr_data[ARD_CTRL_INIT_START] && wr_strb[0]) begin
         init_seen_q <= 1'b1;
       end
     end
@@ -196,23 +209,23 @@ module ard_csr_cfg (
       csr_ref_per_bank <= ARD_CFG_RESET[ARD_CFG_REF_PER_BANK];
       csr_ecc_base     <= ECC_BASE_RESET;
     end else if (apb_write) begin
-      if (paddr == ARD_REG_CFG) begin
-        if (pstrb[0]) begin
-          csr_bank_org  <= pwdata[ARD_CFG_BANK_ORG_LSB+:2];
-          csr_two_ranks <= pwdata[ARD_CFG_TWO_RANKS];
-          csr_map       <= pwdata[ARD_CFG_MAP_LSB+:2];
-          csr_bl32      <= pwdata[ARD_CFG_BL32];
-          csr_ecc_en    <= pwdata[ARD_CFG_ECC_EN];
+      if (wr_addr == ARD_REG_CFG) begin
+        if (wr_strb[0]) begin
+          csr_bank_org  <= wr_data[ARD_CFG_BANK_ORG_LSB+:2];
+          csr_two_ranks <= wr_data[ARD_CFG_TWO_RANKS];
+          csr_map       <= wr_data[ARD_CFG_MAP_LSB+:2];
+          csr_bl32      <= wr_data[ARD_CFG_BL32];
+          csr_ecc_en    <= wr_data[ARD_CFG_ECC_EN];
         end
-        if (pstrb[1]) begin
-          csr_row_bits <= pwdata[ARD_CFG_ROW_BITS_LSB+:ARD_CFG_ROW_BITS_W];
+        if (wr_strb[1]) begin
+          csr_row_bits <= wr_data[ARD_CFG_ROW_BITS_LSB+:ARD_CFG_ROW_BITS_W];
         end
-        if (pstrb[2]) begin
-          csr_ref_per_bank <= pwdata[ARD_CFG_REF_PER_BANK];
+        if (wr_strb[2]) begin
+          csr_ref_per_bank <= wr_data[ARD_CFG_REF_PER_BANK];
         end
       end
-      if (paddr == ARD_REG_ECC_BASE) begin
-        csr_ecc_base <= (csr_ecc_base & ~apb_bits[26:0]) | (pwdata[26:0] & apb_bits[26:0]);
+      if (wr_addr == ARD_REG_ECC_BASE) begin
+        csr_ecc_base <= (csr_ecc_base & ~wr_bits[26:0]) | (wr_data[26:0] & wr_bits[26:0]);
       end
     end
   end
@@ -233,32 +246,32 @@ module ard_csr_cfg (
       csr_mrw_count   <= 6'd0;
       csr_freq_timeout <= ARD_FREQ_RESET[ARD_FREQ_TIMEOUT_LSB+:16];
     end else if (apb_write) begin
-      case (paddr)
+      case (wr_addr)
         ARD_REG_PAGE: begin
-          if (pstrb[0]) csr_page_policy <= pwdata[ARD_PAGE_POLICY_LSB+:2];
-          csr_page_timer <= (csr_page_timer & ~apb_bits[31:16]) | (pwdata[31:16] & apb_bits[31:16]);
+          if (wr_strb[0]) csr_page_policy <= wr_data[ARD_PAGE_POLICY_LSB+:2];
+          csr_page_timer <= (csr_page_timer & ~wr_bits[31:16]) | (wr_data[31:16] & wr_bits[31:16]);
         end
         ARD_REG_SCHED: begin
-          if (pstrb[0]) csr_wr_hi <= pwdata[ARD_SCHED_WR_HI_LSB+:6];
-          if (pstrb[1]) csr_wr_lo <= pwdata[ARD_SCHED_WR_LO_LSB+:6];
-          if (pstrb[2]) csr_rank_group <= pwdata[ARD_SCHED_RANK_GROUP_LSB+:8];
+          if (wr_strb[0]) csr_wr_hi <= wr_data[ARD_SCHED_WR_HI_LSB+:6];
+          if (wr_strb[1]) csr_wr_lo <= wr_data[ARD_SCHED_WR_LO_LSB+:6];
+          if (wr_strb[2]) csr_rank_group <= wr_data[ARD_SCHED_RANK_GROUP_LSB+:8];
         end
         ARD_REG_REF: begin
-          if (pstrb[0]) csr_ref_limit <= pwdata[ARD_REF_LIMIT_LSB+:4];
-          if (pstrb[1]) csr_ref_en <= pwdata[ARD_REF_EN];
+          if (wr_strb[0]) csr_ref_limit <= wr_data[ARD_REF_LIMIT_LSB+:4];
+          if (wr_strb[1]) csr_ref_en <= wr_data[ARD_REF_EN];
         end
         ARD_REG_PWR: begin
-          csr_pd_idle <= (csr_pd_idle & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
-          csr_sr_idle <= (csr_sr_idle & ~apb_bits[31:16]) | (pwdata[31:16] & apb_bits[31:16]);
+          csr_pd_idle <= (csr_pd_idle & ~wr_bits[15:0]) | (wr_data[15:0] & wr_bits[15:0]);
+          csr_sr_idle <= (csr_sr_idle & ~wr_bits[31:16]) | (wr_data[31:16] & wr_bits[31:16]);
         end
         ARD_REG_AGE: begin
-          csr_age_limit <= (csr_age_limit & ~apb_bits[11:0]) | (pwdata[11:0] & apb_bits[11:0]);
+          csr_age_limit <= (csr_age_limit & ~wr_bits[11:0]) | (wr_data[11:0] & wr_bits[11:0]);
         end
         ARD_REG_SEQ: begin
-          if (pstrb[0]) csr_mrw_count <= pwdata[ARD_SEQ_MRW_COUNT_LSB+:6];
+          if (wr_strb[0]) csr_mrw_count <= wr_data[ARD_SEQ_MRW_COUNT_LSB+:6];
         end
         ARD_REG_FREQ: begin
-          csr_freq_timeout <= (csr_freq_timeout & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
+          csr_freq_timeout <= (csr_freq_timeout & ~wr_bits[15:0]) | (wr_data[15:0] & wr_bits[15:0]);
         end
         default: ;
       endcase
@@ -277,20 +290,20 @@ module ard_csr_cfg (
       end
     end else if (qos_wr_en) begin
       for (port_idx = 0; port_idx < ARD_NPORT; port_idx = port_idx + 1) begin
-        if (apb_qos_port == port_idx[2:0]) begin
-          case (apb_qos_reg)
+        if (wr_qos_port == port_idx[2:0]) begin
+          case (wr_qos_reg)
             2'd0: begin
-              if (pstrb[0]) csr_qos_class[port_idx*2+:2] <= pwdata[ARD_QOS_CLASS_LSB+:2];
-              if (pstrb[1]) csr_qos_max_rd[port_idx*8+:8] <= pwdata[ARD_QOS_MAX_RD_LSB+:8];
+              if (wr_strb[0]) csr_qos_class[port_idx*2+:2] <= wr_data[ARD_QOS_CLASS_LSB+:2];
+              if (wr_strb[1]) csr_qos_max_rd[port_idx*8+:8] <= wr_data[ARD_QOS_MAX_RD_LSB+:8];
             end
             2'd1: begin
               csr_qos_deadline[port_idx*12+:12] <=
-                  (csr_qos_deadline[port_idx*12+:12] & ~apb_bits[11:0]) | (pwdata[11:0] & apb_bits[11:0]);
+                  (csr_qos_deadline[port_idx*12+:12] & ~wr_bits[11:0]) | (wr_data[11:0] & wr_bits[11:0]);
             end
             2'd2: begin
               csr_qos_rate[port_idx*16+:16] <=
-                  (csr_qos_rate[port_idx*16+:16] & ~apb_bits[15:0]) | (pwdata[15:0] & apb_bits[15:0]);
-              if (pstrb[2]) csr_qos_depth[port_idx*8+:8] <= pwdata[ARD_QOS_DEPTH_LSB+:8];
+                  (csr_qos_rate[port_idx*16+:16] & ~wr_bits[15:0]) | (wr_data[15:0] & wr_bits[15:0]);
+              if (wr_strb[2]) csr_qos_depth[port_idx*8+:8] <= wr_data[ARD_QOS_DEPTH_LSB+:8];
             end
             default: ;
           endcase
