@@ -228,6 +228,7 @@
   // Wait for a queued access of the rank, then for the queue of the rank to empty
   task automatic wait_queue_empty(input int rank);
     /*verilator no_inline_task*/
+`ifndef ARD_GATE_NETLIST
     int n = 0;
     while (!u_dut.txq_rank_pending[rank] && n < 4000) begin
       @(posedge clk);
@@ -238,6 +239,9 @@
       n++;
     end
     check(n < 4000, $sformatf("the queue of rank %0d emptied", rank));
+`else
+    fail("wait_queue_empty needs the RTL's internal signals");
+`endif
   endtask
 
   // A read queued in the last cycle before a waiting PDE or SRE is taken
@@ -252,6 +256,9 @@
     bit stop_watch = 0;
     bit entry_seen;
     bit sample_hit;
+`ifdef ARD_GATE_NETLIST
+    fail("pwr_entry_race needs the RTL's internal signals");
+`else
     bring_up();
     bound[0] = 12 + tset[0][ARD_T_XP];
     bound[1] = 12 + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
@@ -338,4 +345,5 @@
     end
     figure("race_read_latency_beyond_rdlat_pd", worst[0], "cycles", "<=", bound[0]);
     figure("race_read_latency_beyond_rdlat_sr", worst[1], "cycles", "<=", bound[1]);
+`endif
   endtask
