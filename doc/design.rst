@@ -95,6 +95,13 @@ Units
      - APB4 registers, the three timing sets and the active copy, interrupts and counters.
      - Registers
 
+``ard_csr`` decides every APB response and takes the read data in the setup phase. A write's address,
+data and strobes are also taken into registers in the setup phase, which APB holds stable into the access
+phase, and the write runs at the end of the access phase from those registers and the registered PSLVERR.
+The APB inputs, which arrive late in the cycle, therefore never reach the enables of the writable
+registers. The refusal of a static write forms the change to CFG and to ECC_BASE side by side, and the
+address chooses between the results.
+
 Transaction queue
 ~~~~~~~~~~~~~~~~~
 
@@ -158,14 +165,24 @@ pipeline stage, so their behaviour is the same cycle for cycle.
        rank, and its power-down and self-refresh state.
 
 The next-burst pick forms the oldest ready burst and the oldest allowed burst, and the fields of each, side
-by side. Whether any ready burst exists picks between them last, which keeps the ready check off the age
-compare and off the wide field select. The slots that are unfinished, and those of them that are not the
+by side, and hands both records to the port. The running burst's registers are loaded at its last beat and
+in every cycle in which no burst runs, whether or not a burst may start, because an idle port reads none of
+them. Their selects then depend only on the beat and the running flag, and whether any ready burst exists
+chooses one of the two records just ahead of them, which keeps the ready check off the age compare and off
+the wide field select. A burst with an error response is marked split and ready as it fills its slot, so
+the picks read both flags from flops. The slots that are unfinished, and those of them that are not the
 running one, are kept in registers from the next-state values of the slot table, so that the picks start
 from flops. The write-buffer allocator forms each port's line count with and without a new line before
 the round-robin grant and lets the grant pick one. A write port keeps the last-beat and new-access flags of its burst in
 registers, updated with the address and the beat count, so that its write-buffer request does not wait on
 the compares. Its B FIFO is a pointer FIFO, so BREADY from the port moves only the read pointer and the
 count and never reaches the enables of the stored entries.
+
+The other port FIFOs (``ard_axi_fifo``) keep their head in a register of its own and the other entries in
+a ring behind it. A pop loads only the head, and a push writes its ring slot whether or not a pop comes, so
+a late pop, such as the AR pop at the last access of a split or the AW pop at the last W beat, selects
+only the head entry. A read port's split sets a flag one access ahead when its next access is the last, so
+the compare of the access address with the burst's last access is not on the AR pop.
 
 A bank's next activate after an auto-precharge may follow tRPpb after the precharge counter expires. The
 bank keeps the precharge count plus tRPpb - 1 in a counter of its own, loaded from sums formed once for all
@@ -670,7 +687,10 @@ waiting lookup is granted cannot take its place.
 For timing, the fresh and the marked pools are picked side by side and one pick is chosen after, so the
 reduction of every mark into ``refused_any`` does not feed the isolate of the lowest candidate. Each
 pointer is held as a mask of the entries at or after it, and the pick is registered one-hot and turned
-into the next mask in the following cycle. The lookup order is the same as with encoded pointers.
+into the next mask in the following cycle. The lookup order is the same as with encoded pointers. The
+state after 4 refusals is kept in a flag that is set with the refusal that reaches the count, so the
+count's compare does not feed the pools. Each isolate of the lowest candidate takes the OR of the
+candidates below every entry, formed in doubling steps, in place of a borrow chain.
 
 The cap must not keep the waiting lookup out for good. Early sub-word writes can fill it while they wait
 for older reads of their lines, and if those reads are marked, they are held while a lookup waits. A

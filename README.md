@@ -249,24 +249,42 @@ describes the reports. The figures below are those of the last run, on the prese
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +2.0 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -101.0 ps (see known issues) |
-| Cells, of which registers | 505,260, of which 82,898 |
-| Cell area, macros included | 75,355 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +17.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -12.5 ps (see known issues) |
+| Cells, of which registers | 503,908, of which 83,022 |
+| Cell area, macros included | 75,410 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 8.3 minutes on two threads, at a low priority beside a CI run |
+| Run time | 1.1 minutes on two threads (65 s wall, 65 s CPU) |
 
-That run was on the RTL before two small changes of the row sub-controller (the idle close of a fresh
-bank and the withdrawal of a power-state entry), which were not synthesized. The worst path of each unit
-with an ideal clock, in ps: `u_axi` -101.0 (a read port's burst split accumulator into its AR FIFO),
-`u_txq` -60.6 (the retry count of the waiting ECC lookup into the write entries' busy flags), `u_csr`
--54.3 (an APB address into a timing-set register), `u_sch` +21.6, `u_qos` +34.8, `u_ecc` +44.2, `u_bnk`
-+51.3, and every other unit above +196. The paths reworked since the run before no longer end a unit's
-worst path: a bank's activate timer into a rank's tRRD timer (-88.9 before, +194.3 in the rework's own
-run), the ECC cache's lookup tag into its line-full flags (-37.3 before, +110.1), and the free read-entry
-count of `ard_qos` into a token bucket (-18.5 before). In the separate runs of the reworks, on their own
-branches, `u_bnk` was +52.0, `u_qos` +45.7 and `u_ecc` +3.6 ps, and `u_axi` missed by -30.9 ps in the
-write buffer's byte masks, which is not the path that misses now.
+The worst path of each unit with an ideal clock, in ps: `u_bnk` -12.5 (the column pick's rank into a
+rank's write timer), `u_ecc` +2.4 (the ECC cache's victim into a line's check-byte valid flags), `u_axi`
++4.4 (a write port's W FIFO count through the write buffer's grant into a RAM byte mask), `u_csr` +42.6
+(the counter clear into a waste counter), `u_txq` +55.5, `u_sch` +55.7, `u_qos` +75.6, and every other unit
+above +220. `u_bnk` is the only unit that misses, and it had +101.0 ps in the run before this rework, which
+did not touch it.
+
+This rework changed the paths below. The figures before are from a `make synth` run on the RTL before the
+rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are the worst
+path that ends in the same registers in this run.
+
+| Path | Before | After |
+|---|---|---|
+| `ard_axi_rport` R burst load, from the slot table into the running burst's line and fields | -28.1 | +35.4 (the port's worst, now the return-buffer bypass compare into the line register) |
+| `ard_axi_rsplit` split accumulator into the AR FIFO | +180.1 (-101.0) | +130.2 |
+| `ard_txq_ecc` busy flags of the entries (from the retry count of the waiting lookup in the run before) | +83.4 (-60.6) | +61.7 (from the scheduler's pass flags) |
+| `ard_csr` APB address into a timing-set register | +115.5 (-54.3) | +432.0 |
+| `ard_csr` APB read, address into the read registers | +217.1 | +81.0 |
+| Write port's spare FIFO | +254.3 | +226.2 |
+| Write port into the write buffer's byte masks | +7.9 | +4.4 |
+| ECC cache lookup into the line valid flags (not reworked) | +32.2 | +2.4 |
+
+The read port now loads its running burst at the last beat and whenever no burst runs, so only the ready
+check chooses between the two picked records, and the error response is kept in the slot's split and ready
+flags. The port FIFOs keep their head in a register of its own, so a pop selects only the head. The split
+and the ECC lookup pick keep flags decided a cycle ahead, and the lookup pick's lowest-entry isolates use a
+prefix OR. `ard_csr` takes a write's address, data and strobes in the setup phase and writes from those
+registers in the access phase. In an intermediate run with only the read port changed, the timing-set path
+showed -81.9 ps, which is the swing that the next paragraph describes.
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -276,9 +294,10 @@ the worst path that ends in each reworked unit, in ps, before the rework and in 
 | Endpoints | Before | After |
 |---|---|---|
 | `ard_axi_rport` (R burst load, line and slot registers) | -161.1 | -45.9, -4.3, -11.9, -150.5, -32.7, -6.6, -17.2 |
-| `ard_axi_rport` with the running slot kept one-hot, the same-ID pairs kept in registers and the error flags read from the slot | -17.2 | +14.3, -5.1, -42.1 (the last on the current RTL) |
+| `ard_axi_rport` with the running slot kept one-hot, the same-ID pairs kept in registers and the error flags read from the slot | -17.2 | +14.3, -5.1, -42.1, -28.1 (the last before this rework) |
+| `ard_axi_rport` loaded while idle, with the ready check last and the error flags kept in the slot's split and ready flags | -28.1 | +35.4 (the current RTL) |
 | `ard_csr_cnt` (refresh windows of the counters) | -1.1 | +88.4, +81.4, +38.0, +58.5, +87.2, +153.6, +157.5 |
-| `ard_bnk` (activate timers) | -65.4 | +8.2, +11.1, -23.6, +31.1, +3.4, +31.1, -23.1, +10.1, +10.6, +14.9 (the last on the current RTL) |
+| `ard_bnk` (activate timers) | -65.4 | +8.2, +11.1, -23.6, +31.1, +3.4, +31.1, -23.1, +10.1, +10.6, +14.9, +101.0, -12.5 (the last two before and after this rework, which changed no bank RTL) |
 | `ard_sch_col` (column picker) with the final pick one-hot and the fields selected per group | -49.2 to +51.4, +29.5 | +105.7, +44.3 (both in stage one), +1.8 (stage one, from the read entries) |
 | `ard_csr` (APB read, and table writes from `paddr`) with the group words registered apart | -139.1 to +88.6, +3.0 | +85.2, +85.8 (both table writes), +90.7 (counters) |
 
@@ -396,16 +415,17 @@ RTL, with the standard-cell models of the ASAP7 platform in `FLOW_HOME` and the 
 control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both command slot valids, the
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
-top-level cases. It is not run in CI. The figures are from one run on the present RTL, beside a whole
-`.ci/run` on the same machine, and the extra cases from a run on the RTL before the last merges.
+top-level cases. It is not run in CI. The figures are from one run on the netlist of the last `make synth`
+run, on the present RTL, and the cases of the last row from a second `make gate` call with `GATE_CASES` on
+the same netlist.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, two threads) | 3.3 minutes |
-| `top_smoke`, seed 1 | pass, 557 checks, 156 s |
-| `top_ecc_smoke`, seed 1 | pass, 559 checks, 146 s |
+| Synthesis (`make synth`, two threads) | 1.1 minutes |
+| `top_smoke`, seed 1 | pass, 557 checks, 8 s |
+| `top_ecc_smoke`, seed 1 | pass, 559 checks, 9 s |
 | Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
-| `top_rand_all`, `top_reset_mid`, `top_ecc_rand`, `top_freq_switch` (seed 1, with `GATE_CASES`, earlier RTL) | pass, in 301 s, 120 s, 356 s and 219 s |
+| `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`) | pass, in 45 s, 24 s and 10 s |
 
 The check of control outputs also runs on the RTL in `top_smoke` and `top_ecc_smoke` of `make test`, where
 the simulator is four-state. It was shown able to fail on a copy of the netlist with the reset taken off
@@ -419,7 +439,7 @@ the sequencer's state flops.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no case that shows the cap full) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line. The aged-write turn now bounds this: the eight writes age, get write mode and free the cap (`doc/interface.rst`, "Aging and outstanding reads"). `top_ecc_cap_subword` builds the sequence from the ports and passes (630 cycles for the read behind the sub-word write, 20,430 before the aged turns), and `top_ecc_lookup_cap` passes, but neither can show from the ports that the cap was reached. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+17.0 ps in the last run, on the present RTL). With an ideal clock and wires by fan-out the last run misses only in `u_bnk`, by -12.5 ps (the column pick's rank into a rank's write timer), a unit that had +101.0 ps in the run before and whose RTL did not change. The read port's burst load, the read split into the AR FIFO, the waiting ECC lookup into the busy flags and the APB address into the timing sets now have +61.7 ps or more, or no longer end a unit's worst path. The ECC cache's victim into its check-byte valid flags (+2.4 ps), a write port's path through the write buffer's grant into a RAM byte mask (+4.4 ps) and the read port's return-buffer bypass compare (+35.4 ps) still have no margin against the swing of about 100 ps between runs when other units change |
 | Layout and equivalence (`make pnr`) | 31 units and submodules are routed with no DRC violation, positive setup and hold slack at both corners and a passing equivalence proof, each on the RTL of its last layout. `ard_txq_ins` is now laid out whole (+9.1 ps setup) and the stored lines of the ECC cache are in `ard_ecc_cache_line`. The own logic of `ard_sch`, `ard_ecc_cache`, `ard_ecc` and `ard_txq` is counted but not laid out, so `make pnr` fails on these rows. The rows of `ard_axi_rport`, `ard_axi_wport`, `ard_axi_rsplit`, `u_bnk`, `u_qos`, `u_csr`, `ard_sch_col`, `ard_sch_row` and `ard_txq_ecc` were laid out before their last RTL change and not again, and one `make pnr` over the whole unit list on one commit has not been run. The unit constraints budget 500 ps at each side of a unit boundary, so a path that crosses two units is not timed as a whole |
 | Formal real-time bound | `fv_sch rt_bmc` now passes at depth 28 in `make formal`, which holds the whole bound of the first read that falls due with per-bank refresh (21 cycles). The deeper `rt_deep` job (depth 35, the 28-cycle bound with all-bank refresh, a blocking write and a second due read) still runs by hand and has not been decided. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is still bounded at depth 10 on at most four entries per queue, which does not cover an entry's whole life; an unbounded attempt proved one of five assertions and left four open after 30 minutes, and the depth that covers a whole life was not derived. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
