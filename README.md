@@ -254,7 +254,7 @@ describes the reports. The figures below are those of the last run, on the prese
 | Cells, of which registers | 503,908, of which 83,022 |
 | Cell area, macros included | 75,410 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 1.1 minutes on two threads (65 s wall, 65 s CPU) |
+| Run time | 0.7 to 1.1 minutes on two threads (43 s and 65 s wall in two runs of the same RTL, 65 s CPU) |
 
 The worst path of each unit with an ideal clock, in ps: `u_bnk` -12.5 (the column pick's rank into a
 rank's write timer), `u_ecc` +2.4 (the ECC cache's victim into a line's check-byte valid flags), `u_axi`
@@ -285,6 +285,15 @@ and the ECC lookup pick keep flags decided a cycle ahead, and the lookup pick's 
 prefix OR. `ard_csr` takes a write's address, data and strobes in the setup phase and writes from those
 registers in the access phase. In an intermediate run with only the read port changed, the timing-set path
 showed -81.9 ps, which is the swing that the next paragraph describes.
+
+Five more restructurings, each equivalent at the ports, were synthesized on top of this RTL and left out:
+the round-robin pick isolated by prefix OR, the read port's slot fields written into every free slot, the
+port FIFOs writing their free slot and empty head in every cycle, the write-buffer allocator's port pick
+kept one-hot, and the owner of a freed line looked up as the free is registered. They were added one at a
+time, and the last two were also tried alone. Each run shortened the path aimed at but moved another path
+below zero, in this order: the read port's slot fill (-83.2 ps), an AR FIFO head from `s_arvalid`
+(-52.1 ps), an allocator's port count (-45.9 ps and -63.8 ps), the lookup pick's rotation pointers
+(-103.0 ps), and with the last two alone a write-buffer byte mask (-122.7 ps).
 
 A run of the same design repeats its figures exactly, but the worst slack of a unit with an ideal clock
 can change by more than 100 ps when only other units change, because the buffers that synthesis gives
@@ -415,17 +424,16 @@ RTL, with the standard-cell models of the ASAP7 platform in `FLOW_HOME` and the 
 control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both command slot valids, the
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
-top-level cases. It is not run in CI. The figures are from one run on the netlist of the last `make synth`
-run, on the present RTL, and the cases of the last row from a second `make gate` call with `GATE_CASES` on
-the same netlist.
+top-level cases. It is not run in CI. The figures are from one `make gate` call with all five cases in
+`GATE_CASES`, on the netlist of the last `make synth` run, on the present RTL.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, two threads) | 1.1 minutes |
-| `top_smoke`, seed 1 | pass, 557 checks, 8 s |
-| `top_ecc_smoke`, seed 1 | pass, 559 checks, 9 s |
+| Synthesis (`make synth`, two threads) | 0.7 minutes |
+| `top_smoke`, seed 1 | pass, 557 checks, 6 s |
+| `top_ecc_smoke`, seed 1 | pass, 559 checks, 7 s |
 | Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
-| `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`) | pass, in 45 s, 24 s and 10 s |
+| `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`) | pass, in 41 s, 25 s and 10 s |
 
 The check of control outputs also runs on the RTL in `top_smoke` and `top_ecc_smoke` of `make test`, where
 the simulator is four-state. It was shown able to fail on a copy of the netlist with the reset taken off
