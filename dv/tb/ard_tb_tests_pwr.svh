@@ -228,6 +228,7 @@
   // Wait for a queued access of the rank, then for the queue of the rank to empty
   task automatic wait_queue_empty(input int rank);
     /*verilator no_inline_task*/
+`ifndef ARD_GATE_NETLIST
     int n = 0;
     while (!u_dut.txq_rank_pending[rank] && n < 4000) begin
       @(posedge clk);
@@ -238,6 +239,9 @@
       n++;
     end
     check(n < 4000, $sformatf("the queue of rank %0d emptied", rank));
+`else
+    fail("wait_queue_empty needs the RTL's internal signals");
+`endif
   endtask
 
   // Slot-interface and AR events of rank 0 and port 0, by issue cycle. An entry is logged as twice its
@@ -387,6 +391,9 @@
     int after_asserted[2];
     int after_early[2];
     int phase_worst;
+`ifdef ARD_GATE_NETLIST
+    fail("pwr_entry_race needs the RTL's internal signals");
+`else
     bring_up();
     bound[0] = 12 + tset[0][ARD_T_XP];
     bound[1] = 12 + tset[0][ARD_T_XSR] + tset[0][ARD_T_RCD];
@@ -509,4 +516,5 @@
     end
     figure("after_entry_read_latency_beyond_rdlat_pd", after_worst[0], "cycles", "<=", after_bound[0]);
     figure("after_entry_read_latency_beyond_rdlat_sr", after_worst[1], "cycles", "<=", after_bound[1]);
+`endif
   endtask
