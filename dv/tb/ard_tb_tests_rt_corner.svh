@@ -398,6 +398,279 @@
     figure("poison_flip_okay_reads", okay_reads, "reads", "<=", 0);
   endtask
 
+  //------------------------------------------------------------------
+  // Two due reads of one bank, the first behind a write that waits for older reads
+  //------------------------------------------------------------------
+
+  // Rows of bank 0 on the continuous map (bank 0 is bank group 0, bank 0, so a row is A[30:15])
+  localparam longint TWO_ROW_HELD = 64'h200;
+  localparam longint TWO_ROW_LINE = 64'h201;
+  localparam longint TWO_ROW_OTHER = 64'h202;
+  localparam int TWO_COL_LINE = 5;
+  localparam int TWO_COL_OTHER = 3;
+  localparam int TWO_READERS = 6;
+  localparam int TWO_READS_EACH = 4;
+
+  // Bank 0 commands seen while the case runs
+  typedef struct {
+    longint t;
+    int code;
+    int row;
+    int col;
+  } two_cmd_t;
+  two_cmd_t two_log[$];
+  bit two_on;
+  bit two_stop;
+  bit two_trace = $test$plusargs("two_trace");
+  int two_line_ars;
+  int two_stream_ars;
+  int two_stream_posted;
+  int two_held_reads;
+  longint two_ar_t[2];
+  longint two_end_t[2];
+
+  // Log bank 0 row and column commands of rank 0, count the ARs of line L from the best-effort ports and
+  // time the two real-time reads (IDs 0 and 1 of port 0)
+  always @(posedge clk) begin
+    if (rst_n && two_on) begin
+      for (int s = 0; s < 2; s++) begin
+        if (phy_cmd_valid[s] && phy_cmd_rank[s] == 0) begin
+          automatic int code = phy_cmd_code[s*4+:4];
+          automatic int ba = phy_cmd_ba[s*4+:4];
+          automatic int bg = phy_cmd_bg[s*2+:2];
+          automatic int bank = ((ba & 3) << 2) | (bg & 3);
+          automatic two_cmd_t c;
+          c.t = cycle;
+          c.code = code;
+          c.row = phy_cmd_row[s*18+:18];
+          c.col = phy_cmd_col[s*6+:6];
+          if (code == ARD_CMD_PREA || code == ARD_CMD_REFAB ||
+              (bank == 0 && (code == ARD_CMD_ACT || code == ARD_CMD_PRE || code == ARD_CMD_RD ||
+                             code == ARD_CMD_WR || code == ARD_CMD_MWR)))
+          begin
+            if (bank == 0 && code == ARD_CMD_RD && c.row == TWO_ROW_HELD) two_held_reads++;
+            two_log.push_back(c);
+            if (two_trace)
+              $display("cycle %0d: bank 0 command %0d row 0x%0h col %0d", cycle, code, c.row, c.col);
+          end
+        end
+      end
+      for (int p = 1; p <= TWO_READERS; p++)
+        if (s_arvalid[p] && s_arready[p] &&
+            (longint'(s_araddr[p*33+:33]) >> 6) == (two_line(TWO_ROW_LINE, TWO_COL_LINE) >> 6))
+          two_line_ars++;
+      if (s_arvalid[7] && s_arready[7]) two_stream_ars++;
+      if (s_arvalid[0] && s_arready[0] && s_arid[7:0] < 2) two_ar_t[s_arid[7:0]] = cycle;
+      if (s_rvalid[0] && s_rready[0] && s_rlast[0] && s_rid[7:0] < 2) two_end_t[s_rid[7:0]] = cycle;
+    end
+  end
+
+  // Address of a 64 B line of bank 0 on the continuous map with bank groups
+  function automatic longint two_line(input longint row, input int col);
+    return (row << 15) | (longint'(col) << 6);
+  endfunction
+
+  // Keep row hits queued in bank 0 with whole-row 2 KB reads, posting each once the port has taken the
+  // one before, so that the hits end soon after the stream is stopped
+  task automatic two_hit_stream(input int p);
+    /*verilator no_inline_task*/
+    while (!two_stop) begin
+      post_read(p, two_line(TWO_ROW_HELD, 0), 127, 4, ARD_AXI_INCR, two_stream_posted % 4);
+      two_stream_posted++;
+      while (cmdq[p].size() != 0) @(posedge clk);
+    end
+  endtask
+
+  // Port 7 keeps bank 0 open at row R0 with hits while ports 1 to 6 each read line L (row R1) four times,
+  // the most that their four burst slots allow. Narrow writes to L follow (+two_due_writes, 1 by default),
+  // so that a read of L cannot be answered from a write, and the testbench waits for their B responses.
+  // Port 0 (real-time) then reads L (D1) and a line of row R2 (D2), back to back. D1 falls due first
+  // and opens R1, and the ban of a bank with a due hit keeps R1 open through the older reads of L, the
+  // writes and D1's RD, after which D2 needs its own precharge and activate.
+  task automatic test_rt_two_due_chain();
+    /*verilator no_inline_task*/
+    int deadline;
+    int writes;
+    int limit;
+    int refreshes_before;
+    int bound_first;
+    int bound_second;
+    int latency_first;
+    int latency_second;
+    int n;
+    int line_reads_early = 0;
+    int line_reads_held = 0;
+    int line_writes = 0;
+    longint line = two_line(TWO_ROW_LINE, TWO_COL_LINE);
+    longint other = two_line(TWO_ROW_OTHER, TWO_COL_OTHER);
+    longint t_act_line = -1;
+    longint t_last_write = -1;
+    longint t_first_read = -1;
+    longint t_act_other = -1;
+    longint t_read_other = -1;
+    bit live = $test$plusargs("two_due_hits_live");
+    int margin;
+    if (!$value$plusargs("rt_deadline=%d", deadline)) deadline = 0;
+    if (!$value$plusargs("two_due_margin=%d", margin)) margin = 2 + deadline / 4;
+    if (!$value$plusargs("two_due_writes=%d", writes)) writes = 1;
+    if (!$value$plusargs("rt_ref_limit=%d", limit)) limit = 8;
+
+    // One rank, ECC off, 575 MHz, continuous map, so that a 2 KB burst stays in one row of bank 0
+    cfg_map = ARD_MAP_CONT;
+    corner_bring_up(0, 0, 0, 0);
+    apb_write(ARD_REG_AGE, 32'd4095);
+    set_knobs(0, 0, 0, 0, 100, 100, 2);
+    for (int p = 1; p <= TWO_READERS; p++) set_knobs(p, 0, 0, 0, 100, 100, 8);
+    set_knobs(7, 0, 0, 0, 100, 100, 2);
+
+    // Bound both reads for two outstanding, D1 with the ECC-off blocking-write terms and D2 without
+    corner_deadline(deadline, 2, 1'b1);
+    bound_first = rt_bound_now;
+    bound_second = rt_bound_of_mode(0, deadline, 1'b0, 1'b0, 2, 1'b0, 1'b0);
+    rt_line_bound[line] = bound_first;
+    rt_line_bound[other] = bound_second;
+    $display("bound of D1 (line 0x%0h, behind a write) %0d cycles, of D2 (line 0x%0h) %0d cycles", line,
+             bound_first, other, bound_second);
+
+    // Let pulled-in refreshes settle, then turn refresh off for the window
+    repeat (300) @(posedge clk);
+    apb_write(ARD_REG_REF, limit);
+    refreshes_before = u_dram.n_cmd[ARD_CMD_REFAB];
+    two_log.delete();
+    two_line_ars = 0;
+    two_stream_ars = 0;
+    two_stream_posted = 0;
+    two_held_reads = 0;
+    two_ar_t = '{-1, -1};
+    two_end_t = '{-1, -1};
+    two_on = 1;
+
+    // Start the row hits on R0 and let the queue fill with them
+    two_stop = 0;
+    fork
+      two_hit_stream(7);
+    join_none
+    repeat (300) @(posedge clk);
+
+    // Queue the reads of L behind the hits
+    $display("cycle %0d: ports 1 to %0d read line 0x%0h %0d times each", cycle, TWO_READERS, line,
+             TWO_READS_EACH);
+    for (int p = 1; p <= TWO_READERS; p++)
+      for (int i = 0; i < TWO_READS_EACH; i++) post_read(p, line, 3, 4, ARD_AXI_INCR, i);
+    n = 0;
+    while (two_line_ars < TWO_READERS * TWO_READS_EACH && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(two_line_ars == TWO_READERS * TWO_READS_EACH,
+          $sformatf("%0d of %0d reads of line 0x%0h accepted", two_line_ars, TWO_READERS * TWO_READS_EACH,
+                    line));
+
+    // Leave the port splits and the insert arbiter time to queue every read of L ahead of the writes
+    repeat (100) @(posedge clk);
+
+    // Write parts of L from the same ports, all at once, and wait for every B
+    begin
+      int written = writes_of(1, TWO_READERS);
+      $display("cycle %0d: %0d narrow writes of line 0x%0h", cycle, writes, line);
+      for (int j = 0; j < writes; j++)
+        post_write(1 + j % TWO_READERS, line + 4 * (j % 16), 0, 2, ARD_AXI_INCR, 4 + j / TWO_READERS);
+      n = 0;
+      while (writes_of(1, TWO_READERS) < written + writes && n < 2000) begin
+        @(posedge clk);
+        n++;
+      end
+      check(writes_of(1, TWO_READERS) == written + writes,
+            $sformatf("the %0d writes of line 0x%0h are answered", writes, line));
+    end
+    repeat (4) @(posedge clk);
+
+    // Stop the hits and post the two real-time reads back to back on port 0 when the last hits are
+    // issued, so that D1 falls due as R0 is given up. With +two_due_hits_live the hits go on until D2
+    // has waited 100 cycles past its bound.
+    if (live) begin
+      $display("cycle %0d: port 0 reads line 0x%0h (D1) and line 0x%0h (D2) while the hits go on", cycle, line,
+               other);
+      post_read(0, line, 3, 4, ARD_AXI_INCR, 0);
+      post_read(0, other, 3, 4, ARD_AXI_INCR, 1);
+      while (two_ar_t[1] < 0 || (cycle < two_ar_t[1] + bound_second + 100 && two_end_t[1] < 0)) @(posedge clk);
+      two_stop = 1;
+      $display("cycle %0d: hits stopped, D2 %s", cycle, (two_end_t[1] < 0) ? "still waits" : "done");
+    end else begin
+      two_stop = 1;
+      while (cmdq[7].size() != 0 || two_stream_ars < two_stream_posted) @(posedge clk);
+      $display("cycle %0d: hits stopped after %0d bursts, %0d of %0d hits issued", cycle, two_stream_posted,
+               two_held_reads, 32 * two_stream_posted);
+      n = 0;
+      while (two_held_reads < 32 * two_stream_posted - margin && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      check(two_held_reads >= 32 * two_stream_posted - margin,
+            $sformatf("%0d of %0d hits of R0 issued", two_held_reads, 32 * two_stream_posted));
+      $display("cycle %0d: port 0 reads line 0x%0h (D1) and line 0x%0h (D2), %0d hits of R0 left", cycle, line,
+               other, 32 * two_stream_posted - two_held_reads);
+      post_read(0, line, 3, 4, ARD_AXI_INCR, 0);
+      post_read(0, other, 3, 4, ARD_AXI_INCR, 1);
+    end
+    rt2_port0_idle();
+    wait fork;
+    wait_idle(100000, "two due reads");
+    two_on = 0;
+    check(u_dram.n_cmd[ARD_CMD_REFAB] == refreshes_before, "no refresh in the window");
+    apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
+
+    // Find the sequence at the device: the ACT of R1, the reads of L, the writes of L, D1's RD, the ACT
+    // of R2 and D2's RD
+    foreach (two_log[i]) begin
+      two_cmd_t c = two_log[i];
+      bit of_line = (c.row == TWO_ROW_LINE) && (c.col == 2 * TWO_COL_LINE);
+      if (c.code == ARD_CMD_ACT && c.row == TWO_ROW_LINE && t_act_line < 0) t_act_line = c.t;
+      if (c.code == ARD_CMD_RD && of_line && c.t < two_ar_t[0]) line_reads_early++;
+      if (c.code == ARD_CMD_RD && of_line && c.t > two_ar_t[0] && t_last_write < 0) begin
+        line_reads_held++;
+        if (t_first_read < 0) t_first_read = c.t;
+      end
+      if ((c.code == ARD_CMD_WR || c.code == ARD_CMD_MWR) && of_line) begin
+        line_writes++;
+        t_last_write = c.t;
+      end
+      if (c.code == ARD_CMD_ACT && c.row == TWO_ROW_OTHER && t_act_other < 0) t_act_other = c.t;
+      if (c.code == ARD_CMD_RD && c.row == TWO_ROW_OTHER && c.col == 2 * TWO_COL_OTHER && t_read_other < 0)
+        t_read_other = c.t;
+    end
+    foreach (two_log[i])
+      if (two_log[i].t >= two_ar_t[0] && two_log[i].t <= two_end_t[1] &&
+          !(two_log[i].code == ARD_CMD_RD && two_log[i].row == TWO_ROW_LINE))
+        $display("bank 0 command %0d row 0x%0h col %0d at D1's AR + %0d", two_log[i].code, two_log[i].row,
+                 two_log[i].col, two_log[i].t - two_ar_t[0]);
+    latency_first = int'(two_end_t[0] - two_ar_t[0]);
+    latency_second = int'(two_end_t[1] - two_ar_t[1]);
+    $display("D1 AR at cycle %0d, D2 AR at cycle %0d, deadline %0d", two_ar_t[0], two_ar_t[1], deadline);
+    $display("R1 ACT at D1's AR + %0d, %0d reads of L from D1's AR + %0d, %0d writes of L, the last at D1's AR + %0d",
+             t_act_line - two_ar_t[0], line_reads_held, t_first_read - two_ar_t[0], line_writes,
+             t_last_write - two_ar_t[0]);
+    $display("R2 ACT at D1's AR + %0d, D2's RD at D1's AR + %0d", t_act_other - two_ar_t[0],
+             t_read_other - two_ar_t[0]);
+    $display("D1 took %0d cycles (bound %0d), D2 took %0d cycles (bound %0d = D + %0d)", latency_first,
+             bound_first, latency_second, bound_second, bound_second - deadline);
+
+    // Require the sequence of the case, then the bound of each read
+    check(line_reads_early == 0, $sformatf("%0d reads of line 0x%0h issued before D1 was posted", line_reads_early,
+                                           line));
+    check(line_reads_held == TWO_READERS * TWO_READS_EACH,
+          $sformatf("%0d reads of line 0x%0h issued before its first write, expected the %0d older reads",
+                    line_reads_held, line, TWO_READERS * TWO_READS_EACH));
+    check(two_end_t[0] > two_ar_t[0] && two_end_t[1] > two_ar_t[1], "D1 and D2 timed");
+    check(t_act_line > two_ar_t[0] + deadline, "R1 opened after D1's AR plus its deadline");
+    check(line_writes >= 1, $sformatf("%0d writes of line 0x%0h issued", line_writes, line));
+    check(t_act_other > t_last_write, "R2 opened after the last write of line L");
+    report_figure("rt_two_due_line_writes", line_writes, "writes");
+    figure("rt_two_due_d1_latency", latency_first, "cycles", "<=", bound_first);
+    figure("rt_two_due_d2_latency", latency_second, "cycles", "<=", bound_second);
+    watch_on = 0;
+  endtask
+
   // Dispatch
   task automatic run_rt_corner_test(input string name, output bit known);
     /*verilator no_inline_task*/
@@ -409,6 +682,7 @@
       "rt_ecc_evict_rmw_2r": test_rt_ecc_evict_rmw(1, 1);
       "rt_ecc_inherit_lines": test_rt_ecc_inherit_lines();
       "ecc_poison_flip": test_ecc_poison_flip();
+      "rt_two_due_chain": test_rt_two_due_chain();
       default: known = 0;
     endcase
   endtask
