@@ -319,6 +319,23 @@ fill was uncorrectable.
        every refresh is urgent as soon as it is owed. The testbench requires at least one row of that bank
        closed after its ACT before any column command, one precharge and one refresh while a real-time
        read waited, and checks every read against the ECC-off bound
+   * - ``top_rt_two_due_chain``, ``top_rt_two_due_write_chain``, ``top_rt_due_hit_stream``
+     - Two real-time reads of one bank, the first behind a write, after design review row 66. One rank,
+       ECC off, 575 MHz, continuous map, deadline 0 (``+rt_deadline``), AGE 4095, and refresh turned off
+       for the window (the case requires that no refresh issues in it). Port 7 keeps bank 0 open at row R0
+       with 2 KB reads of the whole row. Ports 1 to 6 then read line L (row R1 of bank 0) four times each,
+       the most that their four burst slots allow, so 24 best-effort reads wait where the review has 60.
+       After 100 cycles a 4-byte write of L follows, or 18 of them from ports 1 to 6 in
+       ``top_rt_two_due_write_chain`` (``+two_due_writes``), which form a chain of 9 write commands. Once
+       every B has arrived the hits are stopped, and when the last two of them are left port 0 (real-time)
+       reads L (D1) and a line of row R2 (D2), back to back, so that D1 falls due first. The testbench
+       requires at the device that no read of L issues before D1 is posted, that R1 opens after D1 is
+       posted, that all 24 older reads issue before the first write of L, and that R2 opens only after
+       the last write. D1 is checked against the bound for two outstanding reads with the ECC-off
+       blocking-write terms (1,125 cycles) and D2 against the bound for two outstanding reads (320
+       cycles), and both latencies are printed. ``top_rt_due_hit_stream`` posts D1 and D2 while the hits
+       go on and stops them 100 cycles after D2 has passed its bound. The FAW wait of the review's case is
+       not arranged, because only bank 0 is activated in the window
    * - ``top_ecc_poison_flip``
      - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
        data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is
