@@ -687,7 +687,8 @@ Seventh review
      - High
      - Each further outstanding real-time read ahead adds one precharge-activate term and its own additions
        to the bound. Open until the design document and B0 are changed.
-     - No case yet. A directed top-level case ``top_rt_two_due_chain`` is proposed. ``fv_sch`` job
+     - ``top_rt_two_due_write_chain`` (fails as a listed known issue, 361 cycles against 320) and
+       ``top_rt_two_due_chain`` (24 reads of L, the most the ports can queue, 217 cycles). ``fv_sch`` job
        ``rt_deep`` cannot reach it with 4-entry queues.
    * - 67
      - Short timing set (RAS 2, RPPB 1, RCD 1), no real-time port. Reads H and M of two rows of closed bank 0,

@@ -476,6 +476,7 @@ the sequencer's state flops.
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 472daea pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure. A read that fell due in step 5, with per-bank refresh, BL16, no blocking write and no other due read (bound 21 cycles), issued its RD 22 cycles later. An ACT chosen before it fell due had opened its bank to another row, and reads that were not due then hit that row with RDs in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read would have become legal (B + RTP after the RD before). The PRE, offered from step 10, issued in step 21. The due read's ban covers PRE and ACT of entries that are not due, not their column commands, and the design document's real-time read bound counts the recovery of one column command before the precharge. Whether a longer stream of such hits holds the read further was not checked. A run by hand on a copy of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 in 348 s by another path: with all-bank refresh, two reads due at once to different rows of bank 0, one of them waiting for a write of its line, bank 0 was activated for the ready read's row in steps 8 and 18 and precharged for the other due read in steps 10 and 20, each time before the ready read's RD, which had not issued 32 cycles after it fell due (bound 28). `rt_bmc` passes at depth 28 because it follows the whole bound only of a read that falls due in step 4. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
+| Two due reads of one bank (`top_rt_two_due_write_chain`) | One rank, ECC off, 575 MHz, deadline 0. The first due read D1 opens its row, and the ban on a bank with a due hit keeps bank 0 on that row through 24 older reads of D1's line, a chain of 9 writes of the line and their write recovery. D2, a due read of another row of bank 0, then took 361 cycles from its AR to its last beat against its bound of D + 320 (`make test`, seed 1, both simulators). The design document's term for a further real-time read ahead (RAS + RPPB) leaves out the first read's blocking write, its older reads and its write chain (design review, "Seventh review", row 66), and the bound has not been corrected. With one write in place of the chain (`top_rt_two_due_chain`) D2 took 217 cycles and passes. The ports can queue only 24 reads of one line (four read bursts on each of six ports), not the review's 60 |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
