@@ -85,13 +85,15 @@ GATE_BENCH := dv/tb/gate.f
 GATE_CASES ?= top_smoke top_ecc_smoke
 GATE_PLUSARGS := +x_check
 
-.PHONY: all lint lint-verilator lint-slang test elab synth pnr gate mutants clean help
+.PHONY: all lint lint-verilator lint-slang test regress elab synth pnr gate mutants clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the simulation and synthesis builds"
-	@echo "make test   unit and top-level tests in the simulator and in Verilator (ONLY=regex, SIMS=sim,vl)"
+	@echo "make test   unit and top-level tests, the simulator on each case's first seed and Verilator on every"
+	@echo "            seed (ONLY=regex, SIMS=sim,vl)"
+	@echo "make regress  every case and seed in the simulator and in Verilator (before a release, outside CI)"
 	@echo "make elab   elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make synth  synthesis of the full design for ASAP7 at the slow corner, with timing, area and macros"
 	@echo "make pnr    synthesis, layout and equivalence check of each unit for ASAP7 (PNR_UNITS=..., outside CI)"
@@ -115,12 +117,18 @@ lint-slang:
 	@echo "== lint: slang, synthesis build"
 	$(SLANG) --top $(TOP) -Wextra -Werror -F $(RTL_SYN_F) rtl/lib/asap7/fakeregfile_128x64.v
 
-# The Verilator leg keeps coverage data, which make coverage reads (COVERAGE=0 to skip)
+# The Verilator leg keeps coverage data, which make coverage reads (COVERAGE=0 to skip). make test runs the
+# simulator on each case's first seed and Verilator on every seed; make regress runs every seed in both.
+TEST_RUN = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_LIST) --build $(BUILD)/test \
+  --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage $(BUILD)/coverage)
+
 test:
-	@echo "== test: $(TEST_LIST), $(JOBS) jobs"
-	python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_LIST) --build $(BUILD)/test \
-	  --jobs $(JOBS) --sims $(SIMS) $(if $(ONLY),--only '$(ONLY)') \
-	  $(if $(filter 1,$(COVERAGE)),--coverage $(BUILD)/coverage)
+	@echo "== test: $(TEST_LIST), $(JOBS) jobs, simulator on each case's first seed"
+	$(TEST_RUN) --sims $(SIMS) --sim-seeds first $(if $(ONLY),--only '$(ONLY)')
+
+regress:
+	@echo "== regress: $(TEST_LIST), $(JOBS) jobs, every seed in the simulator and in Verilator"
+	$(TEST_RUN) --sims sim,vl --sim-seeds all
 
 elab:
 	@echo "== elab: synthesis file list"

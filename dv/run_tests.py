@@ -323,6 +323,9 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--sims", default="sim,vl")
     parser.add_argument("--coverage", default="", help="build Verilator with coverage and keep its data here")
+    parser.add_argument("--sim-seeds", choices=("all", "first"), default="all",
+                        help="seeds of the simulator leg: every seed, or each case's first where Verilator runs "
+                             "the others")
     args = parser.parse_args()
 
     started = time.time()
@@ -473,15 +476,35 @@ def main():
                 scheduler.add(estimate(other[0], other[1], history), other)
             scheduler.cancel(len(waiting))
 
+    # Leave a later seed out of the simulator leg only where the Verilator leg runs that seed
+    first_seed = {}
+    for case in cases:
+        first_seed.setdefault(case["name"], case["seed"])
     jobs = []
+    left_out = []
     for case in cases:
         if case["bench"] == "script":
             jobs.append((case, "py"))
             continue
+        in_vl = "vl" in sims and "novl" not in case["flags"]
         for sim in sims:
-            if sim == "vl" and "novl" in case["flags"]:
+            if sim == "vl" and not in_vl:
+                continue
+            if sim == "sim" and args.sim_seeds == "first" and in_vl and case["seed"] != first_seed[case["name"]]:
+                left_out.append(case)
                 continue
             jobs.append((case, sim))
+    left_out_text = []
+    for case in left_out:
+        if left_out_text and left_out_text[-1][0] == case["name"]:
+            left_out_text[-1][1].append(str(case["seed"]))
+        else:
+            left_out_text.append((case["name"], [str(case["seed"])]))
+    left_out_text = ", ".join(f"{name} seed{'s' if len(seeds) > 1 else ''} {','.join(seeds)}"
+                              for name, seeds in left_out_text)
+    if left_out:
+        print(f"simulator leg on each case's first seed only: {len(left_out)} runs left out, which Verilator "
+              f"runs and make regress runs in both ({left_out_text})", flush=True)
 
     # Start the simulator runs at once and each bench's Verilator runs when its build is done
     # With a compile cache, the shortest simulator run of each bench goes first and alone, so that the
@@ -572,6 +595,7 @@ def main():
                   f".s{case['seed']}.{sim}.log", flush=True)
     if build_pool:
         build_pool.shutdown()
+    results += [f"{case['name']} {case['seed']} sim NOTRUN\n" for case in left_out]
 
     with open(history_path, "w") as handle:
         json.dump(times, handle, indent=0, sort_keys=True)
@@ -606,6 +630,9 @@ def main():
         print(f"CPU time of the {sim} leg: {builds}runs {total:.0f} s")
     for key, tag in sorted(spoiled.items()):
         print(f"simulator cache {key} spoiled by {tag}, later runs of its bench in the plain form")
+    if left_out:
+        print(f"simulator runs left out (seeds after each case's first, run in Verilator only): {len(left_out)} "
+              f"({left_out_text})")
     if failures:
         print("failed: " + ", ".join(failures))
     print(f"known issues that failed as listed (not counted): {known_failed}")
