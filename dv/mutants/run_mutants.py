@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 # Read the regression list as make test does
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir))
@@ -158,30 +159,27 @@ def main():
             else:
                 shutil.copy(item, os.path.join(work, item))
 
-    def run_test(work, test):
-        # Run the test's seeds one at a time and stop at the first failure, which already decides the row
+    def test_seeds(work, test):
+        # Read the test's seeds in list order from the copy's regression list
+        return [case["seed"] for case in read_list(os.path.join(work, "dv", "tests", "cases", "regress.txt"))
+                if case["name"] == test]
+
+    def run_test(work, test, seed):
+        # Run one seed of the test in the simulator
         with open(os.path.join(work, "dv", "tests", "cases", "regress.txt")) as handle:
             entries = [line.split("#", 1)[0].split() for line in handle]
-        lines = [" ".join(words[:4] + [seed] + words[5:]) + "\n" for words in entries
-                 if len(words) >= 5 and words[0] == test for seed in words[4].split(",")]
-        seed_list = os.path.join(work, "build", "seed_list.txt")
+        lines = [" ".join(words[:4] + [str(seed)] + words[5:]) + "\n" for words in entries
+                 if len(words) >= 5 and words[0] == test and str(seed) in words[4].split(",")]
+        seed_list = os.path.join(work, "build", f"seed_list_{seed}.txt")
         os.makedirs(os.path.dirname(seed_list), exist_ok=True)
-        output = ""
-        returncode = 1
-        for line in lines or ["\n"]:
-            with open(seed_list, "w") as handle:
-                handle.write(line)
-            cmd = ["python3", "dv/run_tests.py", "--list", os.path.abspath(seed_list), "--known", "/dev/null",
-                   "--build", "build/test", "--jobs", "1", "--sims", "sim", "--only", f"^{test}$",
-                   "--timeout", str(args.timeout)]
-            step = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            output += step.stdout
-            returncode = step.returncode
-            if returncode != 0:
-                break
-        proc = subprocess.CompletedProcess(cmd, returncode, output)
+        with open(seed_list, "w") as handle:
+            handle.writelines(lines)
+        cmd = ["python3", "dv/run_tests.py", "--list", os.path.abspath(seed_list), "--known", "/dev/null",
+               "--build", "build/test", "--jobs", "1", "--sims", "sim", "--only", f"^{test}$",
+               "--timeout", str(args.timeout)]
+        proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         logs = ""
-        for log in glob.glob(os.path.join(work, "build", "test", "*.log")):
+        for log in glob.glob(os.path.join(work, "build", "test", f"{test}.s{seed}.*.log")):
             with open(log, errors="replace") as handle:
                 logs += handle.read()
         return proc, logs
@@ -206,9 +204,10 @@ def main():
                 if fresh and len(words) > 1 and words[1] == "FAIL":
                     formal_failed.add(words[0])
 
-    # Take the unmutated tests from make test when every seed passed in the simulator and the run started
-    # after the last change to any source it reads
-    test_passed = set()
+    # Take the unmutated simulator runs of make test when the run started after the last change to any
+    # source it reads. make test runs each case's first seed in the simulator, so a later seed's unmutated
+    # run is made here, once a row reaches that seed.
+    test_outcome = {}
     if args.test_results and os.path.exists(args.test_results):
         with open(args.test_results) as handle:
             lines = handle.read().splitlines()
@@ -216,33 +215,52 @@ def main():
         sources = [os.path.join(top, name) for folder in ("rtl", "dv", "tools")
                    for top, dirs, names in os.walk(folder) for name in names if "__pycache__" not in top]
         if started and all(os.path.getmtime(path) < started for path in sources + ["Makefile"]):
-            outcome = {}
             for line in lines[1:]:
                 name, seed, sim, verdict = line.split()
                 if sim == "sim":
-                    outcome[(name, int(seed))] = verdict
-            seeds = {}
-            for case in read_list(os.path.join("dv", "tests", "cases", "regress.txt")):
-                seeds.setdefault(case["name"], []).append(case["seed"])
-            test_passed = {name for name, numbers in seeds.items()
-                           if all(outcome.get((name, seed)) == "PASS" for seed in numbers)}
+                    test_outcome[(name, int(seed))] = verdict
+
+    # Run each seed of a named test at most once on the unmutated tree, in one copy per test so that its
+    # seeds share the simulator's compile
+    base_seed = {}
+    base_locks = {}
+    base_guard = threading.Lock()
+    base_failed = set()
+
+    def base_of(test, seed):
+        with base_guard:
+            lock = base_locks.setdefault(test, threading.Lock())
+        with lock:
+            if (test, seed) in base_seed:
+                return base_seed[(test, seed)]
+            if test_outcome.get((test, seed)) == "PASS":
+                ok, why = True, "taken from the make test run"
+            else:
+                work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
+                if not os.path.isdir(os.path.join(work, "dv")):
+                    copy_tree(work)
+                proc, _ = run_test(work, test, seed)
+                ok = proc.returncode == 0
+                why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
+                if not ok:
+                    base_failed.add(test)
+                    why += f"; its run is kept in {work}"
+            base_seed[(test, seed)] = (ok, why)
+            print(f"{'BASE' if ok else 'BASEFAIL':8s} {test} seed {seed} {'passes' if ok else 'fails'} without a "
+                  f"mutant" + (f" ({why})" if why else ""), flush=True)
+            return ok, why
 
     def formal_job_name(test):
         _, sby_path, task = test.split(":", 2)
         return os.path.basename(sby_path)[:-4] + "_" + task
 
-    # Run each named test once on the unmutated tree. A test that already fails there cannot kill.
+    # Run each named proof once on the unmutated tree. A proof that already fails there cannot kill.
     def run_base(test):
         work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
         copy_tree(work)
-        if test.startswith(FORMAL_PREFIX):
-            verdict, why = run_formal(work, test, args.formal_timeout)
-            ok = verdict == "PASS"
-            why = "" if ok else f"proof did not pass: {verdict}, {why}"
-        else:
-            proc, _ = run_test(work, test)
-            ok = proc.returncode == 0
-            why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
+        verdict, why = run_formal(work, test, args.formal_timeout)
+        ok = verdict == "PASS"
+        why = "" if ok else f"proof did not pass: {verdict}, {why}"
         # Keep a failing base run, whose logs or trace show why no row of its test can be counted
         if ok:
             shutil.rmtree(work, ignore_errors=True)
@@ -275,19 +293,38 @@ def main():
             if result == "PASS":
                 return "SURVIVED", f"{test} still proves"
             return "NORUN", why + ", which is not a kill"
-        proc, logs = run_test(work, test)
-        if "time-out" in proc.stdout:
-            verdict, why = "NORUN", "wall-clock time-out, which is not a kill"
-        elif "cannot run" in proc.stdout:
-            verdict, why = "NORUN", "the test could not run, which is not a kill"
-        elif BUILD_ERROR_RE.search(logs):
-            verdict, why = "NORUN", "the mutant does not build"
-        elif proc.returncode == KILL_EXIT:
-            verdict, why = "KILLED", f"by {test}"
-        else:
-            verdict, why = "SURVIVED", f"{test} still passes"
+        verdict, why = run_seeds(work, test)
         shutil.rmtree(work, ignore_errors=True)
         return verdict, why
+
+    def run_seeds(work, test):
+        # Run the seeds in list order and stop at the first failure. A failure is a kill only when the same
+        # seed passes in the same simulator without the mutant.
+        seeds = test_seeds(work, test)
+        if not seeds:
+            return "NORUN", f"{test} is not in the regression list"
+        for seed in seeds:
+            proc, logs = run_test(work, test, seed)
+            if "time-out" in proc.stdout:
+                return "NORUN", f"wall-clock time-out on seed {seed}, which is not a kill"
+            if "cannot run" in proc.stdout:
+                return "NORUN", "the test could not run, which is not a kill"
+            if BUILD_ERROR_RE.search(logs):
+                return "NORUN", "the mutant does not build"
+            if proc.returncode == KILL_EXIT:
+                ok, _ = base_of(test, seed)
+                if ok:
+                    return "KILLED", f"by {test} seed {seed}"
+                return "BASEFAIL", f"{test} seed {seed} fails without the mutant too, so it cannot kill it"
+            if proc.returncode != 0:
+                return "NORUN", f"the runner ended with exit {proc.returncode} on seed {seed}"
+
+        # A survivor counts only where every seed passes without the mutant too
+        failing = [seed for seed in seeds if not base_of(test, seed)[0]]
+        if failing:
+            return "BASEFAIL", (f"{test} seed{'s' if len(failing) > 1 else ''} {','.join(map(str, failing))} "
+                                f"fail{'' if len(failing) > 1 else 's'} without the mutant, so the run judges nothing")
+        return "SURVIVED", f"{test} still passes, seed{'s' if len(seeds) > 1 else ''} {','.join(map(str, seeds))}"
 
     # Pick the rows. Every row of the table runs, the waived ones too, whose survival is counted as waived.
     only = re.compile(args.only) if args.only else None
@@ -302,22 +339,20 @@ def main():
         else:
             todo.append(row)
 
-    # Bases are needed for every named test that make test or make formal did not already pass
-    def needs_test(row):
-        return not row_status(row).startswith(EQUIV_PREFIX)
+    # A proof's base is needed for every named proof that make formal did not already decide. The bases of
+    # the simulated tests are taken seed by seed as the rows reach them (base_of).
+    def needs_proof(row):
+        return not row_status(row).startswith(EQUIV_PREFIX) and row[7].startswith(FORMAL_PREFIX)
 
     base_ok = {}
     base_jobs = []
-    for test in sorted({row[7] for row in todo if needs_test(row)}):
-        if test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_passed:
+    for test in sorted({row[7] for row in todo if needs_proof(row)}):
+        if formal_job_name(test) in formal_passed:
             base_ok[test] = True
             print(f"BASE     {test} passes without a mutant (taken from the make formal run)", flush=True)
-        elif test.startswith(FORMAL_PREFIX) and formal_job_name(test) in formal_failed:
+        elif formal_job_name(test) in formal_failed:
             base_ok[test] = False
             print(f"BASEFAIL {test} fails without a mutant (taken from the make formal run)", flush=True)
-        elif test in test_passed:
-            base_ok[test] = True
-            print(f"BASE     {test} passes without a mutant (taken from the make test run)", flush=True)
         else:
             base_jobs.append(test)
 
@@ -331,21 +366,21 @@ def main():
         return 0
 
     # A row whose test already fails without a mutant cannot be judged, so its mutant is not run
-    unjudged = [row for row in todo if needs_test(row) and base_ok.get(row[7]) is False]
+    unjudged = [row for row in todo if needs_proof(row) and base_ok.get(row[7]) is False]
     todo = [row for row in todo if row not in unjudged]
 
     jobs = [(estimate(test), "base", test) for test in base_jobs]
     jobs += [(estimate(row[7], row), "row", row) for row in todo]
     jobs.sort(key=lambda job: -job[0])
     print(f"mutants: {len(selected)} of {len(rows)} rows selected, {len(todo)} to run and {len(base_jobs)} "
-          f"unmutated runs, with {args.jobs} jobs", flush=True)
+          f"unmutated proofs, with {args.jobs} jobs", flush=True)
 
     results = {}
     pending = []
 
     def report(row, verdict, why):
         test = row[7]
-        if needs_test(row) and not base_ok.get(test, False):
+        if needs_proof(row) and not base_ok.get(test, False):
             verdict, why = "BASEFAIL", f"{test} fails without the mutant, so it cannot kill it"
         results[row[0]] = (verdict, why)
         note = ""
@@ -381,7 +416,7 @@ def main():
                 pending = [entry for entry in pending if entry[0][7] != item]
                 continue
             verdict, why = outcome
-            if needs_test(item) and item[7] not in base_ok:
+            if needs_proof(item) and item[7] not in base_ok:
                 pending.append((item, verdict, why))
                 print(f"WAITING  {item[0]} ran ({verdict.lower()}), and its verdict waits for the unmutated run of "
                       f"{item[7]}", flush=True)
@@ -390,6 +425,10 @@ def main():
 
     for row, verdict, why in pending:
         report(row, verdict, why)
+
+    # Keep the copy of a test whose unmutated run failed, whose logs show why its rows were not judged
+    for test in {test for test, _ in base_seed} - base_failed:
+        shutil.rmtree(os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test)), ignore_errors=True)
 
     # Count every selected row once, in table order
     order = {row[0]: index for index, row in enumerate(rows)}
