@@ -21,9 +21,11 @@ MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
 # The testbench tasks are kept out of line (no_inline_task), and they read and drive the bench's own
 # signals, which Verilator reports as IMPURE. Waive it, because the runs were seen to give the same
-# results and figures as with the tasks inlined.
+# results and figures as with the tasks inlined. Keep each generated source a file of its own, because
+# Verilator otherwise joins them into one file per build job, and a joined file that is mostly test
+# sequences took model code to -O0 with it (top-level runs took twice the CPU time).
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique"]
+            "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0"]
 # Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
 # times the compile time, and its runs were 5 to 9% slower (top_rt_chain, top_rand_all and top_ecc_rand,
 # seed 1, with the same coverage data).
