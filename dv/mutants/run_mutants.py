@@ -13,7 +13,7 @@ import threading
 
 # Read the regression list as make test does
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir))
-from run_tests import read_list  # noqa: E402
+from run_tests import read_list, run_measured  # noqa: E402
 
 KILL_EXIT = 1
 BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+: error:", re.M)
@@ -25,6 +25,17 @@ UNKNOWN_PROOF_ESTIMATE = 100000
 EQUIV_ESTIMATE = 1000
 RESTORE_RE = re.compile(r"^restores M\d+:\s*")
 SBY_MODE_RE = re.compile(r"^(?:[\w ]+:\s*)?mode\s+(\S+)")
+
+
+# CPU seconds of the commands that each thread has run, to report the cost of each row
+usage = threading.local()
+
+
+def run_command(cmd, cwd, timeout):
+    # Run one command and add its CPU time, with its children's, to the calling thread's count
+    code, output, timed_out, _, cpu = run_measured(cmd, os.devnull, timeout, cwd)
+    usage.cpu = getattr(usage, "cpu", 0.0) + cpu
+    return subprocess.CompletedProcess(cmd, code, output), timed_out
 
 
 def row_status(row):
@@ -78,10 +89,8 @@ def run_equiv(work, source, row, timeout):
     os.symlink(os.path.abspath(work), os.path.join(folder, "gate"))
     shutil.copy(job, os.path.join(folder, "job." + tool))
     cmd = ["eqy", "-f", "-j", "2", "job.eqy"] if tool == "eqy" else ["sby", "-f", "job.sby"]
-    try:
-        proc = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-    except subprocess.TimeoutExpired:
+    proc, timed_out = run_command(cmd, folder, timeout)
+    if timed_out:
         return "NORUN", f"the {tool} job {name} ran past {timeout} s, which decides nothing"
     last = proc.stdout.strip().splitlines()[-1:] or ["no output"]
     if tool == "eqy":
@@ -108,12 +117,10 @@ def run_formal(work, test, timeout):
     out = os.path.abspath(os.path.join(work, "build", "formal", os.path.basename(sby_path)[:-4] + "_" + task))
     os.makedirs(os.path.dirname(out), exist_ok=True)
     cmd = ["sby", "-f", os.path.basename(sby_path), "-d", out, task]
-    try:
-        proc = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-        output = proc.stdout
-    except subprocess.TimeoutExpired:
+    proc, timed_out = run_command(cmd, folder, timeout)
+    if timed_out:
         return "TIMEOUT", f"{test} ran past {timeout} s"
+    output = proc.stdout
     status = ""
     if os.path.exists(os.path.join(out, "status")):
         with open(os.path.join(out, "status")) as handle:
@@ -177,7 +184,8 @@ def main():
         cmd = ["python3", "dv/run_tests.py", "--list", os.path.abspath(seed_list), "--known", "/dev/null",
                "--build", "build/test", "--jobs", "1", "--sims", "sim", "--only", f"^{test}$",
                "--timeout", str(args.timeout)]
-        proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        # The runner applies the time-out to the run itself; this one only stops a runner that hangs
+        proc, _ = run_command(cmd, work, 4 * args.timeout)
         logs = ""
         for log in glob.glob(os.path.join(work, "build", "test", f"{test}.s{seed}.*.log")):
             with open(log, errors="replace") as handle:
@@ -226,6 +234,7 @@ def main():
     base_locks = {}
     base_guard = threading.Lock()
     base_failed = set()
+    base_cpu = {}
 
     def base_of(test, seed):
         with base_guard:
@@ -239,7 +248,12 @@ def main():
                 work = os.path.join(args.build, "base_" + re.sub(r"[^\w.-]", "_", test))
                 if not os.path.isdir(os.path.join(work, "dv")):
                     copy_tree(work)
+                # Count this run apart from the row that asked for it
+                row_cpu = getattr(usage, "cpu", 0.0)
+                usage.cpu = 0.0
                 proc, _ = run_test(work, test, seed)
+                base_cpu[f"{test} seed {seed}"] = usage.cpu
+                usage.cpu = row_cpu
                 ok = proc.returncode == 0
                 why = "; ".join(line for line in proc.stdout.splitlines() if line.startswith(("FAIL", "SIM_RUN")))
                 if not ok:
@@ -377,6 +391,13 @@ def main():
 
     results = {}
     pending = []
+    row_cpu = {}
+
+    def counted(work, item):
+        # Run one job and return its result with the CPU time of the commands it ran
+        usage.cpu = 0.0
+        outcome = work(item)
+        return outcome, usage.cpu
 
     def report(row, verdict, why):
         test = row[7]
@@ -388,7 +409,8 @@ def main():
             note = f"; listed as {row_status(row)}"
         elif verdict == "KILLED" and row_status(row).startswith(("known", "waived")):
             note = "; its status in the table is out of date"
-        print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note})",
+        cost = f", {row_cpu[row[0]]:.1f} s CPU" if row[0] in row_cpu else ""
+        print(f"{verdict:8s} {row[0]} {row[1]} {row[2]}:{row[3]}  {row[5]}  ->  {row[6]}  ({why}{note}{cost})",
               flush=True)
 
     for row in unjudged:
@@ -397,12 +419,16 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for _, kind, item in jobs:
-            future = pool.submit(run_base if kind == "base" else run_one, item)
+            future = pool.submit(counted, run_base if kind == "base" else run_one, item)
             futures[future] = (kind, item)
         for future in concurrent.futures.as_completed(futures):
             kind, item = futures[future]
             try:
-                outcome = future.result()
+                outcome, cpu = future.result()
+                if kind == "base":
+                    base_cpu[item] = cpu
+                else:
+                    row_cpu[item[0]] = cpu
             except Exception as error:
                 outcome = (False, f"the runner failed: {error}") if kind == "base" else \
                     ("NORUN", f"the runner failed: {error}")
@@ -452,6 +478,10 @@ def main():
     def listed(ids):
         return f"{len(ids)}" + (f" ({' '.join(ids)})" if ids else "")
 
+    # Give the CPU time of the rows and of the unmutated runs, the costliest first
+    costliest = sorted(row_cpu.items(), key=lambda item: -item[1])[:8]
+    print(f"mutants: CPU time of the rows {sum(row_cpu.values()):.0f} s, of the unmutated runs "
+          f"{sum(base_cpu.values()):.0f} s; costliest rows: " + ", ".join(f"{mid} {cpu:.0f} s" for mid, cpu in costliest))
     print("mutants: counts")
     print(f"  killed                                 {len(killed)}")
     print(f"  proved equivalent                      {len(equiv['eqy']) + len(equiv['sby'])} (by eqy "
