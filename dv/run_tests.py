@@ -21,20 +21,25 @@ MAX_CYCLES_RE = re.compile(r"^\+max_cycles=(\d+)$")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_off.vlt"]
 # The testbench tasks are kept out of line (no_inline_task), and they read and drive the bench's own
 # signals, which Verilator reports as IMPURE. Waive it, because the runs were seen to give the same
-# results and figures as with the tasks inlined. Keep each generated source a file of its own, because
-# Verilator otherwise joins them into one file per build job, and a joined file that is mostly test
-# sequences took model code to -O0 with it (top-level runs took twice the CPU time).
+# results and figures as with the tasks inlined.
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0"]
+            "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique"]
+# Keep each generated source of an optimized build a file of its own. Verilator otherwise joins them into
+# one file per build job, and a joined file that is mostly test sequences took model code to -O0 with it
+# (top-level runs took up to twice the CPU time). A build at -O0 keeps the joined files, which compile in
+# about 10% less CPU time.
+VL_FLAGS_OPTIMIZED = ["--output-groups", "0"]
 # Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
 # times the compile time, and its runs were 5 to 9% slower (top_rt_chain, top_rand_all and top_ecc_rand,
 # seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
-# Compile the txq and scheduler unit benches like the top level, because their runs save more than the optimizer costs
-# (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0; unit_schbnk: 234 s
-# build and 80 s a seed at -O1, against runs of about 600 s a seed at -O0)
-VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP, "dv/unit/schbnk/tb.f": VL_OPT_TOP}
+# Compile the txq, scheduler and ECC cache unit benches like the top level, because their runs save more
+# than the optimizer costs (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0;
+# unit_schbnk: 234 s build and 80 s a seed at -O1, against runs of about 600 s a seed at -O0;
+# unit_ecc_cache: 62 s build and 2 s a seed at -O1, against 38 s and 20 s a seed at -O0)
+VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP, "dv/unit/schbnk/tb.f": VL_OPT_TOP,
+                "dv/unit/ecc_cache/tb.f": VL_OPT_TOP}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^(VlCoroutine \w+___eval_initial__|.*\b\w+::__VnoInFunc_)")
 INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
@@ -394,17 +399,17 @@ def main():
         key = bench_key(bench, top)
         mdir = os.path.join(vl_dir, key)
         os.makedirs(mdir, exist_ok=True)
-        cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
+        # Optimize the top-level bench and the unit benches whose runs take longer than the optimizer
+        levels = VL_OPT_BENCH.get(bench, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT)
+        optimized = VL_FLAGS_OPTIMIZED if levels["OPT_FAST"] != "-O0" else []
+        cmd = [verilator] + VL_FLAGS + optimized + (COVERAGE_FLAGS if coverage else []) + [
             "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs]
         code, output, timed_out, secs, cpu = run_measured(
             cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
-        # Optimize the top-level bench only, whose runs take most of the leg's time
-        # A unit bench's runs are shorter than the optimizer's time on its model.
         if ok:
             code, output, timed_out, compile_secs, compile_cpu = run_measured(
-                compile_command(mdir, top, build_jobs, VL_OPT_BENCH.get(
-                    bench, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT)),
+                compile_command(mdir, top, build_jobs, levels),
                 os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
             ok = code == 0 and not timed_out
             secs += compile_secs
