@@ -10,6 +10,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -224,14 +225,50 @@ def compile_command(mdir, top, jobs, levels):
                      if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
                      and initial_share(os.path.join(mdir, name)) > 0.5]
     with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
+        # Copy one precompiled header to the other where both levels are the same, so that it is made once
+        if levels["OPT_FAST"] == levels["OPT_SLOW"]:
+            handle.write(f"{prefix}__pch.h.slow.gch: {prefix}__pch.h.fast.gch\n\tcp $< $@\n")
         for name in sequences:
-            # Override the level given on the command line, and include the plain header, because
-            # the precompiled one was made at the other level. Keep both private, because make would
-            # otherwise build the precompiled header at -O0 when this target asks for it first.
+            # Override the level given on the command line, and include the precompiled header of the slow
+            # sources, which was made at -O0 too (or the plain header where it was not). Keep both private,
+            # because make would otherwise build the fast precompiled header at -O0 when this target asks
+            # for it first.
             handle.write(f"{name}.o: override private OPT_FAST = -O0\n")
-            handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+            if levels["OPT_SLOW"] == "-O0":
+                handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h.slow\n")
+                handle.write(f"{name}.o: {prefix}__pch.h.slow.gch\n")
+            else:
+                handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
         f"{name}={value}" for name, value in levels.items()]
+
+
+def runtime_objects(mdir, top, levels):
+    # Name the Verilator runtime objects of a build, and key them by the commands that compile them and by
+    # the sources they read, so that builds with the same key can share them
+    names = []
+    with open(os.path.join(mdir, f"V{top}_classes.mk")) as handle:
+        inside = False
+        for line in handle:
+            if line.startswith(("VM_GLOBAL_FAST +=", "VM_GLOBAL_SLOW +=")):
+                inside = True
+            elif inside and line.strip().rstrip("\\").strip():
+                names.append(line.strip().rstrip("\\").strip() + ".o")
+            else:
+                inside = False
+    proc = subprocess.run(["make", "-n", "-B", "-f", f"V{top}.mk"] + names +
+                          [f"{name}={value}" for name, value in levels.items()],
+                          cwd=mdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    commands = [line for line in proc.stdout.splitlines() if not line.startswith("make")]
+    if proc.returncode != 0 or not names or len(commands) < len(names):
+        return [], ""
+    digest = hashlib.sha256("\n".join(commands).encode())
+    for line in commands:
+        source = line.split()[-1]
+        if source.endswith(".cpp") and os.path.exists(source):
+            info = os.stat(source)
+            digest.update(f"{source} {info.st_size} {info.st_mtime_ns}".encode())
+    return names, digest.hexdigest()[:16]
 
 
 def compiled_sources(mdir, root):
@@ -407,6 +444,12 @@ def main():
         code, output, timed_out, secs, cpu = run_measured(
             cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
+        # Take the runtime objects from an earlier build whose commands for them were the same
+        runtime, runtime_key = runtime_objects(mdir, top, levels) if ok else ([], "")
+        shared = os.path.join(vl_dir, "runtime_" + runtime_key)
+        if runtime and all(os.path.exists(os.path.join(shared, name)) for name in runtime):
+            for name in runtime:
+                shutil.copy(os.path.join(shared, name), os.path.join(mdir, name))
         if ok:
             code, output, timed_out, compile_secs, compile_cpu = run_measured(
                 compile_command(mdir, top, build_jobs, levels),
@@ -414,6 +457,15 @@ def main():
             ok = code == 0 and not timed_out
             secs += compile_secs
             cpu += compile_cpu
+        if ok and runtime and not os.path.isdir(shared):
+            staging = f"{shared}.{key}"
+            os.makedirs(staging, exist_ok=True)
+            for name in runtime:
+                shutil.copy(os.path.join(mdir, name), os.path.join(staging, name))
+            try:
+                os.rename(staging, shared)
+            except OSError:
+                shutil.rmtree(staging, ignore_errors=True)
         build_cpu[key] = round(cpu, 1)
         print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s, {cpu:.0f} s CPU)", flush=True)
         sources = compiled_sources(mdir, root) if ok else set()
