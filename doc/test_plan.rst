@@ -3,8 +3,12 @@ Ardara-DDRC test plan
 
 The block is verified by unit testbenches for the hardest units and by one top-level testbench that drives
 the eight AXI ports and the APB port and puts a behavioral device model behind the slot interface. Every
-test is self-checking, runs on fixed seeds in the simulator and in Verilator, and ends with a line of the
-form ``N passed, N failed``. ``make test`` runs the whole list in ``dv/tests/cases/regress.txt``.
+test is self-checking, runs on fixed seeds, and ends with a line of the form ``N passed, N failed``.
+``make test``, which CI runs, takes the whole list in ``dv/tests/cases/regress.txt``. It runs every seed
+of every case in Verilator and the first seed of each case in the simulator, and prints the simulator runs
+that it leaves out. ``make regress`` runs every case and seed in both simulators and is run before a
+release. The checks of a case are the same in both simulators, so a later seed is checked by Verilator in
+CI and by both simulators before a release.
 
 Timing set
 ----------
@@ -700,9 +704,11 @@ Coverage
 
 ``make test`` builds the Verilator leg with line and user coverage and keeps one data file per passing
 case. Lines and branches of the testbenches carry no counter (``dv/coverage/testbench_off.vlt``), while
-their cover points are kept. The model of the top-level testbench is compiled at -O2, except the sources of
-the test sequences, which run once per case and are compiled at -O0 because they hold most of the generated
-code. The unit testbenches are compiled at -O0, because their runs are short. ``make coverage`` merges
+their cover points are kept. The model of the top-level testbench and of the queue, scheduler and ECC
+cache unit testbenches is compiled at -O1, except the sources of the test sequences, which run once per case and are
+compiled at -O0 because they hold most of the generated code. Each generated source is compiled as a file
+of its own, so that no model code is compiled at -O0 with the sequences. The other unit testbenches are
+compiled at -O0, because their runs are short. ``make coverage`` merges
 those files and reports lines and branches per RTL file and unit. When the last ``make test`` ran only part
 of the list, or the sources or the list changed since, it runs the Verilator leg again itself. It fails
 when the total is under 90% for lines or for branches, when a Verilator case fails outside the known issues
@@ -921,18 +927,21 @@ banned entry win the first stage of its group of eight, which delays the other e
 the due read waits, and phase ban_others of ``unit_schbnk`` now catches that delay (ACT 2 cycles after the
 read appears, against 4, and none within 40 cycles with the fault).
 
-``make mutants`` runs every row of the table except the waived ones, the longest jobs first. It first runs
-every named test once on the unmodified tree, or takes that result from the same run's ``make test`` and
-``make formal``. It then applies each fault to a copy of the tree and runs its test. A fault is killed when
-that test fails on a check, an assertion or its cycle watchdog. A build failure or a wall-clock time-out is
-not a kill. A test named ``formal:<sby file>:<task>`` runs that SymbiYosys task on the mutated copy, and the
-fault is killed only when the task fails with a counterexample. A row whose status reads ``equivalent``
-names an eqy job or a SymbiYosys proof job in ``dv/mutants/equiv``, which runs with the unmodified tree as
-gold and the mutated copy as gate, and passes only when the tool proves the two equal. The script prints
-the counts of killed, proved, waived, known and new survivors and rows not run. It fails on a survivor that
-is not listed as known, on a row that is not run, and when more than two rows of the table are waived. A
-row listed as known whose test already fails without the fault is counted apart and not run, because its
-test cannot kill it.
+``make mutants`` runs every row of the table, the waived ones included, the longest jobs first. It applies
+each fault to a copy of the tree and runs its test in the simulator, seed by seed in list order, and stops at
+the first failure. A fault is killed when that test fails on a check, an assertion or its cycle watchdog and
+the same seed passes in the simulator without the fault. That unfaulted run is taken from the same run's
+``make test`` where it passed there, and is otherwise run once for each test and seed, when a row first
+reaches that seed. A surviving fault is counted only when every seed of its test passes without the fault. A
+build failure or a wall-clock time-out is not a kill. A test named ``formal:<sby file>:<task>`` runs that
+SymbiYosys task on the mutated copy, and the fault is killed only when the task fails with a counterexample
+and the task passes without the fault, as taken from the same run's ``make formal`` or run once. A row whose
+status reads ``equivalent`` names an eqy job or a SymbiYosys proof job in ``dv/mutants/equiv``, which runs
+with the unmodified tree as gold and the mutated copy as gate, and passes only when the tool proves the two
+equal. The script prints the counts of killed, proved, waived, known and new survivors and rows not run. It
+fails on a survivor that is not listed as known, on a row that is not run, and when more than two rows of the
+table are waived. A row listed as known whose test already fails without the fault is counted apart and not
+run, because its test cannot kill it.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1

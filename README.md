@@ -79,26 +79,34 @@ command-slot PHY interface that carries two commands per cycle.
 
 ## Running
 
-Run `make test` for the regression: unit and top-level tests, each in the simulator and in Verilator, on
-fixed seeds. It ends with `N passed, N failed`, and cases listed in `dv/tests/cases/known_issues.txt` are
-reported but not counted. `ONLY=regex` runs part of the list and `SIMS=sim` skips Verilator.
+Run `make test` for the regression: unit and top-level tests on fixed seeds. Verilator runs every seed of
+every case, and the simulator runs the first seed of each case. The runner prints the simulator runs that it
+left out, and `make regress` runs them. It ends with `N passed, N failed`, and cases listed in
+`dv/tests/cases/known_issues.txt` are reported but not counted. `ONLY=regex` runs part of the list, and
+`SIMS=sim` skips Verilator, in which case the simulator runs every seed.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the simulation and synthesis builds |
 | `make elab` | Elaboration check of the synthesis build: no latch, loop, undriven or multiply driven net |
-| `make test` | The regression in `dv/tests/cases/regress.txt` |
+| `make test` | The regression in `dv/tests/cases/regress.txt`, every seed in Verilator and the first seed of each case in the simulator |
+| `make regress` | The same list with every case and seed in both simulators, run before a release (not run in CI) |
 | `make coverage` | Line, branch and cover-point coverage from the Verilator leg of the last `make test` (90% target, every cover point hit) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests or proofs, after a run of each test without a fault |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests or proofs, where a failure kills only when the same seed or proof passes without the fault |
 | `make synth` | Synthesis of the full design for ASAP7 with its timing, area and macro figures (needs `FLOW_HOME`; not run in CI) |
 | `make gate` | `top_smoke` and `top_ecc_smoke` on the synthesized netlist from unknown flops (needs `FLOW_HOME`; not run in CI) |
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
+The last `make regress` passed on commit 5fe8dab: 495 runs passed and none failed, and `top_cnt_idle_ref`
+failed in both simulators as its listed known issue. It took 1,109 s wall and 2,970 s of CPU time with three
+jobs on a machine shared with other work. Later commits changed only how the Verilator builds are compiled.
+
 CI runs `.ci/run`, which installs its packages, starts `make formal` in the background and runs lint,
 elab, test, coverage and mutants beside it, with job counts from the core count, and prints each stage's
-wall and CPU time. The Verilator leg of
+wall and CPU time. It prints the CPU time of the whole run beside its target of 9,000 s (75 minutes over two
+cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two cores). The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
