@@ -10,6 +10,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -24,15 +25,22 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench_o
 # results and figures as with the tasks inlined.
 VL_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique"]
+# Keep each generated source of an optimized build a file of its own. Verilator otherwise joins them into
+# one file per build job, and a joined file that is mostly test sequences took model code to -O0 with it
+# (top-level runs took up to twice the CPU time). A build at -O0 keeps the joined files, which compile in
+# about 10% less CPU time.
+VL_FLAGS_OPTIMIZED = ["--output-groups", "0"]
 # Compile the top-level model at -O1. Its functions run to 25,000 lines, on which -O2 took three to four
 # times the compile time, and its runs were 5 to 9% slower (top_rt_chain, top_rand_all and top_ecc_rand,
 # seed 1, with the same coverage data).
 VL_OPT_TOP = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 VL_OPT_UNIT = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
-# Compile the txq and scheduler unit benches like the top level, because their runs save more than the optimizer costs
-# (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0; unit_schbnk: 234 s
-# build and 80 s a seed at -O1, against runs of about 600 s a seed at -O0)
-VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP, "dv/unit/schbnk/tb.f": VL_OPT_TOP}
+# Compile the txq, scheduler and ECC cache unit benches like the top level, because their runs save more
+# than the optimizer costs (unit_txq seed 1: 97 s build and 21 s run at -O1, against 55 s and 56 s at -O0;
+# unit_schbnk: 234 s build and 80 s a seed at -O1, against runs of about 600 s a seed at -O0;
+# unit_ecc_cache: 62 s build and 2 s a seed at -O1, against 38 s and 20 s a seed at -O0)
+VL_OPT_BENCH = {"dv/unit/txq/tb.f": VL_OPT_TOP, "dv/unit/schbnk/tb.f": VL_OPT_TOP,
+                "dv/unit/ecc_cache/tb.f": VL_OPT_TOP}
 FUNCTION_RE = re.compile(r"^[A-Za-z].*\) \{$")
 INITIAL_RE = re.compile(r"^(VlCoroutine \w+___eval_initial__|.*\b\w+::__VnoInFunc_)")
 INCLUDE_RE = re.compile(r'^#include "(\w+\.cpp)"$')
@@ -217,14 +225,50 @@ def compile_command(mdir, top, jobs, levels):
                      if name.endswith(".cpp") and not name.endswith("__Slow.cpp")
                      and initial_share(os.path.join(mdir, name)) > 0.5]
     with open(os.path.join(mdir, "sequences.mk"), "w") as handle:
+        # Copy one precompiled header to the other where both levels are the same, so that it is made once
+        if levels["OPT_FAST"] == levels["OPT_SLOW"]:
+            handle.write(f"{prefix}__pch.h.slow.gch: {prefix}__pch.h.fast.gch\n\tcp $< $@\n")
         for name in sequences:
-            # Override the level given on the command line, and include the plain header, because
-            # the precompiled one was made at the other level. Keep both private, because make would
-            # otherwise build the precompiled header at -O0 when this target asks for it first.
+            # Override the level given on the command line, and include the precompiled header of the slow
+            # sources, which was made at -O0 too (or the plain header where it was not). Keep both private,
+            # because make would otherwise build the fast precompiled header at -O0 when this target asks
+            # for it first.
             handle.write(f"{name}.o: override private OPT_FAST = -O0\n")
-            handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+            if levels["OPT_SLOW"] == "-O0":
+                handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h.slow\n")
+                handle.write(f"{name}.o: {prefix}__pch.h.slow.gch\n")
+            else:
+                handle.write(f"{name}.o: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return ["make", "-C", mdir, "-f", f"{prefix}.mk", "-f", "sequences.mk", "-j", jobs] + [
         f"{name}={value}" for name, value in levels.items()]
+
+
+def runtime_objects(mdir, top, levels):
+    # Name the Verilator runtime objects of a build, and key them by the commands that compile them and by
+    # the sources they read, so that builds with the same key can share them
+    names = []
+    with open(os.path.join(mdir, f"V{top}_classes.mk")) as handle:
+        inside = False
+        for line in handle:
+            if line.startswith(("VM_GLOBAL_FAST +=", "VM_GLOBAL_SLOW +=")):
+                inside = True
+            elif inside and line.strip().rstrip("\\").strip():
+                names.append(line.strip().rstrip("\\").strip() + ".o")
+            else:
+                inside = False
+    proc = subprocess.run(["make", "-n", "-B", "-f", f"V{top}.mk"] + names +
+                          [f"{name}={value}" for name, value in levels.items()],
+                          cwd=mdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    commands = [line for line in proc.stdout.splitlines() if not line.startswith("make")]
+    if proc.returncode != 0 or not names or len(commands) < len(names):
+        return [], ""
+    digest = hashlib.sha256("\n".join(commands).encode())
+    for line in commands:
+        source = line.split()[-1]
+        if source.endswith(".cpp") and os.path.exists(source):
+            info = os.stat(source)
+            digest.update(f"{source} {info.st_size} {info.st_mtime_ns}".encode())
+    return names, digest.hexdigest()[:16]
 
 
 def compiled_sources(mdir, root):
@@ -323,6 +367,9 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--sims", default="sim,vl")
     parser.add_argument("--coverage", default="", help="build Verilator with coverage and keep its data here")
+    parser.add_argument("--sim-seeds", choices=("all", "first"), default="all",
+                        help="seeds of the simulator leg: every seed, or each case's first where Verilator runs "
+                             "the others")
     args = parser.parse_args()
 
     started = time.time()
@@ -389,21 +436,36 @@ def main():
         key = bench_key(bench, top)
         mdir = os.path.join(vl_dir, key)
         os.makedirs(mdir, exist_ok=True)
-        cmd = [verilator] + VL_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
+        # Optimize the top-level bench and the unit benches whose runs take longer than the optimizer
+        levels = VL_OPT_BENCH.get(bench, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT)
+        optimized = VL_FLAGS_OPTIMIZED if levels["OPT_FAST"] != "-O0" else []
+        cmd = [verilator] + VL_FLAGS + optimized + (COVERAGE_FLAGS if coverage else []) + [
             "-F", bench, "--top-module", top, "-Mdir", mdir, "-o", "vsim", "-j", build_jobs]
         code, output, timed_out, secs, cpu = run_measured(
             cmd, os.path.join(build, f"vl_build_{key}.log"), 3600, root)
         ok = code == 0 and not timed_out
-        # Optimize the top-level bench only, whose runs take most of the leg's time
-        # A unit bench's runs are shorter than the optimizer's time on its model.
+        # Take the runtime objects from an earlier build whose commands for them were the same
+        runtime, runtime_key = runtime_objects(mdir, top, levels) if ok else ([], "")
+        shared = os.path.join(vl_dir, "runtime_" + runtime_key)
+        if runtime and all(os.path.exists(os.path.join(shared, name)) for name in runtime):
+            for name in runtime:
+                shutil.copy(os.path.join(shared, name), os.path.join(mdir, name))
         if ok:
             code, output, timed_out, compile_secs, compile_cpu = run_measured(
-                compile_command(mdir, top, build_jobs, VL_OPT_BENCH.get(
-                    bench, VL_OPT_TOP if bench.startswith("dv/tb") else VL_OPT_UNIT)),
+                compile_command(mdir, top, build_jobs, levels),
                 os.path.join(build, f"vl_compile_{key}.log"), 3600, root)
             ok = code == 0 and not timed_out
             secs += compile_secs
             cpu += compile_cpu
+        if ok and runtime and not os.path.isdir(shared):
+            staging = f"{shared}.{key}"
+            os.makedirs(staging, exist_ok=True)
+            for name in runtime:
+                shutil.copy(os.path.join(mdir, name), os.path.join(staging, name))
+            try:
+                os.rename(staging, shared)
+            except OSError:
+                shutil.rmtree(staging, ignore_errors=True)
         build_cpu[key] = round(cpu, 1)
         print(f"  vl build {key}: {'ok' if ok else 'FAILED'} ({secs:.0f} s, {cpu:.0f} s CPU)", flush=True)
         sources = compiled_sources(mdir, root) if ok else set()
@@ -473,15 +535,35 @@ def main():
                 scheduler.add(estimate(other[0], other[1], history), other)
             scheduler.cancel(len(waiting))
 
+    # Leave a later seed out of the simulator leg only where the Verilator leg runs that seed
+    first_seed = {}
+    for case in cases:
+        first_seed.setdefault(case["name"], case["seed"])
     jobs = []
+    left_out = []
     for case in cases:
         if case["bench"] == "script":
             jobs.append((case, "py"))
             continue
+        in_vl = "vl" in sims and "novl" not in case["flags"]
         for sim in sims:
-            if sim == "vl" and "novl" in case["flags"]:
+            if sim == "vl" and not in_vl:
+                continue
+            if sim == "sim" and args.sim_seeds == "first" and in_vl and case["seed"] != first_seed[case["name"]]:
+                left_out.append(case)
                 continue
             jobs.append((case, sim))
+    left_out_text = []
+    for case in left_out:
+        if left_out_text and left_out_text[-1][0] == case["name"]:
+            left_out_text[-1][1].append(str(case["seed"]))
+        else:
+            left_out_text.append((case["name"], [str(case["seed"])]))
+    left_out_text = ", ".join(f"{name} seed{'s' if len(seeds) > 1 else ''} {','.join(seeds)}"
+                              for name, seeds in left_out_text)
+    if left_out:
+        print(f"simulator leg on each case's first seed only: {len(left_out)} runs left out, which Verilator "
+              f"runs and make regress runs in both ({left_out_text})", flush=True)
 
     # Start the simulator runs at once and each bench's Verilator runs when its build is done
     # With a compile cache, the shortest simulator run of each bench goes first and alone, so that the
@@ -572,6 +654,7 @@ def main():
                   f".s{case['seed']}.{sim}.log", flush=True)
     if build_pool:
         build_pool.shutdown()
+    results += [f"{case['name']} {case['seed']} sim NOTRUN\n" for case in left_out]
 
     with open(history_path, "w") as handle:
         json.dump(times, handle, indent=0, sort_keys=True)
@@ -606,6 +689,9 @@ def main():
         print(f"CPU time of the {sim} leg: {builds}runs {total:.0f} s")
     for key, tag in sorted(spoiled.items()):
         print(f"simulator cache {key} spoiled by {tag}, later runs of its bench in the plain form")
+    if left_out:
+        print(f"simulator runs left out (seeds after each case's first, run in Verilator only): {len(left_out)} "
+              f"({left_out_text})")
     if failures:
         print("failed: " + ", ".join(failures))
     print(f"known issues that failed as listed (not counted): {known_failed}")
