@@ -550,6 +550,7 @@ module ard_sch (
       .bnk_col_drop_idx(bnk_col_drop_idx),
       .sch_hit_multi(bank_hit_multi_q),
       .sch_bank_fresh(bank_fresh_q),
+      .sch_due_miss(bank_due_miss_q),
       .sch_due_rd_any(due_any),
       .sch_aged_off(aged_off),
       .sch_col_valid(sch_col_valid),

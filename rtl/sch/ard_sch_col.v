@@ -45,6 +45,7 @@ module ard_sch_col (
     bnk_col_drop_idx,
     sch_hit_multi,
     sch_bank_fresh,
+    sch_due_miss,
     sch_due_rd_any,
     sch_aged_off,
     sch_col_valid,
@@ -129,6 +130,7 @@ module ard_sch_col (
   input [ARD_RQ_W-1:0] bnk_col_drop_idx;
   input [NRB-1:0] sch_hit_multi;
   input [NRB-1:0] sch_bank_fresh;
+  input [NRB-1:0] sch_due_miss;
   input sch_due_rd_any;
   input sch_aged_off;
 
@@ -187,8 +189,11 @@ module ard_sch_col (
   reg dep_q;
   reg [WQ_GRPS*GRP_CNT_W-1:0] wq_grp_count_q;
 
-  // Qualify read entries
+  // Qualify read entries. From the cycle after a read falls due, an entry that is not due takes no
+  // column command on a bank that holds a due miss, so that a stream of hits cannot keep pushing
+  // out the due read's precharge. Held entries do not count for the direction and rank choice.
   reg [ARD_RQ_N-1:0] rq_avail;
+  reg [ARD_RQ_N-1:0] rq_live;
   reg [ARD_RQ_N-1:0] rq_elig;
   reg [ARD_RQ_N*KEY_W-1:0] rq_key;
   reg [RB_W-1:0] rq_rb;
@@ -198,7 +203,8 @@ module ard_sch_col (
       rq_rb = {txq_rq_rank[e], txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
       rq_rank_ok = !csr_two_ranks || (txq_rq_rank[e] == cur_rank_q);
       rq_avail[e] = txq_rq_valid[e] && txq_rq_ready[e] && txq_rq_hit[e] && !rq_sel_busy_q[e];
-      rq_elig[e] = rq_avail[e] && !wr_mode_q && rq_rank_ok && bnk_rd_soon[rq_rb];
+      rq_live[e] = rq_avail[e] && (qos_rq_due[e] || !sch_due_miss[rq_rb]);
+      rq_elig[e] = rq_live[e] && !wr_mode_q && rq_rank_ok && bnk_rd_soon[rq_rb];
       rq_key[e*KEY_W+:KEY_W] = {
         qos_rq_due[e],
         qos_rq_aged[e] || (txq_rq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_LL),
@@ -209,6 +215,7 @@ module ard_sch_col (
 
   // Qualify write entries
   reg [ARD_WQ_N-1:0] wq_avail;
+  reg [ARD_WQ_N-1:0] wq_live;
   reg [ARD_WQ_N-1:0] wq_elig;
   reg [ARD_WQ_N*KEY_W-1:0] wq_key;
   reg [RB_W-1:0] wq_rb;
@@ -218,7 +225,8 @@ module ard_sch_col (
       wq_rb = {txq_wq_rank[e], txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
       wq_rank_ok = !csr_two_ranks || (txq_wq_rank[e] == cur_rank_q);
       wq_avail[e] = txq_wq_valid[e] && txq_wq_ready[e] && txq_wq_hit[e] && !wq_sel_busy_q[e];
-      wq_elig[e] = wq_avail[e] && wr_mode_q && wq_rank_ok && bnk_wr_soon[wq_rb] &&
+      wq_live[e] = wq_avail[e] && (txq_wq_blocks_rd[e] || !sch_due_miss[wq_rb]);
+      wq_elig[e] = wq_live[e] && wr_mode_q && wq_rank_ok && bnk_wr_soon[wq_rb] &&
           (!sch_due_rd_any || txq_wq_blocks_rd[e]);
       wq_key[e*KEY_W+:KEY_W] = {
         sch_due_rd_any && txq_wq_blocks_rd[e],
@@ -290,8 +298,8 @@ module ard_sch_col (
   end
 
   // Summarize the queues
-  wire [ARD_WQ_N-1:0] wq_avail_now = wq_avail & (txq_wq_blocks_rd | {ARD_WQ_N{!sch_due_rd_any}});
-  wire [ARD_NRANK-1:0] rd_avail_rank = {|(rq_avail & txq_rq_rank), |(rq_avail & ~txq_rq_rank)};
+  wire [ARD_WQ_N-1:0] wq_avail_now = wq_live & (txq_wq_blocks_rd | {ARD_WQ_N{!sch_due_rd_any}});
+  wire [ARD_NRANK-1:0] rd_avail_rank = {|(rq_live & txq_rq_rank), |(rq_live & ~txq_rq_rank)};
   wire [ARD_NRANK-1:0] wr_avail_rank = {
     |(wq_avail_now & txq_wq_rank), |(wq_avail_now & ~txq_wq_rank)
   };

@@ -324,6 +324,13 @@ module ard_sch_row (
     end
   end
 
+  // Keep the bank states that stage one saw
+  reg [ARD_NBANK-1:0] bank_open_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_open_q <= {ARD_NBANK{1'b0}};
+    else bank_open_q <= bank_open;
+  end
+
   // Check each group winner against the bank summaries while the final pick runs
   reg [GRPS_PAD-1:0] grp_valid;
   reg [GRPS_PAD*(KEY_W+1)-1:0] grp_key;
@@ -334,6 +341,7 @@ module ard_sch_row (
   reg [ARD_NBANK-1:0] gh;
   reg [ARD_ROW_W-1:0] grp_open_row;
   reg grp_stale;
+  reg grp_opened;
   reg grp_ref_block;
   reg grp_ban;
   always @* begin
@@ -357,10 +365,14 @@ module ard_sch_row (
       grp_ref_need[k] = |(gh & ref_need);
       // Skip a winner whose hit flag lags an activate of its own row
       grp_stale = grp_open[k] && (grp_open_row == r1_row_q[k*ARD_ROW_W+:ARD_ROW_W]);
+      // Skip a winner picked as an ACT whose bank has opened since. Turned into a PRE, it would
+      // close the new row before its hit flags reach the summaries, and pass none of the checks of
+      // a PRE in stage one.
+      grp_opened = grp_open[k] && !(|(gh & bank_open_q));
       grp_ref_block = !grp_open[k] && ref_req && ref_urgent && grp_ref_need[k];
       // Recheck the due-read ban with summaries one cycle newer than stage one saw
       grp_ban = |(gh & live_due_hit) || (|(gh & bank_due_miss) && !r1_key_q[k*KEY_W+KEY_W-1]);
-      grp_go[k] = !grp_stale && !grp_ref_block && !grp_ban;
+      grp_go[k] = !grp_stale && !grp_opened && !grp_ref_block && !grp_ban;
     end
   end
 
