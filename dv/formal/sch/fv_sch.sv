@@ -752,6 +752,42 @@ module fv_sch #(
         end
       end
 
+      // Check that no PRE chosen for an entry reaches the slot in the two cycles after an ACT to
+      // its bank, before the hit flags of the new row reach the bank summaries
+      reg [3:0] act_new;
+      reg [3:0] act_one_q;
+      reg [3:0] act_two_q;
+      reg pre_early;
+      integer k;
+      always @(*) begin
+        act_new   = 4'd0;
+        pre_early = 1'b0;
+        for (k = 0; k < 2; k = k + 1) begin
+          if (bnk_slot_valid[k] && bnk_slot_code[k*4+:4] == ARD_CMD_ACT)
+            act_new[bnk_slot_bank[k*4+:2]] = 1'b1;
+          if (bnk_slot_valid[k] && bnk_slot_code[k*4+:4] == ARD_CMD_PRE &&
+              u_sch.g_rank[0].u_row.row_entry_cmd_q && (act_one_q[bnk_slot_bank[k*4+:2]] ||
+              act_two_q[bnk_slot_bank[k*4+:2]]))
+            pre_early = 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          act_one_q <= 4'd0;
+          act_two_q <= 4'd0;
+        end else begin
+          act_one_q <= act_new;
+          act_two_q <= act_one_q;
+        end
+      end
+
+      always @(*) begin
+        if (rst_n) begin
+          a_pre_after_act : assert (!pre_early);
+        end
+      end
+
       // Reach two due reads, an urgent refresh during a wait, a due read that waited for a write, and a
       // long wait
       always @(*) begin
