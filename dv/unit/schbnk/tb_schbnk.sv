@@ -1655,6 +1655,84 @@ module tb_schbnk;
     finish("due_ban");
   endtask
 
+  // Directed: a read falls due as a miss to a bank whose open row has a queue of hits that are not
+  // due. From the cycle after it falls due those hits take no RD on its bank, so its PRE is not
+  // pushed out by their read-to-precharge time.
+  task automatic test_due_col_hold();
+    int q, d;
+    int k_pre;
+    int late_rd;
+    longint t0, id_d;
+    $display("TEST hits that are not due take no RD on the bank of a due miss");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 100000;
+    rt_deadline = 0;
+    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+
+    // Queue hits to the open row, then the due miss
+    for (int n = 0; n < 16; n++) put_read_now(q, 0, 5, 10, 2 * n + 2, ARD_CLASS_BE);
+    put_read_now(d, 0, 5, 20, 0, ARD_CLASS_RT);
+    id_d = rq_id[d];
+    t0 = cyc;
+    wait_cycles(300);
+
+    // Count the RDs of the open row after the pick pipeline, before the due read's PRE
+    k_pre = find_cmd(ARD_CMD_PRE, 0, 5, t0);
+    late_rd = 0;
+    for (int k = 0; k < trace_code.size(); k++) begin
+      if (trace_code[k] == ARD_CMD_RD && trace_bank[k] == 5 && trace_row[k] == 10 &&
+          trace_cyc[k] > t0 + PICK_BOUND && (k_pre < 0 || trace_cyc[k] < trace_cyc[k_pre]))
+        late_rd++;
+    end
+    if (k_pre < 0) error("no PRE for the due read");
+    else if (!id_issue_cyc.exists(id_d)) error("due read not issued");
+    else begin
+      $display("  PRE %0d and RD %0d cycles after the read fell due, %0d RDs of the open row after %0d cycles",
+               trace_cyc[k_pre] - t0, id_issue_cyc[id_d] - t0, late_rd, PICK_BOUND);
+      if (late_rd != 0) error($sformatf("%0d RDs of hits that are not due went ahead of the due miss", late_rd));
+    end
+    drain();
+    finish("due_col_hold");
+  endtask
+
+  // Directed: with two ranks, the hits that a due miss holds on its bank do not keep the column
+  // picker on their rank, so the other rank's hits go while the due read waits for its row
+  task automatic test_due_hold_rank();
+    int q, d;
+    int k_rd;
+    longint t0;
+    $display("TEST hits held by a due miss leave the data bus to the other rank");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    csr_rank_group = 8'd64;
+    age_limit   = 100000;
+    rt_deadline = 0;
+    put_read_now(q, 1, 3, 10, 0, ARD_CLASS_BE);
+    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+
+    // Keep rank 0 busy with hits, queue hits of rank 1, then the due miss of rank 0
+    for (int n = 0; n < 16; n++) put_read_now(q, 0, 5, 10, 2 * n + 2, ARD_CLASS_BE);
+    wait_cycles(8);
+    for (int n = 0; n < 8; n++) put_read_now(q, 1, 3, 10, 2 * n + 2, ARD_CLASS_BE);
+    put_read_now(d, 0, 5, 20, 0, ARD_CLASS_RT);
+    t0 = cyc;
+    wait_cycles(300);
+
+    // Expect a rank 1 RD within the pick pipeline, one burst and the rank switch
+    k_rd = find_cmd(ARD_CMD_RD, 1, 3, t0);
+    if (k_rd < 0) error("no RD of rank 1 after the read fell due");
+    else begin
+      $display("  first RD of rank 1 %0d cycles after the read fell due, bound %0d", trace_cyc[k_rd] - t0,
+               PICK_BOUND + 4 + TIM575[ARD_T_RKRD]);
+      if (trace_cyc[k_rd] - t0 > PICK_BOUND + 4 + TIM575[ARD_T_RKRD])
+        error("rank 1 waited behind hits that the due miss holds");
+    end
+    if (!rq_issued[d]) error("due read not issued");
+    drain();
+    finish("due_hold_rank");
+  endtask
+
   // Directed: aged misses that a waiting due read bans take no part in the row pick, so a younger
   // read of their group of eight, to another bank, gets its ACT within the pick pipeline
   task automatic test_ban_others();
@@ -2207,6 +2285,8 @@ module tb_schbnk;
     if (only == "all" || only == "two_due") test_two_due();
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "ban_others") test_ban_others();
+    if (only == "all" || only == "due_col_hold") test_due_col_hold();
+    if (only == "all" || only == "due_hold_rank") test_due_hold_rank();
     if (only == "all" || only == "due_ccd") test_due_ccd();
     if (only == "all" || only == "prea_rfc") test_prea_rfc();
     if (only == "all" || only == "ap_limit") test_ap_limit();
