@@ -864,7 +864,8 @@ Real-time read bound
 A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
 other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
 of everything else. While it waits, no new WR is issued except its blocker, no PRE or ACT is issued to its
-bank on behalf of an entry that is not due, and a refresh goes ahead of it only at the postponement limit.
+bank on behalf of an entry that is not due, no such entry takes a column command on its bank while the
+read misses its row, and a refresh goes ahead of it only at the postponement limit.
 The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below. Each
 term is the worst case of one event, and the events are taken to follow one another, so the sum is an
 upper bound.
@@ -892,6 +893,27 @@ another bank is the only ready entry of its rank that the row pick may choose (i
 by the bank timers and by the open-row rule of the interface specification, section "Aging and
 outstanding reads"), and its rank has no refresh and no power-state request, its PRE or ACT is in its
 slot within the 4 cycles of the pick pipeline (``unit_schbnk``, phase ban_others).
+
+The column picker holds every entry that is not due from a bank that holds a due miss (``bank_due_miss``),
+from its first stage in the cycle after the read becomes due. Without the hold, a stream of hits to the
+open row would restart the bank's precharge timer with each RD and push the due read's PRE out again and
+again. A column command that the first stage chose in the cycle the read became due, or earlier, still
+issues. Picks are spaced by one burst, so at most one of them issues after that cycle, which the term for
+column commands already in the pipeline counts, and the PRE then waits for at most one write recovery,
+which the precharge-activate term takes. Entries held this way do not count as available when the picker
+chooses the direction and the rank, so a rank whose only ready hits are held gives way to the other rank.
+Entries held for a refresh at its postponement limit still count, because an aged write among them must
+still turn the direction after 64 cycles (interface specification, section "Aging and outstanding
+reads").
+
+The hit flags of the queues show a new row two cycles after its ACT reaches the slot, and the registered
+bank summaries one cycle later. The first stage of the row pick takes no PRE for a bank activated in the
+last two cycles (``bank_fresh``), and from the third cycle the ban on a bank with a due hit applies. The
+second stage drops a group winner that the first stage picked as an ACT if its bank has opened since,
+instead of sending it as a PRE. No PRE for an entry therefore issues in the four cycles after an ACT to its
+bank. Without this, such a PRE could close a row just opened for a due read before its hit was seen, and
+two due reads of one bank could take the bank from each other without end. Of two due reads of one bank,
+the first whose row is opened keeps it until its RD.
 
 A row command that issues in the cycle the read becomes due was chosen before, and the bound takes the
 bank as that command leaves it. Each such state needs at most one precharge-activate. A hit whose row is
@@ -1028,10 +1050,10 @@ Further terms are added for the cases below.
      - 400 MHz
      - 200 MHz
    * - Each further outstanding real-time read ahead of it (N - 1 of them)
-     - RAS + RPPB (same bank, other row)
-     - 36
-     - 25
-     - 13
+     - precharge-activate, plus that read's own additions from this table
+     - 65
+     - 47
+     - 27
    * - A blocking write to the same line
      - WDLAT + B + WTRL
      - 17
@@ -1072,6 +1094,14 @@ Further terms are added for the cases below.
      - 527
      - 527
      - 527
+
+A due read whose row is open keeps its bank against every other due read until its RD, so a further
+read of the same bank waits for the whole service of the read ahead of it. That includes the read's own
+additions (its blocking write, the older reads of its line, a write chain, and with ECC on its fill and
+sub-word terms), and then the write recovery or the rest of RAS, RPPB, a FAW wait for ACTs to other banks,
+which are not held, and RCD. The bound checker of the testbench and the formal harness still add only
+RAS + RPPB for each other due read, which is tighter than this term, and the ``top_rt_*`` cases pass
+against it. The four-entry queues of the harness cannot hold a blocking chain ahead of a due read.
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache

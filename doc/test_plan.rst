@@ -575,7 +575,11 @@ fill was uncorrectable.
        writes age below the high watermark, age both at once, and chain 32 reads of one bank at 200 MHz,
        and check each entry against the aging bound of the interface specification. Phase ban_others holds
        a due read on its blocking write beside aged misses of its bank and expects the ACT of a read to
-       another bank of the same group of eight within the 4 cycles of the pick pipeline. The checker
+       another bank of the same group of eight within the 4 cycles of the pick pipeline. Phase
+       due_col_hold queues 16 hits that are not due to an open row and then a due miss of the same bank,
+       and fails if any of those hits takes an RD later than 4 cycles after the read falls due and before
+       its PRE. Phase due_hold_rank does the same with two ranks and a rank group of 64, with hits of the
+       other rank queued, and expects an RD of the other rank within 4 cycles, one burst and RKRD. The checker
        treats an auto-precharge as the bank's precharge, so the next ACT or refresh of the bank waits RPPB
        after the latest of ACT + RAS, the command's own RD-to-PRE or WR-to-PRE distance and that of every
        earlier RD, WR or MWR of the same row. It caps every minimum distance, sums included, at 1,024
@@ -797,12 +801,13 @@ checker next to it, which the unit testbench also runs.
      - Every due real-time read issues its RD within the bound below; no refresh that is not urgent is
        chosen while a read in a bank it covers has been due for 3 cycles; on a settled controller a
        refresh requested for a rank with no queued access is offered within 4 cycles, and a ready due
-       read gets a command within 6 cycles when no refresh is requested
+       read gets a command within 6 cycles when no refresh is requested; no PRE chosen for an entry
+       reaches the slot in the two cycles after an ACT to its bank
      - one rank, banks 0 to 3, 4 read and 4 write entries of every class, two reads due at a time, reads
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
      - bounded, depth 28 (job ``rt_bmc``, in ``make formal``, bound only, short timing set, BL16), depth 35
-       (job ``rt_deep``, in ``make formal``, fails at step 28, a known issue); the refresh and service rules
+       (job ``rt_deep``, in ``make formal``, fails at step 29, a known issue); the refresh and service rules
        bounded at depth 16 (job ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
@@ -888,7 +893,9 @@ The harness computes the terms from these values and asserts that the checker ad
      - WDLAT + B + WTRL
      - 4
 
-Every other read that is already due, or falls due during the wait, adds its term, whichever its bank,
+The design document now gives a further due read of the same bank one precharge-activate and that read's
+own additions. The harness keeps RAS + RPPB, which is tighter. Every other read that is already due, or
+falls due during the wait, adds its term, whichever its bank,
 because the harness does not tell older from younger due reads. A new read can be made to wait for a
 queued write, whose bank and row it then takes. The queue model marks that write as blocking a read until it
 issues and holds the read not ready meanwhile. It builds no chains of writes, which the bound does not
@@ -907,16 +914,15 @@ close chose a PRE to a due read's bank in the cycle of the read's own ACT, befor
 read, and the read never issued. The idle close now leaves a bank activated in the last two cycles open, as
 the entries' PRE already did, and M115 puts the old term back as a deliberate test bug for this job. The
 ``rt_deep`` job runs the same check to depth 35, which holds the whole 28-cycle bound of a read that falls due
-in step 4. It runs in ``make formal`` on the ``abc bmc3`` engine and fails at step 28, a listed known failure.
-A read that fell due in step 5 with per-bank refresh, and with no blocking write and no other due read, issued
-its RD 22 cycles later, one past its bound. An ACT chosen before it fell due had opened its bank to another
-row. Reads that were not due then hit that row in steps 9, 12, 15 and 18, the last three each in the cycle in
-which the PRE for the due read would have become legal, so that PRE issued only in step 21. The due read's ban
-stops PRE and ACT of other entries to its bank, not their column commands, and the bound counts the recovery
-of one column command before the precharge. On the smtbmc engine with yices the job had not been decided. A run by hand on a copy
-of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 by another path,
-in which two due reads to different rows of one bank, one of them waiting for a write, closed each other's
-row twice before the ready one's RD (see the known issues).
+in step 4. It runs in ``make formal`` on the ``abc bmc3`` engine and fails at step 29, a listed known failure.
+Its first failure, at step 28, was a read due in step 5 whose PRE hits that were not due pushed out with RDs in
+steps 9 to 18, and a run by hand with the bound replaced by a fixed 32 cycles at depth 44 failed at step 36,
+where two due reads of one bank closed each other's row twice. The column hold of a bank with a due miss
+and the check of stage two of the row pick (design document, real-time read bound) close both paths, and
+assertion a_pre_after_act of the harness checks the second. The path left at step 29 is an urgent per-bank
+refresh whose PRE closes a row two cycles after the ACT made for a due read, before the RD passes the pick
+pipeline. The short set's RAS of 1 cycle allows that, while the bound takes the RD to come inside RAS (see
+the known issues).
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read
 that waited for a write and an RD after a wait of 6 cycles, within depth 14. The ``rt_ref`` job keeps the fixed set of the other proofs.
@@ -983,8 +989,11 @@ well. M117 lets a single distance past the limit wrap in its 10-bit load, and M1
 auto-precharge sums to 0, which phase dist_limit catches through the capped WR-to-PRE and auto-precharge
 rules. The scheduler bench as it was before these two phases passed with M117 and with M118.
 
-Rows M60 to M69, M102 to M105, M115, M132 and M133 (status ``aimed`` or ``chosen``) show that the formal
-jobs can fail, except ``rt_deep``, which fails on the unmodified RTL. Each was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
+Rows M60 to M69, M102 to M105, M115, M132, M133 and M137 (status ``aimed`` or ``chosen``) show that the
+formal jobs can fail, except ``rt_deep``, which fails on the unmodified RTL. M137 lets stage two of the row
+pick turn an ACT into a PRE of a bank that has just opened, and assertion a_pre_after_act of ``rt_bmc``
+catches it. M136 drops the column hold of a bank with a due miss and M138 counts the hits it holds for the
+rank choice, and phases due_col_hold and due_hold_rank of ``unit_schbnk`` catch them. Each was chosen by hand on a line that one job checks, with its fault taken from the operator list, and its test
 names the job as ``formal:<sby file>:<task>``. M62 (other entries may close a due read's row) survived
 ``fv_sch bmc``, because stage two of the row pick and the issue cycle check the same ban again. It lets a
 banned entry win the first stage of its group of eight, which delays the other entries of that group while

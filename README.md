@@ -198,16 +198,18 @@ on smtbmc with bitwuzla, and the other jobs on smtbmc with yices.
 | `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 483 s |
 | `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 219 s |
 | `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 490 s |
-| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 28) | 266 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 565 s |
 
 The `rt_bmc` figure is from a run of the job alone beside the regression, on the final RTL. The run in
 the same `.ci/run` as the other rows was on the RTL before the idle close left fresh banks open, where it
-failed at step 27 as a listed known failure (design review row 65). The `fv_txq` and `rt_deep` figures are
-from `make formal` with only those three jobs, two at a time, on the shared machine (50 s, 9 s and 248 s of
-processor time). Every job has a deliberate test bug in
-`dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132 and M133), which `make mutants`
+failed at step 27 as a listed known failure (design review row 65). The `fv_txq` figures are from `make
+formal` with only those jobs and the earlier `rt_deep`, two at a time, on the shared machine (50 s and 9 s
+of processor time). The `rt_deep` figure is from a run of the job alone with `sby`, beside other work, on
+the RTL with the column hold (566 s of processor time). Every job has a deliberate test bug in
+`dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132, M133 and M137), which `make mutants`
 applies to a copy and runs against its job, and each is killed with a counterexample. `rt_deep` has none,
-because it fails on the unmodified RTL. `rt_ref` catches M63 (no activate) and
+because it fails on the unmodified RTL. M136 and M138, on the column hold of a bank with a due miss, are
+caught by phases due_col_hold and due_hold_rank of `unit_schbnk`. `rt_ref` catches M63 (no activate) and
 M64 (a refresh below the limit allowed only while a read is due) through its two service rules. M62, first
 aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught by phase ban_others of
 `unit_schbnk`. `fv_sch bmc` took 3,036 s on the smtbmc engine in the `.ci/run` before the engine change.
@@ -446,12 +448,12 @@ the sequencer's state flops.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+2.0 ps in the last run). With an ideal clock and wires by fan-out the last run misses in three units: a read port's burst split accumulator into its AR FIFO in `u_axi` (-101.0 ps), the retry count of the waiting ECC lookup into the write entries' busy flags in `ard_txq_ecc` (-60.6 ps) and an APB address into a timing-set register in `u_csr` (-54.3 ps). The paths reworked for the run before (bank activate timer into tRRD, ECC cache lookup tag into the line-full flags, free read-entry count into a token bucket) now meet. The slack of a unit moves by about 100 ps between runs when other units change, so none of these units has margin, and after two reworks of each path the clock is still missed with an ideal clock |
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 472daea pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure. A read that fell due in step 5, with per-bank refresh, BL16, no blocking write and no other due read (bound 21 cycles), issued its RD 22 cycles later. An ACT chosen before it fell due had opened its bank to another row, and reads that were not due then hit that row with RDs in steps 9, 12, 15 and 18, the last three each in the cycle in which the PRE for the due read would have become legal (B + RTP after the RD before). The PRE, offered from step 10, issued in step 21. The due read's ban covers PRE and ACT of entries that are not due, not their column commands, and the design document's real-time read bound counts the recovery of one column command before the precharge. Whether a longer stream of such hits holds the read further was not checked. A run by hand on a copy of the harness, with the bound replaced by a fixed 32 cycles and depth 44, failed at step 36 in 348 s by another path: with all-bank refresh, two reads due at once to different rows of bank 0, one of them waiting for a write of its line, bank 0 was activated for the ready read's row in steps 8 and 18 and precharged for the other due read in steps 10 and 20, each time before the ready read's RD, which had not issued 32 cycles after it fell due (bound 28). `rt_bmc` passes at depth 28 because it follows the whole bound only of a read that falls due in step 4. Before the idle close left fresh banks open, `rt_bmc` failed at step 27 on the unmodified design: with the idle-timer policy and a timer of 0, the idle close took a due read's bank in the cycle of its ACT, and the read never issued (design review row 65) |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (565 s in a run of the job alone beside other work). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The harness and the testbench checker still add RAS + RPPB per other due read, and the directed case of row 66 (`top_rt_two_due_chain`) has not been written. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
+| Surviving mutants | M88 (reset value of the rank-group count) survives `unit_schbnk` since the column hold of a bank with a due miss and the stage-two drop of the row pick, because no phase checks the first rank group after reset; the bench killed it before only through a due read that went past its bound in a random phase. M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
