@@ -700,10 +700,11 @@ Seventh review
        entries.
      - Medium
      - Stage two drops a winner whose bank opened after stage one picked it as an ACT. The fresh-bank check
-       and the due-hit ban then cover every later pick, and no window per bank is needed. Open until the
-       RTL is changed.
-     - Job ``rt_deep`` of ``fv_sch.sby``, with an assertion that no PRE for an entry issues in the two cycles
-       after an ACT to its bank
+       and the due-hit ban then cover every later pick, and no window per bank is needed. Done: row stage two
+       keeps each bank's open flag of the cycle before and drops an ACT winner whose bank has opened since.
+     - Assertion ``a_pre_after_act`` of the ``fv_sch`` harness (no PRE for an entry in the two cycles after
+       an ACT to its bank), checked by ``rt_bmc``, which catches the deliberate test bug M137. Job
+       ``rt_deep`` still fails by another path (see the README's known issues)
    * - 68
      - Two ranks, read mode in rank 0. Rank 0 holds a due miss in bank 0 and ready hits only in bank 0, which
        the proposed column hold keeps back. They still count as available, so the rank group neither counts
@@ -711,5 +712,7 @@ Seventh review
        No bound is broken.
      - Low
      - Entries held back by the column hold, or by the refresh column hold, do not count as available for
-       the rank and direction decisions. Open until the RTL is changed.
-     - No case yet. A two-rank phase of ``unit_schbnk`` is proposed.
+       the rank and direction decisions. Done for the column hold of a due miss. Entries held by the
+       refresh column hold still count, because the interface specification requires an aged write to turn
+       the direction after 64 cycles even while it is held.
+     - Phase due_hold_rank of ``unit_schbnk``, which catches the deliberate test bug M138
