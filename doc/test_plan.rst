@@ -617,7 +617,11 @@ fill was uncorrectable.
        due_col_hold queues 16 hits that are not due to an open row and then a due miss of the same bank,
        and fails if any of those hits takes an RD later than 4 cycles after the read falls due and before
        its PRE. Phase due_hold_rank does the same with two ranks and a rank group of 64, with hits of the
-       other rank queued, and expects an RD of the other rank within 4 cycles, one burst and RKRD. The checker
+       other rank queued, and expects an RD of the other rank within 4 cycles, one burst and RKRD. Phase
+       first_group resets with two ranks and a rank group of 6, queues 16 reads of one row of rank 0 and,
+       6 cycles later, 16 of one row of rank 1, and fails unless exactly 6 RDs of rank 0 come before the
+       first RD of rank 1, as the rank-group field of the interface specification sets for every group,
+       the first after reset included. The checker
        treats an auto-precharge as the bank's precharge, so the next ACT or refresh of the bank waits RPPB
        after the latest of ACT + RAS, the command's own RD-to-PRE or WR-to-PRE distance and that of every
        earlier RD, WR or MWR of the same row. It caps every minimum distance, sums included, at 1,024
@@ -1063,8 +1067,9 @@ run, because its test cannot kill it.
      - Rows
    * - Killed
      - Every row not listed below, among them M62, M73 (phase ap_limit of ``unit_schbnk``, which programs
-       distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88,
-       M105, M106 to M115 and M116 to M118 (phases wr_recovery and dist_limit of ``unit_schbnk``)
+       distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88
+       (phase first_group of ``unit_schbnk``, the first rank group after reset), M105, M106 to M115 and
+       M116 to M118 (phases wr_recovery and dist_limit of ``unit_schbnk``)
    * - Proved equivalent by eqy
      - M09, M20, M37, M100, M101
    * - Waived as equivalent (at most two), reason in the table

@@ -1206,6 +1206,40 @@ module tb_schbnk;
     finish("latency");
   endtask
 
+  // Directed: the first rank group after reset. Rank 0's reads are queued first and rank 1's a few
+  // cycles later, so rank 1 has ready hits while rank 0 still has many. RANK_GROUP is "column
+  // commands kept on one rank before a switch", so rank 0 must keep exactly RANK_GROUP RDs before
+  // the first RD of rank 1, as in every later group.
+  task automatic test_first_group();
+    int q, k_first, n_before, grp;
+    $display("TEST first rank group after reset");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    grp = 6;
+    csr_rank_group = grp[7:0];
+    age_limit = 100000;
+    for (int n = 0; n < 16; n++) put_read_now(q, 0, 4, 11, 2 * n, ARD_CLASS_BE);
+    wait_cycles(6);
+    for (int n = 0; n < 16; n++) put_read_now(q, 1, 6, 13, 2 * n, ARD_CLASS_BE);
+    wait_cycles(200);
+    k_first = -1;
+    n_before = 0;
+    for (int k = 0; k < trace_code.size(); k++) begin
+      if (trace_code[k] != ARD_CMD_RD) continue;
+      if (trace_rank[k] == 1) begin
+        k_first = k;
+        break;
+      end
+      n_before++;
+    end
+    if (k_first < 0) error("no RD of rank 1");
+    else begin
+      $display("  %0d RDs of rank 0 before the first RD of rank 1, rank group %0d", n_before, grp);
+      if (n_before != grp) error("first rank group after reset is not RANK_GROUP column commands");
+    end
+    drain();
+    finish("first_group");
+  endtask
+
   // Directed: a due read on rank 1 ends rank 0's group
   task automatic test_rank_group();
     int q, rt;
@@ -2281,6 +2315,7 @@ module tb_schbnk;
     verbose = $test$plusargs("verbose");
     if (only == "all" || only == "direction") test_direction();
     if (only == "all" || only == "latency") test_latency();
+    if (only == "all" || only == "first_group") test_first_group();
     if (only == "all" || only == "rank_group") test_rank_group();
     if (only == "all" || only == "two_due") test_two_due();
     if (only == "all" || only == "due_ban") test_due_ban();

@@ -490,7 +490,7 @@ the sequencer's state flops.
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M88 (reset value of the rank-group count) survives `unit_schbnk` since the column hold of a bank with a due miss and the stage-two drop of the row pick, because no phase checks the first rank group after reset; the bench killed it before only through a due read that went past its bound in a random phase. M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
+| Surviving mutants | M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
