@@ -728,7 +728,8 @@
   endtask
 
   // Real-time read bound of the design document with ECC on, to the last beat of a 64 B read, for
-  // deadline d and n outstanding real-time reads: the ECC-off total plus one fill and one write-back
+  // deadline d and n outstanding real-time reads: the ECC-off total plus one fill and one write-back,
+  // and for each further read ahead one precharge-activate and its own fill and write-back
   function automatic int rt_bound_ecc(input int d, input int n);
     int burst = 4;
     int pre_act = tset[0][ARD_T_WDLAT] + burst + tset[0][ARD_T_WR] + tset[0][ARD_T_RPPB] +
@@ -739,7 +740,7 @@
         tset[0][ARD_T_RDLAT] + burst - 1 + 5;
     int fill = 12 + 4 + pre_act + tset[0][ARD_T_RDLAT] + burst;
     int write_back = pre_act + turn;
-    return ecc_off + fill + write_back + (n - 1) * (tset[0][ARD_T_RAS] + tset[0][ARD_T_RPPB]);
+    return ecc_off + fill + write_back + (n - 1) * (pre_act + fill + write_back);
   endfunction
 
   // A read and, right behind it, a write of the same line, at each operating point's timing set

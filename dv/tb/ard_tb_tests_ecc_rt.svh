@@ -40,14 +40,16 @@
     end
 
     total = rt_bound_of(set, deadline, per_bank, two_ranks, reads, blocking_write, 1);
-    if (!ecc) return total + (blocking_write ? rt_off_chain_term(set) : 0);
+    // The ECC-off chain terms and the ECC terms below are additions of every read, this one and each
+    // further read ahead of it, so they are counted reads times
+    if (!ecc) return total + (blocking_write ? reads * rt_off_chain_term(set) : 0);
 
     // Add the ECC terms in the document's order
     precharge_activate = max_int(tset[set][ARD_T_RAS], tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WR]) +
         tset[set][ARD_T_RPPB] + tset[set][ARD_T_FAW] + tset[set][ARD_T_RCD];
     fill = 12 + 4 + precharge_activate + tset[set][ARD_T_RDLAT] + b;
     write_back = precharge_activate + tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL];
-    total += fill + write_back;
+    total += reads * (fill + write_back);
 
     // Add the sub-word blocking write: inheritance, RMW fill, merge and the merged write
     if (blocking_write) begin
@@ -62,10 +64,10 @@
       older_reads = 1 + 46 * max_int(b, tset[set][ARD_T_CCDL]) + tset[set][ARD_T_RTW];
 
       past_limit = rt_past_limit_term(set, per_bank);
-      total += sub_word + older_reads + past_limit;
+      total += reads * (sub_word + older_reads + past_limit);
     end
-    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, total with ECC on %0d",
-             fill, write_back, sub_word, older_reads, past_limit, total);
+    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, each counted %0d times, total with ECC on %0d",
+             fill, write_back, sub_word, older_reads, past_limit, reads, total);
     return total;
   endfunction
 

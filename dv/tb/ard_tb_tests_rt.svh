@@ -38,6 +38,8 @@
 
   // Compute the real-time read bound of the design document from one timing set.
   // The terms follow the document's table in order; every read in these tests is 64 B (B = 4).
+  // The blocking-write term is this read's own addition; each of the reads - 1 further reads ahead adds
+  // one precharge-activate and the same addition.
   function automatic int rt_bound_of(input int set, input int deadline, input bit per_bank,
                                      input bit two_ranks, input int reads, input bit blocking_write,
                                      input bit verbose);
@@ -52,8 +54,11 @@
     int rank_switch = two_ranks ? b + tset[set][ARD_T_RKRD] : 0;
     int read_latency = tset[set][ARD_T_RDLAT] + b - 1;
     int return_path = 5;
-    int further = (reads - 1) * (tset[set][ARD_T_RAS] + tset[set][ARD_T_RPPB]);
     int blocking = blocking_write ? tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL] : 0;
+    // Each further read ahead adds one precharge-activate and its own additions. The case cannot tell
+    // which of its reads are ahead, so each is taken to carry the additions of this read; the callers
+    // multiply their further additions by the number of reads in the same way.
+    int further = (reads - 1) * (precharge_activate + blocking);
     int total = front + deadline + pick + columns + refresh + precharge_activate + turnaround +
         rank_switch + read_latency + return_path + further + blocking;
     if (verbose) begin
@@ -63,6 +68,12 @@
                turnaround, rank_switch, read_latency, return_path, further, blocking, total);
     end
     return total;
+  endfunction
+
+  // One precharge-activate of a timing set: write recovery or RAS, RPPB, FAW and RCD
+  function automatic int rt_pa_term(input int set);
+    return max_int(tset[set][ARD_T_RAS], tset[set][ARD_T_WDLAT] + 4 + tset[set][ARD_T_WR]) +
+        tset[set][ARD_T_RPPB] + tset[set][ARD_T_FAW] + tset[set][ARD_T_RCD];
   endfunction
 
   // Add the ECC-off terms of a blocking write: the 63 older reads of its line and a chain of 31 writes
@@ -178,7 +189,7 @@
              shared ? ", reads of chain lines" : "");
     if (ecc || modes) rt_bound = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, ecc);
     else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1) +
-        (shared ? rt_off_chain_term(0) : 0);
+        (shared ? reads * rt_off_chain_term(0) : 0);
 
     if (ecc) ecc_bring_up();
     else bring_up();

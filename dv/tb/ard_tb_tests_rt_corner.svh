@@ -523,10 +523,14 @@
     for (int p = 1; p <= TWO_READERS; p++) set_knobs(p, 0, 0, 0, 100, 100, 8);
     set_knobs(7, 0, 0, 0, 100, 100, 2);
 
-    // Bound both reads for two outstanding, D1 with the ECC-off blocking-write terms and D2 without
-    corner_deadline(deadline, 2, 1'b1);
-    bound_first = rt_bound_now;
-    bound_second = rt_bound_of_mode(0, deadline, 1'b0, 1'b0, 2, 1'b0, 1'b0);
+    // Bound both reads for two outstanding. D1 carries the ECC-off blocking-write terms, and D2 none. A
+    // further read ahead adds one precharge-activate and its own additions: D2 ahead of D1 adds none, and
+    // D1 ahead of D2 adds its blocking-write terms.
+    corner_deadline(deadline, 1, 1'b1);
+    bound_first = rt_bound_now + rt_pa_term(0);
+    bound_second = rt_bound_of_mode(0, deadline, 1'b0, 1'b0, 1, 1'b0, 1'b0) + rt_pa_term(0) +
+        (rt_bound_now - rt_bound_of_mode(0, deadline, 1'b0, 1'b0, 1, 1'b0, 1'b0));
+    rt_bound_now = bound_first;
     rt_line_bound[line] = bound_first;
     rt_line_bound[other] = bound_second;
     $display("bound of D1 (line 0x%0h, behind a write) %0d cycles, of D2 (line 0x%0h) %0d cycles", line,
