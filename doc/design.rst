@@ -1119,9 +1119,11 @@ A due read whose row is open keeps its bank against every other due read until i
 read of the same bank waits for the whole service of the read ahead of it. That includes the read's own
 additions (its blocking write, the older reads of its line, a write chain, and with ECC on its fill and
 sub-word terms), and then the write recovery or the rest of RAS, RPPB, a FAW wait for ACTs to other banks,
-which are not held, and RCD. The bound checker of the testbench and the formal harness still add only
-RAS + RPPB for each other due read, which is tighter than this term, and the ``top_rt_*`` cases pass
-against it. The four-entry queues of the harness cannot hold a blocking chain ahead of a due read.
+which are not held, and RCD. The bound checker of the testbench adds this term: for each further
+outstanding real-time read one precharge-activate and that read's own additions, and where a case cannot
+tell which of its reads are ahead, it takes each of them to carry the additions of the read it checks.
+The formal harness still adds only RAS + RPPB for each other due read, which is tighter than this term.
+The four-entry queues of the harness cannot hold a blocking chain ahead of a due read.
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache

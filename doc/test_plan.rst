@@ -261,17 +261,21 @@ fill was uncorrectable.
        write, read and write chains. Each entry sets the deadline (0 or 128), one or two ranks, all-bank
        or per-bank refresh, the 575 MHz or 400 MHz set and the refresh limit. The testbench computes the
        bound of the design document from the programmed set, checks every read from the AR handshake to
-       its last R beat against it, and prints the worst latency beside the bound. ``top_rt_mid_2r_ab_575``
-       and ``top_rt_d0_2rd_2r_ab_400`` also read the chain lines and add the blocking-write term, and
+       its last R beat against it, and prints the worst latency beside the bound. Each further outstanding
+       read adds one precharge-activate and its own additions, and because the case cannot tell which reads
+       are ahead, each is taken to carry the additions of the read checked, so N outstanding reads add
+       (N - 1) x precharge-activate and N times the additions. ``top_rt_mid_2r_ab_575``
+       and ``top_rt_d0_2rd_2r_ab_400`` also read the chain lines and add the blocking-write terms, and
        ``top_rt_mid_4rd_maxrd_575`` programs QOS_CFG.MAX_RD to the number of outstanding reads.
        ``top_rt_d0_rdbg_575`` runs the other ports with reads only, which separates write-related faults
    * - ``top_rt_ecc_*``
      - The ``top_rt_*`` settings with ``+rt_ecc``: ECC on with a zero background, and the scrubber reading
        the whole data range every 500 cycles (``+rt_scrub_rate``). Every read is checked against the
        bound of the design document for the case with one ECC fill and one write-back added, for example
-       468 cycles at deadline 0 with one rank at 575 MHz. The design document does not say whether each
-       further outstanding real-time read adds a fill of its own, so the testbench adds one fill and one
-       write-back in every case. After the run no corrected error may be logged, ECC-region reads and
+       468 cycles at deadline 0 with one rank at 575 MHz. Each further outstanding real-time read adds one
+       precharge-activate and its own fill and write-back, so with four reads outstanding the fill and
+       write-back are counted four times (1,134 cycles at deadline 0, one rank, per-bank refresh, 575 MHz,
+       ``top_rt_ecc_d0_4rd_pb_575``). After the run no corrected error may be logged, ECC-region reads and
        writes must have reached the device (counted with one rank only), and after a flush every stored
        check byte of the chain lines must match its data. ``top_rt_ecc_d0_rdbg_575`` runs the other ports
        with reads only, so no ECC line becomes dirty and only fills reach the ECC region
@@ -352,9 +356,10 @@ fill was uncorrectable.
        reads L (D1) and a line of row R2 (D2), back to back, so that D1 falls due first. The testbench
        requires at the device that no read of L issues before D1 is posted, that R1 opens after D1 is
        posted, that all 24 older reads issue before the first write of L, and that R2 opens only after
-       the last write. D1 is checked against the bound for two outstanding reads with the ECC-off
-       blocking-write terms (1,125 cycles) and D2 against the bound for two outstanding reads (320
-       cycles), and both latencies are printed. ``top_rt_due_hit_stream`` posts D1 and D2 while the hits
+       the last write. D1 is checked against the bound for one read with the ECC-off blocking-write
+       terms plus one precharge-activate for D2, which carries no additions (1,154 cycles), and D2 against
+       the bound for one read plus one precharge-activate and D1's blocking-write terms (1,154 cycles), and
+       both latencies are printed. ``top_rt_due_hit_stream`` posts D1 and D2 while the hits
        go on and stops them 100 cycles after D2 has passed its bound. The FAW wait of the review's case is
        not arranged, because only bank 0 is activated in the window
    * - ``top_ecc_poison_flip``
@@ -513,8 +518,8 @@ fill was uncorrectable.
      - Design review rows 2, 6, 11 and 15: a word write to an uncached ECC line, then reads of other words,
        eviction and re-read (also on the XOR map with 8 banks, ``top_ecc_word_valid_xor``); a real-time
        read of a line whose dirty ECC line is being evicted; 200 real-time reads while seven ports saturate,
-       each within the design document's bound with one ECC fill and one write-back added (two outstanding,
-       deadline 400); reads with same-line writes right behind them, at each timing set
+       each within the design document's bound with one ECC fill and one write-back added for each of the
+       two outstanding reads and one precharge-activate for the further read (deadline 400); reads with same-line writes right behind them, at each timing set
    * - ``top_ecc_scrub``, ``top_ecc_init``
      - The scrubber corrects a single-bit error in a line no port reads, leaves a double-bit error stored and
        logs both; init mode makes every line of its range read as zero without errors
