@@ -686,10 +686,11 @@ Seventh review
        one bank.
      - High
      - Each further outstanding real-time read ahead adds one precharge-activate term and its own additions
-       to the bound. Open until the design document and B0 are changed.
-     - ``top_rt_two_due_write_chain`` (fails as a listed known issue, 361 cycles against 320) and
+       to the bound. Done in the design document's table of further terms and in the testbench's bound.
+       B0, the bound of one read at deadline 0, has no further read and is unchanged.
+     - ``top_rt_two_due_write_chain`` (361 cycles against 1,154; it failed the old bound of 320) and
        ``top_rt_two_due_chain`` (24 reads of L, the most the ports can queue, 217 cycles). ``fv_sch`` job
-       ``rt_deep`` cannot reach it with 4-entry queues.
+       ``rt_deep`` cannot reach it with 4-entry queues, and its harness still adds RAS + RPPB.
    * - 67
      - Short timing set (RAS 2, RPPB 1, RCD 1), no real-time port. Reads H and M of two rows of closed bank 0,
        in different groups. In the cycle H's ACT is in the slot, stage one still sees the bank closed and
