@@ -99,39 +99,53 @@ left out, and `make regress` runs them. It ends with `N passed, N failed`, and c
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
-The last `make regress` passed on commit 5fe8dab: 495 runs passed and none failed, and `top_cnt_idle_ref`
-failed in both simulators as its listed known issue. It took 1,109 s wall and 2,970 s of CPU time with three
-jobs on a machine shared with other work. Later commits changed only how the Verilator builds are compiled.
+REGRESS_PLACEHOLDER
 
 CI runs `.ci/run`, which installs its packages, starts `make formal` in the background and runs lint,
 elab, test, coverage and mutants beside it, with job counts from the core count, and prints each stage's
 wall and CPU time. It prints the CPU time of the whole run beside its target of 9,000 s (75 minutes over two
 cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two cores). The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
+
+The whole `.ci/run` on a clean clone of commit 86d61d4 with an empty `HOME`, on an eight-core machine that
+also ran `make synth`, `make gate` and `make pnr` at a low priority, passed in 901 s of wall time and 4,291 s
+of CPU time, 35 minutes over two cores against the target of 75. A run on commit dfa6918, before the
+scheduler's column hold and the last cases, took 689 s and 3,722 s on the same machine with other work
+beside it.
+
+| Stage | Wall | CPU | Result |
+|---|---|---|---|
+| lint | 21 s | 20 s | pass |
+| elab | 0 s | 0 s | pass |
+| test (`make formal` started beside it) | 487 s | 2,247 s | pass: 383 runs passed, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
+| coverage | 3 s | 2 s | pass |
+| formal (its wait; the proofs ran 701 s beside the regression) | 190 s | 1,074 s | pass: 11 jobs passed, `rt_deep` failed as listed |
+| mutants | 200 s | 947 s | pass: 94 killed, 5 proved equivalent, 1 waived, 5 listed survivors |
+
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
 
 ## Measured results
 
 Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
-test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from one
-`.ci/run` on the RTL before the wider age count of the pick keys, the last RTL change.
+test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from the
+whole `.ci/run` on a clean clone of commit 86d61d4.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.5% (67.3% before the aged turns) | `top_util_rand` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.1% (65.6% in Verilator; 67.3% before the aged turns) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 910 cycles, the ECC-on bound in `doc/design.rst` | 543 cycles | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,123 cycles, the ECC-on bound in `doc/design.rst` | 531 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.0% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.1% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (26,063,330 cycles on seed 1) | 8,145 cycles (6,016 on seed 2; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 7,957 cycles (5,897 on seed 2) | `top_cnt_rand_ecc` |
-| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 7,204 cycles | 2,000 best-effort, 1,484 low-latency (about 35,000 before the aged turns) | `top_age_wr_load` |
-| The same with ECC on | S plus the ECC fill wait, 15,697 cycles | 1,322 best-effort, 1,177 low-latency | `top_age_wr_load_ecc` |
-| Held port write under other ports' write streams, ECC on | reported only | 1,533 cycles (41,465 before the aged turns) | `top_ecc_wr_stall` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.6% | `top_ecc_util_rand` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (26,063,306 cycles on seed 1) | 7,727 cycles (7,097 on seed 2 in Verilator; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 7,396 cycles (6,211 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
+| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 7,204 cycles | 1,295 best-effort, 1,263 low-latency (about 35,000 before the aged turns) | `top_age_wr_load` |
+| The same with ECC on | S plus the ECC fill wait, 15,697 cycles | 1,600 best-effort, 1,528 low-latency | `top_age_wr_load_ecc` |
+| Held port write under other ports' write streams, ECC on | reported only | 1,324 cycles (41,465 before the aged turns) | `top_ecc_wr_stall` |
 | Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
 
@@ -141,48 +155,57 @@ with row-missing reads, full and partial writes and same-line chains. The testbe
 reads, and with ECC off a same-line write chain; with ECC on the sub-word write, the ECC fill and the
 write-back of a line past 12) where the case sends writes to the real-time read's lines, and each case
 fails on any read that exceeds it. The due-read checker bound into the scheduler checks the same terms
-from the cycle a read falls due. The table gives the worst latency from the AR handshake to the last R
-beat in one `make test` run of `.ci/run` on the RTL before the wider age count of the pick keys (the last
-RTL change, which the targeted cases of that change reran), seeds 1 to 4 in seed order (seeds 1 and 3 for
-`top_rt_ecc_modes`, whose seeds 2 and 4 pick 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms, which is why
-their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line write.
+from the cycle a read falls due. A further real-time read ahead of the checked one adds a
+precharge-activate term and that read's own additions, and where a case cannot tell which reads are ahead,
+each is taken to carry the checked read's additions. The table gives the worst latency from the AR handshake
+to the last R beat in the `make test` run of the `.ci/run` on commit 86d61d4: seed 1 in the simulator and
+seeds 1 to 4 in Verilator in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose seeds 2 and 4 pick
+32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms,
+which is why their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line
+write. The two-due-read cases give D1 and D2 apart.
 
-| Case | Settings | Bound (cycles) | Worst, simulator | Worst, Verilator |
+| Case | Settings | Bound (cycles) | Worst, simulator (seed 1) | Worst, Verilator (seeds 1 to 4) |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 253 / 249 / 278 / 269 | 237 / 248 / 236 / 245 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 311 | 185 / 175 / 187 / 172 | 196 / 176 / 186 / 199 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1038 | 173 / 173 / 184 / 202 | 225 / 192 / 165 / 229 |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 257 / 252 / 234 / 246 | 254 / 238 / 240 / 235 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 347 / 319 / 377 / 368 | 397 / 344 / 371 / 377 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 361 | 246 / 251 / 247 / 257 | 246 / 258 / 252 / 257 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 520 | 396 / 389 / 389 / 391 | 398 / 395 / 370 / 392 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 237 / 246 / 246 / 259 | 247 / 233 / 239 / 243 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 328 / 314 / 288 / 312 | 304 / 323 / 266 / 249 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 411 / 418 / 444 / 428 | 442 / 418 / 418 / 429 |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 / 247 / 235 / 235 | 235 / 235 / 238 / 235 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 151 / 153 / 155 / 153 | 155 / 151 / 153 / 153 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 127 / 125 / 123 / 120 | 127 / 118 / 119 / 123 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 334 / 319 / 321 / 306 | 295 / 319 / 300 / 329 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 495 | 230 / 271 / 237 / 252 | 241 / 313 / 259 / 252 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1383 | 243 / 241 / 226 / 232 | 223 / 247 / 261 / 286 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 501 | 297 / 301 / 265 / 297 | 316 / 287 / 295 / 299 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 413 / 415 / 380 / 397 | 386 / 482 / 423 / 414 |
-| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 299 / 318 / 295 / 310 | 310 / 308 / 310 / 315 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 387 / 224 | 229 / 144 | 223 / 178 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 415 / 419 / 433 / 419 | 416 / 367 / 421 / 425 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 562 / 540 / 499 / 534 | 547 / 510 / 558 / 551 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 306 / 292 / 312 / 315 | 298 / 298 / 304 / 320 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 416 / 430 / 410 / 414 | 406 / 403 / 426 / 414 |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 153 / 169 / 149 / 159 | 151 / 158 / 161 / 157 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 162 / 309 / 158 / 155 | 155 / 269 / 154 / 157 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 447 / 450 / 322 / 479 | 503 / 480 / 337 / 438 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 390 / 393 / 400 / 378 | 401 / 421 / 407 / 409 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 520 / 540 / 552 / 592 | 539 / 554 / 528 / 550 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 322 / 308 / 289 / 276 | 327 / 317 / 311 / 308 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 432 / 424 / 397 / 412 | 422 / 429 / 423 / 438 |
-| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 576 | 331 / 349 / 314 / 330 | 340 / 321 / 359 / 369 |
-| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 501 | 307 / 337 / 319 / 326 | 319 / 314 / 310 / 327 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 1858 | 430 / 434 / 431 / 443 | 420 / 456 / 464 / 439 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 247 | 255 / 250 / 272 / 244 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 398 | 162 | 167 / 183 / 168 / 180 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 349 | 300 / 375 / 353 / 327 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 427 | 242 | 248 / 248 / 252 / 251 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1859 | 189 | 179 / 198 / 186 / 192 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 249 | 242 / 250 / 217 / 224 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 221 | 206 / 244 / 253 / 244 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 607 | 380 | 379 / 375 / 404 / 394 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 308 | 312 / 294 / 307 / 307 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1134 | 247 | 274 / 265 / 252 / 228 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2549 | 257 | 236 / 228 / 248 / 240 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 987 | 349 | 287 / 322 / 301 / 330 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 383 | 411 / 387 / 426 / 431 |
+| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 298 | 303 / 299 / 319 / 322 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 218 | 232 / 149 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 393 | 404 / 395 / 368 / 414 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 539 | 519 / 554 / 536 / 552 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 312 | 325 / 307 / 285 / 320 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 407 | 423 / 422 / 403 / 419 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 151 | 156 / 149 / 163 / 155 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 275 | 274 / 308 / 279 / 269 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 430 | 463 / 444 / 449 / 369 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 144 | 257 / 144 / 147 / 143 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 419 | 467 / 384 / 500 / 400 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 436 | 383 / 398 / 418 / 360 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 527 | 536 / 510 / 507 / 513 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 311 | 332 / 288 / 324 / 307 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 419 | 440 / 407 / 441 / 419 |
+| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1215 | 356 | 341 / 359 / 361 / 315 |
+| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 663 | 327 | 335 / 337 / 338 / 326 |
+| `top_rt_two_due_chain` D1 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1154 | 182 | 182 |
+| `top_rt_two_due_chain` D2 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1154 | 217 | 217 |
+| `top_rt_two_due_write_chain` D1 | the same with a chain of 9 writes of the line | 1154 | 326 | 326 |
+| `top_rt_two_due_write_chain` D2 | the same with a chain of 9 writes of the line | 1154 | 361 | 361 |
+| `top_rt_due_hit_stream` D1 | the same while a best-effort port keeps reading the open row | 1154 | 182 | 182 |
+| `top_rt_due_hit_stream` D2 | the same while a best-effort port keeps reading the open row | 1154 | 217 | 217 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 6343 | 406 | 442 / 442 / 425 / 463 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 | 235 / 235 / 238 / 235 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 151 | 155 / 151 / 151 / 151 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 127 | 118 / 119 / 123 / 127 |
 
 ## Proofs
 
@@ -195,25 +218,21 @@ on smtbmc with bitwuzla, and the other jobs on smtbmc with yices.
 
 | Job | What it proves | Result | Depth | Run time |
 |---|---|---|---|---|
-| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 246 s |
-| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 186 s |
-| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 326 s |
-| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 405 s |
-| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 38 s |
-| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 10 s |
-| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 663 s |
-| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 387 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 483 s |
-| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 219 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 490 s |
-| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 565 s |
+| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 21 s |
+| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 29 s |
+| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 23 s |
+| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 53 s |
+| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 84 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 41 s |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 156 s |
+| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 83 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 152 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 82 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 223 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 701 s |
 
-The `rt_bmc` figure is from a run of the job alone beside the regression, on the final RTL. The run in
-the same `.ci/run` as the other rows was on the RTL before the idle close left fresh banks open, where it
-failed at step 27 as a listed known failure (design review row 65). The `fv_txq` figures are from `make
-formal` with only those jobs and the earlier `rt_deep`, two at a time, on the shared machine (50 s and 9 s
-of processor time). The `rt_deep` figure is from a run of the job alone with `sby`, beside other work, on
-the RTL with the column hold (566 s of processor time). Every job has a deliberate test bug in
+The run times are the wall times of the jobs in the `.ci/run` on commit 86d61d4, eight at a time beside
+the regression. The whole stage took 1,074 s of processor time. Every job has a deliberate test bug in
 `dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132, M133 and M137), which `make mutants`
 applies to a copy and runs against its job, and each is killed with a counterexample. `rt_deep` has none,
 because it fails on the unmodified RTL. M136 and M138, on the column hold of a bank with a due miss, are
@@ -224,16 +243,16 @@ aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught
 
 ## Coverage and mutants
 
-`make coverage` in a whole `.ci/run` on a clean clone read the Verilator leg of `make test` (246 passing
-runs): 99.7% of the RTL's lines (4,721 of 4,736) and 99.0% of its branch arms (1,886 of 1,906) are hit, and
-all 91 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
+`make coverage` in the `.ci/run` on commit 86d61d4 read the Verilator leg of `make test` (252 passing
+runs): 99.6% of the RTL's lines (4,740 of 4,757) and 99.0% of its branch arms (1,888 of 1,908) are hit, and
+all 92 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
 the inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE
 and SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
-outstanding-read limit and the seven counter categories) are hit. The testbench files and bound checkers
-are not counted for lines and branches (`dv/coverage/testbench_off.vlt`); their cover points are. That run
-was on the RTL before the idle close of a fresh bank, the power-entry withdrawal and `top_pwr_entry_race`.
+outstanding-read limit, the cap of eight line lookups full while a sub-word write waits, and the seven
+counter categories) are hit. The testbench files and bound checkers are not counted for lines and branches
+(`dv/coverage/testbench_off.vlt`); their cover points are.
 
-The mutant table holds 98 rows, M02 to M118, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 105 rows, M02 to M138, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
@@ -241,14 +260,14 @@ included, the longest jobs first, and prints the counts. It fails on a survivor 
 known, on a row that is not run, and when more than two rows are waived. `doc/test_plan.rst` lists the
 rows and how they were drawn.
 
-In that `.ci/run` (93 rows, before M114 and M115 were added), `make mutants` killed 81 rows, among them
-M62 (phase ban_others of `unit_schbnk`), M73 (phase ap_limit), M83 and the eight restored rows. eqy proved
-M09, M20, M37, M100 and M101 equivalent. M25 is waived, and M34, M74, M91, M92 and M96 survive as listed
-known issues. M105 was counted apart, because its proof failed without the fault on that RTL. On the final
-RTL, `make mutants MUTANTS_ONLY=...` killed M105 and M115 with counterexamples of `rt_bmc` (whose
-unmutated run passes), killed M114 with `top_pwr_entry_race`, and ran the waived M25, which survives
-`unit_dp` as its waiver says. `make mutants MUTANTS_ONLY='^M11[6-9]$' JOBS=2` killed M116 to M118 with
-`unit_schbnk` (18 s wall), after an unmutated run that passed.
+In the `.ci/run` on commit 86d61d4, `make mutants` ran all 105 rows in 200 s of wall time and 947 s of
+processor time. It killed 94 rows, among them M116 to M118 (the auto-precharge and distance-limit rules of
+the scheduler bench's timing checker), M120 (the power-down exit wait, through the reads queued after a
+PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of `top_ecc_cap_subword`), M132 and
+M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a bank with a due miss and the
+stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`). eqy proved M09, M20, M37, M100
+and M101 equivalent. M25 is waived, and M34, M74, M91, M92 and M96 survive as listed known issues. A
+row's failure counts as a kill only where the same seed, or the same proof, passes without the fault.
 
 ## Synthesis
 
@@ -259,27 +278,28 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run, on the present RTL.
+describes the reports. The figures below are those of the last run, on commit 86d61d4.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +17.0 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -12.5 ps (see known issues) |
-| Cells, of which registers | 503,908, of which 83,022 |
-| Cell area, macros included | 75,410 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +27.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -70.4 ps (see known issues) |
+| Cells, of which registers | 506,374, of which 83,054 |
+| Cell area, macros included | 75,597 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 0.7 to 1.1 minutes on two threads (43 s and 65 s wall in two runs of the same RTL, 65 s CPU) |
+| Run time | 3.0 minutes on two threads, at a low priority beside a whole `.ci/run` (0.7 to 1.1 minutes on an idle machine) |
 
-The worst path of each unit with an ideal clock, in ps: `u_bnk` -12.5 (the column pick's rank into a
-rank's write timer), `u_ecc` +2.4 (the ECC cache's victim into a line's check-byte valid flags), `u_axi`
-+4.4 (a write port's W FIFO count through the write buffer's grant into a RAM byte mask), `u_csr` +42.6
-(the counter clear into a waste counter), `u_txq` +55.5, `u_sch` +55.7, `u_qos` +75.6, and every other unit
-above +220. `u_bnk` is the only unit that misses, and it had +101.0 ps in the run before this rework, which
-did not touch it.
+The worst path of each unit with an ideal clock, in ps: `u_axi` -70.4 (the write buffer allocator's
+round-robin pointer into a port's line count), `u_qos` -10.3 (the hold register's valid flag into the write
+insert's data), `u_sch` +12.3, `u_csr` +18.7, `u_txq` +38.1, `u_ecc` +76.7, `u_bnk` +77.7, and every other
+unit above +160. The run before, on the RTL of the synthesis rework and before the scheduler's column hold
+and stage-two check, gave +17.0 ps with the layout estimate and -12.5 ps with an ideal clock, with `u_bnk`
+the only unit that missed and `u_axi` at +4.4 ps. The scheduler change touched neither `u_axi` nor `u_qos`,
+so the swing of the other units' worst paths between runs is more than 75 ps.
 
-This rework changed the paths below. The figures before are from a `make synth` run on the RTL before the
-rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are the worst
-path that ends in the same registers in this run.
+The synthesis rework changed the paths below. The figures before are from a `make synth` run on the RTL
+before the rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are
+the worst path that ends in the same registers in the rework's own run.
 
 | Path | Before | After |
 |---|---|---|
@@ -367,11 +387,11 @@ perimeter of 517 um and the die had 284 um. The own logic of `ard_txq` (877 pins
 30 um die, because the port buffers overfilled a die sized from its cells. The other parents use the shared
 settings.
 
-| Unit | Cells | Submodules laid out | Own logic laid out |
+| Unit | Cells (an earlier `make synth`) | Submodules laid out | Own logic laid out |
 |---|---|---|---|
 | `u_axi` | 130,119 | `ard_axi_wport`, `ard_axi_rsplit` and `ard_axi_rport` (eight instances each), `ard_axi_wbuf`, `ard_axi_rbuf` | own logic of `ard_axi`, 61 cells |
 | `u_txq` | 69,703 | `ard_txq_ins` (whole, with `ard_txq_dep` and both `ard_txq_free`), `ard_txq_free` (read queue, and write queue with `N=32,W=5`), `ard_txq_ecc`, `ard_txq_rq`, `ard_txq_wq`, `ard_txq_dep` | own logic of `ard_txq`, 296 cells |
-| `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic of `ard_sch`, 29,839 cells |
+| `u_sch` | 77,839 | `ard_sch_col`, `ard_sch_row` (`RANK=0` and `RANK=1`), `ard_sch_any2` (32 instances) | own logic of `ard_sch`, 29,687 cells |
 | `u_ecc` | 81,982 | `ard_ecc_scrub`, `ard_ecc_chkq`, `ard_ecc_cache_line` (16 instances), `ard_ecc_cache_ent`, `ard_ecc_cache_wbb`, `ard_ecc_cache_look` | own logic of `ard_ecc_cache`, 14,498 cells, and of `ard_ecc`, 551 cells |
 | `ard_ddrc` (top level) | | the 13 unit instances above | own logic of `ard_ddrc`, 407 cells |
 
@@ -386,9 +406,9 @@ which leaves 14,498 cells of own logic in `ard_ecc_cache`.
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
 checked and are positive for every unit. Every row comes from one `make pnr PNR_CORES=1 PNR_PARALLEL=3`
-over the whole unit list on commit 472daea, with the stock flow. It took 10.1 minutes of wall time and
-1,408 s of CPU time (1,298 s user and 111 s system), on a machine shared with other jobs. The run times
-include synthesis, the cut and the equivalence proof. A cell count in the own-logic rows leaves out the
+over the whole unit list on commit 86d61d4, with the stock flow, run at a low priority beside a whole
+`.ci/run` on the same machine. An earlier run of the same list on commit 472daea took 10.1 minutes of wall
+time and 1,408 s of CPU time. The run times include synthesis, the cut and the equivalence proof. A cell count in the own-logic rows leaves out the
 black-box instances.
 
 | Unit | Cells (synthesis / placed) | Routed | Router DRC | WNS setup, WC | TNS setup, WC | Worst hold, BC | Equivalence | Run time |
@@ -399,37 +419,37 @@ black-box instances.
 | `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 0.4 min |
 | `u_phy` | 2,514 / 3,699 | yes | 0 | 605.6 | 0.0 | 10.5 | pass | 0.5 min |
 | `u_dp` | 12,631 / 14,765 | yes | 0 | 237.1 | 0.0 | 10.1 | pass | 0.7 min |
-| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.4 min |
-| `u_qos` | 33,589 / 40,397 | yes | 0 | 71.5 | 0.0 | 10.8 | pass | 1.5 min |
-| `u_csr` | 21,773 / 25,505 | yes | 0 | 158.6 | 0.0 | 9.8 | pass | 1.1 min |
-| `ard_axi_rsplit` | 1,928 / 2,249 | yes | 0 | 51.5 | 0.0 | 14.0 | pass | 0.5 min |
-| `ard_axi_wport` | 3,942 / 4,613 | yes | 0 | 140.1 | 0.0 | 12.9 | pass | 0.6 min |
-| `ard_axi_rport` | 7,763 / 9,216 | yes | 0 | 315.2 | 0.0 | 10.9 | pass | 0.6 min |
-| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 1.0 min |
-| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.3 min |
-| `ard_axi` (own logic) | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.5 min |
-| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.5 min |
-| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.5 min |
-| `ard_txq_ecc` | 17,285 / 22,761 | yes | 0 | 138.9 | 0.0 | 10.1 | pass | 1.1 min |
-| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 1.0 min |
-| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.2 min |
-| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 1.1 min |
-| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.3 min |
-| `ard_txq` (own logic) | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.5 min |
-| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.4 min |
-| `ard_sch_col` | 16,138 / 24,660 | yes | 0 | 177.6 | 0.0 | 11.3 | pass | 1.1 min |
-| `ard_sch_row` | 23,389 / 29,475 | yes | 0 | 130.9 | 0.0 | 12.2 | pass | 1.3 min |
-| `ard_sch_row:RANK=1` | 23,301 / 29,323 | yes | 0 | 136.4 | 0.0 | 11.8 | pass | 1.3 min |
-| `ard_sch` (own logic) | 29,839 / 36,658 | yes | 0 | 144.9 | 0.0 | 7.9 | pass | 1.4 min |
-| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.5 min |
-| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.6 min |
-| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.5 min |
-| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.7 min |
-| `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 0.5 min |
-| `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 0.5 min |
-| `ard_ecc_cache` (own logic) | 14,498 / 26,618 | yes | 0 | 172.3 | 0.0 | 11.5 | pass | 1.0 min |
-| `ard_ecc` (own logic) | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.4 min |
-| `ard_ddrc` (own logic) | 407 / 1,026 | yes | 0 | 253.0 | 0.0 | 52.4 | pass | 0.5 min |
+| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.2 min |
+| `u_qos` | 33,589 / 40,397 | yes | 0 | 71.5 | 0.0 | 10.8 | pass | 1.3 min |
+| `u_csr` | 21,826 / 25,391 | yes | 0 | 216.4 | 0.0 | 9.4 | pass | 0.9 min |
+| `ard_axi_rsplit` | 2,086 / 2,397 | yes | 0 | 55.2 | 0.0 | 14.1 | pass | 0.4 min |
+| `ard_axi_wport` | 4,170 / 4,850 | yes | 0 | 102.5 | 0.0 | 11.7 | pass | 0.5 min |
+| `ard_axi_rport` | 7,894 / 9,337 | yes | 0 | 297.9 | 0.0 | 11.2 | pass | 0.6 min |
+| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 0.9 min |
+| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.2 min |
+| `ard_axi:-ard_axi_wport,-ard_axi_rsplit,-ard_axi_rport,-ard_axi_wbuf,-ard_axi_rbuf` | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.4 min |
+| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.4 min |
+| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.4 min |
+| `ard_txq_ecc` | 17,596 / 23,074 | yes | 0 | 140.6 | 0.0 | 10.1 | pass | 1.0 min |
+| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 0.9 min |
+| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.1 min |
+| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 0.9 min |
+| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.1 min |
+| `ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc` | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.3 min |
+| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.2 min |
+| `ard_sch_col` | 17,399 / 26,172 | yes | 0 | 220.0 | 0.0 | 16.0 | pass | 1.0 min |
+| `ard_sch_row` | 23,663 / 29,547 | yes | 0 | 142.1 | 0.0 | 12.9 | pass | 1.2 min |
+| `ard_sch_row:RANK=1` | 24,092 / 30,239 | yes | 0 | 128.0 | 0.0 | 13.1 | pass | 1.2 min |
+| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 29,687 / 36,415 | yes | 0 | 67.2 | 0.0 | 12.9 | pass | 1.2 min |
+| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.3 min |
+| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.5 min |
+| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.4 min |
+| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.5 min |
+| `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 0.3 min |
+| `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 0.3 min |
+| `ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look,-ard_ecc_cache_line` | 14,498 / 26,618 | yes | 0 | 172.3 | 0.0 | 11.5 | pass | 0.9 min |
+| `ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub` | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.2 min |
+| `ard_ddrc:-ard_rst_sync,-ard_csr,-ard_seq,-ard_axi,-ard_map,-ard_qos,-ard_txq,-ard_sch,-ard_bnk,-ard_ref,-ard_phy,-ard_dp,-ard_ecc` | 407 / 1,026 | yes | 0 | 253.0 | 0.0 | 52.4 | pass | 0.3 min |
 
 All 37 rows pass, so every cell of the design is in a row that is laid out. `ard_txq_ins` passes setup by
 only 9.1 ps, on paths from its address inputs through to its outputs within the 500 ps port budgets.
@@ -459,20 +479,50 @@ RTL, with the standard-cell models of the ASAP7 platform in `FLOW_HOME` and the 
 control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both command slot valids, the
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
-top-level cases. It is not run in CI. The figures are from one `make gate` call with all five cases in
-`GATE_CASES`, on the netlist of the last `make synth` run, on the present RTL.
+top-level cases. It is not run in CI. The two default cases ran on the netlist of the `make synth` run on
+commit 86d61d4. The three further cases ran with `GATE_CASES` on the netlist of the run before, on the RTL
+before the scheduler's column hold and stage-two check.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, two threads) | 0.7 minutes |
-| `top_smoke`, seed 1 | pass, 557 checks, 6 s |
-| `top_ecc_smoke`, seed 1 | pass, 559 checks, 7 s |
+| Synthesis (`make synth`, two threads) | 3.0 minutes, beside a whole `.ci/run` |
+| `top_smoke`, seed 1 | pass, 557 checks, 4 s |
+| `top_ecc_smoke`, seed 1 | pass, 559 checks, 9 s |
 | Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
-| `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`) | pass, in 41 s, 25 s and 10 s |
+| `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`, earlier netlist) | pass, in 41 s, 25 s and 10 s |
 
 The check of control outputs also runs on the RTL in `top_smoke` and `top_ecc_smoke` of `make test`, where
 the simulator is four-state. It was shown able to fail on a copy of the netlist with the reset taken off
 the sequencer's state flops.
+
+## Release 1.0
+
+Release 1.0 is not made, because the real-time bound is not proved (see the table). Every check of the
+requirements was run on commit 86d61d4, the last RTL, and the table gives its result there.
+
+| Check | Target | Result on commit 86d61d4 |
+|---|---|---|
+| Lint | `make lint` | pass (Verilator `-Wall` and slang, both builds) |
+| Elaboration | `make elab` | pass (no latch, loop, undriven or multiply driven net) |
+| Regression | `make test` | pass: 383 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
+| Full regression | `make regress` | REGRESS_RESULT |
+| Coverage | `make coverage` | pass: 99.6% of lines, 99.0% of branch arms, 92 of 92 cover points |
+| Proofs | `make formal` | 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
+| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors |
+| Protocol models | `make model` | 15 passed, 0 failed (run outside CI) |
+| Synthesis and timing | `make synth` | layout estimate +27.0 ps; ideal clock -70.4 ps in `u_axi` and -10.3 ps in `u_qos` (missed, listed) |
+| Layout and equivalence | `make pnr` | 37 of 37 rows pass at WC and BC, each with its routed netlist proved equal to its RTL |
+| Gate level | `make gate` | `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
+
+The known-issues list below holds no case of wrong data returned without an error response and no
+transaction that never completes. Every feature of the Features list is exercised by a top-level case, except
+the hold register for scrub and initialization writes, which only the QoS unit bench checks. What keeps the
+release back is the deadline proof: on the proof's short timing set, whose RAS and RC (1 and 2 cycles) are
+shorter than the pick pipeline of a due read's RD, an urgent per-bank refresh closes a row just opened for a
+due read, and the read pays a second precharge-activate past its bound. The design document's bound takes
+the RD to come inside RAS, which holds at every operating point of the test plan, but the register ranges of
+the specification allow the short set. Either the specification must limit RAS and RC, or the bound must
+count the case, and that change needs a design review before its RTL.
 
 ## Known issues
 
@@ -482,9 +532,9 @@ the sequencer's state flops.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (15,809 cycles with the reset values at 575 MHz). `make test` of the two cases, seed 1, measured 12 cycles to the B and 643 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+17.0 ps in the last run, on the present RTL). With an ideal clock and wires by fan-out the last run misses only in `u_bnk`, by -12.5 ps (the column pick's rank into a rank's write timer), a unit that had +101.0 ps in the run before and whose RTL did not change. The read port's burst load, the read split into the AR FIFO, the waiting ECC lookup into the busy flags and the APB address into the timing sets now have +61.7 ps or more, or no longer end a unit's worst path. The ECC cache's victim into its check-byte valid flags (+2.4 ps), a write port's path through the write buffer's grant into a RAM byte mask (+4.4 ps) and the read port's return-buffer bypass compare (+35.4 ps) still have no margin against the swing of about 100 ps between runs when other units change |
-| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 472daea pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (565 s in a run of the job alone beside other work). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+27.0 ps on commit 86d61d4), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 86d61d4 misses by -70.4 ps in `u_axi` (the write buffer allocator's round-robin pointer into a port's line count) and by -10.3 ps in `u_qos` (the hold register's valid flag into the write insert's data). The best figure was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed; there `u_axi` met by +4.4 ps. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently. Each of the named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's grant into the RAM byte masks and the ECC cache's line-valid flags have less than 5 ps in some runs and would need a pipeline stage |
+| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 86d61d4 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (701 s in the `.ci/run` on commit 86d61d4). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
@@ -496,4 +546,3 @@ the sequencer's state flops.
 | Read bursts open per port | The interface specification allows four accepted read bursts without a finished R transfer per port, but it does not give the depth of the AR FIFO and split stages in front of them, so the number of AR handshakes a port takes before it stalls cannot be checked from the specification. `top_axi_long` (`make test`) saw up to 10 AR handshakes without their RLAST at one port and prints the figure without a limit |
 | Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
 | Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
-| CI run time | The target of about 30 minutes for `.ci/run` on eight cores, and of a CPU time below 100 minutes over two cores, is not met. A whole `.ci/run` on a clean clone of the merged RTL before the last two scheduler changes passed in 2,506 s on eight cores, beside a synthesis run and two proof runs on the same machine: lint 64 s, elab 2 s, `make test` 2,070 s with `make formal` beside it (935 s of its own, the longest job `rt_bmc`), coverage 9 s and mutants 359 s. Its CPU time was 16,049 s, 133 minutes over two cores, so a two-core machine would take about 135 minutes and exceed the 120-minute limit. The run before took 3,532 s and 20,252 s of CPU. Since then the scheduler's open-row proof moved to the `abc bmc3` engine (663 s against 3,036 s), the qos unit bench builds in 47 s of CPU instead of 1,198 s, the top-level bench keeps the simulator's fold, and the Verilator leg counts no lines or branches of the checkers. The simulator leg and the Verilator leg of the top-level cases still take most of the time, and the mutants stage now also runs the deadline proof twice on mutated copies |
