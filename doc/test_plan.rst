@@ -1009,14 +1009,18 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 98 deliberate test bugs (M02 to M118), each a one-line fault from a fixed
+``dv/mutants/mutants.tsv`` holds 113 deliberate test bugs (M02 to M146), each a one-line fault from a fixed
 list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
 negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
 unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
 logic that was added after that draw. For each, the script is given a short line range and draws one line
 of it with ``shuf`` (``--region``), so the fault still comes from the operator list. A third draw gave one row
 to each RTL file that had none (M70 to M101), again with ``--region`` over the whole file. Three files take no
-operator from the list (``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row.
+operator from the list (``ard_bnk_cnt``, ``ard_ecc_enc`` and ``ard_ram_1r1w``) and have no row. A fourth
+draw, the same way, gave one row to each file that had none after later splits of the read port and the
+ECC cache (M139 to M146: ``ard_axi_rpick``, ``ard_axi_rport``, ``ard_axi_rring``, ``ard_axi_span``,
+``ard_csr_cfg``, ``ard_ecc_cache_line``, ``ard_qos_hold`` and the top level ``ard_ddrc``), with the seed
+``ardara-uncovered-files``. The same three files again took no operator.
 
 The table only grows. Seven rows of the first draw (M01, M07, M13, M15, M21, M26 and M29) were once taken
 out when their lines moved to other line numbers or files, and a second draw added M31 to M37 in their
@@ -1074,17 +1078,22 @@ run, because its test cannot kill it.
      - Every row not listed below, among them M62, M73 (phase ap_limit of ``unit_schbnk``, which programs
        distances past the limit of 1,024 cycles), M83 (the entry ages in the first cycle after reset), M88
        (phase first_group of ``unit_schbnk``, the first rank group after reset), M105, M106 to M115 and
-       M116 to M118 (phases wr_recovery and dist_limit of ``unit_schbnk``)
+       M116 to M118 (phases wr_recovery and dist_limit of ``unit_schbnk``), M120, M124, M132, M133, M136
+       to M138, M140, M142, M143 and M144
    * - Proved equivalent by eqy
      - M09, M20, M37, M100, M101
    * - Waived as equivalent (at most two), reason in the table
      - M25
    * - Surviving, listed as known issues in the table and the README
-     - M34, M74, M91, M92, M96
+     - M34, M74, M91, M92, M96, M139, M141, M145, M146
 
 M09 is proved on the return stages of the read port flattened with their FIFOs, M20 on the insert stage of
 the queue, and M100 on the ECC unit's own logic with its unchanged submodules as black boxes. The eqy jobs
 of M74 and M96 are kept in ``dv/mutants/equiv`` but have not closed: M74's scope split into 12,129
 partitions and M96's into 597, of which one stayed open after 15 minutes. M34, M91 and M92 are reset values
 of fields that are reloaded before a valid entry reads them, but their readers span most of the controller,
-and eqy jobs on the queue with the QoS unit (M92) or with the ECC cache (M91) did not finish.
+and eqy jobs on the queue with the QoS unit (M92) or with the ECC cache (M91) did not finish. M139, M141
+and M145 are defaults or reset values that are reloaded before they are read, and no tool proof was run for
+them. M146 joins the two write drains with AND in place of OR. It survives its test and, in a trial run on
+a copy of the table, ``top_ecc_wr_stall``, ``top_ecc_rand``, ``top_ecc_hold_overtake`` and
+``top_ecc_write_sat``, so no case yet shows a wait that only one of the drains ends.

@@ -99,7 +99,9 @@ left out, and `make regress` runs them. It ends with `N passed, N failed`, and c
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
-REGRESS_PLACEHOLDER
+The last `make regress` passed on commit 86d61d4: 505 runs passed and none failed, and `top_cnt_idle_ref`
+failed in both simulators as its listed known issue. It took about 7 minutes of wall time with seven jobs
+and 3,145 s of CPU time (simulator runs 1,663 s, Verilator builds 381 s and runs 1,101 s).
 
 CI runs `.ci/run`, which installs its packages, starts `make formal` in the background and runs lint,
 elab, test, coverage and mutants beside it, with job counts from the core count, and prints each stage's
@@ -252,7 +254,7 @@ outstanding-read limit, the cap of eight line lookups full while a sub-word writ
 counter categories) are hit. The testbench files and bound checkers are not counted for lines and branches
 (`dv/coverage/testbench_off.vlt`); their cover points are.
 
-The mutant table holds 105 rows, M02 to M138, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 113 rows, M02 to M146, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
@@ -267,6 +269,8 @@ PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of `top_ec
 M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a bank with a due miss and the
 stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`). eqy proved M09, M20, M37, M100
 and M101 equivalent. M25 is waived, and M34, M74, M91, M92 and M96 survive as listed known issues. A
+later draw gave one row to each RTL file that had none (M139 to M146). `make mutants MUTANTS_ONLY=...` on
+them killed M140, M142, M143 and M144, and M139, M141, M145 and M146 survive as listed known issues. A
 row's failure counts as a kill only where the same seed, or the same proof, passes without the fault.
 
 ## Synthesis
@@ -505,10 +509,10 @@ requirements was run on commit 86d61d4, the last RTL, and the table gives its re
 | Lint | `make lint` | pass (Verilator `-Wall` and slang, both builds) |
 | Elaboration | `make elab` | pass (no latch, loop, undriven or multiply driven net) |
 | Regression | `make test` | pass: 383 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
-| Full regression | `make regress` | REGRESS_RESULT |
+| Full regression | `make regress` | pass: 505 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
 | Coverage | `make coverage` | pass: 99.6% of lines, 99.0% of branch arms, 92 of 92 cover points |
 | Proofs | `make formal` | 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
-| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors |
+| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors; the 8 rows drawn after that run (M139 to M146) killed 4 and left 4 listed survivors in a run of their own |
 | Protocol models | `make model` | 15 passed, 0 failed (run outside CI) |
 | Synthesis and timing | `make synth` | layout estimate +27.0 ps; ideal clock -70.4 ps in `u_axi` and -10.3 ps in `u_qos` (missed, listed) |
 | Layout and equivalence | `make pnr` | 37 of 37 rows pass at WC and BC, each with its routed netlist proved equal to its RTL |
@@ -539,7 +543,7 @@ count the case, and that change needs a design review before its RTL.
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M34, M74, M91, M92 and M96 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All are reset values or loads of fields that are reloaded before a valid entry reads them. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
+| Surviving mutants | M34, M74, M91, M92, M96, M139, M141, M145 and M146 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All but M146 are defaults, reset values or loads of fields that are reloaded before they are read. M146 joins the write drain of an ECC write-back and that of a held port write with AND in place of OR, and no case, in a trial of four ECC-on cases as well as its own test, shows a wait that only one drain ends. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
