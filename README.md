@@ -113,7 +113,10 @@ The whole `.ci/run` on a clean clone of commit 86d61d4 with an empty `HOME`, on 
 also ran `make synth`, `make gate` and `make pnr` at a low priority, passed in 901 s of wall time and 4,291 s
 of CPU time, 35 minutes over two cores against the target of 75. A run on commit dfa6918, before the
 scheduler's column hold and the last cases, took 689 s and 3,722 s on the same machine with other work
-beside it.
+beside it. The last run, on commit 2bb34af (the same RTL with mutant rows M139 to M146 added), passed on
+the idle machine in 801 s of wall time and 4,214 s of CPU time (test 2,192 s, formal 1,024 s, mutants
+975 s), with the same test, coverage and proof results, and `make mutants` killed 98 of the 113 rows, proved
+5 equivalent, and left M25 waived and 9 listed survivors.
 
 | Stage | Wall | CPU | Result |
 |---|---|---|---|
@@ -512,7 +515,7 @@ requirements was run on commit 86d61d4, the last RTL, and the table gives its re
 | Full regression | `make regress` | pass: 505 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
 | Coverage | `make coverage` | pass: 99.6% of lines, 99.0% of branch arms, 92 of 92 cover points |
 | Proofs | `make formal` | 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
-| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors; the 8 rows drawn after that run (M139 to M146) killed 4 and left 4 listed survivors in a run of their own |
+| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors; on commit 2bb34af, with M139 to M146 added, 98 of 113 killed and 9 listed survivors |
 | Protocol models | `make model` | 15 passed, 0 failed (run outside CI) |
 | Synthesis and timing | `make synth` | layout estimate +27.0 ps; ideal clock -70.4 ps in `u_axi` and -10.3 ps in `u_qos` (missed, listed) |
 | Layout and equivalence | `make pnr` | 37 of 37 rows pass at WC and BC, each with its routed netlist proved equal to its RTL |
