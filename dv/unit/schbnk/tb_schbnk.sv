@@ -1573,6 +1573,17 @@ module tb_schbnk;
 
   // Directed: distances past the limit of 1,024 cycles through the scheduler, checked by the
   // timing checker, which caps each distance as the bank unit must
+  // Write row 5 of a bank without auto-precharge, read the written line, then queue a miss of row 6
+  // and give the commands time past the distance limit
+  task automatic write_read_miss(input int b);
+    int w, q;
+    put_write_now(w, 0, b, 5, 0, 0);
+    put_read_now(q, 0, b, 5, 0, ARD_CLASS_BE);
+    wait_id(rq_id[q], 200);
+    put_read_now(q, 0, b, 6, 0, ARD_CLASS_BE);
+    wait_cycles(1100);
+  endtask
+
   task automatic test_dist_limit();
     int w, q;
     int k_wr, k_pre;
@@ -1586,12 +1597,7 @@ module tb_schbnk;
     csr_tim_act[ARD_T_WR*16+:16] = 16'd1100;
     wait_cycles(4);
     t0 = cyc;
-    put_write_now(w, 0, 3, 5, 0, 0);
-    put_read_now(q, 0, 3, 5, 0, ARD_CLASS_BE);
-    id_q = rq_id[q];
-    wait_id(id_q, 200);
-    put_read_now(q, 0, 3, 6, 0, ARD_CLASS_BE);
-    wait_cycles(1100);
+    write_read_miss(3);
     k_wr  = find_cmd(ARD_CMD_WR, 0, 3, t0);
     k_pre = find_cmd(ARD_CMD_PRE, 0, 3, t0);
     if (k_wr < 0 || k_pre < 0) error("limit_wr_pre: no WR or no PRE");
@@ -1626,12 +1632,7 @@ module tb_schbnk;
 
     // WR without auto-precharge, then a RD of the line with it
     t0 = cyc;
-    put_write_now(w, 0, 6, 5, 0, 0);
-    put_read_now(q, 0, 6, 5, 0, ARD_CLASS_BE);
-    id_q = rq_id[q];
-    wait_id(id_q, 200);
-    put_read_now(q, 0, 6, 6, 0, ARD_CLASS_BE);
-    wait_cycles(1100);
+    write_read_miss(6);
     k_wr = find_cmd(ARD_CMD_WR, 0, 6, t0);
     t_wr = (k_wr < 0) ? -1 : trace_cyc[k_wr];
     if (k_wr < 0 || trace_ap[k_wr]) error("limit_wr_rd_ap: no WR without auto-precharge");
