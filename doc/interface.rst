@@ -29,11 +29,19 @@ only one reset domain. While the internal reset is asserted:
 * all queued and in-flight transactions are discarded and the DRAM content becomes undefined;
 * ``phy_init_start`` is low, and software must run initialization again.
 
-After reset the AXI ports accept AR and AW transfers into small per-port FIFOs at once. An accepted request
-is not split, decoded or given a write-buffer line until the controller runs (``STATUS.RUNNING`` = 1).
-An access accepted in the first cycle after reset is therefore decoded under the configuration that software
-writes before it starts initialization. W beats are accepted only once the burst holds a write-buffer line,
-so ``s_wready`` stays low until the controller runs.
+After reset the AXI ports accept AR and AW transfers at once, four of each per port, into FIFOs of four.
+An accepted request is not split, decoded or given a write-buffer line until the controller runs
+(``STATUS.RUNNING`` = 1). An access accepted in the first cycle after reset is therefore decoded under the
+configuration that software writes before it starts initialization. Each port also takes up to two W beats
+of an accepted AW into its W FIFO. Its further W beats wait until the burst holds a write-buffer line, which
+happens only once the controller runs.
+
+The block needs no synchronizer of its own beyond the reset synchronizer, because every port is on
+``clk``. It is delivered with ``ard_sync``, the wrapper for a two-flop synchronizer of ``WIDTH`` bits
+(``clk``, ``rst_n``, ``async_in``, ``sync_out``), for signals that enter ``clk`` from another domain. While
+its ``rst_n`` is low both flops are cleared, so ``sync_out`` is 0. A level on ``async_in`` that is set up
+before a rising edge of ``clk`` is on ``sync_out`` after the next rising edge, one to two cycles after it
+changes, and one cycle later when the first flop goes metastable.
 
 Top-level ports
 ---------------
@@ -120,7 +128,7 @@ one and is answered OKAY, which tells the master that the exclusive access faile
    * - ``paddr``
      - in
      - 12
-     - Byte address of a 32-bit register; bits 1:0 are ignored
+     - Byte address of a 32-bit register; a transfer with bits 1:0 not zero is answered with ``pslverr``
    * - ``pwdata``, ``pstrb``
      - in
      - 32, 4
@@ -260,17 +268,21 @@ An MRR issued at T returns one 2-beat burst at T + RDLAT, with the register valu
 The PHY must deliver every beat of every read on exactly that cycle, in command order. A missing beat, or a
 beat on a cycle where none is expected, is a PHY fault. On a PHY fault:
 
-* every read that is outstanding at the PHY completes with SLVERR on all its beats;
+* a read outstanding at the PHY keeps the beats that arrived on their cycle before the fault, which are
+  returned OKAY with their data, and every beat due in or after the cycle of the fault is returned with
+  SLVERR;
 * read data is dropped until no read has been outstanding and no beat has arrived for RDLAT cycles;
 * no read is picked for issue while read data is dropped (an RD already chosen in the cycle of the fault
-  still issues and completes with SLVERR), so the read path recovers within RDLAT cycles of the last
+  is on the slot interface at most two cycles after it, and still issues and completes with SLVERR), so the read path recovers within RDLAT cycles of the last
   flushed beat even under full traffic, and the reads and ECC fills that wait are then issued normally;
 * ``STATUS.PHY_FAULT`` is set (sticky until reset) and ``INT_STATUS.PHY_FAULT`` is raised.
 
 Reads issued after the read path has recovered complete normally.
 
 Initialization handshake: the controller raises ``phy_init_start`` and holds it until the PHY raises
-``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. Initialization always runs the
+``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. It may also keep it high across a
+reset of the block, because the controller looks at it only while ``phy_init_start`` is high, so such a
+PHY answers the next initialization at once. Initialization always runs the
 PHY and the controller at timing set 0.
 
 Frequency-change handshake: the controller raises ``phy_freq_req`` only during a frequency switch, while
@@ -383,7 +395,9 @@ Rank 1 is staggered by half an interval, so its k-th interval ends floor(I / 2) 
        staggered again
 
 Nothing else restarts the count. It keeps running in power-down, during a quiesce and through a later
-initialization without reset, because none of them refreshes the device. From a rank's SRE to its SRX the
+initialization without reset, because none of them refreshes the device. Where such an initialization
+changes the active set, the interval in progress ends with the length that it started with, and the next
+interval takes the length of the new set. From a rank's SRE to its SRX the
 count is suspended. A rank enters self-refresh owing at most one refresh, the interval that can end between
 the entry decision and the SRE. Refreshes pulled in before the entry are not carried over, and no refresh is
 forced on exit.
@@ -480,7 +494,8 @@ Nothing queued is lost or duplicated, and no access is accepted into the queues 
        initialization or a quiesce), or in a write that also sets INIT_START or QUIESCE
      - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 1, ``INT_STATUS.FREQ_ERR`` set
      - Unchanged: a running switch goes on, and its own completion is reported as usual
-   * - FREQ_TARGET = 3
+   * - FREQ_TARGET = 3, in a case that the row above does not cover (it takes precedence, so cause 1 is
+       reported)
      - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 2, ``INT_STATUS.FREQ_ERR`` set
      - Unchanged: the controller keeps running on its active set
    * - No ``phy_freq_ack`` within ``FREQ.TIMEOUT`` cycles (when TIMEOUT is not zero)
@@ -770,6 +785,8 @@ Requests and responses
 
 An access is one DRAM burst of 32 B (BL16) or 64 B (BL32), chosen at initialization by ``CFG.BL32``. Every AXI
 burst is split in address order into burst-aligned accesses. A WRAP burst is split in the order of its beats.
+A WRAP burst whose beats wrap inside one access is split into two accesses of that address, one for the
+beats before the wrap and one for the beats after it, and an access of another port can come between them.
 A narrow or unaligned burst can put several beats into one access, and its write strobes become the access's
 byte mask.
 
@@ -791,14 +808,21 @@ byte mask.
      - SLVERR on the beats that carry the word
      - Data is returned as read
    * - PHY fault
-     - SLVERR on every beat of every read outstanding at the PHY
+     - SLVERR on every beat of a read outstanding at the PHY that is due in or after the cycle of the fault
      - See the slot protocol
+
+A burst that breaks an AXI rule and also reaches the data limit gets SLVERR.
 
 Reads of one port and one ID complete in AR order, whichever rank, bank or queue serves their accesses, and
 each R burst is delivered whole, never interleaved with another burst. Bursts with different IDs on one port
 complete in the order their data is ready, by the rule below.
 
-Each port holds up to four accepted read bursts whose R transfer has not finished. A burst may start its R
+Each port keeps up to four accepted read bursts in its burst table and four more in its AR FIFO, which passes
+the oldest on when a slot of the table is free. A slot is freed when its burst's last beat enters the port's
+R output stage, which holds four beats, so up to four more bursts can wait there for ``s_rready``.
+``s_arready`` is low only while the AR FIFO is full. A running port therefore takes at least eight AR
+transfers before ``s_arready`` falls, and at most 12 of its accepted bursts are without their RLAST. The
+rules below apply to the bursts of the table. A burst may start its R
 transfer when every older burst of its ID on the port has finished, and when either it has been split in
 full (every access has its return-buffer line) or it is the oldest unfinished burst of the port. Among the
 bursts that may start, the oldest one whose first beat is in the return buffer starts first. When none has
@@ -850,6 +874,10 @@ does not count as a taken line. The ECC fill of its line inherits the deadline, 
 once its check bytes are valid (with ECC off, at once). The write counts as due once it has its ECC line
 and its merge. The design
 document derives the bound that these rules give, in its section "Real-time read bound".
+
+``QOS_CFG.CLASS`` and ``QOS_DEADLINE`` are read in every cycle for every queued read of the port, so a
+change applies at once to the reads already queued. A read of a port moved away from real-time stops being
+late, and a queued read of a port moved to real-time is late as soon as its age reaches the deadline.
 
 Aging and outstanding reads
 ---------------------------
@@ -992,7 +1020,7 @@ Rules
 #. A write is not issued while an older read of its line is still to issue.
 #. A write merges only into the youngest unissued write to its line, and only while that entry is unlocked, unpicked and without a waiting read. Otherwise it becomes a new entry, even when an older entry of the line could take it. A merge copies the new bytes into the older line and ORs the masks. A write that covers every byte of the older entry is not copied. The entry adopts the new line and the old line is freed.
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
-#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A port write is also held, even where it could merge, while an earlier held write of its line still waits. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and a held scrub or initialization write holds only the later scrub and initialization writes. A held write is checked again at insert once the youngest write of its line at the time of the hold has issued and no earlier held write of its line still waits. Held writes are checked again oldest first and ahead of every new port write, a held scrub or initialization write first of all, and one that is held again keeps its place in that order. A held write that waits only for an earlier held write of its line does not hold back new port writes. The port writes of one line are therefore inserted in the order in which they first reached the insert, and no port write that reaches the insert after a held port write is inserted ahead of it on its line. Internal writes are not held behind held writes. ECC write-backs never share a line with a port write and initialization admits no port access, so only a scrub write-back can enter ahead of a held port write, and it needs a scrub read of the line first. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
+#. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A port write is also held, even where it could merge, while an earlier held write of its line still waits. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and a held scrub or initialization write holds only the later scrub and initialization writes. A held write is checked again at insert once the youngest write of its line at the time of the hold has issued and no earlier held write of its line still waits. Held writes are checked again oldest first and ahead of every new port write, a held scrub or initialization write first of all, and one that is held again keeps its place in that order. A held write that waits only for an earlier held write of its line does not hold back new port writes. A port hands its write accesses to the insert in AW order, whatever their IDs. The port writes of one line are therefore inserted in the order in which they first reached the insert, those of one port in AW order, and they reach the DRAM in that order, and no port write that reaches the insert after a held port write is inserted ahead of it on its line. Internal writes are not held behind held writes. ECC write-backs never share a line with a port write and initialization admits no port access, so only a scrub write-back can enter ahead of a held port write, and it needs a scrub read of the line first. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
 #. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, in the same cycle, so it is held until a read entry is free for the fill. A sub-word write that is held for its line (rule 5) does not hold the read insert. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
 #. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
@@ -1079,7 +1107,11 @@ The register block is an APB4 slave on the controller clock. Every register is 3
 word aligned. PREADY is low while the block is in reset and high from the first clock edge after
 it, so every transfer completes in two cycles without wait states. Read data is taken in the setup
 phase and returned in the access phase. A write takes effect at the end of its access phase and
-honours PSTRB byte by byte.
+honours PSTRB byte by byte. The status that a W1P command starts or clears shows from the second cycle
+after its access phase: STATUS.FREQ_BUSY, ECC_CTRL.FLUSH_BUSY and INIT_BUSY, STATUS.FREQ_ERR cleared by
+CTRL.INIT_START, and the counters cleared by CNT_CTRL.CLEAR and ECC_CTRL.CNT_CLEAR. A read in the transfer
+that directly follows the write therefore still returns the old value (FREQ_BUSY 0 with RUNNING 1, for
+example), and every later transfer returns the new one.
 
 PSLVERR is asserted in the access phase in the cases below, and the transfer then changes nothing. No
 field of a refused write is taken. Every case is decided from the state in the setup cycle.
@@ -1162,7 +1194,8 @@ Register map
      - ECC_BASE
      - 0x01C00000
      - RWS
-     - Bits 26:0 hold the line address (byte address bits 32:6) of the first line of the ECC region
+     - Bits 26:0 are stored and read back but have no effect, because the ECC region always starts at 7/8 of
+       the capacity (section "ECC region")
    * - 0x018
      - PAGE
      - 0x00400000
@@ -1593,7 +1626,8 @@ Fields
      - 7:0
      - DATA
      - RO
-     - Value returned by the last MRR entry of the table
+     - Value returned by the last MRR entry of the table. An entry for both ranks issues an MRR to each, and
+       the value of rank 1 is kept
    * - MRR_DATA
      - 8
      - VALID
@@ -1757,7 +1791,8 @@ counted as busy. A cycle that is not busy is idle, and its cause is the first th
 The byte counters split by the burst size in CFG.BL32 at the time. A masked write byte is one with its
 ``phy_wr_mask`` bit at 1 in a write data beat. A read byte that reaches no port belongs to a read access of
 an AXI burst with an OKAY response and is carried by none of the burst's R beats, where a beat carries the
-byte lanes of its transfer size. For each such burst the count grows, when the burst is split, by the number
+byte lanes of its transfer size from its own address up. The first beat of an unaligned burst therefore
+carries the lanes from its address to the end of its transfer-size container. For each such burst the count grows, when the burst is split, by the number
 of accesses times the burst size minus the bytes that the burst covers. Reads answered from a queued write
 count the same, and error bursts and internal reads do not count.
 
@@ -1775,8 +1810,8 @@ all of them step on the same edges, so a frozen set is consistent. A write to CN
 from the cycle after its access phase, so a count taken between two CNT_CTRL writes whose access phases are
 at cycles A and B (FREEZE written 0 at A, 1 at B) holds B - A cycles in CNT_TOTAL and the categories and
 events of cycles A - 1 to B - 2. To read one consistent set, write FREEZE = 1, read the counters, then
-write FREEZE = 0. CLEAR sets every counter to zero in the cycle after its write and leaves CNT_RT_BOUND
-unchanged. Read CNT_TOTAL_LO before CNT_TOTAL_HI, because the read of the low word captures the high word,
+write FREEZE = 0. CLEAR leaves CNT_RT_BOUND unchanged and sets every other counter to zero, which reads
+from the second cycle after its access phase until the counter next steps. Read CNT_TOTAL_LO before CNT_TOTAL_HI, because the read of the low word captures the high word,
 so the two reads form one 64-bit value.
 
 Timing sets
