@@ -67,6 +67,50 @@ module ard_tb_apb (
     penable = 0;
   endtask
 
+  // Run up to eight transfers without PSLVERR. Transfer i waits gap[i] idle cycles before its setup phase,
+  // so a gap of 0 starts it in the cycle after the access phase of the transfer before. The cycle of each
+  // access phase is returned, and a read returns the register as it stood in its setup cycle.
+  task automatic run_list(input int n, input bit write_list[8], input logic [11:0] addr_list[8],
+                          input logic [31:0] data_list[8], input int gap[8],
+                          output logic [31:0] rdata_list[8], output longint access_cycle[8]);
+    /*verilator no_inline_task*/
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < n; i++) begin
+      int wait_cycles = 0;
+      psel = 0;
+      penable = 0;
+      repeat (gap[i]) begin
+        @(posedge clk);
+        #1;
+      end
+
+      // Setup phase
+      psel = 1;
+      pwrite = write_list[i];
+      paddr = addr_list[i];
+      pwdata = write_list[i] ? data_list[i] : '0;
+      pstrb = write_list[i] ? 4'hf : 4'h0;
+      @(posedge clk);
+      #1;
+
+      // Access phase, ended by PREADY
+      penable = 1;
+      do begin
+        @(posedge clk);
+        #1;
+        wait_cycles++;
+      end while (!sampled_pready && wait_cycles < TIMEOUT);
+      access_cycle[i] = cycle - 1;
+      check(sampled_pready, $sformatf("APB no PREADY at 0x%03h", addr_list[i]));
+      check(!sampled_pslverr, $sformatf("APB %s 0x%03h PSLVERR", write_list[i] ? "write" : "read",
+                                        addr_list[i]));
+      rdata_list[i] = sampled_prdata;
+    end
+    psel = 0;
+    penable = 0;
+  endtask
+
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0);
     /*verilator no_inline_task*/
     logic [31:0] unused;

@@ -153,6 +153,28 @@ module ard_tb_dram (
   bit freq_no_ack;
   int rd_rank_log[$];
 
+  // Acknowledge placed by the test: high from cycle freq_ack_at after the request rises, or from cycle
+  // freq_ack_after_fall after it falls, whether or not the request still stands (-1 leaves it to freq_delay).
+  // An acknowledge counts only when the request is high in its first cycle. A late one is held for
+  // freq_late_hold cycles and leaves the device at the old set.
+  int freq_ack_at;
+  int freq_ack_after_fall;
+  int freq_late_hold;
+  int freq_late_acks;
+  bit freq_req_q;
+  bit freq_ack_q;
+  bit freq_ack_driven;
+  longint freq_fall_t;
+  longint freq_ack_t;
+  bit freq_ack_with_req;
+
+  // Initialization handshake: keep phy_init_done high once raised, as a PHY must
+  bit init_done_hold;
+
+  // A repeated initialization without reset leaves the device as it is, refreshes under way included
+  bit reset_since_init;
+  int reinits;
+
   initial begin
     phy_rd_valid = 0;
     phy_rd_data = '0;
@@ -174,6 +196,15 @@ module ard_tb_dram (
     freq_changes = 0;
     freq_aborts = 0;
     freq_no_ack = 0;
+    freq_ack_at = -1;
+    freq_ack_after_fall = -1;
+    freq_late_hold = 4;
+    freq_late_acks = 0;
+    freq_fall_t = -1;
+    freq_ack_t = -1;
+    init_done_hold = 0;
+    reset_since_init = 1;
+    reinits = 0;
     for (int r = 0; r < NR; r++) begin
       pd_entries[r] = 0;
       sr_entries[r] = 0;
@@ -754,20 +785,105 @@ module ard_tb_dram (
     end
   endfunction
 
+  // Open the handshake on a rising request
+  function automatic void freq_request_seen(input longint now);
+    freq_active = 1;
+    freq_req_t = now;
+    freq_set_seen = phy_freq_set;
+    need(init_seen, "frequency change", "request before initialization");
+    need(phy_freq_set <= 2, "frequency change", $sformatf("request for set %0d", phy_freq_set));
+    need(rd_beat.size() == 0 && wr_exp_key.size() == 0, "frequency change",
+         "request with data still due on the bus");
+    for (int r = 0; r < NR; r++) begin
+      if (r == 0 || two_ranks)
+        need(pstate[r] == 2, "frequency change", $sformatf(
+             "request while rank %0d is not in self-refresh", r));
+      ref_switch_exit[r] = 1;
+    end
+  endfunction
+
+  // Run the handshake with the acknowledge at the cycle that the test placed. The handshake stays open,
+  // and no command may be issued, until the request falls.
+  function automatic void freq_placed_ack(input longint now);
+    if (!rst_n) begin
+      freq_active = 0;
+      freq_ack_driven = 0;
+      phy_freq_ack <= 0;
+      return;
+    end
+    if (phy_freq_req && !freq_req_q) begin
+      freq_request_seen(now);
+      freq_fall_t = -1;
+    end
+    if (freq_active && phy_freq_req)
+      need(phy_freq_set == freq_set_seen, "frequency change", "target set changed during the handshake");
+
+    // Take the first cycle of the acknowledge
+    if (phy_freq_ack && !freq_ack_q) begin
+      freq_ack_t = now;
+      freq_ack_with_req = phy_freq_req;
+      if (phy_freq_req) begin
+        active_set = freq_set_seen;
+        freq_changes++;
+        $display("DRAM cycle %0d: acknowledge %0d cycles after the request, frequency change to set %0d",
+                 now, now - freq_req_t, freq_set_seen);
+      end else begin
+        freq_late_acks++;
+        $display("DRAM cycle %0d: acknowledge %0d cycles after the request fell, device stays at set %0d",
+                 now, now - freq_fall_t, active_set);
+      end
+    end
+
+    // Close the handshake when the request falls
+    if (freq_active && !phy_freq_req) begin
+      freq_active = 0;
+      if (freq_ack_t < 0 || !freq_ack_with_req) begin
+        freq_aborts++;
+        $display("DRAM cycle %0d: frequency change to set %0d abandoned by the controller", now,
+                 freq_set_seen);
+      end
+    end
+
+    // Raise the acknowledge for the next cycle at the placed point
+    if (!freq_ack_driven && freq_ack_t < 0 &&
+        ((freq_ack_at >= 0 && now + 1 == freq_req_t + freq_ack_at) ||
+         (freq_ack_after_fall >= 0 && freq_fall_t >= 0 && now + 1 == freq_fall_t + freq_ack_after_fall)))
+    begin
+      phy_freq_ack <= 1;
+      freq_ack_driven = 1;
+    end
+
+    // Hold it until the request falls, or for freq_late_hold cycles when it came late
+    if (freq_ack_driven && freq_ack_t >= 0 &&
+        ((freq_ack_with_req && !phy_freq_req) ||
+         (!freq_ack_with_req && now + 1 >= freq_ack_t + freq_late_hold))) begin
+      phy_freq_ack <= 0;
+      freq_ack_driven = 0;
+    end
+  endfunction
+
   // Sample the interface at every rising edge, then drive the next cycle
   always @(posedge clk) begin
     automatic longint now = cyc;
 
-    // Run the init handshake; a new start resets the device
+    // Run the init handshake; the first start after a reset resets the device
+    if (!rst_n) reset_since_init = 1;
     if (phy_init_start && !init_start_q) begin
-      device_reset();
+      if (reset_since_init) begin
+        device_reset();
+      end else begin
+        reinits++;
+        $display("DRAM cycle %0d: repeated initialization, device state kept", now);
+      end
+      reset_since_init = 0;
       init_start_t = now;
 
       // Initialization brings the interface back to the set that the controller loads, set 0
       active_set = 0;
     end
     init_start_q = phy_init_start;
-    if (phy_init_start && now - init_start_t >= init_delay) begin
+    if (phy_init_start && (now - init_start_t >= init_delay || (init_done_hold && phy_init_done)))
+    begin
       if (!init_seen) begin
         init_seen = 1;
         ref_init_end = now;
@@ -777,44 +893,42 @@ module ard_tb_dram (
         for (int r = 0; r < NR; r++) if (!ref_on[r]) ref_restart(r, 0, now, now);
       end
       phy_init_done <= 1;
-    end else if (!phy_init_start) begin
+    end else if (!phy_init_start && !init_done_hold) begin
       phy_init_done <= 0;
     end
 
     // Run the frequency-change handshake
-    if (phy_freq_req && !freq_active && !phy_freq_ack) begin
-      freq_active = 1;
-      freq_req_t  = now;
-      freq_set_seen = phy_freq_set;
-      need(init_seen, "frequency change", "request before initialization");
-      need(phy_freq_set <= 2, "frequency change", $sformatf("request for set %0d", phy_freq_set));
-      need(rd_beat.size() == 0 && wr_exp_key.size() == 0, "frequency change",
-           "request with data still due on the bus");
-      for (int r = 0; r < NR; r++) begin
-        if (r == 0 || two_ranks)
-          need(pstate[r] == 2, "frequency change", $sformatf(
-               "request while rank %0d is not in self-refresh", r));
-        ref_switch_exit[r] = 1;
+    if (phy_freq_req && !freq_req_q) freq_ack_t = -1;
+    if (!phy_freq_req && freq_req_q) freq_fall_t = now;
+    if (freq_ack_at >= 0 || freq_ack_after_fall >= 0) begin
+      freq_placed_ack(now);
+    end else begin
+      if (phy_freq_req && !freq_active && !phy_freq_ack) freq_request_seen(now);
+      if (!rst_n) begin
+        freq_active = 0;
+      end else if (freq_active && !phy_freq_req) begin
+        // Stay on the old set when the controller gives up waiting
+        freq_active = 0;
+        freq_aborts++;
+        $display("DRAM cycle %0d: frequency change to set %0d abandoned by the controller", now,
+                 freq_set_seen);
+      end else if (freq_active) begin
+        need(phy_freq_set == freq_set_seen, "frequency change",
+             "target set changed during the handshake");
       end
+      if (freq_active && !freq_no_ack && now - freq_req_t >= freq_delay) begin
+        freq_active = 0;
+        active_set  = phy_freq_set;
+        freq_changes++;
+        phy_freq_ack <= 1;
+        freq_ack_t = now + 1;
+        freq_ack_with_req = 1;
+        $display("DRAM cycle %0d: frequency change to set %0d", now, phy_freq_set);
+      end
+      if (!phy_freq_req) phy_freq_ack <= 0;
     end
-    if (!rst_n) begin
-      freq_active = 0;
-    end else if (freq_active && !phy_freq_req) begin
-      // Stay on the old set when the controller gives up waiting
-      freq_active = 0;
-      freq_aborts++;
-      $display("DRAM cycle %0d: frequency change to set %0d abandoned by the controller", now, freq_set_seen);
-    end else if (freq_active) begin
-      need(phy_freq_set == freq_set_seen, "frequency change", "target set changed during the handshake");
-    end
-    if (freq_active && !freq_no_ack && now - freq_req_t >= freq_delay) begin
-      freq_active = 0;
-      active_set  = phy_freq_set;
-      freq_changes++;
-      phy_freq_ack <= 1;
-      $display("DRAM cycle %0d: frequency change to set %0d", now, phy_freq_set);
-    end
-    if (!phy_freq_req) phy_freq_ack <= 0;
+    freq_req_q = phy_freq_req;
+    freq_ack_q = phy_freq_ack;
 
     if (!rst_n) begin
       // Expect nothing from a controller in reset; the first edge may still show the state before reset
