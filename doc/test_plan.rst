@@ -180,7 +180,11 @@ while ``rst_n`` is low, on a write beat off its exact cycle, and on a refresh in
 It also models power-down, self-refresh and the frequency change. It refuses any command but PDX or SRX
 in those states, checks XP, XSR and SR, suspends the refresh interval from SRE to SRX and restarts it at
 SRX, and accepts a frequency-change request only while every rank is in self-refresh and no data is due.
-From the acknowledge on, it checks every rule with the new set.
+From the acknowledge on, it checks every rule with the new set. A test can place the acknowledge a given
+number of cycles after the request rises or falls, and the model then takes the new set only when the
+request is high in the acknowledge's first cycle. A repeated initialization without reset leaves the
+device model's banks, refresh windows and mode registers as they were, because it neither resets nor
+refreshes the device.
 
 With ECC on, the device model reads a never-written unit as zero, whose check bytes are zero, unless a test
 says otherwise, and the reference model then requires never-written bytes to read as zero. Tests place bit
@@ -238,6 +242,14 @@ fill was uncorrectable.
    * - ``top_phy_drop``, ``top_phy_stray``
      - The device model drops one read burst or adds a stray beat while reads are outstanding. Reads get
        SLVERR, STATUS and INT_STATUS show the fault, irq rises and clears, and later traffic is correct
+   * - ``top_irq_registered``
+     - A refused FREQ_START (target 3) is the interrupt source. The case first reads INT_STATUS back to back
+       at every offset from the write to find the cycle in which INT_STATUS.FREQ_ERR is set. It then
+       follows INT_STATUS and INT_ENABLE from the APB writes and that cycle, and checks in every cycle that
+       irq equals the OR of INT_STATUS AND INT_ENABLE of the cycle before and that irq changes at most once,
+       at a rising clock edge. The events come with the bit enabled and disabled, and with INT_ENABLE and
+       INT_STATUS writes that take effect at every offset from the event's edge that the bus can place,
+       the same edge included. Every INT_STATUS read must match the followed value
    * - ``top_cov_ecc_fill_fault``
      - ECC on: cold reads, one at a time, with the next read burst dropped once the ECC cache has offered
        its fill. The fill must end with a faulty beat and be requested again, STATUS.PHY_FAULT is set,
@@ -415,6 +427,23 @@ fill was uncorrectable.
        withheld past ``FREQ.TIMEOUT`` under traffic on four ports. STATUS.FREQ_CAUSE reads 2, 1 and 3,
        INT_STATUS.FREQ_ERR is set each time, the running switch still completes, the timed-out one leaves
        the old set active at the controller and the device, and later traffic is correct
+   * - ``top_freq_ack_edge``
+     - FREQ.TIMEOUT is 204 and four ports keep light traffic. Each switch from set 2 to set 0 has the
+       device model's acknowledge rise a fixed number of cycles after ``phy_freq_req`` rises (201 to 206), or
+       2 cycles after it falls. Where the request is high in the acknowledge's first cycle, the switch must
+       complete on set 0 (INT_STATUS.FREQ_DONE, STATUS.ACTIVE_SET and the device's set), and the request
+       must fall three cycles after the acknowledge when that is inside the time-out. Otherwise the switch
+       must time out (FREQ_CAUSE 3) on set 2, with the request held for at least FREQ.TIMEOUT cycles. No
+       device-model violation may follow a switch, and every switch back to set 2 also checks the fall
+       three cycles after its acknowledge
+   * - ``top_reinit_refresh``
+     - One rank, REF.LIMIT 2, and a table of an MRW of MR 0x0A on rank 0 followed by its MRR. The PHY holds
+       ``phy_init_done`` high from the first initialization. After a quiesce the case waits for a REFAB to
+       rank 0 and writes CTRL with QUIESCE and INIT_START so that its access phase comes 4, 10, 40, 100 or
+       150 cycles after it, and 6 cycles after it once more after a switch to set 1 and back. No command may
+       reach the rank within RFCAB of its REFAB, at the slot interface or in the device model. Each round's
+       new MRW value must reach the device and MRR_DATA, refresh must stay within REF.LIMIT, and traffic
+       after the last round is checked
    * - ``top_pwr_states``, ``top_pwr_states_2r``
      - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
        one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device
@@ -493,6 +522,15 @@ fill was uncorrectable.
      - A single-bit error placed in a stored data word or in its stored check byte is corrected, returned
        with OKAY, counted once per read, and ERR_ADDR, ERR_INFO (syndrome, type, source, port, overflow),
        INT_STATUS and irq show it. The third case uses BL16 and the continuous map
+   * - ``top_err_info_w1c``
+     - ECC on: one corrected error, then two, are logged. A write of 1 to ERR_INFO.VALID is followed at once
+       by two reads of ERR_INFO, which must show VALID and OVERFLOW at 0. The next error must be logged again
+       without OVERFLOW, and INT_STATUS.ECC_CE must read 0 in the transfer after its own clear
+   * - ``top_cnt_ecc_words``
+     - ECC on: single-bit errors in word 1, 3, 5, 7 or 0 of a 64 B line, double-bit errors in word 1, 7 or
+       2, single-bit and double-bit errors in both words of one beat, and single-bit errors in four words,
+       each line read once. CNT_ECC_CE and CNT_ECC_UE, like ERR_CE_COUNT and ERR_UE_COUNT, must grow by the
+       number of failing words
    * - ``top_ecc_dbe_fill_shared``
      - A double-bit error in one check byte of an ECC line that nine reads share through one fill: the two
        reads of the affected word get SLVERR on its beat, the others OKAY, and the log counts two

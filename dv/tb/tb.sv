@@ -993,6 +993,9 @@ module tb;
   `include "ard_tb_tests_cov.svh"
   `include "ard_tb_tests_ecc_stall.svh"
   `include "ard_tb_tests_bound.svh"
+  `include "ard_tb_tests_freq_ack.svh"
+  `include "ard_tb_tests_reinit.svh"
+  `include "ard_tb_tests_csr_w1c.svh"
 
   // Select and run the test
   initial begin
@@ -1075,6 +1078,9 @@ module tb;
         if (!known) run_rt_corner_test(test_name, known);
         if (!known) run_stall_test(test_name, known);
         if (!known) run_bound_test(test_name, known);
+        if (!known) run_freq_ack_test(test_name, known);
+        if (!known) run_reinit_test(test_name, known);
+        if (!known) run_csr_w1c_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
