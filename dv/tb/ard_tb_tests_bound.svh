@@ -90,34 +90,100 @@
         tset[0][ARD_T_RTW];
   endfunction
 
-  // Aging bound of a read with ECC off: AGE + 64 x E plus the real-time bound at deadline 0, where each
-  // older entry and the read itself cost E = max(RC, 64) + AT - 64 + 4, and with two ranks a group of
-  // the other rank
-  task automatic bound_aging(output longint scheduled);
-    logic [31:0] value;
+  // Cost E of one entry ahead of an aged entry: a row cycle or a turn, the commands already chosen, both
+  // turnarounds and the pick, and with two ranks a group of the other rank
+  function automatic longint bound_entry(input longint rank_group);
     int b = 4;
-    longint age;
-    longint turn = bound_turn();
+    longint entry = max_int(tset[0][ARD_T_RC], 64) + bound_turn() - 64 + 4;
+    if (cfg_two_ranks) entry += rank_group * max_int(b, tset[0][ARD_T_CCDL]) + b + tset[0][ARD_T_RKRD];
+    return entry;
+  endfunction
+
+  // Add the refreshes that can fall in a wait to its base: with the owed count kept within -L and
+  // max(L, 1), a wait of T holds at most ranks x (L + max(L, 1) + ceil(T / I)) of them, and the base
+  // already holds one. Take the least wait that covers its own refreshes.
+  function automatic longint bound_with_refresh(input longint base, input int limit);
+    longint interval = cfg_ref_pb ? tset[0][ARD_T_REFIPB] : tset[0][ARD_T_REFI];
+    longint refresh = cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB];
+    longint ranks = cfg_two_ranks ? 2 : 1;
+    longint total = base;
+    longint count = 0;
+    for (int step = 0; step < 100; step++) begin
+      longint next;
+      count = ranks * (limit + max_int(limit, 1) + (total + interval - 1) / interval);
+      next = base + (count - 1) * refresh;
+      if (next == total) return total;
+      total = next;
+    end
+    fail($sformatf("the refresh count of a wait of base %0d cycles does not settle", base));
+    return 0;
+  endfunction
+
+  // Refresh limit L as the controller takes it
+  task automatic bound_ref_limit(output int limit);
+    logic [31:0] value;
+    apb_read(ARD_REG_REF, value);
+    limit = (value[3:0] > 8) ? 8 : int'(value[3:0]);
+  endtask
+
+  // Aging bounds with ECC off, from the programmed AGE, SCHED and REF. A queued read ends within
+  // Q = AGE + 64 x E + B0 and the refreshes of that wait, where B0 is the real-time bound at deadline 0.
+  // A port read ages at the insert after AGE and is taken within Q, so it completes within S = AGE + 2 x Q
+  // of its AR handshake.
+  task automatic bound_aging(output longint age, output longint queued, output longint scheduled);
+    logic [31:0] value;
     longint entry;
     int deadline0;
+    int limit;
     apb_read(ARD_REG_AGE, value);
     age = value[11:0];
     apb_read(ARD_REG_SCHED, value);
     $display("scheduler settings: WR_HI %0d, WR_LO %0d, RANK_GROUP %0d", value[5:0], value[13:8], value[23:16]);
-    entry = max_int(tset[0][ARD_T_RC], 64) + turn - 64 + 4;
-    if (cfg_two_ranks) entry += longint'(value[23:16]) * max_int(b, tset[0][ARD_T_CCDL]) + b + tset[0][ARD_T_RKRD];
+    entry = bound_entry(longint'(value[23:16]));
+    bound_ref_limit(limit);
     deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
-    scheduled = age + 64 * entry + deadline0;
-    $display("aging bound terms: AGE %0d, AT %0d, E %0d, B0 %0d, S %0d", age, turn, entry, deadline0, scheduled);
+    queued = bound_with_refresh(age + 64 * entry + deadline0, limit);
+    scheduled = age + 2 * queued;
+    $display("aging bound terms: AGE %0d, AT %0d, E %0d, B0 %0d, L %0d, Q %0d, S %0d", age, bound_turn(),
+             entry, deadline0, limit, queued, scheduled);
+
+    // Check the conditions of the bound: every read allocated in the 128 cycles before an aged read is
+    // already queued when it ages, and the wait count does not saturate within Q
+    check(age >= 127 && queued <= 16383,
+          $sformatf("the aging bound holds at AGE %0d and Q %0d (AGE >= 127, Q <= 16383)", age, queued));
   endtask
 
-  // ECC fill of a line from the worst-wait table, for a read whose own lookup is never refused
-  task automatic bound_fill(input longint scheduled, output longint fill);
+  // Write bound with ECC off for a write that is never held: a port write ages at the insert after AGE
+  // and is taken within Q_w = AGE + 32 x E + B0 and the refreshes of that wait, then gets its B after the
+  // front end of a write (its W beats, split, arbiter with one aged turn, insert, response)
+  task automatic bound_write_aging(input int beats, output longint bound);
+    logic [31:0] value;
+    longint age;
+    longint entry;
+    longint queued;
+    longint front;
+    int deadline0;
+    int limit;
+    apb_read(ARD_REG_AGE, value);
+    age = value[11:0];
+    apb_read(ARD_REG_SCHED, value);
+    entry = bound_entry(longint'(value[23:16]));
+    bound_ref_limit(limit);
+    deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
+    queued = bound_with_refresh(age + 32 * entry + deadline0, limit);
+    front = beats + 4 + 2;
+    bound = age + queued + front;
+    $display("write aging bound terms: AGE %0d, E %0d, B0 %0d, L %0d, Q_w %0d, front end %0d, AW to B %0d",
+             age, entry, deadline0, limit, queued, front, bound);
+  endtask
+
+  // ECC fill of a line and the write-back that it may wait for, from the worst-wait table, for a fill
+  // scheduled within the queue wait Q
+  task automatic bound_fill(input longint queued, output longint fill, output longint write_back);
     logic [31:0] value;
     int b = 4;
     longint drain;
     longint precharge_activate;
-    longint write_back;
     apb_read(ARD_REG_ECC_CTRL, value);
     drain = value[11:8];
     if (drain == 0) drain = 1;
@@ -126,7 +192,7 @@
     write_back = 11 + 6 * drain + 10 * (max_int(precharge_activate, 64) + bound_turn() - 64 + 4) +
         (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
         2 * max_int(b, tset[0][ARD_T_CCDL]);
-    fill = 12 + scheduled + write_back;
+    fill = 12 + queued + write_back;
     $display("fill bound terms: DRAIN_AFTER %0d, PA %0d, T_wb %0d, F %0d", drain, precharge_activate, write_back,
              fill);
   endtask
@@ -149,18 +215,21 @@
     int classes[NPORT];
     int first_writer = ecc ? 5 : 4;
     int writes = ecc ? 1200 : 700;
+    longint age;
+    longint queued;
     longint scheduled;
     longint fill = 0;
+    longint write_back;
     if (ecc) ecc_bring_up();
     else bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = (p < 2) ? ARD_CLASS_LL : ARD_CLASS_BE;
     bound_classes(classes);
     apb_write(ARD_REG_AGE, 32'd200);
-    bound_aging(scheduled);
+    bound_aging(age, queued, scheduled);
 
     // With ECC on the case touches at most 11 ECC lines (two per writer, one per reader), so no lookup
     // is refused and no lookup waits. A read then waits for its own fill and its scheduling (F and S).
-    if (ecc) bound_fill(scheduled, fill);
+    if (ecc) bound_fill(queued, fill, write_back);
     for (int p = 0; p < first_writer; p++) bound_limit[p] = scheduled + fill;
     $display("read bound to the last beat: %0d cycles", scheduled + fill);
 
@@ -242,6 +311,9 @@
     longint t_read;
     longint t_ar;
     int n;
+    longint age;
+    longint queued;
+    longint write_back;
     ecc_bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = ARD_CLASS_BE;
     bound_classes(classes);
@@ -251,8 +323,8 @@
     // by S + F, because the specification states no term of its own for either. The insert waits for a
     // read entry, which a queued read frees within its S + F. The writes that hold the cap are older
     // aged entries, which S counts, and the RMW fill of the write needs one ECC fill.
-    bound_aging(scheduled);
-    bound_fill(scheduled, fill);
+    bound_aging(age, queued, scheduled);
+    bound_fill(queued, fill, write_back);
     sub_bound = scheduled + fill;
     bound_limit[SUB_PORT] = sub_bound;
     $display("sub-word write B and read bound: S + F = %0d cycles", sub_bound);

@@ -724,24 +724,9 @@
     wait_idle(100000, "saturating traffic");
     check(reads_done[0] == 200, $sformatf("%0d of 200 real-time reads done", reads_done[0]));
     report_figure("rt_read_latency_mean", lat_count[0] ? lat_sum[0] / lat_count[0] : 0, "cycles");
-    figure("rt_read_last_beat_max", lat_max[0] + 3, "cycles", "<=", rt_bound_ecc(400, 2));
+    figure("rt_read_last_beat_max", lat_max[0] + 3, "cycles", "<=",
+           rt_bound_of_mode(0, 400, cfg_ref_pb, cfg_two_ranks, 2, 1'b0, 1'b1));
   endtask
-
-  // Real-time read bound of the design document with ECC on, to the last beat of a 64 B read, for
-  // deadline d and n outstanding real-time reads: the ECC-off total plus one fill and one write-back,
-  // and for each further read ahead one precharge-activate and its own fill and write-back
-  function automatic int rt_bound_ecc(input int d, input int n);
-    int burst = 4;
-    int pre_act = tset[0][ARD_T_WDLAT] + burst + tset[0][ARD_T_WR] + tset[0][ARD_T_RPPB] +
-        tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
-    int turn = tset[0][ARD_T_WDLAT] + burst + tset[0][ARD_T_WTRL];
-    int ecc_off = 3 + d + 4 + 2 * ((burst > tset[0][ARD_T_CCDL]) ? burst : tset[0][ARD_T_CCDL]) +
-        tset[0][ARD_T_RFCAB] + pre_act + turn + burst + tset[0][ARD_T_RKRD] +
-        tset[0][ARD_T_RDLAT] + burst - 1 + 5;
-    int fill = 12 + 4 + pre_act + tset[0][ARD_T_RDLAT] + burst;
-    int write_back = pre_act + turn;
-    return ecc_off + fill + write_back + (n - 1) * (pre_act + fill + write_back);
-  endfunction
 
   // A read and, right behind it, a write of the same line, at each operating point's timing set
   task automatic test_ecc_rd_then_wr();

@@ -98,55 +98,30 @@
     end
   endfunction
 
-  // Work out the worst waits of the interface specification from the programmed registers
+  // Work out the worst waits of the interface specification from the programmed registers. The table's
+  // S, the wait of a read once it has its check bytes, is the queue wait Q of the aging bound.
   task automatic wait_start();
     /*verilator no_inline_task*/
     logic [31:0] value;
-    longint b = 4;
     longint age;
-    longint drain;
-    longint precharge_activate;
-    longint deadline0;
+    longint queued;
     longint scheduled;
     longint write_back;
     longint fill;
     longint hold;
-    longint spacing;
-    longint turn;
-    longint entry;
-    longint rank_group;
-    apb_read(ARD_REG_AGE, value);
-    age = value;
-    apb_read(ARD_REG_SCHED, value);
-    rank_group = value[ARD_SCHED_RANK_GROUP_LSB+:8];
-    apb_read(ARD_REG_ECC_CTRL, value);
-    drain = value[11:8];
-    if (drain == 0) drain = 1;
     for (int p = 0; p < NPORT; p++) begin
       apb_read(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, value);
       wait_class[p] = value[1:0];
     end
 
-    precharge_activate = max_int(tset[0][ARD_T_RAS], tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WR]) +
-        tset[0][ARD_T_RPPB] + tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
-    deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
-    // One turn of 64 cycles with the commands chosen and both turnarounds, and the cost of each
-    // entry ahead of an aged read (section "Aging and outstanding reads")
-    spacing = max_int(b, tset[0][ARD_T_CCDL]);
-    turn = 64 + 2 * spacing + tset[0][ARD_T_WDLAT] + b + tset[0][ARD_T_WTRL] + tset[0][ARD_T_RTW];
-    entry = max_int(tset[0][ARD_T_RC], 64) + turn - 64 + 4;
-    if (cfg_two_ranks) entry += rank_group * spacing + b + tset[0][ARD_T_RKRD];
-    scheduled = age + 64 * entry + deadline0;
-    write_back = 11 + 6 * drain + 10 * (max_int(precharge_activate, 64) + turn - 64 + 4) +
-        (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
-        2 * spacing;
-    fill = 12 + scheduled + write_back;
-    hold = 6 * 4 + fill + scheduled + 2 * write_back;
-    wait_queue_bound = scheduled + fill + 128 * hold;
+    bound_aging(age, queued, scheduled);
+    bound_fill(queued, fill, write_back);
+    hold = 6 * 4 + fill + queued + 2 * write_back;
+    wait_queue_bound = queued + fill + 128 * hold;
     wait_be_bound = 2 * wait_queue_bound;
     wait_ll_bound = 2 * wait_queue_bound - age;
-    $display("wait bound terms: AGE %0d, DRAIN_AFTER %0d, S %0d, T_wb %0d, F %0d, H %0d, W_q %0d",
-             age, drain, scheduled, write_back, fill, hold, wait_queue_bound);
+    $display("wait bound terms: AGE %0d, S %0d, T_wb %0d, F %0d, H %0d, W_q %0d", age, queued, write_back, fill,
+             hold, wait_queue_bound);
     $display("wait bounds: best-effort %0d, low-latency %0d cycles, classes %0d %0d %0d %0d %0d %0d %0d %0d",
              wait_be_bound, wait_ll_bound, wait_class[0], wait_class[1], wait_class[2], wait_class[3],
              wait_class[4], wait_class[5], wait_class[6], wait_class[7]);

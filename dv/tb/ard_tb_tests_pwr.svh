@@ -55,10 +55,10 @@
     int deadline = 96;
     bit done;
     cfg_ref_pb = 1;
-    rt_bound = rt_bound_of(0, deadline, 1, 0, 1, 0, 1);
     bring_up();
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_CFG, ARD_CLASS_RT);
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
+    rt_bound = rt_bound_of(0, deadline, 1, 0, 1, 0, 1);
     set_all_knobs(0, 0, 0, 100, 100, 16);
     set_knobs(0, 0, 0, 0, 100, 100, 1);
 

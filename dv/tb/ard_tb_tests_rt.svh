@@ -36,6 +36,25 @@
     return (a > b) ? a : b;
   endfunction
 
+  // Follow the classes that APB writes program, since the front-end term counts the real-time ports
+  int programmed_class[NPORT];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) programmed_class[p] = ARD_CLASS_BE;
+    end else if (psel && penable && pready && pwrite && !pslverr && pstrb[0] && paddr >= ARD_REG_QOS_BASE &&
+                 paddr < ARD_REG_QOS_BASE + NPORT * ARD_REG_QOS_STRIDE &&
+                 (paddr - ARD_REG_QOS_BASE) % ARD_REG_QOS_STRIDE == ARD_QOS_CFG) begin
+      programmed_class[(paddr - ARD_REG_QOS_BASE) / ARD_REG_QOS_STRIDE] = int'(pwdata[1:0]);
+    end
+  end
+
+  function automatic int rt_port_count();
+    int count = 0;
+    for (int p = 0; p < NPORT; p++) if (programmed_class[p] == ARD_CLASS_RT) count++;
+    return count;
+  endfunction
+
   // Compute the real-time read bound of the design document from one timing set.
   // The terms follow the document's table in order; every read in these tests is 64 B (B = 4).
   // The blocking-write term is this read's own addition; each of the reads - 1 further reads ahead adds
@@ -44,7 +63,9 @@
                                      input bit two_ranks, input int reads, input bit blocking_write,
                                      input bit verbose);
     int b = 4;
-    int front = 3;
+    // Split, the takes of the other real-time ports and an aged turn before each real-time take, the
+    // read's own take and the insert, counted for at least one real-time port
+    int front = 2 + 2 * max_int(rt_port_count(), 1);
     int pick = 4;
     int columns = 2 * max_int(b, tset[set][ARD_T_CCDL]);
     int refresh = per_bank ? tset[set][ARD_T_RFCPB] : tset[set][ARD_T_RFCAB];
@@ -187,9 +208,6 @@
     $display("real-time bound: set %0d values, deadline %0d, %0d outstanding, %0d rank(s), %s refresh, limit %0d%s",
              set, deadline, reads, cfg_two_ranks ? 2 : 1, cfg_ref_pb ? "per-bank" : "all-bank", limit,
              shared ? ", reads of chain lines" : "");
-    if (ecc || modes) rt_bound = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, ecc);
-    else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1) +
-        (shared ? reads * rt_off_chain_term(0) : 0);
 
     if (ecc) ecc_bring_up();
     else bring_up();
@@ -203,6 +221,9 @@
     apb_write(ARD_REG_QOS_BASE + ARD_QOS_DEADLINE, deadline);
     set_all_knobs(0, 0, 0, 100, 100, 16);
     set_knobs(0, 0, 0, 0, 100, 100, reads);
+    if (ecc || modes) rt_bound = rt_bound_of_mode(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, ecc);
+    else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1) +
+        (shared ? reads * rt_off_chain_term(0) : 0);
 
     // Start the seven saturating ports, then the real-time reads after the queues fill
     traffic_stop = 0;
