@@ -387,6 +387,19 @@ fill was uncorrectable.
        that the pick's age view holds), the scheduler settings and the programmed set. With ECC on the case
        uses 11 ECC lines, so no lookup is refused or waits, and the bound adds the read's own fill F of the
        worst-wait table. The worst wait of each class is printed beside its bound
+   * - ``top_insert_age_wr``
+     - Four bank groups, interleaved map, no regulators, MAX_RD 0. Ports 0, 1, 3 and 4 (low-latency) each
+       keep 12 full-line writes to random lines in flight, and 2,000 cycles later port 7 (best-effort)
+       writes one line. Its B must come within AGE + Q_w and the front end of a write after its AW (section
+       "Aging and outstanding reads"), computed from the programmed registers and set, and the line is then
+       read back against the reference model. The case ends once the B has come or the bound has passed
+   * - ``top_insert_age_rd``, ``top_insert_age_ll_rt``
+     - AGE 206. Seven ports keep four 256 B reads of random addresses in flight each, and port 3 reads one
+       line at a time, 12 lines. In ``top_insert_age_rd`` port 3 is best-effort and the others low-latency,
+       and in ``top_insert_age_ll_rt`` port 3 is low-latency and the others real-time with deadline 4,095.
+       Every read of port 3, from its AR handshake to its last beat, is held to S of section "Aging and
+       outstanding reads" plus the cycles in which a real-time read has waited its deadline since its AR,
+       and the case ends once the 12 reads are done or a read has passed its bound
    * - ``top_qos_max_rd``
      - Port 5 with MAX_RD = 2 never has more than two reads between RD and the last data beat at the PHY
    * - ``top_qos_ll_latency``

@@ -1,0 +1,279 @@
+// Aging at the insert arbiters
+
+  localparam int AGE_READER = 3;
+  localparam int AGE_WRITER = 7;
+  localparam int AGE_READ_AGE = 206;
+
+  typedef struct {
+    int id;
+    longint t_ar;
+  } age_flight_t;
+
+  bit age_stop;
+  bit age_on;
+
+  // Deadline of each real-time port, 0 for the other classes
+  int age_deadline[NPORT];
+
+  // Real-time reads in flight per port, oldest first
+  age_flight_t age_rt_flight[NPORT][$];
+
+  // Cycles in which some real-time read has waited its deadline or more since its AR handshake. Only in
+  // those cycles can a read be due, so they hold every cycle in which the aging rules are off.
+  longint age_late_cycles;
+
+  // Read of the checked port in flight, one at a time
+  bit age_read_open;
+  longint age_read_ar_t;
+  longint age_read_late_at_ar;
+  longint age_read_bound;
+  longint age_read_worst;
+  longint age_read_worst_late;
+  int age_reads;
+  int age_read_over;
+
+  // AW handshake of the checked write
+  longint age_write_aw_t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) age_rt_flight[p].delete();
+      age_read_open = 0;
+    end else if (age_on) begin
+      automatic bit late = 0;
+
+      // Track the real-time reads and count the cycles in which one may be due
+      for (int p = 0; p < NPORT; p++) begin
+        if (age_deadline[p] == 0) continue;
+        if (s_arvalid[p] && s_arready[p]) begin
+          age_flight_t entry;
+          entry.id = s_arid[p*8+:8];
+          entry.t_ar = cycle;
+          age_rt_flight[p].push_back(entry);
+        end
+        if (s_rvalid[p] && s_rready[p] && s_rlast[p]) begin
+          automatic int found = -1;
+          for (int i = 0; i < age_rt_flight[p].size() && found < 0; i++)
+            if (age_rt_flight[p][i].id == s_rid[p*8+:8]) found = i;
+          if (found >= 0) age_rt_flight[p].delete(found);
+        end
+        if (age_rt_flight[p].size() > 0 && cycle - age_rt_flight[p][0].t_ar >= age_deadline[p]) late = 1;
+      end
+      if (late) age_late_cycles++;
+
+      // Time the checked port's read from its AR handshake to its last beat
+      if (s_arvalid[AGE_READER] && s_arready[AGE_READER]) begin
+        age_read_open = 1;
+        age_read_ar_t = cycle;
+        age_read_late_at_ar = age_late_cycles;
+      end
+      if (s_rvalid[AGE_READER] && s_rready[AGE_READER] && s_rlast[AGE_READER] && age_read_open) begin
+        automatic longint latency = cycle - age_read_ar_t;
+        automatic longint late_cycles = age_late_cycles - age_read_late_at_ar;
+        age_read_open = 0;
+        age_reads++;
+        if (latency > age_read_worst) begin
+          age_read_worst = latency;
+          age_read_worst_late = late_cycles;
+        end
+        if (latency > age_read_bound + late_cycles) begin
+          age_read_over++;
+          fail($sformatf("port %0d read waited %0d cycles from AR to its last beat, bound %0d + %0d late cycles",
+                         AGE_READER, latency, age_read_bound, late_cycles));
+        end
+      end
+
+      if (s_awvalid[AGE_WRITER] && s_awready[AGE_WRITER]) age_write_aw_t = cycle;
+    end
+  end
+
+  // Give every port its class, no regulator and no MAX_RD, and note the real-time deadlines
+  task automatic age_classes(input int classes[NPORT], input int deadline);
+    /*verilator no_inline_task*/
+    for (int p = 0; p < NPORT; p++) begin
+      set_port_qos(p, classes[p], 0, deadline, 0, 16);
+      age_deadline[p] = (classes[p] == ARD_CLASS_RT) ? deadline : 0;
+    end
+    $display("classes: %0d %0d %0d %0d %0d %0d %0d %0d, real-time deadline %0d", classes[0], classes[1], classes[2],
+             classes[3], classes[4], classes[5], classes[6], classes[7], deadline);
+  endtask
+
+  // Keep writes of random lines outstanding, all strobes
+  task automatic age_writer(input int p);
+    /*verilator no_inline_task*/
+    int k = 0;
+    while (!age_stop) begin
+      post_write(p, random_line(), 3, 4, ARD_AXI_INCR, k % 4);
+      k++;
+    end
+  endtask
+
+  // Keep 256 B reads of random addresses outstanding
+  task automatic age_burst_reader(input int p);
+    /*verilator no_inline_task*/
+    int k = 0;
+    while (!age_stop) begin
+      post_read(p, random_line() & ~longint'(255), 15, 4, ARD_AXI_INCR, k % 4);
+      k++;
+    end
+  endtask
+
+  // A best-effort write among low-latency ports that keep the write insert busy
+  task automatic test_insert_age_wr();
+    /*verilator no_inline_task*/
+    int classes[NPORT];
+    int writers[4] = '{0, 1, 3, 4};
+    longint bound;
+    longint line;
+    longint t_post;
+    bit answered;
+    cfg_page = ARD_PAGE_OPEN;
+    bring_up();
+    for (int p = 0; p < NPORT; p++) classes[p] = ARD_CLASS_BE;
+    foreach (writers[i]) classes[writers[i]] = ARD_CLASS_LL;
+
+    // Allow the checked port another class, as a control
+    void'($value$plusargs("age_checked_class=%d", classes[AGE_WRITER]));
+    age_classes(classes, 256);
+    bound_write_aging(4, bound);
+
+    // Start the low-latency writers, twelve writes in flight each
+    for (int p = 0; p < NPORT; p++) set_knobs(p, 0, 0, 0, 100, 100, 1);
+    foreach (writers[i]) set_knobs(writers[i], 0, 0, 0, 100, 100, 12);
+    age_stop = 0;
+    age_on = 1;
+    $display("cycle %0d: ports 0, 1, 3 and 4 keep 12 writes in flight each", cycle);
+    foreach (writers[i]) begin
+      automatic int pp = writers[i];
+      fork
+        age_writer(pp);
+      join_none
+    end
+    repeat (2000) @(posedge clk);
+
+    // One best-effort write, held to its bound from AW to B
+    line = random_line();
+    age_write_aw_t = -1;
+    wr_wait_count[AGE_WRITER] = 0;
+    wr_wait_max[AGE_WRITER] = 0;
+    wr_wait_bound[AGE_WRITER] = int'(bound);
+    t_post = cycle;
+    $display("cycle %0d: port %0d writes line 0x%0h, bound %0d cycles from AW to B", cycle, AGE_WRITER, line, bound);
+    post_write(AGE_WRITER, line, 3, 4, ARD_AXI_INCR, 1);
+    while (wr_wait_count[AGE_WRITER] == 0 &&
+           (age_write_aw_t < 0 ? cycle - t_post <= bound : cycle - age_write_aw_t <= bound))
+      @(posedge clk);
+    answered = (wr_wait_count[AGE_WRITER] != 0);
+    if (answered)
+      $display("cycle %0d: port %0d's write answered %0d cycles after its AW", cycle, AGE_WRITER,
+               wr_wait_max[AGE_WRITER]);
+    else if (age_write_aw_t < 0)
+      $display("cycle %0d: port %0d's AW still not taken %0d cycles after it was offered", cycle, AGE_WRITER,
+               cycle - t_post);
+    else
+      $display("cycle %0d: port %0d's write still unanswered %0d cycles after its AW at cycle %0d", cycle, AGE_WRITER,
+               cycle - age_write_aw_t, age_write_aw_t);
+    check(answered, $sformatf("port %0d's write gets its B within %0d cycles of its AW", AGE_WRITER, bound));
+    figure("be_write_b_wait",
+           answered ? wr_wait_max[AGE_WRITER] : cycle - (age_write_aw_t < 0 ? t_post : age_write_aw_t), "cycles",
+           "<=", bound);
+
+    // Stop the load, then read the line back for the reference model
+    $display("cycle %0d: load stops", cycle);
+    age_stop = 1;
+    wait fork;
+    wait_idle(50000, "writes of the insert case");
+    wr_wait_bound[AGE_WRITER] = 0;
+    $display("cycle %0d: port %0d reads line 0x%0h back", cycle, AGE_WRITER, line);
+    post_read(AGE_WRITER, line, 3, 4, ARD_AXI_INCR, 1);
+    wait_idle(5000, "read back of the best-effort write");
+    age_on = 0;
+  endtask
+
+  // One port reading one line at a time among ports of a higher class that keep the read insert busy
+  task automatic test_insert_age_rd(input int checked_class, input int load_class, input int deadline);
+    /*verilator no_inline_task*/
+    string class_names[3] = '{"best_effort", "low_latency", "real_time"};
+    int classes[NPORT];
+    int count;
+    longint age;
+    longint queued;
+    longint t_post;
+    if (!$value$plusargs("age_reads=%d", count)) count = 12;
+
+    // Allow the checked port another class, as a control
+    void'($value$plusargs("age_checked_class=%d", checked_class));
+    cfg_page = ARD_PAGE_OPEN;
+    bring_up();
+    for (int p = 0; p < NPORT; p++) classes[p] = (p == AGE_READER) ? checked_class : load_class;
+    age_classes(classes, deadline);
+    apb_write(ARD_REG_AGE, AGE_READ_AGE);
+    bound_aging(age, queued, age_read_bound);
+
+    // Start the load, four 256 B reads in flight on each other port
+    for (int p = 0; p < NPORT; p++) set_knobs(p, 0, 0, 0, 100, 100, 4);
+    set_knobs(AGE_READER, 0, 0, 0, 100, 100, 1);
+    age_stop = 0;
+    age_late_cycles = 0;
+    age_reads = 0;
+    age_read_worst = 0;
+    age_read_worst_late = 0;
+    age_read_over = 0;
+    age_on = 1;
+    $display("cycle %0d: seven ports keep four 256 B reads in flight each", cycle);
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      if (pp == AGE_READER) continue;
+      fork
+        age_burst_reader(pp);
+      join_none
+    end
+    repeat (1000) @(posedge clk);
+
+    // Read one line at a time, each held to S and the late cycles of its wait
+    $display("cycle %0d: port %0d reads %0d lines one at a time, bound %0d cycles from AR to the last beat", cycle,
+             AGE_READER, count, age_read_bound);
+    for (int k = 0; k < count; k++) begin
+      t_post = cycle;
+      post_read(AGE_READER, random_line(), 3, 4, ARD_AXI_INCR, 0);
+      while ((cmdq[AGE_READER].size() != 0 || outstanding[AGE_READER] != 0) &&
+             (!age_read_open ? cycle - t_post <= age_read_bound :
+              cycle - age_read_ar_t <= age_read_bound + age_late_cycles - age_read_late_at_ar))
+        @(posedge clk);
+      if (cmdq[AGE_READER].size() != 0 || outstanding[AGE_READER] != 0) begin
+        automatic longint since = age_read_open ? cycle - age_read_ar_t : cycle - t_post;
+        if (age_read_open)
+          $display("cycle %0d: port %0d read %0d still waits %0d cycles after its AR, %0d late cycles in the wait",
+                   cycle, AGE_READER, k, since, age_late_cycles - age_read_late_at_ar);
+        else $display("cycle %0d: port %0d read %0d has no AR handshake %0d cycles after it was posted", cycle,
+                      AGE_READER, k, since);
+        fail($sformatf("port %0d read %0d does not complete within %0d cycles and the late cycles of its wait",
+                       AGE_READER, k, age_read_bound));
+        if (since > age_read_worst) age_read_worst = since;
+        break;
+      end
+    end
+
+    // Stop the load and let every read finish
+    $display("cycle %0d: load stops", cycle);
+    age_stop = 1;
+    wait fork;
+    wait_idle(50000, "reads of the insert case");
+    age_on = 0;
+    $display("port %0d: %0d reads, worst %0d cycles with %0d late cycles, bound %0d; %0d late cycles in the run",
+             AGE_READER, age_reads, age_read_worst, age_read_worst_late, age_read_bound, age_late_cycles);
+    check(age_reads >= count, $sformatf("%0d of %0d reads of port %0d measured", age_reads, count, AGE_READER));
+    figure($sformatf("%s_read_worst_wait", class_names[checked_class]), age_read_worst, "cycles", "<=",
+           age_read_bound + age_read_worst_late);
+  endtask
+
+  // Dispatch
+  task automatic run_insert_age_test(input string name, output bit known);
+    known = 1;
+    case (name)
+      "insert_age_wr": test_insert_age_wr();
+      "insert_age_rd": test_insert_age_rd(ARD_CLASS_BE, ARD_CLASS_LL, 256);
+      "insert_age_ll_rt": test_insert_age_rd(ARD_CLASS_LL, ARD_CLASS_RT, 4095);
+      default: known = 0;
+    endcase
+  endtask
