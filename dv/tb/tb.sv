@@ -996,6 +996,7 @@ module tb;
   `include "ard_tb_tests_freq_ack.svh"
   `include "ard_tb_tests_reinit.svh"
   `include "ard_tb_tests_csr_w1c.svh"
+  `include "ard_tb_tests_insert_age.svh"
 
   // Select and run the test
   initial begin
@@ -1081,6 +1082,7 @@ module tb;
         if (!known) run_freq_ack_test(test_name, known);
         if (!known) run_reinit_test(test_name, known);
         if (!known) run_csr_w1c_test(test_name, known);
+        if (!known) run_insert_age_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
