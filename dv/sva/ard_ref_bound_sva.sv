@@ -72,8 +72,9 @@ module ard_ref_bound_sva #(
   reg [TW-1:0] phase_q[0:1];
   reg [TW-1:0] len_q[0:1];
   reg signed [6:0] owed_q[0:1];
-  reg limit_moved_q;
+  reg [1:0] limit_wait_q;
   wire limit_moving;
+  reg [1:0] owed_within;
   reg [3:0] limit_q;
   reg [1:0] gate_q;
   reg hold_q;
@@ -86,6 +87,7 @@ module ard_ref_bound_sva #(
       counting[r] = started_q && csr_ref_en && present[r] && !sref_q[r];
       ended[r] = counting[r] && ({1'b0, phase_q[r]} + 1'b1 >= {1'b0, len_q[r]});
       restart[r] = ev_exit[r] && sref_q[r];
+      owed_within[r] = owed_q[r] <= owed_max && owed_q[r] >= -limit;
     end
   end
 
@@ -94,7 +96,7 @@ module ard_ref_bound_sva #(
       started_q <= 1'b0;
       down_q <= 2'b00;
       sref_q <= 2'b00;
-      limit_moved_q <= 1'b0;
+      limit_wait_q <= 2'b00;
       limit_q <= 4'd0;
       gate_q <= 2'b00;
       hold_q <= 1'b0;
@@ -106,7 +108,7 @@ module ard_ref_bound_sva #(
     end else begin
       if (seq_running) started_q <= 1'b1;
       limit_q <= csr_ref_limit;
-      if (started_q && csr_ref_limit != limit_q) limit_moved_q <= 1'b1;
+      limit_wait_q <= limit_moving ? 2'b11 : limit_wait_q & ~owed_within;
       hold_q <= seq_ref_hold;
       for (r = 0; r < 2; r = r + 1) begin
         gate_q[r] <= started_q && csr_ref_en && present[r] && !seq_ref_hold && !down_q[r];
@@ -135,7 +137,9 @@ module ard_ref_bound_sva #(
     end
   end
 
-  // Leave the limit checks off from the cycle the limit register changes, not only from the next
+  // Leave a rank's limit checks off from the cycle the limit register changes until its owed count,
+  // taken after the unit has seen the new limit, is within it. A lowered limit can find the count
+  // outside it, and the specification gives no time for the count to come back.
   assign limit_moving = started_q && csr_ref_limit != limit_q;
 
   // Properties of each rank
@@ -148,9 +152,9 @@ module ard_ref_bound_sva #(
 
     // Postponement and pull-in stay within the limit
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] <= owed_max);
+    assert property (@(posedge clk) disable iff (!rst_n || limit_moving || limit_wait_q[g]) owed_q[g] <= owed_max);
     a_pull_in :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] >= -limit);
+    assert property (@(posedge clk) disable iff (!rst_n || limit_moving || limit_wait_q[g]) owed_q[g] >= -limit);
 
     // A rank enters self-refresh owing at most one refresh
     a_sre_owed :
