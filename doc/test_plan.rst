@@ -884,7 +884,9 @@ The scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``).
 
 The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/ard_ref_bound_sva.sv``) are
 the same modules that the proofs instantiate, and ``sva.f`` binds them into the top-level testbench, where
-they check two ranks and 16 banks under the programmed sets.
+they check two ranks and 16 banks under the programmed sets. After a change of REF.LIMIT the refresh checker
+leaves a rank's postponement and pull-in limits unchecked until its owed count is within the new limit, so the
+cases with a limit below 8 program it before initialization and are checked against it for the whole run.
 
 The hazard-order proof of ``ard_txq`` is unbounded. A bounded run cannot cover the whole life of an entry,
 because the scheduler model may leave an entry unpicked, or picked and unissued, for any number of cycles.

@@ -191,9 +191,10 @@
     else rt_bound = rt_bound_of(0, deadline, cfg_ref_pb, cfg_two_ranks, reads, shared, 1) +
         (shared ? reads * rt_off_chain_term(0) : 0);
 
+    // Set the refresh limit before initialization, so that it holds from the first interval
+    cfg_ref_limit = limit;
     if (ecc) ecc_bring_up();
     else bring_up();
-    apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
     if (ecc) rt_ecc_scrub_start();
 
     // Allow port 0 to run as another class, as a control for the real-time cases

@@ -211,6 +211,7 @@ module tb;
   bit cfg_bl32;
   bit cfg_ecc;
   bit cfg_ref_pb;
+  int cfg_ref_limit;
   longint capacity;
   longint data_limit;
   bit finished;
@@ -477,6 +478,7 @@ module tb;
     cfg_ecc = 0;
     cfg_row_bits = 16;
     cfg_ref_pb = 0;
+    cfg_ref_limit = 8;
     cfg_page = ARD_PAGE_OPEN;
   endtask
 
@@ -507,7 +509,7 @@ module tb;
     data_limit = cfg_ecc ? capacity / 8 * 7 : capacity;
     if (cfg_ecc) apb_write(ARD_REG_ECC_BASE, 32'(data_limit >> 6));
     apb_write(ARD_REG_PAGE, {16'd64, 14'd0, cfg_page[1:0]});
-    apb_write(ARD_REG_REF, 32'h0000_0108);
+    apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | cfg_ref_limit);
 
     // Write mode registers 1 and 2 on every rank, then read mode register 5 of rank 0
     apb_write(ARD_REG_MRW_BASE + 0, {8'd12, 8'h24, 8'd1, 6'd0, cfg_two_ranks ? 2'b11 : 2'b01});
