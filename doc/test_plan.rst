@@ -801,10 +801,12 @@ those files and reports lines and branches per RTL file and unit. When the last 
 of the list, or the sources or the list changed since, it runs the Verilator leg again itself. It fails
 when the total is under 90% for lines or for branches, when a Verilator case fails outside the known issues
 or gives no data, when an RTL file is in no bench, or when a cover point is never hit. A known-issue case
-that fails adds no data. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. A
-source line counts as covered when any coverage point on it was hit. Branches are if and else arms, case
-items and ``?:`` arms. Continuous assignments without ``?:`` carry no coverage point in Verilator, so files
-made only of them (the ECC codec, and wiring-only modules) report no points.
+that fails adds no data. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. An
+exclusion names its lines by their text rather than by number, so it follows them when the file changes, and
+the report fails when that text matches no place in the file or more than one. A source line counts as
+covered when any coverage point on it was hit. Branches are if and else arms, case items and ``?:`` arms.
+Continuous assignments without ``?:`` carry no coverage point in Verilator, so files made only of them (the
+ECC codec, and wiring-only modules) report no points.
 
 
 Formal proofs

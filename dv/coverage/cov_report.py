@@ -59,6 +59,25 @@ def read_data(path, root, errors):
     return points
 
 
+def find_text(source, text):
+    # Find every run of whole lines that reads as the text, taking runs of white space as one space
+    want = " ".join(text.split())
+    found = []
+    for start, line in enumerate(source):
+        joined = " ".join(line.split())
+        if not joined:
+            continue
+        end = start
+        while joined != want and want.startswith(joined + " ") and end + 1 < len(source):
+            end += 1
+            more = " ".join(source[end].split())
+            if more:
+                joined += " " + more
+        if joined == want:
+            found.append(set(range(start + 1, end + 2)))
+    return found
+
+
 def read_exclusions(path, root, errors):
     entries = []
     with open(path) as handle:
@@ -66,24 +85,34 @@ def read_exclusions(path, root, errors):
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            words = text.split(None, 2)
             where = f"{path}:{line_no}"
-            if len(words) < 3:
-                errors.append(f"{where}: each exclusion needs a file, a line or range, and a reason")
+            file_name, rest = (text.split(None, 1) + [""])[:2]
+            if rest.startswith("*"):
+                anchor, reason = None, rest[1:].strip()
+            elif rest.startswith('"') and rest.find('"', 1) > 1:
+                close = rest.find('"', 1)
+                anchor, reason = rest[1:close], rest[close + 1:].strip()
+            else:
+                errors.append(f"{where}: give the excluded lines as their text in double quotes, or * for the "
+                              "whole file")
                 continue
-            file_name, span, reason = words
+            if not reason:
+                errors.append(f"{where}: each exclusion needs a file, its lines or *, and a reason")
+                continue
             if not os.path.isfile(os.path.join(root, file_name)):
                 errors.append(f"{where}: no file {file_name}")
                 continue
-            if span == "*":
-                lines = None
-            else:
-                match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
-                if not match or int(match.group(2) or match.group(1)) < int(match.group(1)):
-                    errors.append(f"{where}: bad line or range '{span}'")
+            lines = None
+            if anchor is not None:
+                with open(os.path.join(root, file_name), errors="replace") as source:
+                    found = find_text(source.read().splitlines(), anchor)
+                if len(found) != 1:
+                    places = ", ".join(span_text(match) for match in found)
+                    errors.append(f"{where}: the text \"{anchor}\" matches {len(found)} places in {file_name}"
+                                  + (f" (lines {places})" if places else "") + ", and it must match exactly one")
                     continue
-                lines = set(range(int(match.group(1)), int(match.group(2) or match.group(1)) + 1))
-            entries.append({"file": normal(file_name, root), "lines": lines, "reason": reason,
+                lines = found[0]
+            entries.append({"file": normal(file_name, root), "lines": lines, "anchor": anchor, "reason": reason,
                             "where": where, "used": False})
     return entries
 
@@ -266,15 +295,10 @@ def main():
           f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3])}")
     print(f"excluded: {excluded_lines} lines and {excluded_arms} branch arms from {len(exclusions)} entries")
     for item in exclusions:
-        span = "*" if item["lines"] is None else span_text(item["lines"])
-        first = ""
-        if item["lines"]:
-            with open(os.path.join(root, item["file"]), errors="replace") as handle:
-                source = handle.read().splitlines()
-            number = min(item["lines"])
-            first = source[number - 1].strip() if number <= len(source) else "(past the end of the file)"
-        print(f"  {item['file']} {span} [{first}]: {item['reason']}" if first else
-              f"  {item['file']} {span}: {item['reason']}")
+        if item["lines"] is None:
+            print(f"  {item['file']} *: {item['reason']}")
+        else:
+            print(f"  {item['file']} {span_text(item['lines'])} [{item['anchor']}]: {item['reason']}")
 
     # Write the uncovered lines and arms for review
     if args.details:
