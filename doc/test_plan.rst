@@ -1013,7 +1013,7 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 113 deliberate test bugs (M02 to M146), each a one-line fault from a fixed
+``dv/mutants/mutants.tsv`` holds 114 deliberate test bugs (M02 to M147), each a one-line fault from a fixed
 list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
 negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
 unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
@@ -1045,6 +1045,9 @@ shortens ACT + RAS + RPPB by the cycle by which RC is shorter, which the older r
 well. M117 lets a single distance past the limit wrap in its 10-bit load, and M118 saturates the
 auto-precharge sums to 0, which phase dist_limit catches through the capped WR-to-PRE and auto-precharge
 rules. The scheduler bench as it was before these two phases passed with M117 and with M118.
+M147 ties the urgency input of each rank's row pick low, so that refreshes go only as early ones and the
+owed count grows past the limit. In the per-bank cases with a limit of 1 and 2 the refresh checker's limit
+bound fails first, at one past the limit and well before the device model's limit of 8.
 
 Rows M60 to M69, M102 to M105, M115, M132, M133 and M137 (status ``aimed`` or ``chosen``) show that the
 formal jobs can fail, except ``rt_deep``, which fails on the unmodified RTL. M137 lets stage two of the row

@@ -257,7 +257,7 @@ outstanding-read limit, the cap of eight line lookups full while a sub-word writ
 counter categories) are hit. The testbench files and bound checkers are not counted for lines and branches
 (`dv/coverage/testbench_off.vlt`); their cover points are.
 
-The mutant table holds 113 rows, M02 to M146, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 114 rows, M02 to M147, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
