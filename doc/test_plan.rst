@@ -852,10 +852,12 @@ those files and reports lines and branches per RTL file and unit. When the last 
 of the list, or the sources or the list changed since, it runs the Verilator leg again itself. It fails
 when the total is under 90% for lines or for branches, when a Verilator case fails outside the known issues
 or gives no data, when an RTL file is in no bench, or when a cover point is never hit. A known-issue case
-that fails adds no data. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. A
-source line counts as covered when any coverage point on it was hit. Branches are if and else arms, case
-items and ``?:`` arms. Continuous assignments without ``?:`` carry no coverage point in Verilator, so files
-made only of them (the ECC codec, and wiring-only modules) report no points.
+that fails adds no data. Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. An
+exclusion names its lines by their text rather than by number, so it follows them when the file changes, and
+the report fails when that text matches no place in the file or more than one. A source line counts as
+covered when any coverage point on it was hit. Branches are if and else arms, case items and ``?:`` arms.
+Continuous assignments without ``?:`` carry no coverage point in Verilator, so files made only of them (the
+ECC codec, and wiring-only modules) report no points.
 
 
 Formal proofs
@@ -935,7 +937,9 @@ The scheduler proofs use one fixed timing set (``dv/formal/fv_timing.vh``).
 
 The timing and refresh checkers (``dv/sva/ard_bnk_timing_sva.sv`` and ``dv/sva/ard_ref_bound_sva.sv``) are
 the same modules that the proofs instantiate, and ``sva.f`` binds them into the top-level testbench, where
-they check two ranks and 16 banks under the programmed sets.
+they check two ranks and 16 banks under the programmed sets. After a change of REF.LIMIT the refresh checker
+leaves a rank's postponement and pull-in limits unchecked until its owed count is within the new limit, so the
+cases with a limit below 8 program it before initialization and are checked against it for the whole run.
 
 The hazard-order proof of ``ard_txq`` is unbounded. A bounded run cannot cover the whole life of an entry,
 because the scheduler model may leave an entry unpicked, or picked and unissued, for any number of cycles.
@@ -1060,7 +1064,7 @@ two unissued writes of one line are queued.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 113 deliberate test bugs (M02 to M146), each a one-line fault from a fixed
+``dv/mutants/mutants.tsv`` holds 114 deliberate test bugs (M02 to M147), each a one-line fault from a fixed
 list of operators (comparison, logic and arithmetic operator swaps, inverted constants and removed
 negations). Thirty rows were drawn once with ``shuf`` from a fixed random source over the RTL of every
 unit, 15 from lines that the drawing script classes as control and 15 from the rest. Later rows are aimed at
@@ -1092,6 +1096,9 @@ shortens ACT + RAS + RPPB by the cycle by which RC is shorter, which the older r
 well. M117 lets a single distance past the limit wrap in its 10-bit load, and M118 saturates the
 auto-precharge sums to 0, which phase dist_limit catches through the capped WR-to-PRE and auto-precharge
 rules. The scheduler bench as it was before these two phases passed with M117 and with M118.
+M147 ties the urgency input of each rank's row pick low, so that refreshes go only as early ones and the
+owed count grows past the limit. In the per-bank cases with a limit of 1 and 2 the refresh checker's limit
+bound fails first, at one past the limit and well before the device model's limit of 8.
 
 Rows M60 to M69, M102 to M105, M115, M132, M133 and M137 (status ``aimed`` or ``chosen``) show that the
 formal jobs can fail, except ``rt_deep``, which fails on the unmodified RTL. M137 lets stage two of the row

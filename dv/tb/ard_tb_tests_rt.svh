@@ -209,9 +209,10 @@
              set, deadline, reads, cfg_two_ranks ? 2 : 1, cfg_ref_pb ? "per-bank" : "all-bank", limit,
              shared ? ", reads of chain lines" : "");
 
+    // Set the refresh limit before initialization, so that it holds from the first interval
+    cfg_ref_limit = limit;
     if (ecc) ecc_bring_up();
     else bring_up();
-    apb_write(ARD_REG_REF, (32'd1 << ARD_REF_EN) | limit);
     if (ecc) rt_ecc_scrub_start();
 
     // Allow port 0 to run as another class, as a control for the real-time cases
