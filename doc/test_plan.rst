@@ -400,6 +400,28 @@ fill was uncorrectable.
        Every read of port 3, from its AR handshake to its last beat, is held to S of section "Aging and
        outstanding reads" plus the cycles in which a real-time read has waited its deadline since its AR,
        and the case ends once the 12 reads are done or a read has passed its bound
+   * - ``top_insert_age_rt_subword``
+     - ECC on. Ports 0 to 3 (real-time, deadline 4,095) each keep four 256 B reads of random addresses in
+       flight, more accesses than the read entries that the fill reserve leaves. Port 5 writes four bytes of
+       one word in each of 6 random lines, two writes in flight, and port 7 (best-effort) reads 6 random
+       lines one at a time. Port 7's reads are held to W_BE of section "Waiting for a line" from the AR
+       handshake to the first beat, and port 5's writes to the same figure from AW to B. W_BE is millions of
+       cycles, so the case fails as undecided if the reads and writes are not all done 120,000 cycles after
+       they are posted. Read data are checked against the reference model, and port 5's lines are read back
+   * - ``top_insert_age_rt2``
+     - AGE 0, so every port that waits at the insert is aged. Ports 2 to 7 (low-latency) keep four 256 B reads
+       of random addresses in flight each. Ports 0 and 1 (real-time, deadline 256) post one 64 B read each in
+       the same cycle, 150 pairs, and at least half the pairs must be taken in one cycle at the AR handshake.
+       Every real-time read is held to the real-time bound of the design document with one further real-time
+       read ahead and the front-end term 2 + 2k for k = 2 real-time ports
+   * - ``top_insert_age_held_wr``
+     - ECC on. Ports 1 to 4 (low-latency) keep 12 full-line writes of 16 lines each in flight, so the case
+       uses 9 ECC lines and no lookup is refused. Port 7 (best-effort) writes four bytes of line L, and half
+       an AGE later port 0 (low-latency) writes four other bytes of L, so port 0's write is queued first and
+       port 7's write, which never merges, is held until it issues. Port 7's B must come within the write
+       bound (AGE + Q_w and the front end) plus the wait of the awaited write, which holds its ECC line within
+       H, ends its RMW fill within Q and issues as an aged write within Q_w, plus Q_w for the retry. The line
+       is read back against the reference model and its check bytes are compared with its data
    * - ``top_qos_max_rd``
      - Port 5 with MAX_RD = 2 never has more than two reads between RD and the last data beat at the PHY
    * - ``top_qos_ll_latency``

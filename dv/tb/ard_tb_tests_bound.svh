@@ -153,15 +153,12 @@
           $sformatf("the aging bound holds at AGE %0d and Q %0d (AGE >= 127, Q <= 16383)", age, queued));
   endtask
 
-  // Write bound with ECC off for a write that is never held: a port write ages at the insert after AGE
-  // and is taken within Q_w = AGE + 32 x E + B0 and the refreshes of that wait, then gets its B after the
-  // front end of a write (its W beats, split, arbiter with one aged turn, insert, response)
-  task automatic bound_write_aging(input int beats, output longint bound);
+  // Queue wait Q_w of an aged write entry: AGE + 32 x E + B0 and the refreshes of that wait, each of at
+  // most 31 older writes and the write itself costing E
+  task automatic bound_write_queue(output longint queued);
     logic [31:0] value;
     longint age;
     longint entry;
-    longint queued;
-    longint front;
     int deadline0;
     int limit;
     apb_read(ARD_REG_AGE, value);
@@ -171,10 +168,23 @@
     bound_ref_limit(limit);
     deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
     queued = bound_with_refresh(age + 32 * entry + deadline0, limit);
+    $display("write queue wait terms: AGE %0d, E %0d, B0 %0d, L %0d, Q_w %0d", age, entry, deadline0, limit, queued);
+  endtask
+
+  // Write bound with ECC off for a write that is never held: a port write ages at the insert after AGE
+  // and is taken within Q_w, then gets its B after the front end of a write (its W beats, split, arbiter
+  // with one aged turn, insert, response)
+  task automatic bound_write_aging(input int beats, output longint bound);
+    logic [31:0] value;
+    longint age;
+    longint queued;
+    longint front;
+    apb_read(ARD_REG_AGE, value);
+    age = value[11:0];
+    bound_write_queue(queued);
     front = beats + 4 + 2;
     bound = age + queued + front;
-    $display("write aging bound terms: AGE %0d, E %0d, B0 %0d, L %0d, Q_w %0d, front end %0d, AW to B %0d",
-             age, entry, deadline0, limit, queued, front, bound);
+    $display("write aging bound terms: AGE %0d, Q_w %0d, front end %0d, AW to B %0d", age, queued, front, bound);
   endtask
 
   // ECC fill of a line and the write-back that it may wait for, from the worst-wait table, for a fill
@@ -195,6 +205,36 @@
     fill = 12 + queued + write_back;
     $display("fill bound terms: DRAIN_AFTER %0d, PA %0d, T_wb %0d, F %0d", drain, precharge_activate, write_back,
              fill);
+  endtask
+
+  // Wait H of a waiting lookup until it is granted, from the worst-wait table
+  function automatic longint bound_lookup(input longint queued, input longint fill, input longint write_back);
+    return 6 * 4 + fill + queued + 2 * write_back;
+  endfunction
+
+  // B bound of a port write with ECC on that is held behind an unissued sub-word write of its line, where
+  // no lookup is refused and no read of the line is queued. The write bound (AGE + Q_w and the front end)
+  // takes the held write to the insert. The awaited write then counts as aged: it holds its ECC line
+  // within H, its RMW fill, a read that finds its check bytes cached, ends within Q, and the write issues
+  // within Q_w. The retry goes ahead of every new port write, at most nine held writes are retried, and
+  // at least 32 - 2 - 9 = 21 write entries are freed within Q_w, so the retry is inserted within Q_w.
+  task automatic bound_held_write(input int beats, output longint bound);
+    longint age;
+    longint queued;
+    longint scheduled;
+    longint fill;
+    longint write_back;
+    longint write_queued;
+    longint write_bound;
+    longint hold;
+    bound_write_aging(beats, write_bound);
+    bound_write_queue(write_queued);
+    bound_aging(age, queued, scheduled);
+    bound_fill(queued, fill, write_back);
+    hold = bound_lookup(queued, fill, write_back) + queued + write_queued;
+    bound = write_bound + hold + write_queued;
+    $display("held write bound terms: write bound %0d, hold wait %0d, retry %0d, AW to B %0d", write_bound, hold,
+             write_queued, bound);
   endtask
 
   // Stream full-line writes over the first lines of a region in order, or over random lines with 0

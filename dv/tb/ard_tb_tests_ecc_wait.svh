@@ -116,7 +116,7 @@
 
     bound_aging(age, queued, scheduled);
     bound_fill(queued, fill, write_back);
-    hold = 6 * 4 + fill + queued + 2 * write_back;
+    hold = bound_lookup(queued, fill, write_back);
     wait_queue_bound = queued + fill + 128 * hold;
     wait_be_bound = 2 * wait_queue_bound;
     wait_ll_bound = 2 * wait_queue_bound - age;
