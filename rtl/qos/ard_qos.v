@@ -143,12 +143,15 @@ module ard_qos (
   wire    [                    3:0] outcome_sel;
   wire    [                    2:0] taken_sel;
   wire    [          RQ_FREE_W-1:0] rq_free_base;
-  wire    [                 4*12-1:0] outcome_over;
-  wire    [                  3*3-1:0] taken_over;
-  reg     [                    3:0] rq_over_d;
-  reg     [                    2:0] rq_free_d;
-  reg     [                    3:0] rq_over_q;
-  reg     [                    2:0] rq_free_flag_q;
+  wire    [                 5*12-1:0] outcome_over;
+  wire    [                    3:0] outcome_full;
+  wire    [                  2*3-1:0] taken_over;
+  reg     [                    4:0] rq_over_d;
+  reg     [                    1:0] rq_free_d;
+  reg                               rq_rt_full_d;
+  reg     [                    4:0] rq_over_q;
+  reg     [                    1:0] rq_free_flag_q;
+  reg                               rq_rt_full_q;
   reg     [           ARD_RQ_N-1:0] rq_rt_q;
   reg     [           ARD_RQ_N-1:0] rq_fill_q;
   reg                               take_rt_q;
@@ -185,6 +188,8 @@ module ard_qos (
   wire    [          ARD_NPORT-1:0] rd_limit_ok;
   reg     [          ARD_NPORT-1:0] rd_offer;
   reg     [          ARD_NPORT-1:0] wr_offer;
+  wire    [          ARD_NPORT-1:0] rd_wait;
+  wire    [          ARD_NPORT-1:0] wr_wait;
   wire    [          ARD_NPORT-1:0] rd_grant;
   wire    [          ARD_NPORT-1:0] wr_grant;
   reg     [ARD_NPORT*RD_DATA_W-1:0] rd_data_in;
@@ -315,12 +320,14 @@ module ard_qos (
       assign shared_keep = fill_short + rt_short;
       assign shared_plus = fill_short + rt_short + {{(RQ_FREE_W - 1) {1'b0}}, 1'b1};
       assign outcome_sel[goutcome] = ({rd_grant_rt, fill_grant} == OUTCOME);
+      assign outcome_full[goutcome] = (rt_short == {RQ_FREE_W{1'b0}});
 
       for (gtaken = 0; gtaken < 3; gtaken = gtaken + 1) begin : g_taken
         localparam [RQ_FREE_W-1:0] TAKEN = gtaken;
         wire [RQ_FREE_W-1:0] free_left = rq_free_base - TAKEN;
 
-        assign outcome_over[(goutcome*3+gtaken)*4+:4] = {
+        assign outcome_over[(goutcome*3+gtaken)*5+:5] = {
+          free_left > rt_short,
           free_left > shared_plus,
           free_left > shared_keep,
           free_left > fill_short,
@@ -334,8 +341,7 @@ module ard_qos (
       localparam [RQ_FREE_W-1:0] TAKEN = gtaken;
       wire [RQ_FREE_W-1:0] free_left = rq_free_base - TAKEN;
 
-      assign taken_over[gtaken*3+:3] = {
-        free_left > ARD_RQ_RT_RSV[RQ_FREE_W-1:0],
+      assign taken_over[gtaken*2+:2] = {
         free_left > {{(RQ_FREE_W - 1) {1'b0}}, 1'b1},
         free_left != {RQ_FREE_W{1'b0}}
       };
@@ -350,14 +356,18 @@ module ard_qos (
   always @(*) begin
     rq_fill_held_d = rq_fill_base + {{(RQ_FREE_W - 1) {1'b0}}, fill_grant};
     rq_rt_held_d   = rq_rt_base + {{(RQ_FREE_W - 1) {1'b0}}, rd_grant_rt};
-    rq_over_d      = 4'd0;
-    rq_free_d      = 3'd0;
+    rq_over_d      = 5'd0;
+    rq_free_d      = 2'd0;
+    rq_rt_full_d   = 1'b0;
+    for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
+      rq_rt_full_d = rq_rt_full_d | (outcome_sel[outcome] && outcome_full[outcome]);
+    end
     for (taken = 0; taken < 3; taken = taken + 1) begin
       for (outcome = 0; outcome < 4; outcome = outcome + 1) begin
         rq_over_d = rq_over_d |
-            ({4{outcome_sel[outcome] && taken_sel[taken]}} & outcome_over[(outcome*3+taken)*4+:4]);
+            ({5{outcome_sel[outcome] && taken_sel[taken]}} & outcome_over[(outcome*3+taken)*5+:5]);
       end
-      rq_free_d = rq_free_d | ({3{taken_sel[taken]}} & taken_over[taken*3+:3]);
+      rq_free_d = rq_free_d | ({2{taken_sel[taken]}} & taken_over[taken*2+:2]);
     end
   end
 
@@ -366,34 +376,37 @@ module ard_qos (
       rq_fill_held_q <= {RQ_FREE_W{1'b0}};
       rq_rt_held_q   <= {RQ_FREE_W{1'b0}};
       rq_over_q      <= {
+        (ARD_RQ_N > ARD_RQ_RT_RSV),
         (ARD_RQ_N > ARD_RQ_FILL_RSV + ARD_RQ_RT_RSV + 1),
         (ARD_RQ_N > ARD_RQ_FILL_RSV + ARD_RQ_RT_RSV),
         (ARD_RQ_N > ARD_RQ_FILL_RSV),
         (ARD_RQ_N > 0)
       };
-      rq_free_flag_q <= {(ARD_RQ_N > ARD_RQ_RT_RSV), (ARD_RQ_N > 1), (ARD_RQ_N != 0)};
+      rq_free_flag_q <= {(ARD_RQ_N > 1), (ARD_RQ_N != 0)};
+      rq_rt_full_q   <= 1'b0;
       rmw_wait_q     <= 1'b0;
     end else begin
       rq_fill_held_q <= rq_fill_held_d;
       rq_rt_held_q   <= rq_rt_held_d;
       rq_over_q      <= rq_over_d;
       rq_free_flag_q <= rq_free_d;
+      rq_rt_full_q   <= rq_rt_full_d;
       rmw_wait_q     <= |(axi_wr_valid & wr_rmw);
     end
   end
 
   // Keep entries back for ECC fills and real-time reads
-  // With ECC on a real-time port read leaves what the fill reserve still lacks, and every other read
-  // leaves that plus what the real-time reserve lacks. An RMW fill may be granted with a read in the
-  // same cycle, so it leaves one entry more, and port reads leave that entry to a waiting sub-word
-  // write so it is not starved.
+  // A real-time port read leaves what the fill reserve still lacks (nothing with ECC off), and every
+  // other read leaves that plus what the real-time reserve lacks. An RMW fill may be granted with a
+  // read in the same cycle, so it leaves one entry more, and port reads leave that entry to a waiting
+  // sub-word write so it is not starved. Real-time reads beyond their reserve wait with the other
+  // reads, so that a real-time stream cannot take every entry that frees.
   assign rq_free_any    = rq_free_flag_q[0];
   assign rq_free_fill   = csr_ecc_en ? rq_over_q[0] : rq_free_any;
   assign rq_free_int    = csr_ecc_en ? rq_over_q[2] : rq_free_flag_q[1];
   assign rq_free_rmw    = rq_over_q[3];
-  assign rq_free_rt     = csr_ecc_en ? rq_over_q[1] : rq_free_any;
-  assign rq_free_shared = csr_ecc_en ? (rmw_wait_q ? rq_over_q[3] : rq_over_q[2]) :
-                                       rq_free_flag_q[2];
+  assign rq_free_shared = csr_ecc_en ? (rmw_wait_q ? rq_over_q[3] : rq_over_q[2]) : rq_over_q[4];
+  assign rq_free_rt     = rq_rt_full_q ? rq_free_shared : csr_ecc_en ? rq_over_q[1] : rq_free_any;
   assign wq_free_any    = (wq_free_q != {WQ_FREE_W{1'b0}});
   assign wq_free_int    = (wq_free_q > {{(WQ_FREE_W - 1) {1'b0}}, 1'b1});
   assign wq_free_port   = csr_ecc_en ? (wq_free_q > ARD_WQ_INT_RSV[WQ_FREE_W-1:0]) : wq_free_any;
@@ -498,12 +511,21 @@ module ard_qos (
     end
   end
 
+  // Count the wait of every request presented to the arbiters, offered or not
+  // A port's next write does not wait while its held write is ahead of it. Aged read turns are given
+  // only while the shared part of the read queue has an entry.
+  assign rd_wait = {ARD_NPORT{seq_running}} & axi_rd_valid;
+  assign wr_wait = {ARD_NPORT{seq_running}} & axi_wr_valid & ~hold_valid_q & ~hold_port_busy;
+
   ard_qos_arb u_rd_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (rd_offer),
+      .arb_wait     (rd_wait),
+      .arb_age_ok   (rq_free_shared),
       .arb_take     (rd_load),
       .csr_qos_class(csr_qos_class),
+      .csr_age_limit(csr_age_limit),
       .arb_grant    (rd_grant)
   );
 
@@ -511,8 +533,11 @@ module ard_qos (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (wr_offer),
+      .arb_wait     (wr_wait),
+      .arb_age_ok   (1'b1),
       .arb_take     (wr_load),
       .csr_qos_class(csr_qos_class),
+      .csr_age_limit(csr_age_limit),
       .arb_grant    (wr_grant)
   );
 
