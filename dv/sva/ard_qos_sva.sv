@@ -34,8 +34,10 @@ module ard_qos_sva (
     input [  5:0] wq_free_q,
     input [  6:0] rq_fill_held_q,
     input [  6:0] rq_rt_held_q,
-    input [  3:0] rq_over_q,
-    input [  2:0] rq_free_flag_q,
+    input [  4:0] rq_over_q,
+    input [  1:0] rq_free_flag_q,
+    input         rq_rt_full_q,
+    input         rmw_wait_q,
     input         rmw_grant,
     input         rd_park,
     input         wr_park,
@@ -65,11 +67,17 @@ module ard_qos_sva (
   // The registered free-entry flags match the count against the reserves of this cycle
   wire [6:0] keep_fill = (fill_short == 7'd0) ? rt_short : 7'd0;
   a_free_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_free_flag_q == {
-      rq_free_q > 7'd4, rq_free_q > 7'd1, rq_free_q != 7'd0});
+  assert property (@(posedge clk) disable iff (!rst_n) rq_free_flag_q == {rq_free_q > 7'd1, rq_free_q != 7'd0});
   a_over_flags :
   assert property (@(posedge clk) disable iff (!rst_n) rq_over_q == {
-      rq_free_q > keep_shared + 7'd1, rq_free_q > keep_shared, rq_free_q > keep_rt, rq_free_q > keep_fill});
+      rq_free_q > rt_short,
+      rq_free_q > keep_shared + 7'd1,
+      rq_free_q > keep_shared,
+      rq_free_q > keep_rt,
+      rq_free_q > keep_fill
+  });
+  a_rt_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_rt_full_q == (rt_short == 7'd0));
 
   // Arm the reserve invariant once the queue is empty with ECC on
   logic rsv_armed;
@@ -175,9 +183,10 @@ module ard_qos_sva (
   assert property (@(posedge clk) disable iff (!rst_n) 7'(txq_rd_rel_cnt) <= 7'd64 - rq_free_q);
   a_wq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) 6'(txq_wr_rel_cnt) <= 6'd32 - wq_free_q);
+  // Real-time reads beyond their reserve leave what the other reads leave
   a_rd_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !csr_ecc_en && qos_rd_ready != 8'd0 |-> (rd_rt ? rq_free_q != 7'd0 : rq_free_q > 7'd4));
+    !csr_ecc_en && qos_rd_ready != 8'd0 |-> rq_free_q > (rd_rt ? 7'd0 : rt_short));
   a_wr_credit :
   assert property (@(posedge clk) disable iff (!rst_n) qos_wr_ready != 8'd0 |-> wq_free_q != 6'd0);
 
@@ -223,7 +232,8 @@ module ard_qos_sva (
     csr_ecc_en && qos_rd_ready != 8'd0 && rd_rt |-> rq_free_q > keep_rt);
   a_ecc_port_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_ecc_en && qos_rd_ready != 8'd0 && !rd_rt |-> rq_free_q > keep_shared);
+    csr_ecc_en && qos_rd_ready != 8'd0 && (!rd_rt || rt_short == 7'd0) |->
+      rq_free_q > keep_shared + 7'(rmw_wait_q));
   a_ecc_int_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
     csr_ecc_en && qos_ird_ready && !ecc_ird_rsv |-> rq_free_q > keep_shared);
@@ -287,6 +297,8 @@ bind ard_qos ard_qos_sva u_sva (
     .rq_rt_held_q    (rq_rt_held_q),
     .rq_over_q       (rq_over_q),
     .rq_free_flag_q  (rq_free_flag_q),
+    .rq_rt_full_q    (rq_rt_full_q),
+    .rmw_wait_q      (rmw_wait_q),
     .rmw_grant       (rmw_grant),
     .rd_park         (rd_park),
     .wr_park         (wr_park),
