@@ -196,6 +196,19 @@ module tb_qos;
   bit m_wq_aged[WQ_N];
   int exp_rd_grant;
   int exp_wr_grant;
+  // Insert aging: wait counts, aged flags, the aged pointer and the kind of the last take
+  int m_rd_wait[NPORT];
+  int m_wr_wait[NPORT];
+  bit m_rd_aged[NPORT];
+  bit m_wr_aged[NPORT];
+  bit m_rd_present[NPORT];
+  bit m_wr_present[NPORT];
+  int m_rd_aptr;
+  int m_wr_aptr;
+  bit m_rd_aturn;
+  bit m_wr_aturn;
+  bit exp_rd_aged_turn;
+  bit exp_wr_aged_turn;
 
   // Model of the per-port write hold
   bit m_held;
@@ -313,6 +326,35 @@ module tb_qos;
     return -1;
   endfunction
 
+  // An aged port that is offered gets every other take, round robin among the aged from a pointer of
+  // its own; the other takes go by class
+  function automatic int pick_aged(input bit [NPORT-1:0] offer, input bit aged[NPORT], input int ptr[3],
+                                   input int aptr, input bit aturn, input bit age_ok, output bit aged_turn);
+    aged_turn = 0;
+    if (!aturn && age_ok) begin
+      for (int k = 0; k < NPORT; k++) begin
+        int p;
+        p = (aptr + k) % NPORT;
+        if (offer[p] && aged[p]) begin
+          aged_turn = 1;
+          return p;
+        end
+      end
+    end
+    return pick(offer, ptr);
+  endfunction
+
+  // Count a port's wait since its take; it is aged once the wait reaches AGE
+  task automatic age_port(input bit taken, input bit present, inout int wait_count, inout bit aged);
+    if (taken) begin
+      wait_count = 0;
+      aged = 0;
+    end else begin
+      if (present && wait_count < 4095) wait_count++;
+      aged = wait_count >= int'(csr_age_limit);
+    end
+  endtask
+
   function automatic logic [27:0] line_of(input logic [132:0] data);
     return data[127:100];
   endfunction
@@ -349,6 +391,7 @@ module tb_qos;
     int keep_rt;
     int keep_shared;
     bit ird_first;
+    bit shared_ok;
     int retry_first;
     retry_first = -1;
     for (int q = 0; q < NPORT; q++) begin
@@ -385,12 +428,19 @@ module tb_qos;
     exp_ihold_grant = ihold_ready && !(ecc_iwr_valid && ecc_iwr_rsv) && wr_load;
     // A scrub read short of entries lets real-time reads pass with ECC on
     ird_first = ecc_ird_valid && (!csr_ecc_en || ecc_ird_rsv || m_rq_free > keep_shared);
+    // Aged read turns wait for an entry of the shared part
+    shared_ok = m_rq_free > (csr_ecc_en ? keep_shared + int'(m_rmw_wait) : rt_short);
     for (int p = 0; p < NPORT; p++) begin
       bit credit;
       int keep;
-      if (csr_ecc_en) keep = (port_class(p) == CLASS_RT) ? keep_rt : keep_shared + int'(m_rmw_wait);
-      else keep = (port_class(p) == CLASS_RT) ? 0 : RT_RSV;
+      // Real-time reads within their reserve leave what the fill reserve lacks, every other read what
+      // both reserves lack
+      if (port_class(p) == CLASS_RT && rt_short > 0) keep = csr_ecc_en ? keep_rt : 0;
+      else keep = csr_ecc_en ? keep_shared + int'(m_rmw_wait) : rt_short;
       credit = m_rq_free > keep;
+      m_rd_present[p] = seq_running && axi_rd_valid[p];
+      m_wr_present[p] = seq_running && axi_wr_valid[p] && !m_hold_valid[p] &&
+          !(m_held && m_wr_ins[132:131] == 2'd0 && m_wr_ins_port == p);
       rd_offer[p] = seq_running && rd_load && !ird_first && axi_rd_valid[p] && token_ok(p) &&
           m_lim_ok[p] && credit;
       // A held write returns once its awaited write issued, without a new token or entry, oldest
@@ -407,8 +457,8 @@ module tb_qos;
             (!wr_rmw(p) || m_rq_free > keep_shared + 1);
       end
     end
-    exp_rd_grant = pick(rd_offer, m_rd_ptr);
-    exp_wr_grant = pick(wr_offer, m_wr_ptr);
+    exp_rd_grant = pick_aged(rd_offer, m_rd_aged, m_rd_ptr, m_rd_aptr, m_rd_aturn, shared_ok, exp_rd_aged_turn);
+    exp_wr_grant = pick_aged(wr_offer, m_wr_aged, m_wr_ptr, m_wr_aptr, m_wr_aturn, 1'b1, exp_wr_aged_turn);
     exp_retry = exp_wr_grant >= 0 && m_hold_valid[exp_wr_grant];
     exp_rmw = exp_wr_grant >= 0 && !exp_retry && wr_rmw(exp_wr_grant);
   endtask
@@ -440,10 +490,18 @@ module tb_qos;
       end
       m_lim_ok[p] = int'(csr_qos_max_rd[p*8+:8]) == 0 || m_out[p] < int'(csr_qos_max_rd[p*8+:8]);
     end
+    // Wait counts and the kind of each take
+    for (int q = 0; q < NPORT; q++) begin
+      age_port(exp_rd_grant == q, m_rd_present[q], m_rd_wait[q], m_rd_aged[q]);
+      age_port(exp_wr_grant == q, m_wr_present[q], m_wr_wait[q], m_wr_aged[q]);
+    end
+    if (exp_rd_grant >= 0) m_rd_aturn = exp_rd_aged_turn;
+    if (exp_wr_grant >= 0) m_wr_aturn = exp_wr_aged_turn;
     // Pointers and insert registers
     if (exp_rd_grant >= 0) begin
       p = exp_rd_grant;
-      m_rd_ptr[port_class(p)] = (p + 1) % NPORT;
+      if (exp_rd_aged_turn) m_rd_aptr = (p + 1) % NPORT;
+      else m_rd_ptr[port_class(p)] = (p + 1) % NPORT;
       m_rd_ins_valid = 1;
       m_rd_ins_port = p;
       m_rd_ins_urgent = 0;
@@ -549,16 +607,18 @@ module tb_qos;
       m_held_wait = int'(txq_wr_ins_wait_idx);
       m_held_wait_valid = txq_wr_ins_wait_valid;
     end
+    if (exp_wr_grant >= 0) begin
+      if (exp_wr_aged_turn) m_wr_aptr = (exp_wr_grant + 1) % NPORT;
+      else m_wr_ptr[port_class(exp_wr_grant)] = (exp_wr_grant + 1) % NPORT;
+    end
     if (exp_retry) begin
       p = exp_wr_grant;
-      m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
       m_wr_ins_valid = 1;
       m_wr_ins_port = p;
       m_wr_ins_urgent = 0;
       m_wr_ins = m_hold_data[p];
     end else if (exp_wr_grant >= 0) begin
       p = exp_wr_grant;
-      m_wr_ptr[port_class(p)] = (p + 1) % NPORT;
       m_wr_ins_valid = 1;
       m_wr_ins_port = p;
       m_wr_ins_urgent = 0;
@@ -1137,6 +1197,16 @@ module tb_qos;
       m_rd_ptr[c] = 0;
       m_wr_ptr[c] = 0;
     end
+    for (int p = 0; p < NPORT; p++) begin
+      m_rd_wait[p] = 0;
+      m_wr_wait[p] = 0;
+      m_rd_aged[p] = 0;
+      m_wr_aged[p] = 0;
+    end
+    m_rd_aptr = 0;
+    m_wr_aptr = 0;
+    m_rd_aturn = 0;
+    m_wr_aturn = 0;
     m_rq_free = RQ_N;
     m_wq_free = WQ_N;
     m_rd_ins_valid = 0;
@@ -1190,7 +1260,7 @@ module tb_qos;
   endtask
 
   // Phases
-  task automatic phase_random(input int rounds, input bit allow_stall = 1);
+  task automatic phase_random(input int rounds, input bit allow_stall = 1, input int rt_port = -1);
     for (int r = 0; r < rounds; r++) begin
       for (int p = 0; p < NPORT; p++) begin
         int rate;
@@ -1198,6 +1268,7 @@ module tb_qos;
         set_port(p, $urandom_range(0, 3), rate, $urandom_range(1, 8), $urandom_range(0, 6),
                  $urandom_range(0, 60));
       end
+      if (rt_port >= 0) csr_qos_class[rt_port*2+:2] = 2'(CLASS_RT);
       csr_age_limit = 12'($urandom_range(0, 300));
       req_pct = $urandom_range(30, 100);
       ready_pct = $urandom_range(40, 100);
@@ -1271,6 +1342,7 @@ module tb_qos;
     ready_pct = 100;
     rel_pct   = 1000;
     done_pct  = 100;
+    csr_age_limit = 12'd4095;
     idle_ports();
     clear_counts();
     foreach (rd_grants[p]) if (p == 0 || p == 2 || p == 5 || p == 7) new_read(p);
@@ -1280,8 +1352,8 @@ module tb_qos;
       if (!(p == 0 || p == 2 || p == 5 || p == 7)) axi_rd_valid[p] = 0;
       axi_wr_valid = '0;
     end
-    check(rd_grants[0] == 0, $sformatf("best-effort starves under higher classes: %0d", rd_grants[0]
-          ));
+    check(rd_grants[0] == 0, $sformatf("best-effort waits under higher classes before it ages: %0d",
+                                       rd_grants[0]));
     check(rd_grants[5] >= 995 && rd_grants[5] <= 1003, $sformatf(
           "real-time share at rate 1/2: %0d", rd_grants[5]));
     check(rd_grants[2] + rd_grants[7] >= 1990 - rd_grants[5], "low-latency ports take the rest");
@@ -1290,6 +1362,157 @@ module tb_qos;
     $display("tb_qos: priority done, RT %0d LL %0d/%0d BE %0d", rd_grants[5], rd_grants[2],
              rd_grants[7], rd_grants[0]);
     drain();
+    csr_age_limit = 12'd256;
+  endtask
+
+  // Start an insert aging case from reset with every port idle and unregulated
+  task automatic start_insert_age(input int age);
+    reset_all();
+    seq_running = 1'b1;
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    csr_age_limit = 12'(age);
+    req_pct = 100;
+    ready_pct = 100;
+    rel_pct = 1000;
+    done_pct = 100;
+    fwd_pct = 0;
+    queues_hold = 0;
+    clear_counts();
+  endtask
+
+  // Run one cycle with only the read ports of the mask requesting, and return the read grant
+  task automatic run_reads(input logic [NPORT-1:0] active, output int granted);
+    int earlier[NPORT];
+    for (int p = 0; p < NPORT; p++) if (!active[p]) axi_rd_valid[p] = 0;
+    axi_wr_valid = '0;
+    earlier = rd_grants;
+    run(1);
+    granted = -1;
+    for (int p = 0; p < NPORT; p++) if (rd_grants[p] != earlier[p]) granted = p;
+  endtask
+
+  task automatic phase_insert_age_limits();
+    int ages[3];
+    int granted;
+    ages = '{0, 1, 4095};
+    foreach (ages[a]) begin
+      int waited;
+      // Low-latency port 2 takes every cycle, and best-effort port 6 makes one read
+      start_insert_age(ages[a]);
+      set_port(2, CLASS_LL, 0, 1, 0, 0);
+      for (int c = 0; c < 10; c++) run_reads(8'b0000_0100, granted);
+      new_read(6);
+      waited = -1;
+      for (int c = 0; c < ages[a] + 50 && waited < 0; c++) begin
+        run_reads(8'b0100_0100, granted);
+        if (granted == 6) waited = c;
+      end
+      check(waited == ages[a], $sformatf("AGE %0d: best-effort read taken after %0d cycles, expected %0d",
+                                         ages[a], waited, ages[a]));
+      $display("tb_qos: AGE %0d, the best-effort read waited %0d cycles under low-latency load", ages[a],
+               waited);
+      drain();
+    end
+  endtask
+
+  task automatic phase_insert_age_retake();
+    int granted;
+    int last;
+    int alternations;
+    // A port taken by a class turn is not aged for its next request, so two saturating ports alternate
+    start_insert_age(1);
+    set_port(6, CLASS_LL, 0, 1, 0, 0);
+    last = -1;
+    alternations = 0;
+    // The regulators restart empty, so the first take comes a cycle after reset
+    for (int c = 0; c < 41; c++) begin
+      run_reads(8'b0100_0010, granted);
+      if (c > 0) check(granted >= 0, "a read taken in every cycle");
+      if (last >= 0 && granted >= 0 && granted != last) alternations++;
+      if (granted >= 0) last = granted;
+    end
+    check(alternations == 39 && rd_grants[1] == 20 && rd_grants[6] == 20, $sformatf(
+          "AGE 1: low-latency port 6 and aged best-effort port 1 alternate, %0d changes, %0d and %0d takes",
+          alternations, rd_grants[6], rd_grants[1]));
+    $display("tb_qos: request after a take done, ports 6 and 1 took %0d and %0d reads", rd_grants[6],
+             rd_grants[1]);
+    drain();
+  endtask
+
+  task automatic phase_insert_age_rt(input int k, input int age);
+    int granted;
+    int takes;
+    int worst;
+    int aged_takes;
+    logic [NPORT-1:0] rt_mask;
+    logic [NPORT-1:0] rt_left;
+    // Real-time ports 0 to k - 1 ask in one cycle while best-effort ports 4 to 7 are aged, and each
+    // is taken within 2k takes
+    start_insert_age(age);
+    rt_mask = '0;
+    for (int p = 0; p < k; p++) begin
+      set_port(p, CLASS_RT, 0, 1, 0, 100);
+      rt_mask[p] = 1'b1;
+    end
+    set_port(3, CLASS_LL, 0, 1, 0, 0);
+    // Stall the insert register with one low-latency read, taken by a class turn
+    ready_pct = 0;
+    for (int c = 0; c < 4 && rd_grants[3] == 0; c++) run_reads(8'b0000_1000, granted);
+    check(rd_grants[3] == 1, "stalling read taken");
+    for (int c = 0; c < age + 2; c++) run_reads(8'b1111_0000, granted);
+    check(rd_grants[4] + rd_grants[5] + rd_grants[6] + rd_grants[7] == 0, "no take while the insert stalls");
+    for (int p = 0; p < k; p++) new_read(p);
+    ready_pct = 100;
+    run_reads(rt_mask | 8'b1111_0000, granted);
+    takes = 0;
+    worst = 0;
+    aged_takes = 0;
+    rt_left = rt_mask;
+    for (int c = 0; c < 40 && rt_left != 0; c++) begin
+      run_reads(rt_left | 8'b1111_0000, granted);
+      if (granted >= 0) begin
+        takes++;
+        if (rt_mask[granted]) begin
+          rt_left[granted] = 1'b0;
+          worst = takes;
+        end else begin
+          aged_takes++;
+        end
+      end
+    end
+    check(rt_left == 0 && worst <= 2 * k, $sformatf(
+          "AGE %0d, %0d real-time ports: last real-time read at take %0d, bound %0d", age, k, worst, 2 * k));
+    if (age > 0) begin
+      check(aged_takes == k - 1 + int'(worst == 2 * k), $sformatf(
+            "aged best-effort ports take every other turn: %0d of %0d takes", aged_takes, takes));
+    end
+    $display("tb_qos: AGE %0d, %0d real-time ports with aged ports, last real-time take %0d of bound %0d", age,
+             k, worst, 2 * k);
+    drain();
+  endtask
+
+  task automatic phase_rt_reserve_off();
+    int granted;
+    // With ECC off, other reads leave only what the real-time reserve of 4 still lacks
+    for (int held = 2; held <= 4; held += 2) begin
+      start_insert_age(4095);
+      set_port(0, CLASS_RT, 0, 1, 0, 100);
+      queues_hold = 1;
+      for (int c = 0; c < 20 && rd_grants[0] < held; c++) run_reads(8'b0000_0001, granted);
+      for (int c = 0; c < 200; c++) run_reads(8'b0010_0000, granted);
+      check(rd_grants[0] == held && rd_grants[5] == RQ_N - RT_RSV, $sformatf(
+            "real-time reads hold %0d: best-effort port took %0d entries, expected %0d", held, rd_grants[5],
+            RQ_N - RT_RSV));
+      // The real-time port still finds what its reserve lacks
+      for (int c = 0; c < 20; c++) run_reads(8'b0000_0001, granted);
+      check(rd_grants[0] == RT_RSV && rq_count == RQ_N, $sformatf(
+            "real-time reads take the rest of their reserve: %0d held, %0d entries used", rd_grants[0],
+            rq_count));
+      $display("tb_qos: ECC off, %0d real-time reads held, best-effort port took %0d entries", held,
+               rd_grants[5]);
+      queues_hold = 0;
+      drain();
+    end
   endtask
 
   task automatic phase_rates();
@@ -1663,14 +1886,27 @@ module tb_qos;
     drain();
   endtask
 
+  function automatic bit ecc_random_seen();
+    return hold_moves > 20 && hold_retries > 20 && line_moves > 5 && ihold_moves > 5 && rmw_grants > 20 &&
+        rd_parks > 10 && wr_parks > 10 && inherit_cycles > 50;
+  endfunction
+
   task automatic phase_ecc_random(input int rounds);
     csr_ecc_en = 1'b1;
     for (int r = 0; r < rounds; r++) begin
       int_pct = $urandom_range(5, 80);
       wait_pct = $urandom_range(0, 60);
-      // Keep the queues moving in every round but one, so RMW writes and parks are seen on every seed
-      phase_random(1, r == 2);
+      // Keep the queues moving in every round but one, so RMW writes and parks are seen on every seed, and
+      // keep one real-time port, so late reads wait for check bytes
+      phase_random(1, r == 2, r);
       $display("tb_qos: ECC on round %0d, %0d RMW writes so far", r, rmw_grants);
+    end
+    // Add rounds until every case below has been seen, because the seed alone does not promise them
+    for (int r = rounds; r < rounds + 4 && !ecc_random_seen(); r++) begin
+      int_pct  = $urandom_range(5, 80);
+      wait_pct = $urandom_range(0, 60);
+      phase_random(1, 1'b0, r % NPORT);
+      $display("tb_qos: ECC on round %0d, added for the cases not yet seen", r);
     end
     int_pct = 0;
     wait_pct = 0;
@@ -2011,6 +2247,11 @@ module tb_qos;
     phase_internal_hold();
     phase_credits();
     phase_age_order();
+    phase_insert_age_limits();
+    phase_insert_age_retake();
+    for (int k = 1; k <= 3; k++) phase_insert_age_rt(k, 64);
+    phase_insert_age_rt(2, 0);
+    phase_rt_reserve_off();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");
     $finish;
@@ -2018,7 +2259,7 @@ module tb_qos;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
-  int unsigned wd_limit = 80000;
+  int unsigned wd_limit = 100000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_qos: cycle watchdog at %0d cycles", wd_limit);
   end
