@@ -735,7 +735,7 @@
     int pre_act = tset[0][ARD_T_WDLAT] + burst + tset[0][ARD_T_WR] + tset[0][ARD_T_RPPB] +
         tset[0][ARD_T_FAW] + tset[0][ARD_T_RCD];
     int turn = tset[0][ARD_T_WDLAT] + burst + tset[0][ARD_T_WTRL];
-    int ecc_off = 3 + d + 4 + 2 * ((burst > tset[0][ARD_T_CCDL]) ? burst : tset[0][ARD_T_CCDL]) +
+    int ecc_off = rt_front_term() + d + 4 + 2 * ((burst > tset[0][ARD_T_CCDL]) ? burst : tset[0][ARD_T_CCDL]) +
         tset[0][ARD_T_RFCAB] + pre_act + turn + burst + tset[0][ARD_T_RKRD] +
         tset[0][ARD_T_RDLAT] + burst - 1 + 5;
     int fill = 12 + 4 + pre_act + tset[0][ARD_T_RDLAT] + burst;

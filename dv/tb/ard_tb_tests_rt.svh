@@ -36,6 +36,15 @@
     return (a > b) ? a : b;
   endfunction
 
+  // Ports programmed real-time; every case that checks the bound has one
+  int rt_port_count = 1;
+
+  // Front end of a real-time read: split, the other real-time ports and the aged turns ahead of it, its
+  // own take and the insert
+  function automatic int rt_front_term();
+    return 2 + 2 * rt_port_count;
+  endfunction
+
   // Compute the real-time read bound of the design document from one timing set.
   // The terms follow the document's table in order; every read in these tests is 64 B (B = 4).
   // The blocking-write term is this read's own addition; each of the reads - 1 further reads ahead adds
@@ -44,7 +53,7 @@
                                      input bit two_ranks, input int reads, input bit blocking_write,
                                      input bit verbose);
     int b = 4;
-    int front = 3;
+    int front = rt_front_term();
     int pick = 4;
     int columns = 2 * max_int(b, tset[set][ARD_T_CCDL]);
     int refresh = per_bank ? tset[set][ARD_T_RFCPB] : tset[set][ARD_T_RFCAB];

@@ -88,8 +88,8 @@ module tb_schbnk;
   };
 
   // Real-time bound at deadline 0 with ECC off and one rank, from the design document
-  localparam int B0_575 = 284;
-  localparam int B0_200 = 125;
+  localparam int B0_575 = 285;
+  localparam int B0_200 = 126;
 
   logic clk = 0;
   logic rst_n = 0;
