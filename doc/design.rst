@@ -214,6 +214,34 @@ links to the next line of its burst. A position is freed in the cycle after its 
 returned, so a burst that stalls holds only its own positions. Only fully split bursts may overtake, so a burst on the R channel never needs a line or a ring position that an older
 burst holds, and reservations stay in AR order, which keeps the per-port quota free of deadlock.
 
+Insert arbiter
+--------------
+
+Each direction has one insert arbiter (``ard_qos_arb``, instances ``u_rd_arb`` and ``u_wr_arb``). Internal
+requests and returning held writes are served ahead of it. Among the offered ports it gives class turns
+and aged turns. A class turn goes to the highest class offered (real-time, then low-latency, then
+best-effort), round robin within the class from a pointer per class.
+
+The arbiter keeps a 12-bit saturating wait count for every port. The count runs in every cycle in which
+the port presents a request while the controller runs, whether or not the port is offered (queue space,
+regulator, MAX_RD or an internal request can keep it out), and it restarts at 0 when the port is taken.
+For reads the request is ``axi_rd_valid``. For writes it is ``axi_wr_valid`` while the port has no write in
+its hold register or on its way there. A port is aged from the cycle in which it has waited AGE cycles.
+The aged flag is registered from the next value of the count and cleared by the take, so a port's next
+request is never aged in the cycle after its take.
+
+When an aged port is offered and the previous take was not an aged turn, the take is an aged turn. It
+goes round robin among the offered aged ports, from a pointer of its own, and changes no class pointer.
+Aged turns and class turns therefore alternate while an aged port is offered. An aged read turn is given
+only while the shared part of the read queue has an entry (the threshold of the other port reads in the
+table of section "Queues with ECC on", or with ECC off more free entries than the real-time reserve
+lacks). A take that only the real-time reserve allows is then a class turn, and it cannot move an aged
+port that is not offered back in the rotation.
+
+For timing, the aged pick is made beside the class pick, on the offers masked with the registered aged
+flags, and a 2:1 select chosen by the registered turn flag and the OR of the masked offers follows. The
+wait compare uses the count before the increment, so the late grant only clears the flag.
+
 Write path
 ----------
 
@@ -623,8 +651,11 @@ The requesters then leave the entries below, compared with the free count as the
    * - Scrub or init write
      -
      - 1
-   * - Real-time port read
+   * - Real-time port read, while real-time reads hold fewer than four entries
      - F
+     -
+   * - Real-time port read, once real-time reads hold four entries
+     - as the other port reads
      -
    * - Scrub read, other port reads
      - F + R
@@ -645,7 +676,10 @@ that frees and starve the write. A scrub read waits at the same limit as the por
 short of entries it lets real-time reads pass it, so it never holds them at their ports.
 
 Every grant leaves at least F + R entries free. An ECC fill lowers the free count and F together, a
-real-time read below four held lowers it with R, and every other read leaves F + R or more. Releases
+real-time read below four held lowers it with R, and every other read leaves F + R or more. Real-time
+reads past their reserve wait with the other reads, because otherwise a stream of them takes every entry
+that frees and no other port is offered, aged or not. With ECC off there is no fill reserve, a real-time
+read needs one free entry while real-time reads hold fewer than four, and every other read leaves R. Releases
 raise the free count at least as much as the shortfalls. An ECC fill therefore always finds an entry, and
 so does a real-time port read while fewer than four hold entries, since R is then at least 1. Because no
 fill is refused an entry, reads that wait for their check bytes cannot fill the queue against the fill they
@@ -954,10 +988,10 @@ recovery part is not paid in this case because the withdrawn command was already
      - 400 MHz
      - 200 MHz
    * - Front end, AR handshake to insert
-     - split, arbiter, insert
-     - 3
-     - 3
-     - 3
+     - split, 2k - 1 takes of other ports, its own take, insert (k ports real-time)
+     - 2 + 2k
+     - 2 + 2k
+     - 2 + 2k
    * - Deadline
      - DEADLINE register
      - D
@@ -1003,25 +1037,32 @@ recovery part is not paid in this case because the withdrawn command was already
      - 5
      - 5
      - 5
-   * - **Total, ECC off, one outstanding real-time read, two ranks**
+   * - **Total, ECC off, one outstanding real-time read, one real-time port, two ranks**
      -
-     - **D + 290**
-     - **D + 214**
-     - **D + 131**
-   * - **Total, ECC off, one outstanding real-time read, one rank**
+     - **D + 291**
+     - **D + 215**
+     - **D + 132**
+   * - **Total, ECC off, one outstanding real-time read, one real-time port, one rank**
      -
-     - **D + 284**
-     - **D + 208**
-     - **D + 125**
+     - **D + 285**
+     - **D + 209**
+     - **D + 126**
 
 The precharge-activate term takes the write recovery (WDLAT + B + WR), which exceeds the remaining RAS at
 every operating point, then RPPB, a full FAW wait and RCD.
 
+The totals are for one port programmed real-time (k = 1). Each further real-time port adds 2 cycles to
+the front-end term and to every total. At the insert arbiter a real-time read can lose the class turns
+to the other k - 1 real-time ports, round robin, and the aged turn before each of its k class turns. An
+aged real-time port takes aged turns as well, which only shortens its wait, so the term covers the aged
+turns and the class rotation together. The unit bench case of k real-time ports asking in one cycle
+beside aged ports checks that each is taken within 2k takes.
+
 The front-end term holds while the port has at most four real-time reads outstanding, because four read
-entries are kept for real-time reads and each port has a quota of four return-buffer lines. With ECC on,
-every other read leaves what the real-time reserve lacks, and ECC fills have a reserve of their own (section
-"Queues with ECC on"), so a real-time read below four held never waits at its port for an entry, and nor
-does its ECC fill. The term also needs a
+entries are kept for real-time reads and each port has a quota of four return-buffer lines. With ECC on
+and off, every other read leaves what the real-time reserve lacks, and with ECC on ECC fills have a
+reserve of their own (section "Queues with ECC on"), so a real-time read below four held never waits at
+its port for an entry, and nor does its ECC fill. The term also needs a
 free slot in the port's burst table at the AR handshake, which the interface specification gives to a port
 with at most four unfinished bursts. A slot and the line positions of a burst are freed when the burst
 finishes, even while an older burst of the port still waits, so no wait in the AR FIFO is added.
@@ -1216,6 +1257,99 @@ The ``top_rt_*`` cases of ``make test`` check every real-time read against this 
 testbench from the programmed set, at deadline 0 and 128, with one and two ranks, all-bank and per-bank
 refresh, and at the 575 MHz and 400 MHz sets. The formal deadline proof of ``make formal`` covers the
 scheduler and bank unit at one rank and four banks.
+
+Wait at the insert
+~~~~~~~~~~~~~~~~~~
+
+The queue's aging bounds a read only from its insert, so the wait in front of the insert arbiter is
+derived here. B0 is the total above at deadline 0 (285 cycles with one rank, 291 with two, at 575 MHz),
+E the cost of one entry ahead (interface specification, section "Aging and outstanding reads"), L =
+min(REF.LIMIT, 8), and RFC and I are RFCAB and REFI, or RFCPB and REFIPB in per-bank mode. Because the
+owed count of a rank stays between -L and max(L, 1), at most R(T) = ranks x (L + max(L, 1) + ceil(T / I))
+refreshes fall in a wait of T cycles. One of them is in B0.
+
+- Q, the wait of a read from its insert to its last beat, is the least value with Q >= AGE + 64 x E + B0
+  + (R(Q) - 1) x RFC.
+- Q_w, the wait of a write from its insert to its WR, is the least value with Q_w >= AGE + 32 x E + B0 +
+  (R(Q_w) - 1) x RFC.
+
+Both hold for AGE of 127 or more, where they stay within the queue's wait saturation of 16,383 cycles, and
+cycles in which the aging rules are off are added to them.
+
+A port that presents a read is aged after AGE cycles. From then on it is offered whenever the shared
+part of the read queue has an entry, given that its regulator and MAX_RD do not hold it and no internal
+read waits. A take in which it is not offered goes to a real-time read within the reserve, which is a
+class turn, so it leaves the aged pointer in place and makes the next take an aged turn. Among the takes
+in which the port is offered, aged and class turns therefore alternate, and at most seven other aged ports
+are ahead of it in the rotation, so it is taken at the latest at the 16th such take.
+
+With ECC off, every entry queued when the port aged has left within Q. Entries that enter the shared part
+after that are taken in takes in which the port is offered, and real-time reads within the reserve hold at
+most four. If fewer than 16 such takes have passed by then, at most 19 entries are queued and the port is
+offered in every later take, and the read insert takes one request per cycle unless it waits for a forward
+copy in flight. The insert wait of a read with ECC off is therefore I = AGE + Q + 16 cycles plus the
+forward copies that hold the read insert in those 16 takes, and a best-effort or low-latency read
+completes within AGE + 2 x Q + 16 from its AR handshake. The unit bench measures the wait of AGE cycles
+exactly at AGE 0, 1 and 4,095.
+
+With ECC on, queued reads may first wait W_q for their check bytes, so the insert wait becomes AGE + W_q +
+16 and a best-effort or low-latency read completes within AGE + 2 x W_q + 16. The shared part has 44
+entries beyond the fill and real-time reserves, and held sub-word writes can keep up to eight RMW fills
+that do not leave, which leaves 36 entries that free within W_q. RMW fills of sub-word port writes and
+scrub reads take freed entries without a take of the read arbiter. They wait at the same threshold as the
+port reads, so the port is offered in the cycle they are, but their number within W_q is limited only by
+the write traffic and the scrub interval. The 16 read takes within W_q are therefore not shown with ECC
+on, and neither is a bound for a sub-word port write, which is offered only while the read queue has an
+entry for its RMW fill.
+
+A port write is aged after AGE cycles of waiting while it has no write in its hold register. Returning
+held writes go ahead of the write arbiter, take no write entry and are class turns. At most 9 holds exist,
+and they can keep 9 write entries that do not leave within Q_w, so of the 32 entries less the 2 kept for
+internal writes with ECC on, at least 21 free within Q_w, more than the 16 takes needed. A whole-word port
+write therefore gets its B within AGE + Q_w + 16 after its last W beat reaches the arbiter, plus, if it
+is held for its line, Q_w for the awaited write (which counts as aged) and 10 takes for the returns ahead
+of it and its own, plus the cycles from the insert to BVALID.
+
+.. list-table:: Waits at the insert (cycles, 575 MHz set, reset values AGE 256, REF.LIMIT 8, all-bank refresh)
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Quantity
+     - Formula
+     - One rank
+     - Two ranks
+   * - Refreshes in Q, R(Q)
+     - ranks x (L + max(L, 1) + ceil(Q / I))
+     - 21
+     - 50
+   * - Read wait from insert, Q
+     - AGE + 64 x E + B0 + (R - 1) x RFC
+     - 10,501
+     - 19,685
+   * - Read insert wait, ECC off, I
+     - AGE + Q + 16
+     - 10,773
+     - 19,957
+   * - Best-effort read, ECC off
+     - AGE + 2 x Q + 16
+     - 21,274
+     - 39,642
+   * - Refreshes in Q_w, R(Q_w)
+     - ranks x (L + max(L, 1) + ceil(Q_w / I))
+     - 20
+     - 44
+   * - Write wait from insert, Q_w
+     - AGE + 32 x E + B0 + (R - 1) x RFC
+     - 6,979
+     - 13,113
+   * - Write B after the last W beat, with a hold, before the insert-to-B cycles
+     - AGE + 2 x Q_w + 16 + 10
+     - 14,240
+     - 26,508
+
+With two ranks Q is above 16,383 at the reset values, so the read bounds of the second column do not
+hold as derived. At AGE 4,095 with one rank Q is 14,664 (R 23) and a best-effort read completes within
+33,439 cycles with ECC off.
 
 Performance counters
 --------------------
