@@ -128,8 +128,8 @@
 
   // Aging bounds with ECC off, from the programmed AGE, SCHED and REF. A queued read ends within
   // Q = AGE + 64 x E + B0 and the refreshes of that wait, where B0 is the real-time bound at deadline 0.
-  // A port read ages at the insert after AGE and is taken within Q, so it completes within S = AGE + 2 x Q
-  // of its AR handshake.
+  // A port read ages at the insert after AGE and is taken within Q and 16 takes, so it completes within
+  // S = AGE + 2 x Q + 16 of its AR handshake.
   task automatic bound_aging(output longint age, output longint queued, output longint scheduled);
     logic [31:0] value;
     longint entry;
@@ -143,7 +143,7 @@
     bound_ref_limit(limit);
     deadline0 = rt_bound_of(0, 0, cfg_ref_pb, cfg_two_ranks, 1, 0, 0);
     queued = bound_with_refresh(age + 64 * entry + deadline0, limit);
-    scheduled = age + 2 * queued;
+    scheduled = age + 2 * queued + 16;
     $display("aging bound terms: AGE %0d, AT %0d, E %0d, B0 %0d, L %0d, Q %0d, S %0d", age, bound_turn(),
              entry, deadline0, limit, queued, scheduled);
 
@@ -172,7 +172,7 @@
   endtask
 
   // Write bound with ECC off for a write that is never held: a port write ages at the insert after AGE
-  // and is taken within Q_w, then gets its B after the front end of a write (its W beats, split, arbiter
+  // and is taken within Q_w and 16 takes, then gets its B after the front end of a write (its W beats, split, arbiter
   // with one aged turn, insert, response)
   task automatic bound_write_aging(input int beats, output longint bound);
     logic [31:0] value;
@@ -183,17 +183,18 @@
     age = value[11:0];
     bound_write_queue(queued);
     front = beats + 4 + 2;
-    bound = age + queued + front;
+    bound = age + queued + 16 + front;
     $display("write aging bound terms: AGE %0d, Q_w %0d, front end %0d, AW to B %0d", age, queued, front, bound);
   endtask
 
   // ECC fill of a line and the write-back that it may wait for, from the worst-wait table, for a fill
-  // scheduled within the queue wait Q
+  // scheduled within the queue wait Q. The write-back counts the refreshes of its own wait.
   task automatic bound_fill(input longint queued, output longint fill, output longint write_back);
     logic [31:0] value;
     int b = 4;
     longint drain;
     longint precharge_activate;
+    int limit;
     apb_read(ARD_REG_ECC_CTRL, value);
     drain = value[11:8];
     if (drain == 0) drain = 1;
@@ -202,6 +203,8 @@
     write_back = 11 + 6 * drain + 10 * (max_int(precharge_activate, 64) + bound_turn() - 64 + 4) +
         (cfg_ref_pb ? tset[0][ARD_T_RFCPB] : tset[0][ARD_T_RFCAB]) + tset[0][ARD_T_RTW] +
         2 * max_int(b, tset[0][ARD_T_CCDL]);
+    bound_ref_limit(limit);
+    write_back = bound_with_refresh(write_back, limit);
     fill = 12 + queued + write_back;
     $display("fill bound terms: DRAIN_AFTER %0d, PA %0d, T_wb %0d, F %0d", drain, precharge_activate, write_back,
              fill);

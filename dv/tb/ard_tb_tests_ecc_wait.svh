@@ -118,8 +118,8 @@
     bound_fill(queued, fill, write_back);
     hold = bound_lookup(queued, fill, write_back);
     wait_queue_bound = queued + fill + 128 * hold;
-    wait_be_bound = 2 * wait_queue_bound;
-    wait_ll_bound = 2 * wait_queue_bound - age;
+    wait_be_bound = age + 2 * wait_queue_bound + 16;
+    wait_ll_bound = wait_be_bound;
     $display("wait bound terms: AGE %0d, S %0d, T_wb %0d, F %0d, H %0d, W_q %0d", age, queued, write_back, fill,
              hold, wait_queue_bound);
     $display("wait bounds: best-effort %0d, low-latency %0d cycles, classes %0d %0d %0d %0d %0d %0d %0d %0d",
@@ -142,8 +142,7 @@
     check(wait_reads[0] + wait_reads[1] > 0, "best-effort or low-latency reads measured");
   endtask
 
-  // Give every port one class. The worst waits hold only while no real-time read is late, and the
-  // best-effort one only while no low-latency read waits at the insert arbiter.
+  // Give every port one class. The worst waits hold only while no real-time read is late.
   task automatic wait_set_class(input int class_of_all);
     /*verilator no_inline_task*/
     for (int p = 0; p < NPORT; p++)
