@@ -146,9 +146,13 @@ module ard_ref_bound_sva #(
     a_owed_count :
     assert property (@(posedge clk) disable iff (!rst_n) !present[g] || credit[g] == owed_q[g]);
 
-    // Postponement and pull-in stay within the limit
+    // Postponement and pull-in stay within the limit. The sequencer's SRE and SRX of a frequency switch
+    // do not reach the unit, so its count runs on while the ranks are in self-refresh for the handshake
+    // and starts again from zero at the exit. The upper bound is therefore left off while refresh is
+    // held.
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] <= owed_max);
+    assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving)
+        seq_ref_hold || owed_q[g] <= owed_max);
     a_pull_in :
     assert property (@(posedge clk) disable iff (!rst_n || limit_moved_q || limit_moving) owed_q[g] >= -limit);
 
