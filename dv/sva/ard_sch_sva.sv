@@ -11,6 +11,7 @@ module ard_sch_sva (
     input [ 1:0] ref_req,
     input [ 1:0] ref_urgent,
     input [ 1:0] ref_pwr_valid,
+    input [ 7:0] ref_pwr_code,
     input [ 1:0] ref_pwr_down,
     input        ref_pb,
     input        sch_col_valid,
@@ -73,16 +74,13 @@ module ard_sch_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           (sch_row_valid[k] && $past(ref_pwr_down[k])) |-> (code == C_SRX || code == C_PDX));
 
-      // Refresh commands follow the programmed mode
+      // Refresh commands follow the programmed mode. A PREA goes ahead of an all-bank refresh, or ahead
+      // of a self-refresh entry in either mode.
+      wire sre_asked = ref_pwr_valid[k] && ref_pwr_code[k*4+:4] == C_SRE;
       a_ref_mode :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sch_row_valid[k] |-> !(code == C_REFPB && !$past(
-          ref_pb
-      )) && !(code == C_REFAB && $past(
-          ref_pb
-      )) && !(code == C_PREA && $past(
-          ref_pb
-      )));
+          sch_row_valid[k] |-> !(code == C_REFPB && !$past(ref_pb)) && !(code == C_REFAB && $past(ref_pb)) &&
+          !(code == C_PREA && !$past(sre_asked) && !$past(ref_req[k] && !ref_pb)));
       a_ref_requested :
       assert property (@(posedge clk) disable iff (!rst_n)
           (sch_row_valid[k] && (code == C_REFAB || code == C_REFPB)) |-> $past(
@@ -112,6 +110,7 @@ bind ard_sch ard_sch_sva u_sva (
     .ref_req(ref_req),
     .ref_urgent(ref_urgent),
     .ref_pwr_valid(ref_pwr_valid),
+    .ref_pwr_code(ref_pwr_code),
     .ref_pwr_down(ref_pwr_down),
     .ref_pb(ref_pb),
     .sch_col_valid(sch_col_valid),
