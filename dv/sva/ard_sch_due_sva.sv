@@ -128,9 +128,10 @@ module ard_sch_due_sva #(
     if (bnk_col_issue_valid && !bnk_col_issue_wr) issue_rd[bnk_col_issue_idx] = 1'b1;
   end
 
-  // Follow each due read from the cycle it becomes due to its RD, and ignore it until it leaves. An
-  // entry that is no longer due holds another read, because a read stays due until it leaves, and a
-  // forwarded read can leave and its entry be refilled with no idle cycle between.
+  // Follow each due read from the cycle it becomes due to its RD, and ignore it after the RD until it
+  // leaves. Start again when it falls due again, because a change of its port's class or deadline can
+  // take the due flag away while it waits, and a forwarded read can leave and its entry be refilled
+  // with no idle cycle between.
   reg [RQ_N-1:0] wait_q;
   reg [RQ_N-1:0] done_q;
   wire [RQ_N-1:0] start = txq_rq_valid & qos_rq_due & ~wait_q & ~done_q;

@@ -19,8 +19,9 @@ module ard_sch_open_sva #(
 );
 
   // Count from the first cycle a read is due, ready and on an open row until its RD issues. Restart
-  // on a new allocation, because a forwarded read leaves without an RD and its entry can be refilled
-  // with no idle cycle between.
+  // when it stops being due, because a change of its port's class or deadline can take the due flag
+  // away while it waits, and on a new allocation, because a forwarded read leaves without an RD and its
+  // entry can be refilled with no idle cycle between.
   reg [CHK-1:0] started_q;
   reg [9:0] wait_cnt[0:CHK-1];
   reg late;
@@ -32,12 +33,12 @@ module ard_sch_open_sva #(
       for (e = 0; e < CHK; e = e + 1) wait_cnt[e] <= 10'd0;
     end else begin
       for (e = 0; e < CHK; e = e + 1) begin
-        if (!txq_rq_valid[e] || (bnk_col_issue_valid && !bnk_col_issue_wr &&
-                                 bnk_col_issue_idx == e) ||
+        if (!txq_rq_valid[e] || !qos_rq_due[e] || (bnk_col_issue_valid && !bnk_col_issue_wr &&
+                                                    bnk_col_issue_idx == e) ||
             (txq_rd_alloc_valid && txq_rd_alloc_idx == e)) begin
           started_q[e] <= 1'b0;
           wait_cnt[e]  <= 10'd0;
-        end else if (started_q[e] || (txq_rq_ready[e] && txq_rq_hit[e] && qos_rq_due[e])) begin
+        end else if (started_q[e] || (txq_rq_ready[e] && txq_rq_hit[e])) begin
           started_q[e] <= 1'b1;
           if (wait_cnt[e] != 10'h3ff) wait_cnt[e] <= wait_cnt[e] + 10'd1;
         end
