@@ -993,6 +993,7 @@ module tb;
   `include "ard_tb_tests_cov.svh"
   `include "ard_tb_tests_ecc_stall.svh"
   `include "ard_tb_tests_bound.svh"
+  `include "ard_tb_tests_sva_rules.svh"
 
   // Select and run the test
   initial begin
@@ -1075,6 +1076,7 @@ module tb;
         if (!known) run_rt_corner_test(test_name, known);
         if (!known) run_stall_test(test_name, known);
         if (!known) run_bound_test(test_name, known);
+        if (!known) run_sva_rules_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
