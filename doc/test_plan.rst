@@ -433,6 +433,27 @@ fill was uncorrectable.
    * - ``top_pwr_latency``
      - Idle page-hit read latency with power-down off (at most 12 cycles beyond RDLAT) and on (at most
        12 cycles plus the wake-up cost)
+   * - ``top_freq_ref_hold``, ``top_freq_ref_hold_pb``
+     - A frequency switch under traffic on four ports whose PHY acknowledge comes (2 x REF.LIMIT + 1)
+       refresh intervals and 64 cycles after the request, with REF.LIMIT 0 and all-bank refresh, and with
+       REF.LIMIT 2 and per-bank refresh, so that refresh stays held while the unit's count passes the
+       limit. The switch must complete, the owed count of the device model outside self-refresh must stay
+       within REF.LIMIT (1 with a limit of 0), and refreshes must resume within two intervals of the new set
+   * - ``top_pwr_pd_owed``
+     - Per-bank refresh at REF.LIMIT 1 with PD_IDLE 65 and idle gaps of two REFIPB intervals. The rank must
+       enter power-down, leave it on idle at least once with a refresh as its next command, and owe no more
+       than REF.LIMIT
+   * - ``top_pwr_sre_prea``, ``top_pwr_sre_prea_1r``
+     - Per-bank refresh at REF.LIMIT 4 with rows left open in eight banks of each rank, then idle: two
+       ranks with SR_IDLE 159, and one rank with PD_IDLE 65 and SR_IDLE 422. Every rank must enter
+       self-refresh, and each PREA must be followed by the SRE of its rank, with only further PREA and
+       REFPB commands between
+   * - ``top_rt_due_class``
+     - Port 7 is real-time with a deadline of 100 cycles, AGE is 1024, and six ports keep the write queue
+       above WR_HI with row hits in banks 4 to 15. A read of port 7 falls due on an open row of bank 0, and
+       the port is written best-effort before the RD. The read must no longer be due, take its RD more than
+       512 cycles after it fell due, and end within the aging bound S computed from AGE as read back. The
+       case reads the due, ready and hit flags of the read queue
    * - ``top_ecc_smoke``, ``top_ecc_err_resp``
      - ``top_smoke`` and ``top_err_resp`` with ECC on, the data limit at the start of the ECC region
    * - ``top_ecc_rand``, ``top_ecc_rand_words``, ``top_ecc_write_sat``
@@ -702,8 +723,9 @@ of the RTL. It takes the netlist of ``make synth`` and synthesizes again when a 
 ``syn/`` is newer. The platform's standard-cell models run without their timing, and the register-file
 macros run from the model in ``dv/unit/lib``. No flop and no macro word is given a start value, so each
 stays unknown until reset or a write sets it. The bound checkers of ``dv/sva`` reach into RTL internals, so
-the netlist build (``dv/tb/gate.f``) leaves them out. The two tests that read internal signals
-(``top_id_slot_free`` and ``top_cov_ecc_fill_fault``) fail at once in that build.
+the netlist build (``dv/tb/gate.f``) leaves them out. The tests that read internal signals
+(``top_id_slot_free``, ``top_cov_ecc_fill_fault``, ``top_pwr_entry_race`` and ``top_rt_due_class``) fail
+at once in that build.
 
 With ``+x_check`` the testbench fails when a control output of ``ard_ddrc`` is X or Z 16 cycles after
 reset is released (``+x_check_cycles=N`` changes the count). The outputs checked are AWREADY, WREADY,
@@ -823,7 +845,8 @@ checker next to it, which the unit testbench also runs.
      - Mode and depth
    * - ard_ref
      - The credit equals the owed count, counted from each start point and stopped from SRE to SRX; it
-       stays within the limit (1 with a limit of 0) and never falls below minus the limit; a rank enters
+       stays within the limit (1 with a limit of 0) while refresh is not held for a frequency switch, and
+       never falls below minus the limit; a rank enters
        self-refresh owing at most one refresh; power-state entry is requested only with nothing owed;
        urgent exactly at the limit; a request while owed and none while refresh is held or the rank is down
      - one rank, REFI and REFIPB 12 to 16 cycles, PD_IDLE and SR_IDLE 1 to 4 cycles, the refresh hold and
@@ -873,6 +896,9 @@ The refresh proof runs with both power states enabled. Its checker keeps its own
 points of the specification and compares the unit's credit with it. The harness serves an urgent refresh, a
 refresh that the scheduler has picked and a power-state exit within 3 cycles each, and models the refresh
 hold of a frequency switch, which starts with nothing owed and restarts the count once every rank is awake.
+The harness holds refresh for at most 8 cycles. In the controller the sequencer's SRE and SRX do not reach
+the unit, so its count runs on while the ranks are in self-refresh for the handshake and starts again from
+zero at the exit, and the checker leaves the upper bound off while refresh is held.
 The proof instantiates the checker with 5-bit interval counters, which hold the harness's intervals. With
 two ranks and 16-bit counters it had not finished after 30 minutes of wall time on a loaded machine.
 
@@ -1001,7 +1027,7 @@ has not arrived or the queue locks it).
 The open-row progress checker (``dv/sva/ard_sch_open_sva.sv``) and the same-line order checker
 (``dv/sva/ard_txq_order_sva.sv``) are bound into the top level as well. At the top level the open-row checker
 allows 512 cycles, because refreshes and other due reads are not held off there, and it restarts its count
-when an entry is allocated again. With ECC on the order checker keys ECC fills and write-backs apart from
+when an entry is allocated again and when its read stops being due, as after a write of the port's class. With ECC on the order checker keys ECC fills and write-backs apart from
 data lines, gives an RMW fill the line of its sub-word write, which is allocated in the same cycle, and
 orders the fill ahead of that write. It also checks that every sub-word write brings its fill and that no
 two unissued writes of one line are queued.
