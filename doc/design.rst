@@ -517,13 +517,13 @@ line"), follows from the rules above step by step.
 - H, the waiting lookup until it is granted. After 4 retries no other general lookup is asked, so no new
   general pin is made. The lines held by writes may wait for reads that the waiting lookup holds back, but
   at most eight of the 12 taken lines are such, and the others are released by their own entries, each of
-  which finishes its fill (F) and its scheduling (S). A line left dirty needs one write-back, which may
+  which finishes its fill (F) and its scheduling (Q). A line left dirty needs one write-back, which may
   wait for the other buffer's (2 x T_wb). A waiting write is never kept out by the cap, because at most
   seven other writes hold it when the waiting write is answered, so the same term holds for it.
 - 128 x H. Marked lookups become the waiting lookup in rotation order, so at most 63 other read entries and
   one write between two of them are served ahead of a read.
-- The read's own fill (F) and scheduling (S) follow, and its insert waits at most for the entries that
-  were in the queue when it reached the arbiter, which end within W_q.
+- The read's own fill (F) and scheduling (Q) follow, and it reaches the insert within AGE + W_q + 16
+  (section "Wait at the insert").
 
 The figures are loose, because every lookup ahead is taken to wait its own worst case one after another.
 Serving marked lookups by age would not shorten the worst case, because the number of entries ahead stays

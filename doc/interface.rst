@@ -645,11 +645,11 @@ once.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
 holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
-all-bank refresh (per-bank refresh: RFCPB in place of RFCAB) and no real-time read late or due during
-the wait. The best-effort figure also needs no low-latency or real-time port with a read waiting at the
-insert arbiter. All values are in cycles of the active timing set. B is the burst in cycles (4 with
-BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, B0, E and AT as in section
-"Aging and outstanding reads" and N = max(1, ECC_CTRL.DRAIN_AFTER).
+all-bank refresh (per-bank refresh: REFIPB and RFCPB in place of REFI and RFCAB) and no real-time read
+late or due during the wait. All values are in cycles of the active timing set. B is the burst in cycles (4 with
+BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, Q, B0, E, AT and the refresh
+count R(T) of a wait of T cycles as in section "Aging and outstanding reads", and
+N = max(1, ECC_CTRL.DRAIN_AFTER).
 
 .. list-table:: Worst wait with ECC on
    :header-rows: 1
@@ -658,34 +658,32 @@ BL32), PA the precharge-activate term (WDLAT + B + WR) + RPPB + FAW + RCD, B0, E
    * - Term
      - Meaning
      - Formula
-   * - S
-     - Best-effort read once it has its check bytes (aging)
-     - AGE + 64 x E + B0
+   * - Q
+     - Read once it has its check bytes, from its insert (aging)
+     - As in section "Aging and outstanding reads"
    * - T_wb
      - ECC write-back, from its start to its WR
-     - 11 + 6 x N + 10 x (max(PA, 64) + AT - 64 + 4) + RFCAB + RTW + 2 x max(B, CCDL)
+     - Least T_wb >= 11 + 6 x N + 10 x (max(PA, 64) + AT - 64 + 4) + R(T_wb) x RFCAB + RTW + 2 x max(B, CCDL)
    * - F
      - ECC fill of a line, from its request to its last beat
-     - 12 + S + T_wb
+     - 12 + Q + T_wb
    * - H
      - Waiting lookup, until it is granted
-     - 6 x 4 + F + S + 2 x T_wb
+     - 6 x 4 + F + Q + 2 x T_wb
    * - W_q
-     - Best-effort read, from its insert to its first beat
-     - S + F + 128 x H
-   * - W_BE
-     - Best-effort read, AR handshake to first beat
-     - 2 x W_q
-   * - W_LL
-     - Low-latency read, AR handshake to first beat
-     - 2 x W_q - AGE
+     - Best-effort or low-latency read, from its insert to its first beat
+     - Q + F + 128 x H
+   * - W_BE, W_LL
+     - Best-effort or low-latency read, AR handshake to first beat
+     - AGE + 2 x W_q + 16
 
 For a burst that is not its port's only outstanding read access, add floor(m / 4) x W_q and 4 x m for
 the m older read accesses of the port outstanding at its AR handshake, and one cycle for every cycle in
-which RREADY is low during the wait. With the reset values and the test plan's 575 MHz set (one rank,
-AGE 256, DRAIN_AFTER 4) S is 7,260, T_wb 1,277, F 8,549, H 18,387, W_q 2,369,345, W_BE 4,738,690 and
-W_LL 4,738,434 cycles. With two ranks (B0 290, RANK_GROUP 16) S is 11,746, W_BE 7,053,466 and W_LL
-7,053,210.
+which RREADY is low during the wait. The insert wait of W_BE and W_LL, AGE + W_q + 16, also takes RMW
+fills and scrub reads to use at most 20 of the read entries freed within W_q, which leaves 16 takes for
+port reads. With the reset values and the test plan's 575 MHz set (one rank, AGE 256, REF.LIMIT 8,
+DRAIN_AFTER 4) Q is 10,501, T_wb 4,031, F 14,544, H 33,131, W_q 4,265,813 and W_BE and W_LL 8,531,898
+cycles. With two ranks Q (19,685) is past the saturation of the wait count, so no figure is given.
 
 The figures are loose by construction: 128 x H takes every lookup ahead of the read to wait its own
 worst case, one after another. The design document derives them and gives the measured waits.
@@ -897,17 +895,48 @@ the column commands already chosen. These rules are off while an entry is due, w
 late read's priority, and while a real-time read is late and a write drain (section "Waiting for a
 line") is raised.
 
-A best-effort read therefore completes within S = AGE + 64 x E + B0 cycles, whatever the low-latency,
-best-effort and write load. B0 is the real-time bound at deadline 0 with ECC off of the design document
-(section "Real-time read bound", one or two ranks). At most 63 older entries can be ahead of the read,
-and each of them and the read itself costs at most E = max(RC, 64) + AT - 64 + 4 cycles: a row cycle of
-its bank or a turn of the other direction, then the column commands already chosen, both turnarounds
-and the pick. AT = 64 + 2 x max(B, CCDL) + (WDLAT + B + WTRL) + RTW is one turn with those commands and
-turnarounds, and B is the burst in cycles (4 with BL32). With two ranks E also holds RANK_GROUP x
-max(B, CCDL) + B + RKRD for the rank group that the entry may wait for. Cycles in which the rules above
-are off are added to S. With the test plan's 575 MHz set and the reset values (AGE 256, RANK_GROUP 16)
-E is 105 and S 7,260 cycles with one rank, and E 175 and S 11,746 cycles with two. With ECC on the read
-first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
+Requests also age at the two insert arbiters. Each arbiter counts, for every port, the cycles in which the
+port presents a request to it while the controller runs (a read access, or a write access while the port
+has no write in its hold register), whether or not the port is offered in that cycle. The count starts
+again from 0 when the port's request is taken, and a port whose count has reached ``AGE`` is aged at the
+insert. While an aged port is offered, the takes of the arbiter alternate between aged turns and class
+turns. An aged turn goes to the offered aged ports in round-robin order, and a class turn goes by class
+as it does without aging: real-time, then low-latency, then best-effort, in round-robin order within the
+class. A read take that only the real-time reserve allows is always a class turn. Returns from the hold
+registers and internal requests go ahead of both, as before.
+
+A best-effort or low-latency read therefore completes within S = AGE + 2 x Q + 16 cycles, from the AR
+handshake of its burst to its last R beat, whatever the load of the other ports. This holds for a burst
+whose first access is its port's only outstanding read access, with ``s_rready`` high and neither the
+port's regulator nor MAX_RD holding it. The access ages at the insert within AGE cycles. Every entry queued
+at that point leaves within Q, and the access is then taken within 16 takes, because at most seven other
+aged ports are ahead of it and a class turn comes between two aged turns. Q, the wait from the insert to
+the last beat, is the least value with Q >= AGE + 64 x E + B0 + (R - 1) x RFC.
+
+B0 is the real-time bound at deadline 0 with ECC off of the design document (section "Real-time read
+bound", one or two ranks). At most 63 older entries can be ahead of the read, and each of them and the
+read itself costs at most E = max(RC, 64) + AT - 64 + 4 cycles: a row cycle of its bank or a turn of the
+other direction, then the column commands already chosen, both turnarounds and the pick.
+AT = 64 + 2 x max(B, CCDL) + (WDLAT + B + WTRL) + RTW is one turn with those commands and turnarounds,
+and B is the burst in cycles (4 with BL32). With two ranks E also holds RANK_GROUP x max(B, CCDL) + B +
+RKRD for the rank group that the entry may wait for. R = N x (L + max(L, 1) + ceil(Q / I)) is the number
+of refreshes that can fall in a wait of Q cycles, where N is the number of ranks, L is ``REF.LIMIT`` (a
+value above 8 acts as 8), and I and RFC are REFI and RFCAB, or REFIPB and RFCPB in per-bank mode. Each
+rank's intervals that end during the wait give at most ceil(Q / I) of them, and because the owed count
+stays between -L and max(L, 1) (section "Refresh count") at most L + max(L, 1) more can be issued. B0
+already holds one. Cycles in which the rules above are off are added to Q.
+
+With the test plan's 575 MHz set and the reset values (AGE 256, REF.LIMIT 8, RANK_GROUP 16), one rank
+gives E 105, B0 285, R 21, Q 10,501 and S 21,274 cycles. Two ranks give E 175, B0 291, R 50 and Q 19,685,
+which is past the limit of the next paragraph, so S is not given for two ranks at the reset values. With
+ECC on the read first waits for its check bytes, and section "Waiting for a line" gives the whole wait.
+
+With ECC off a port write is taken at the write insert within AGE + Q_w + 16 cycles of its last W beat,
+and its B follows once it is in the queue. Q_w is the least value with Q_w >= AGE + 32 x E + B0 +
+(R - 1) x RFC, with R taken over Q_w, because at most 31 older writes can be ahead of an aged write. With
+the reset values Q_w is 6,979 cycles with one rank and 13,113 with two. A write held at insert (rule 5 of
+section "Same-address outcomes") also waits until the write it waits for has issued, within Q_w because
+that write counts as aged, and then for its return to the insert, within Q_w more.
 
 The order among the aged is taken from the age field of the pick keys. An aged entry's field holds 128
 plus its wait past ``AGE`` in steps of 128 cycles, and an entry that is not aged holds its wait saturated
@@ -915,9 +944,8 @@ at 127, so every aged entry is picked ahead of every entry that is neither due n
 are ordered by age to within 128 cycles. Entries in the same 128-cycle step are ordered by entry index. A
 read allocated less than 128 cycles after an aged read can therefore go first, and with ``AGE`` of 127 or
 more every such read is already queued when the aged read ages, so the count of 63 entries ahead holds.
-The wait count saturates at 16,383 cycles, where entries are equal again and ordered by entry index. This
-is above S with the reset values for one rank and for two, so S holds as derived. With other settings S
-holds where it is at most 16,383 cycles.
+The wait count saturates at 16,383 cycles, where entries are equal again and ordered by entry index, so
+the bounds above hold where Q and Q_w are at most 16,383 cycles.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
@@ -1022,7 +1050,7 @@ Rules
 #. An entry is locked from the merge decision until the last copied beat is written, while it is picked, while a forward copies from it and while its RMW fill is outstanding. A buffer line is freed only when no forward or copy reads it.
 #. A new write is held at insert while any read of its line waits for a write. With ECC on, a write that does not merge is also held while an unissued write to its line is queued, unless it is an ECC write-back. A port write is also held, even where it could merge, while an earlier held write of its line still waits. A held write does not hold the read insert, so reads of every port enter ahead of it. A held port write holds only the later writes of its own port, which enter after it in their order, and a held scrub or initialization write holds only the later scrub and initialization writes. A held write is checked again at insert once the youngest write of its line at the time of the hold has issued and no earlier held write of its line still waits. Held writes are checked again oldest first and ahead of every new port write, a held scrub or initialization write first of all, and one that is held again keeps its place in that order. A held write that waits only for an earlier held write of its line does not hold back new port writes. A port hands its write accesses to the insert in AW order, whatever their IDs. The port writes of one line are therefore inserted in the order in which they first reached the insert, those of one port in AW order, and they reach the DRAM in that order, and no port write that reaches the insert after a held port write is inserted ahead of it on its line. Internal writes are not held behind held writes. ECC write-backs never share a line with a port write and initialization admits no port access, so only a scrub write-back can enter ahead of a held port write, and it needs a scrub read of the line first. While the write that a held write waits for can issue, it counts as aged and the write watermarks are taken as 0 (section "Waiting for a line"). With ECC on a read therefore waits for at most one write. The models find no ordering fault without these holds.
 #. An RMW fill is ordered as if inserted just before its parent write. It waits for every older WR, never forwards, and reads the DRAM. A sub-word write is inserted together with its fill, in the same cycle, so it is held until a read entry is free for the fill. A sub-word write that is held for its line (rule 5) does not hold the read insert. With ECC on a sub-word write never merges. It always becomes a new entry with its own fill, so every unlocked write entry covers whole words and no merge leaves a word partly written.
-#. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
+#. With ECC on, 16 read entries are kept for ECC fills, one for each cache line, and four for real-time port reads. A read holds its entry from its grant to its column issue, or to the end of its forward. The fill reserve lacks 16 entries less those that ECC fills hold, and the real-time reserve 4 less those that real-time port reads hold, each never less than 0. An ECC fill is admitted while a read entry is free, and only while more are free than the real-time reserve lacks once ECC fills hold 16. A real-time port read is admitted only while more read entries are free than the fill reserve lacks, and once real-time port reads hold four entries it is admitted as any other port read, leaving the entry of a waiting sub-word write too. Any other read (another port read, an RMW fill, a scrub read) is admitted only while more are free than the two reserves lack together. A sub-word port write needs one free read entry beyond that for its fill, and while a sub-word write waited at a port in the previous cycle, other port reads also leave that entry. A scrub read that is short of entries lets real-time port reads pass it. An ECC fill therefore never waits for a read entry, and nor does a real-time port read while fewer than four real-time port reads hold entries. With ECC off only the real-time reserve is kept, and a port read that it does not cover is admitted while more read entries are free than the reserve lacks. One write entry serves only ECC write-backs, scrub and init writes need more than 1 free write entry, and a port write more than 2. ECC write-back data sits in ``ard_ecc``, so a write-back takes no write-buffer line. An ECC fill or write-back never waits behind a port, RMW or scrub access that is held at insert, so those accesses cannot block the check bytes they wait for.
 
 With ECC on, every check byte (one per 64-bit word) has a valid and a dirty bit. A fill writes only the check bytes that are still invalid. A line is evicted only while it is unpinned and has no fill outstanding. Its write-back copies the dirty check bytes and clears their dirty bits at once, and the line stays resident and hittable until the write-back's WR issues. The line is then freed only if it is unpinned and no check byte has become dirty again. A poisoned word is written with the computed check byte XORed with a constant whose syndrome is uncorrectable. A word is poisoned when its RMW fill is uncorrectable and the parent does not write the whole word, and a later merge that covers the word clears the poison. A scrub write-back is dropped if any write to the line (new entry or merge) was inserted after the scrub read. Scrub write-backs are never merge targets or forward sources.
 
