@@ -18,8 +18,11 @@ specification from a written proposal without a change of RTL: the row pick whil
 entries of its bank, and the limit of the timing sets. A seventh review, under the same rules, covered two
 changes to the due-read rules from a written proposal: a hold on column commands of entries that are not
 due to a bank that holds a due miss, and a hold of a row just opened for a due entry against the PRE of
-another entry. It was done by reading the RTL and working cases by hand, without a run. A row of the third
-to seventh review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
+another entry. It was done by reading the RTL and working cases by hand, without a run. An eighth review,
+under the same rules, covered aging at the insert arbiters from its written proposal, with the insert wait
+and the refresh count that it adds to the aging bound and the one-cycle longer front end of the real-time
+bound. It worked the cases on paper from the documents. A row of the third to eighth review whose fault is
+still open says so. The last column names the regression case, the formal job, the model of ``make model``
 or the bound assertion that covers the row, or says that no such case exists yet.
 
 First review
@@ -717,3 +720,74 @@ Seventh review
        refresh column hold still count, because the interface specification requires an aged write to turn
        the direction after 64 cycles even while it is held.
      - Phase due_hold_rank of ``unit_schbnk``, which catches the deliberate test bug M138
+
+Eighth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 69
+     - ECC on. Ports 0 to 3 real-time, each with four 256 B bursts outstanding, so the real-time reads hold
+       more than the reserve, and port 5 keeps a sub-word write waiting. Real-time reads need more free
+       entries than the fill reserve lacks, every other port read one more. Entries free one at a time and
+       a real-time port takes each, so ports 5 and 7 are never offered and aging at the insert cannot help
+       them. With ECC off the same holds with the fixed threshold of four free entries.
+     - High
+     - Once real-time port reads hold the reserve, a real-time read is admitted as any other port read, ECC
+       on and off. With ECC off the other reads need more free entries than the real-time reserve lacks.
+       Done in ``ard_qos``.
+     - ``top_insert_age_rt_subword`` (passes before and after the change with its stimulus, so it does
+       not show the fault), phase ``rt_reserve_off`` of ``unit_qos`` (the ECC-off threshold), which fails on the old RTL
+   * - 70
+     - Two real-time ports and aged ports 6 and 7, both real-time ARs at the arbiter in one cycle. Takes go
+       aged to 6, class to 1, aged to 7, class to 0, so port 0 loses three takes, not one. Without aging it
+       already loses one take to port 1, one more than the front-end term of 3 allows.
+     - High
+     - The front-end term is 2 + 2k for k ports programmed real-time (4 for one port). Every total of the
+       real-time bound is recomputed, and the testbench counts k from the programmed classes.
+     - ``top_insert_age_rt2`` (two aligned real-time ports, bound with k = 2), the real-time phases of
+       ``unit_qos`` with k = 1 to 3, and ``ard_qos_arb_sva``
+   * - 71
+     - Two ranks at the reset values: Q is 19,685 cycles, past the wait-count saturation of 16,383. The
+       proposal also dropped the conditions AGE >= 127 and the added cycles with the aging rules off.
+     - Medium
+     - The conditions are kept, and the specification states the bounds only where Q and Q_w are at most
+       16,383 cycles, which two ranks at the reset values miss. The wider count was not built. Open, and
+       listed in the README's known issues.
+     - The testbench's aging bound checks both conditions before it checks a wait
+   * - 72
+     - ECC on: queued reads may wait W_q for their check bytes, so the insert wait is not AGE + Q. Held
+       sub-word writes keep up to eight RMW fills, and RMW fills and scrub reads take freed entries without
+       a read take.
+     - Medium
+     - The insert wait with ECC on is AGE + W_q + 16 and W_BE = W_LL = AGE + 2 x W_q + 16. The specification
+       states that this takes RMW fills and scrub reads to use at most 20 of the entries freed within
+       W_q, which the design does not bound. Open, and listed in the README's known issues.
+     - ``top_insert_age_rt_subword``, ``top_ecc_rand`` and ``top_cnt_rand_ecc`` against W_BE and W_LL
+   * - 73
+     - ECC on: a port write held behind an unissued non-merging write of its line gets its B only after its
+       return is inserted. The proposal's write bound left out the hold and gave no count of freed write
+       entries.
+     - Medium
+     - The specification adds the wait of the awaited write and the return, each within Q_w, and the design
+       document counts 32 - 2 - 9 = 21 freed write entries, at least 16.
+     - ``top_insert_age_held_wr``, which failed on the old RTL
+   * - 74
+     - REF.LIMIT 0: the owed count reaches 1, so a refresh count of 2L per rank misses one.
+     - Low
+     - R = N x (L + max(L, 1) + ceil(T / I)), with L = min(REF.LIMIT, 8).
+     - The testbench's bound functions, which compute R from the programmed limit
+   * - 75
+     - An aged flag registered from the count is set one cycle late and stays set for a cycle after a class
+       take, so a new request can win an aged turn after a wait of 0.
+     - Low
+     - The flag is registered from the count's next value and cleared with the take.
+     - Phases ``insert_age_limits`` and ``insert_age_retake`` of ``unit_qos``, and ``ard_qos_arb_sva``
+
