@@ -643,7 +643,10 @@ fill was uncorrectable.
    * - ``unit_qos``
      - Arbiter priority and fairness, regulator rates, outstanding limits, credits and due and aged timing
        against a cycle model. A bucket phase offers a read and a write of one port every cycle and checks
-       that the level never falls below zero and that the grants stay within the stated tolerance
+       that the level never falls below zero and that the grants stay within the stated tolerance. Every
+       allocation cycle is checked, and a phase allocates a read entry whose real-time read was due and
+       aged, and a write entry past the age limit, again: in the allocation cycle neither entry shows an
+       earlier occupant's view or flags
    * - ``unit_qos_hold``
      - The held-write phases of ``unit_qos`` alone: a port write moved to its hold while other ports'
        writes go on and the awaited write is drained as aged, its return with its fields after the awaited

@@ -444,3 +444,114 @@ bind ard_qos_bucket ard_qos_bucket_sva u_sva (
     .bucket_ok    (bucket_ok),
     .level_q      (level_q)
 );
+
+// Entry age checker
+module ard_qos_age_sva (
+    input        clk,
+    input        rst_n,
+    input        txq_rd_alloc_valid,
+    input [ 5:0] txq_rd_alloc_idx,
+    input [ 2:0] txq_rd_alloc_port,
+    input        txq_wr_alloc_valid,
+    input [ 4:0] txq_wr_alloc_idx,
+    input [15:0] csr_qos_class,
+    input [95:0] csr_qos_deadline,
+    input [11:0] csr_age_limit,
+    input [63:0] rq_due_port,
+    input [63:0] qos_rq_aged,
+    input [31:0] wq_age_aged
+);
+
+  // Count each entry's age from 0 in its allocation cycle, the first cycle in which it is valid, and
+  // keep its port. The flags are formed from the settings of the cycle before, so those are compared.
+  localparam int AGE_TOP = 65535;
+  int unsigned rq_age_q[64];
+  int unsigned wq_age_q[32];
+  logic [2:0] rq_port_q[64];
+  logic [15:0] class_q;
+  logic [95:0] deadline_q;
+  logic [11:0] limit_q;
+  logic [63:0] due_early;
+  logic [63:0] rd_aged_early;
+  logic [31:0] wr_aged_early;
+
+  function automatic bit rd_fresh(input int e);
+    return txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e;
+  endfunction
+
+  function automatic bit wr_fresh(input int e);
+    return txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < 64; e++) begin
+      int unsigned age;
+      logic [2:0] port;
+      age = rd_fresh(e) ? 0 : rq_age_q[e];
+      port = rd_fresh(e) ? txq_rd_alloc_port : rq_port_q[e];
+      due_early[e] = rq_due_port[e] && (class_q[port*2+:2] != 2'd2 || age < int'(deadline_q[port*12+:12]));
+      rd_aged_early[e] = qos_rq_aged[e] && age < int'(limit_q);
+    end
+    for (int e = 0; e < 32; e++) begin
+      wr_aged_early[e] = wq_age_aged[e] && (wr_fresh(e) ? 0 : wq_age_q[e]) < int'(limit_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 64; e++) begin
+        rq_age_q[e]  <= 0;
+        rq_port_q[e] <= 3'd0;
+      end
+      for (int e = 0; e < 32; e++) wq_age_q[e] <= 0;
+      class_q    <= '0;
+      deadline_q <= '0;
+      limit_q    <= '0;
+    end else begin
+      for (int e = 0; e < 64; e++) begin
+        if (rd_fresh(e)) begin
+          rq_age_q[e]  <= 1;
+          rq_port_q[e] <= txq_rd_alloc_port;
+        end else if (rq_age_q[e] < AGE_TOP) begin
+          rq_age_q[e] <= rq_age_q[e] + 1;
+        end
+      end
+      for (int e = 0; e < 32; e++) begin
+        if (wr_fresh(e)) wq_age_q[e] <= 1;
+        else if (wq_age_q[e] < AGE_TOP) wq_age_q[e] <= wq_age_q[e] + 1;
+      end
+      class_q    <= csr_qos_class;
+      deadline_q <= csr_qos_deadline;
+      limit_q    <= csr_age_limit;
+    end
+  end
+
+  // No read is due before its age reaches its real-time port's deadline, and no entry is aged before
+  // its age reaches the age limit, the allocation cycle included
+  a_due_after_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) due_early == 64'd0)
+  else $error("ard_qos: read entries %h due before their deadline", $sampled(due_early));
+  a_rd_aged_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_aged_early == 64'd0)
+  else $error("ard_qos: read entries %h aged before the age limit", $sampled(rd_aged_early));
+  a_wr_aged_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_aged_early == 32'd0)
+  else $error("ard_qos: write entries %h aged before the age limit", $sampled(wr_aged_early));
+
+endmodule
+
+bind ard_qos ard_qos_age_sva u_age_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .txq_rd_alloc_valid(txq_rd_alloc_valid),
+    .txq_rd_alloc_idx  (txq_rd_alloc_idx),
+    .txq_rd_alloc_port (txq_rd_alloc_port),
+    .txq_wr_alloc_valid(txq_wr_alloc_valid),
+    .txq_wr_alloc_idx  (txq_wr_alloc_idx),
+    .csr_qos_class     (csr_qos_class),
+    .csr_qos_deadline  (csr_qos_deadline),
+    .csr_age_limit     (csr_age_limit),
+    .rq_due_port       (rq_due_port),
+    .qos_rq_aged       (qos_rq_aged),
+    .wq_age_aged       (wq_age_aged)
+);

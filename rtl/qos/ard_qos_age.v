@@ -81,8 +81,9 @@ module ard_qos_age #(
         end
       end
 
-      assign age_view[entry*VIEW_W+:VIEW_W]   = view_q;
-      assign age_aged[entry]                  = aged_q;
+      // Mask the previous owner's view and flag in the allocation cycle, before the count restarts
+      assign age_view[entry*VIEW_W+:VIEW_W]   = alloc_hit ? {VIEW_W{1'b0}} : view_q;
+      assign age_aged[entry]                  = aged_q && !alloc_hit;
       assign age_next[entry*LIMIT_W+:LIMIT_W] = alloc_hit ? {LIMIT_W{1'b0}} :
                                                 age_full ? {LIMIT_W{1'b1}} :
                                                 count_step[LIMIT_W-1:0];

@@ -26,12 +26,14 @@ module ard_qos_due #(
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       reg  [    ARD_PORT_W-1:0] port_q;
       reg                       due_q;
+      wire                      alloc_hit;
       wire [    ARD_PORT_W-1:0] port_next;
       wire [   ARD_CLASS_W-1:0] port_class;
       wire [ARD_DEADLINE_W-1:0] port_deadline;
 
       // Take the new owner in the allocation cycle
-      assign port_next = (alloc_valid && alloc_idx == entry[IDX_W-1:0]) ? alloc_port : port_q;
+      assign alloc_hit = alloc_valid && alloc_idx == entry[IDX_W-1:0];
+      assign port_next = alloc_hit ? alloc_port : port_q;
       assign port_class = csr_qos_class[port_next*ARD_CLASS_W+:ARD_CLASS_W];
       assign port_deadline = csr_qos_deadline[port_next*ARD_DEADLINE_W+:ARD_DEADLINE_W];
 
@@ -46,7 +48,8 @@ module ard_qos_due #(
         end
       end
 
-      assign age_due[entry] = due_q;
+      // The flag registered in the allocation cycle is the previous owner's, so it is masked there
+      assign age_due[entry] = due_q && !alloc_hit;
     end
   endgenerate
 

@@ -133,6 +133,12 @@ module tb_qos;
   int seed = 1;
   int cycle = 0;
   int age_alloc_idx = -1;
+  int age_alloc_port = 0;
+  int wr_alloc_idx = -1;
+  int fresh_rd_checks = 0;
+  int fresh_rd_stale = 0;
+  int fresh_wr_checks = 0;
+  int fresh_wr_stale = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -191,7 +197,6 @@ module tb_qos;
   int m_rq_age[RQ_N];
   int m_rq_port[RQ_N];
   int m_wq_age[WQ_N];
-  bit m_rq_due[RQ_N];
   bit m_rq_aged[RQ_N];
   bit m_wq_aged[WQ_N];
   int exp_rd_grant;
@@ -632,8 +637,6 @@ module tb_qos;
       m_rq_aged[e] = m_rq_age[e] >= int'(csr_age_limit);
       m_port_due[e] = port_class(m_rq_port[e]) == CLASS_RT && int'(csr_qos_class[m_rq_port[e]*2+:2])
           == CLASS_RT && m_rq_age[e] >= int'(csr_qos_deadline[m_rq_port[e]*12+:12]);
-      // A read waiting for check bytes is late but not due, and the queue names fills that inherit
-      m_rq_due[e] = (m_port_due[e] && !m_rq_int[e] && !txq_rq_ecc_wait[e]) || txq_rq_fill_due[e];
       if (m_port_due[e] && !m_rq_int[e] && txq_rq_ecc_wait[e]) inherit_cycles++;
     end
     for (int e = 0; e < WQ_N; e++) begin
@@ -690,34 +693,67 @@ module tb_qos;
     return (age > 127) ? 127 : age;
   endfunction
 
+  // Compare the entry flags with the queue's inputs of this cycle applied. An entry allocated in this
+  // cycle starts its count in the next one, so it is neither due, late nor aged and its view is 0,
+  // whatever its previous occupant showed. A read waiting for check bytes is late but not due, and the
+  // queue names the fills that inherit.
   task automatic compare_ages();
     bit ok;
     ok = 1;
     for (int e = 0; e < RQ_N; e++) begin
+      bit fresh;
       int view;
-      view = model_view(m_rq_age[e]);
-      if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != m_rq_aged[e] || qos_rq_due[e] != m_rq_due[e] ||
-          qos_rq_late[e] != (m_port_due[e] && !m_rq_int[e])) begin
+      bit aged;
+      bit late;
+      bit due;
+      fresh = txq_rd_alloc_valid && int'(txq_rd_alloc_idx) == e;
+      view = fresh ? 0 : model_view(m_rq_age[e]);
+      aged = !fresh && m_rq_aged[e];
+      late = !fresh && m_port_due[e] && !m_rq_int[e];
+      due = (late && !txq_rq_ecc_wait[e]) || txq_rq_fill_due[e];
+      if (fresh) begin
+        fresh_rd_checks++;
+        if (m_port_due[e] || m_rq_aged[e]) fresh_rd_stale++;
+      end
+      if (int'(qos_rq_age[e*8+:8]) != view || qos_rq_aged[e] != aged || qos_rq_due[e] != due ||
+          qos_rq_late[e] != late) begin
         ok = 0;
         if (n_fail < 5)
           $display(
-              "entry %0d age %0d/%0d aged %0d/%0d due %0d/%0d",
+              "entry %0d%s age %0d/%0d aged %0d/%0d due %0d/%0d late %0d/%0d",
               e,
+              fresh ? " in its allocation cycle" : "",
               qos_rq_age[e*8+:8],
               view,
               qos_rq_aged[e],
-              m_rq_aged[e],
+              aged,
               qos_rq_due[e],
-              m_rq_due[e]
+              due,
+              qos_rq_late[e],
+              late
           );
       end
     end
     for (int e = 0; e < WQ_N; e++) begin
+      bit fresh;
       int view;
-      view = model_view(m_wq_age[e]);
-      if (int'(qos_wq_age[e*8+:8]) != view || qos_wq_aged[e] != m_wq_aged[e]) ok = 0;
+      bit aged;
+      fresh = txq_wr_alloc_valid && int'(txq_wr_alloc_idx) == e;
+      view = fresh ? 0 : model_view(m_wq_age[e]);
+      // A write that a held write waits for counts as aged from the hold, whatever its age
+      aged = fresh ? m_wq_hold_aged[e] : m_wq_aged[e];
+      if (fresh) begin
+        fresh_wr_checks++;
+        if (m_wq_age[e] >= int'(csr_age_limit)) fresh_wr_stale++;
+      end
+      if (int'(qos_wq_age[e*8+:8]) != view || qos_wq_aged[e] != aged) begin
+        ok = 0;
+        if (n_fail < 5)
+          $display("write entry %0d%s age %0d/%0d aged %0d/%0d", e, fresh ? " in its allocation cycle" : "",
+                   qos_wq_age[e*8+:8], view, qos_wq_aged[e], aged);
+      end
     end
-    check(ok, "entry age, aged and due flags");
+    check(ok, "entry age, aged, due and late flags");
   endtask
 
   task automatic new_read(input int p);
@@ -847,9 +883,10 @@ module tb_qos;
     if (age_alloc_idx >= 0) begin
       txq_rd_alloc_valid = 1;
       txq_rd_alloc_idx   = 6'(age_alloc_idx);
-      txq_rd_alloc_port  = 3'd0;
+      txq_rd_alloc_port  = 3'(age_alloc_port);
       txq_rd_alloc_int   = 1'b0;
       age_alloc_idx      = -1;
+      age_alloc_port     = 0;
     end
     txq_wr_alloc_valid = 0;
     if (wr_inserted) begin
@@ -876,6 +913,12 @@ module tb_qos;
           txq_rd_alloc_int   = 1'b1;
         end
       end
+    end
+    if (wr_alloc_idx >= 0) begin
+      txq_wr_alloc_valid = 1;
+      txq_wr_alloc_idx   = 5'(wr_alloc_idx);
+      txq_wr_alloc_port  = 3'd0;
+      wr_alloc_idx       = -1;
     end
     // Read releases: the column issue of one entry is reported a cycle later, with the end of a forward
     freed = int'(issue_pend);
@@ -1035,9 +1078,10 @@ module tb_qos;
       #1;
       cycle++;
       model_commit();
-      compare_ages();
       env_update(rd_taken, wr_taken, rd_ins, rd_port, wr_ins, wr_port, ird_taken, iwr_taken,
                  rd_ins_int, rd_ins_rt, wr_ins_rmw, rd_ins_fill);
+      #1;
+      compare_ages();
     end
   endtask
 
@@ -1170,7 +1214,6 @@ module tb_qos;
     for (int e = 0; e < RQ_N; e++) begin
       m_rq_age[e]  = 0;
       m_rq_port[e] = 0;
-      m_rq_due[e]  = 0;
       m_rq_aged[e] = 0;
       m_rq_int[e]  = 0;
       rq_kind[e]   = 0;
@@ -1220,6 +1263,8 @@ module tb_qos;
       drain();
     end
     $display("tb_qos: random traffic against the model done, %0d forwards, %0d failed so far", forwards, n_fail);
+    $display("tb_qos: %0d read and %0d write allocation cycles checked, %0d and %0d of them on entries whose earlier occupant was due or aged",
+             fresh_rd_checks, fresh_wr_checks, fresh_rd_stale, fresh_wr_stale);
   endtask
 
   task automatic phase_fair();
@@ -1727,6 +1772,76 @@ module tb_qos;
     drain();
   endtask
 
+  // A read entry whose real-time read was due and aged is allocated again, first to a low-latency read,
+  // then to a real-time read. In each allocation cycle the entry shows none of its previous occupant's
+  // flags, and the new real-time read becomes due as in the deadline phase. A write entry past the age
+  // limit does the same.
+  task automatic phase_alloc_flags();
+    localparam int RD_ENTRY = 17;
+    localparam int WR_ENTRY = 21;
+    localparam int RT_PORT = 4;
+    localparam int LL_PORT = 2;
+    localparam int DEADLINE = 5;
+    localparam int AGE_LIMIT = 20;
+    int start;
+    int due_cycle;
+    int stale;
+    for (int p = 0; p < NPORT; p++) set_port(p, CLASS_BE, 0, 1, 0, 0);
+    set_port(RT_PORT, CLASS_RT, 0, 1, 0, DEADLINE);
+    set_port(LL_PORT, CLASS_LL, 0, 1, 0, 0);
+    csr_age_limit = 12'(AGE_LIMIT);
+    req_pct = 0;
+    rel_pct = 0;
+    queues_hold = 1;
+    idle_ports();
+    run(5);
+    stale = fresh_rd_stale + fresh_wr_stale;
+
+    // Let the first occupants pass the deadline and the age limit
+    age_alloc_idx = RD_ENTRY;
+    age_alloc_port = RT_PORT;
+    wr_alloc_idx = WR_ENTRY;
+    run(1);
+    run(2 * AGE_LIMIT);
+    check(qos_rq_due[RD_ENTRY] && qos_rq_late[RD_ENTRY] && qos_rq_aged[RD_ENTRY] && qos_wq_aged[WR_ENTRY],
+          "first occupants due and aged");
+
+    // Allocate both entries again, the read entry to a low-latency read
+    run(AGE_LIMIT);
+    age_alloc_idx = RD_ENTRY;
+    age_alloc_port = LL_PORT;
+    wr_alloc_idx = WR_ENTRY;
+    run(1);
+    check(txq_rd_alloc_valid && txq_wr_alloc_valid, "directed allocations in this cycle");
+    check(!qos_rq_due[RD_ENTRY] && !qos_rq_late[RD_ENTRY] && !qos_rq_aged[RD_ENTRY] && qos_rq_age[RD_ENTRY*8+:8] == 0,
+          $sformatf("low-latency read in its allocation cycle: due %b late %b aged %b view %0d",
+                    qos_rq_due[RD_ENTRY], qos_rq_late[RD_ENTRY], qos_rq_aged[RD_ENTRY], qos_rq_age[RD_ENTRY*8+:8]));
+    check(!qos_wq_aged[WR_ENTRY] && qos_wq_age[WR_ENTRY*8+:8] == 0, $sformatf(
+          "write in its allocation cycle: aged %b view %0d", qos_wq_aged[WR_ENTRY], qos_wq_age[WR_ENTRY*8+:8]));
+    run(2 * AGE_LIMIT);
+    check(!qos_rq_due[RD_ENTRY] && !qos_rq_late[RD_ENTRY] && qos_rq_aged[RD_ENTRY], "low-latency read aged and never due");
+
+    // Allocate the read entry to a real-time read, due one cycle later than its deadline from here
+    age_alloc_idx = RD_ENTRY;
+    age_alloc_port = RT_PORT;
+    run(1);
+    start = cycle;
+    due_cycle = -1;
+    check(!qos_rq_due[RD_ENTRY] && !qos_rq_late[RD_ENTRY] && !qos_rq_aged[RD_ENTRY] && qos_rq_age[RD_ENTRY*8+:8] == 0,
+          $sformatf("real-time read in its allocation cycle: due %b late %b aged %b view %0d",
+                    qos_rq_due[RD_ENTRY], qos_rq_late[RD_ENTRY], qos_rq_aged[RD_ENTRY], qos_rq_age[RD_ENTRY*8+:8]));
+    for (int c = 0; c < 4 * DEADLINE && due_cycle < 0; c++) begin
+      run(1);
+      if (qos_rq_due[RD_ENTRY]) due_cycle = cycle;
+    end
+    check(due_cycle - start == 1 + DEADLINE, $sformatf("new real-time read due after %0d cycles", due_cycle - start));
+    check(fresh_rd_stale + fresh_wr_stale - stale >= 3, "allocations on entries whose earlier occupant was due or aged");
+    $display("tb_qos: allocation flags done, new real-time read due %0d cycles after its allocation",
+             due_cycle - start);
+    queues_hold = 0;
+    drain();
+  endtask
+
   task automatic phase_age_order();
     localparam int OLD = 63;
     localparam int NEWER = 5;
@@ -2011,6 +2126,7 @@ module tb_qos;
     phase_internal_hold();
     phase_credits();
     phase_age_order();
+    phase_alloc_flags();
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_qos failed");
     $finish;
