@@ -49,8 +49,8 @@ module ard_csr_ecc (
 
   wire [26:0] wr_bits;
   reg init_done_q;
-  reg log_rearm_q;
-  reg cnt_clear_q;
+  wire log_rearm;
+  wire cnt_clear;
 
   wire log_valid;
   wire log_overflow;
@@ -102,17 +102,18 @@ module ard_csr_ecc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_scrub_init <= 1'b0;
-      cnt_clear_q    <= 1'b0;
-      log_rearm_q    <= 1'b0;
     end else begin
       csr_scrub_init <= ecc_wr_en && (ecc_wr_word == WORD_CTRL) && ecc_wr_strb[0] &&
           ecc_wr_data[ARD_ECC_CTRL_INIT_START];
-      cnt_clear_q <= ecc_wr_en && (ecc_wr_word == WORD_CTRL) && ecc_wr_strb[0] &&
-          ecc_wr_data[ARD_ECC_CTRL_CNT_CLEAR];
-      log_rearm_q <= ecc_wr_en && (ecc_wr_word == WORD_INFO) && ecc_wr_strb[3] &&
-          ecc_wr_data[ARD_ERR_INFO_VALID];
     end
   end
+
+  // Clear the log and the counts at the end of the access phase, so the next transfer reads them
+  // cleared. The write fields are registered, so these terms stay short.
+  assign cnt_clear = ecc_wr_en && (ecc_wr_word == WORD_CTRL) && ecc_wr_strb[0] &&
+      ecc_wr_data[ARD_ECC_CTRL_CNT_CLEAR];
+  assign log_rearm = ecc_wr_en && (ecc_wr_word == WORD_INFO) && ecc_wr_strb[3] &&
+      ecc_wr_data[ARD_ERR_INFO_VALID];
 
   // Sticky completion of the last initialization
   always @(posedge clk or negedge rst_n) begin
@@ -135,8 +136,8 @@ module ard_csr_ecc (
       .dp_err_beat_addr(dp_err_beat_addr),
       .dp_err_port     (dp_err_port),
       .dp_err_src      (dp_err_src),
-      .log_rearm       (log_rearm_q),
-      .log_cnt_clear   (cnt_clear_q),
+      .log_rearm       (log_rearm),
+      .log_cnt_clear   (cnt_clear),
       .log_valid       (log_valid),
       .log_overflow    (log_overflow),
       .log_addr        (log_addr),

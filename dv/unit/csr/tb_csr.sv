@@ -587,6 +587,38 @@ module tb_csr;
     pwrite = 1'b0;
   endtask
 
+  // A write and a read with no idle cycle between them, so the read's setup phase is the cycle after
+  // the write's access phase
+  task automatic apb_write_read(input [11:0] waddr, input [31:0] wdata, input [3:0] wstrb,
+                                input [11:0] raddr, output [31:0] rdata);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = waddr;
+    pwdata = wdata;
+    pstrb = wstrb;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    check(pslverr === 1'b0, "back-to-back write PSLVERR");
+    model_write(waddr, wdata, wstrb);
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = raddr;
+    pwdata = 32'd0;
+    pstrb = 4'd0;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    check(pslverr === 1'b0, "back-to-back read PSLVERR");
+    rdata = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb, input exp_err);
     reg [31:0] rdata;
     reg err;
@@ -1336,6 +1368,31 @@ module tb_csr;
     reg_read_check(ARD_REG_ERR_CE_COUNT);
     reg_read_check(ARD_REG_ERR_UE_COUNT);
     reg_read_check(ARD_REG_INT_STATUS);
+
+    // A write takes effect at the end of its access phase, so a transfer that follows at once reads
+    // the cleared log and counts
+    $display("tb_csr: log and count clears read by the next transfer");
+    err_event(2'b11, 2'b10);
+    reg_read_check(ARD_REG_ERR_INFO);
+    check(model_log_valid && model_log_overflow, "log valid with overflow before the clear");
+    apb_write_read(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, ARD_REG_ERR_INFO, rdata);
+    check_eq(rdata, model_read(ARD_REG_ERR_INFO), ARD_REG_ERR_INFO, "ERR_INFO right after its clear");
+    check(!rdata[ARD_ERR_INFO_VALID] && !rdata[ARD_ERR_INFO_OVERFLOW], "VALID and OVERFLOW 0 in the next transfer");
+    err_event(2'b01, 2'b00);
+    apb_write_read(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, ARD_REG_ERR_INFO, rdata);
+    check_eq(rdata, model_read(ARD_REG_ERR_INFO), ARD_REG_ERR_INFO, "ERR_INFO right after a clear without overflow");
+    check(model_ce_count != 0 && model_ue_count != 0, "counts not zero before the clear");
+    apb_write_read(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, ARD_REG_ERR_CE_COUNT, rdata);
+    check_eq(rdata, 32'd0, ARD_REG_ERR_CE_COUNT, "ERR_CE_COUNT right after CNT_CLEAR");
+    err_event(2'b10, 2'b10);
+    apb_write_read(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, ARD_REG_ERR_UE_COUNT, rdata);
+    check_eq(rdata, 32'd0, ARD_REG_ERR_UE_COUNT, "ERR_UE_COUNT right after CNT_CLEAR");
+    apb_write_read(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, ARD_REG_INT_STATUS, rdata);
+    check_eq(rdata, model_read(ARD_REG_INT_STATUS), ARD_REG_INT_STATUS, "INT_STATUS right after its clear");
+    reg_read_check(ARD_REG_ERR_ADDR);
+    reg_read_check(ARD_REG_ERR_INFO);
+    reg_read_check(ARD_REG_ERR_CE_COUNT);
+    reg_read_check(ARD_REG_ERR_UE_COUNT);
     reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_ECC_UE, 4'hF, 1'b0);
     reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     err_event(2'b01, 2'b00);
