@@ -1377,12 +1377,12 @@ Register map
      - CNT_ECC_CE
      - 0x00000000
      - RO
-     - Corrected 64-bit words (reads zero until the ECC decoder is built)
+     - Corrected 64-bit words
    * - 0x66C
      - CNT_ECC_UE
      - 0x00000000
      - RO
-     - Uncorrectable 64-bit words (reads zero until the ECC decoder is built)
+     - Uncorrectable 64-bit words
    * - 0x680 + 4 p
      - CNT_RT_LATE p
      - 0x00000000

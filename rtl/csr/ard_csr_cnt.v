@@ -337,8 +337,8 @@ module ard_csr_cnt (
   reg [  1:0] s2_n_wr_q;
   reg [  1:0] s2_n_act_q;
   reg [  1:0] s2_n_ref_q;
-  reg [  1:0] s2_ce_q;
-  reg [  1:0] s2_ue_q;
+  reg [  1:0] s2_n_ce_q;
+  reg [  1:0] s2_n_ue_q;
   reg [  7:0] s2_rt_q;
   reg [  7:0] s2_late_q;
   reg [127:0] s2_lat_q;
@@ -353,8 +353,8 @@ module ard_csr_cnt (
       s2_n_wr_q     <= 2'd0;
       s2_n_act_q    <= 2'd0;
       s2_n_ref_q    <= 2'd0;
-      s2_ce_q       <= 2'd0;
-      s2_ue_q       <= 2'd0;
+      s2_n_ce_q     <= 2'd0;
+      s2_n_ue_q     <= 2'd0;
       s2_rt_q       <= 8'd0;
       s2_late_q     <= 8'd0;
     end else begin
@@ -366,8 +366,8 @@ module ard_csr_cnt (
       s2_n_wr_q     <= {1'b0, cmd_wr[0]} + {1'b0, cmd_wr[1]};
       s2_n_act_q    <= {1'b0, cmd_act[0]} + {1'b0, cmd_act[1]};
       s2_n_ref_q    <= {1'b0, cmd_ref[0]} + {1'b0, cmd_ref[1]};
-      s2_ce_q       <= s1_ce_q;
-      s2_ue_q       <= s1_ue_q;
+      s2_n_ce_q     <= {1'b0, s1_ce_q[0]} + {1'b0, s1_ce_q[1]};
+      s2_n_ue_q     <= {1'b0, s1_ue_q[0]} + {1'b0, s1_ue_q[1]};
       for (idx = 0; idx < 8; idx = idx + 1) begin
         s2_rt_q[idx] <= s1_rlat_valid_q[idx] && (csr_qos_class[idx*2+:2] == ARD_CLASS_RT);
         s2_late_q[idx] <= s1_rlat_q[idx*16+:16] > bound_q[idx*16+:16];
@@ -479,8 +479,8 @@ module ard_csr_cnt (
       cnt_writes_q <= cnt_writes_q + {30'd0, s2_n_wr_q};
       cnt_acts_q   <= cnt_acts_q + {30'd0, s2_n_act_q};
       cnt_refs_q   <= cnt_refs_q + {30'd0, s2_n_ref_q};
-      cnt_ce_q     <= cnt_ce_q + {30'd0, s2_ce_q};
-      cnt_ue_q     <= cnt_ue_q + {30'd0, s2_ue_q};
+      cnt_ce_q     <= cnt_ce_q + {30'd0, s2_n_ce_q};
+      cnt_ue_q     <= cnt_ue_q + {30'd0, s2_n_ue_q};
       for (cat_idx = 0; cat_idx < 8; cat_idx = cat_idx + 1) begin
         if (s2_rt_q[cat_idx] && (s2_lat_q[cat_idx*16+:16] > cnt_rt_max_q[cat_idx])) begin
           cnt_rt_max_q[cat_idx] <= s2_lat_q[cat_idx*16+:16];

@@ -817,15 +817,18 @@ module tb_csr;
     end
   end
 
-  // Random taps while ev_drive is set, quiet and idle otherwise
+  // Random taps while ev_drive is set, quiet and idle otherwise. The ECC word flags can also be
+  // set by a directed case.
   reg ev_drive;
+  reg [1:0] ecc_ce_force = 2'd0;
+  reg [1:0] ecc_ue_force = 2'd0;
   always @(negedge clk) begin
     phy_cmd_valid = 2'd0;
     phy_wr_valid = 1'b0;
     axi_rd_waste_valid = 8'd0;
     axi_rlat_valid = 8'd0;
-    dp_ecc_ce = 2'd0;
-    dp_ecc_ue = 2'd0;
+    dp_ecc_ce = ecc_ce_force;
+    dp_ecc_ue = ecc_ue_force;
     if (ev_drive) begin
       if (($urandom % (seq_running ? 1500 : 20)) == 0) seq_running = !seq_running;
       if (($urandom % 8) == 0) txq_rq_empty = ($urandom % 4) == 0;
@@ -859,8 +862,13 @@ module tb_csr;
         axi_rlat_valid[p] = ($urandom % 11) == 0;
         axi_rlat[p*16+:16] = (($urandom % 4) == 0) ? 16'($urandom) : 16'($urandom % 400);
       end
-      dp_ecc_ce = $urandom % 3;
-      dp_ecc_ue = (($urandom % 5) == 0) ? 2'd1 : 2'd0;
+      for (int k = 0; k < 2; k++) begin
+        case ($urandom % 8)
+          0, 1, 2: dp_ecc_ce[k] = 1'b1;
+          3: dp_ecc_ue[k] = 1'b1;
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -955,8 +963,9 @@ module tb_csr;
       m_wr[c] = nwr;
       m_act[c] = nact;
       m_ref[c] = nref;
-      m_ce[c] = dp_ecc_ce;
-      m_ue[c] = dp_ecc_ue;
+      // Count the failing words of the beat
+      m_ce[c] = 2'($countones(dp_ecc_ce));
+      m_ue[c] = 2'($countones(dp_ecc_ue));
       for (int p = 0; p < 8; p++) m_rt[c][p] = axi_rlat_valid[p] && csr_qos_class[p*2+:2] == 2;
       m_lat[c] = axi_rlat;
       // Windows for the next cycle
@@ -1481,6 +1490,29 @@ module tb_csr;
     check(rdata < 32'd100, "refresh category wrapped through zero");
     check_category_sum("after wrap");
     reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+
+    // CNT_ECC_CE and CNT_ECC_UE count failing 64-bit words: an upper-word error counts one and an
+    // error in both words of a beat two
+    $display("tb_csr: ECC word counts");
+    reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    @(posedge clk);
+    ecc_ce_force = 2'b10;
+    @(posedge clk);
+    ecc_ce_force = 2'b11;
+    @(posedge clk);
+    ecc_ce_force = 2'b00;
+    ecc_ue_force = 2'b10;
+    @(posedge clk);
+    ecc_ue_force = 2'b11;
+    @(posedge clk);
+    ecc_ue_force = 2'b00;
+    repeat (6) @(negedge clk);
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    apb_xfer(1'b0, ARD_REG_CNT_ECC_CE, 0, 0, rdata, err);
+    check_eq(rdata, 32'd3, ARD_REG_CNT_ECC_CE, "corrected words of two beats");
+    apb_xfer(1'b0, ARD_REG_CNT_ECC_UE, 0, 0, rdata, err);
+    check_eq(rdata, 32'd3, ARD_REG_CNT_ECC_UE, "uncorrectable words of two beats");
 
     // Carry into the upper word, from a lower word preset while frozen
     $display("tb_csr: total counter carry");
