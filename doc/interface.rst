@@ -132,7 +132,8 @@ one and is answered OKAY, which tells the master that the exclusive access faile
    * - ``irq``
      - out
      - 1
-     - Level interrupt: OR of the enabled bits of ``INT_STATUS``
+     - Level interrupt from a flop: OR of the enabled bits of ``INT_STATUS`` as they stood in the cycle
+       before (section "Fields")
 
 .. list-table:: PHY command-slot interface (2 slots; outputs are registered)
    :header-rows: 1
@@ -1721,8 +1722,10 @@ Fields
      - RW
      - While 1, no counter changes
 
-The interrupt output irq is high while any bit of INT_STATUS is 1 with its INT_ENABLE bit set. A
-source event in the same cycle as a write that clears its bit leaves the bit set.
+The interrupt output irq is registered. In each cycle it shows the OR of INT_STATUS AND INT_ENABLE as
+those registers stood in the cycle before, so it follows a change of either register one cycle later. A
+write to INT_STATUS or INT_ENABLE with its access phase in cycle A therefore shows on irq from cycle
+A + 2. A source event in the same cycle as a write that clears its bit leaves the bit set.
 
 Counters
 ~~~~~~~~

@@ -664,8 +664,10 @@ fill was uncorrectable.
      - Every single-bit and a sweep of double-bit errors and poison, every single-bit error of poisoned
        words against a reference decoder; the error log and its counters against
        a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
-       the ECC registers and interrupts, every counter against a cycle model of the counter rules over random
-       taps in three windows, the categories' sum, clear and a category wrap; the refusal of CFG and
+       the ECC registers and interrupts, irq one cycle after a write to either interrupt register, log and
+       count clears read by the transfer that follows at once, every counter against a cycle model of the
+       counter rules over random taps in three windows, ECC word counts of beats with an upper-word and a
+       two-word error, the categories' sum, clear and a category wrap; the refusal of CFG and
        ECC_BASE writes outside a stop, of set-up changes after initialization and of an ECC_EN clear
        within 8 cycles of traffic, at every gap from 2 to 11 cycles; the C header against the register map
    * - ``unit_ecc_cache``

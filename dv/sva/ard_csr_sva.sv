@@ -33,10 +33,10 @@ module ard_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
   else $error("ard_csr: APB setup phase not followed by an access phase");
 
-  // Interrupt line
+  // Interrupt line, registered from the enabled status bits of the cycle before
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable))
-  else $error("ard_csr: irq does not match the enabled status bits");
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(int_status & int_enable)))
+  else $error("ard_csr: irq does not match the enabled status bits of the cycle before");
 
   // Static configuration holds while running
   a_static_stable :

@@ -13,7 +13,7 @@ module ard_csr (
     output     [ 31:0] prdata,
     output             pready,
     output reg         pslverr,
-    output             irq,
+    output reg         irq,
     // Static configuration
     output     [  1:0] csr_bank_org,
     output             csr_two_ranks,
@@ -380,7 +380,14 @@ module ard_csr (
     end
   end
 
-  assign irq = |(int_status_q & int_enable_q);
+  // Drive irq from a flop, because the interrupt controller synchronizes it into its own clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(int_status_q & int_enable_q);
+    end
+  end
 
   // Status and mode-register read capture, cleared by an initialization start
   always @(posedge clk or negedge rst_n) begin

@@ -717,6 +717,8 @@ module tb_csr;
                 csr_qos_depth[port*8+:8] === word[ARD_QOS_DEPTH_LSB+:8],
           "QoS TOKEN outputs");
     end
+    // irq shows the interrupt registers as they stood in the cycle before
+    @(negedge clk);
     check(irq === |(model_value[ARD_REG_INT_STATUS>>2] & model_value[ARD_REG_INT_ENABLE>>2]),
           "irq level");
   endtask
@@ -1286,6 +1288,7 @@ module tb_csr;
     reg_read_check(ARD_REG_INT_STATUS);
     check(irq === 1'b0, "irq cleared");
     pulse_input(1);
+    @(negedge clk);
     check(irq === 1'b1, "irq on init done");
     pulse_input(0);
     reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_INIT_DONE, 4'hF, 1'b0);
@@ -1298,6 +1301,51 @@ module tb_csr;
     reg_read_check(ARD_REG_INT_STATUS);
     reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     reg_read_check(ARD_REG_INT_STATUS);
+    check_outputs();
+
+    // irq follows a write to either interrupt register one cycle after the write takes effect. Each
+    // write below returns in the cycle after its access phase.
+    $display("tb_csr: irq one cycle after the interrupt registers");
+    reg_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF, 1'b0);
+    pulse_input(0);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq low with the source disabled");
+    reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_PHY_FAULT, 4'hF, 1'b0);
+    check(irq === 1'b0, "irq still low in the cycle after the INT_ENABLE write");
+    @(negedge clk);
+    check(irq === 1'b1, "irq high two cycles after the INT_ENABLE write");
+    reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_PHY_FAULT, 4'hF, 1'b0);
+    check(irq === 1'b1, "irq still high in the cycle after the INT_STATUS clear");
+    @(negedge clk);
+    check(irq === 1'b0, "irq low two cycles after the INT_STATUS clear");
+
+    // A write that clears the enable at the edge at which the source sets its bit gives no irq
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = ARD_REG_INT_ENABLE;
+    pwdata = 32'd0;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    phy_fault = 1'b1;
+    check(irq === 1'b0, "irq low in the access phase");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    phy_fault = 1'b0;
+    model_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF);
+    model_value[ARD_REG_INT_STATUS>>2][ARD_INT_PHY_FAULT] = 1'b1;
+    model_phy_fault = 1'b1;
+    repeat (3) begin
+      check(irq === 1'b0, "irq low after an enable cleared as the source rose");
+      @(negedge clk);
+    end
+    reg_read_check(ARD_REG_INT_STATUS);
+    reg_read_check(ARD_REG_INT_ENABLE);
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     check_outputs();
 
     // Control pulses, mode-register read capture
