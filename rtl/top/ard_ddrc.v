@@ -99,7 +99,7 @@ module ard_ddrc (
   wire [4:0] csr_row_bits;
   wire csr_ref_per_bank;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The ECC cache that reads this is not built in this release.
+  // The ECC region is fixed at 7/8 of the capacity, so the ECC_BASE register has no reader.
   wire [26:0] csr_ecc_base;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] csr_pd_idle;
@@ -190,8 +190,6 @@ module ard_ddrc (
   wire [ARD_WBL_W-1:0] txq_rmw_wbl;
   wire [ARD_MASK_W-1:0] txq_rmw_mask;
   wire axi_wb_wr_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read-modify-write is not connected in this release.
   wire [4:0] dp_rmw_idx;
   wire dp_wb_wr_valid;
   wire [ARD_WBL_W-1:0] dp_wb_wr_line;
@@ -201,7 +199,6 @@ module ard_ddrc (
   wire dp_rmw_done_valid;
   wire [4:0] dp_rmw_done_idx;
   wire [7:0] dp_rmw_done_poison;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire scrub_wb_stale;
   wire ecc_chk_valid;
   wire [ARD_ECC_CHK_W-1:0] ecc_chk_data;
