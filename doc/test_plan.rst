@@ -737,7 +737,10 @@ fill was uncorrectable.
    * - ``unit_qos``
      - Arbiter priority and fairness, regulator rates, outstanding limits, credits and due and aged timing
        against a cycle model. A bucket phase offers a read and a write of one port every cycle and checks
-       that the level never falls below zero and that the grants stay within the stated tolerance
+       that the level never falls below zero and that the grants stay within the stated tolerance. Every
+       allocation cycle is checked, and a phase allocates a read entry whose real-time read was due and
+       aged, and a write entry past the age limit, again: in the allocation cycle neither entry shows an
+       earlier occupant's view or flags
    * - ``unit_qos_hold``
      - The held-write phases of ``unit_qos`` alone: a port write moved to its hold while other ports'
        writes go on and the awaited write is drained as aged, its return with its fields after the awaited
@@ -755,8 +758,10 @@ fill was uncorrectable.
      - Every single-bit and a sweep of double-bit errors and poison, every single-bit error of poisoned
        words against a reference decoder; the error log and its counters against
        a model, scrubber walk, interval, write-back and stale drop, memory initialization; every register,
-       the ECC registers and interrupts, every counter against a cycle model of the counter rules over random
-       taps in three windows, the categories' sum, clear and a category wrap; the refusal of CFG and
+       the ECC registers and interrupts, irq one cycle after a write to either interrupt register, log and
+       count clears read by the transfer that follows at once, every counter against a cycle model of the
+       counter rules over random taps in three windows, ECC word counts of beats with an upper-word and a
+       two-word error, the categories' sum, clear and a category wrap; the refusal of CFG and
        ECC_BASE writes outside a stop, of set-up changes after initialization and of an ECC_EN clear
        within 8 cycles of traffic, at every gap from 2 to 11 cycles; the C header against the register map
    * - ``unit_ecc_cache``

@@ -587,6 +587,38 @@ module tb_csr;
     pwrite = 1'b0;
   endtask
 
+  // A write and a read with no idle cycle between them, so the read's setup phase is the cycle after
+  // the write's access phase
+  task automatic apb_write_read(input [11:0] waddr, input [31:0] wdata, input [3:0] wstrb,
+                                input [11:0] raddr, output [31:0] rdata);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = waddr;
+    pwdata = wdata;
+    pstrb = wstrb;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    check(pslverr === 1'b0, "back-to-back write PSLVERR");
+    model_write(waddr, wdata, wstrb);
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = raddr;
+    pwdata = 32'd0;
+    pstrb = 4'd0;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    check(pslverr === 1'b0, "back-to-back read PSLVERR");
+    rdata = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb, input exp_err);
     reg [31:0] rdata;
     reg err;
@@ -685,6 +717,8 @@ module tb_csr;
                 csr_qos_depth[port*8+:8] === word[ARD_QOS_DEPTH_LSB+:8],
           "QoS TOKEN outputs");
     end
+    // irq shows the interrupt registers as they stood in the cycle before
+    @(negedge clk);
     check(irq === |(model_value[ARD_REG_INT_STATUS>>2] & model_value[ARD_REG_INT_ENABLE>>2]),
           "irq level");
   endtask
@@ -785,15 +819,18 @@ module tb_csr;
     end
   end
 
-  // Random taps while ev_drive is set, quiet and idle otherwise
+  // Random taps while ev_drive is set, quiet and idle otherwise. The ECC word flags can also be
+  // set by a directed case.
   reg ev_drive;
+  reg [1:0] ecc_ce_force = 2'd0;
+  reg [1:0] ecc_ue_force = 2'd0;
   always @(negedge clk) begin
     phy_cmd_valid = 2'd0;
     phy_wr_valid = 1'b0;
     axi_rd_waste_valid = 8'd0;
     axi_rlat_valid = 8'd0;
-    dp_ecc_ce = 2'd0;
-    dp_ecc_ue = 2'd0;
+    dp_ecc_ce = ecc_ce_force;
+    dp_ecc_ue = ecc_ue_force;
     if (ev_drive) begin
       if (($urandom % (seq_running ? 1500 : 20)) == 0) seq_running = !seq_running;
       if (($urandom % 8) == 0) txq_rq_empty = ($urandom % 4) == 0;
@@ -827,8 +864,13 @@ module tb_csr;
         axi_rlat_valid[p] = ($urandom % 11) == 0;
         axi_rlat[p*16+:16] = (($urandom % 4) == 0) ? 16'($urandom) : 16'($urandom % 400);
       end
-      dp_ecc_ce = $urandom % 3;
-      dp_ecc_ue = (($urandom % 5) == 0) ? 2'd1 : 2'd0;
+      for (int k = 0; k < 2; k++) begin
+        case ($urandom % 8)
+          0, 1, 2: dp_ecc_ce[k] = 1'b1;
+          3: dp_ecc_ue[k] = 1'b1;
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -923,8 +965,9 @@ module tb_csr;
       m_wr[c] = nwr;
       m_act[c] = nact;
       m_ref[c] = nref;
-      m_ce[c] = dp_ecc_ce;
-      m_ue[c] = dp_ecc_ue;
+      // Count the failing words of the beat
+      m_ce[c] = 2'($countones(dp_ecc_ce));
+      m_ue[c] = 2'($countones(dp_ecc_ue));
       for (int p = 0; p < 8; p++) m_rt[c][p] = axi_rlat_valid[p] && csr_qos_class[p*2+:2] == 2;
       m_lat[c] = axi_rlat;
       // Windows for the next cycle
@@ -1245,6 +1288,7 @@ module tb_csr;
     reg_read_check(ARD_REG_INT_STATUS);
     check(irq === 1'b0, "irq cleared");
     pulse_input(1);
+    @(negedge clk);
     check(irq === 1'b1, "irq on init done");
     pulse_input(0);
     reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_INIT_DONE, 4'hF, 1'b0);
@@ -1257,6 +1301,51 @@ module tb_csr;
     reg_read_check(ARD_REG_INT_STATUS);
     reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     reg_read_check(ARD_REG_INT_STATUS);
+    check_outputs();
+
+    // irq follows a write to either interrupt register one cycle after the write takes effect. Each
+    // write below returns in the cycle after its access phase.
+    $display("tb_csr: irq one cycle after the interrupt registers");
+    reg_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF, 1'b0);
+    pulse_input(0);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq low with the source disabled");
+    reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_PHY_FAULT, 4'hF, 1'b0);
+    check(irq === 1'b0, "irq still low in the cycle after the INT_ENABLE write");
+    @(negedge clk);
+    check(irq === 1'b1, "irq high two cycles after the INT_ENABLE write");
+    reg_write(ARD_REG_INT_STATUS, 32'd1 << ARD_INT_PHY_FAULT, 4'hF, 1'b0);
+    check(irq === 1'b1, "irq still high in the cycle after the INT_STATUS clear");
+    @(negedge clk);
+    check(irq === 1'b0, "irq low two cycles after the INT_STATUS clear");
+
+    // A write that clears the enable at the edge at which the source sets its bit gives no irq
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = ARD_REG_INT_ENABLE;
+    pwdata = 32'd0;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    phy_fault = 1'b1;
+    check(irq === 1'b0, "irq low in the access phase");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    phy_fault = 1'b0;
+    model_write(ARD_REG_INT_ENABLE, 32'd0, 4'hF);
+    model_value[ARD_REG_INT_STATUS>>2][ARD_INT_PHY_FAULT] = 1'b1;
+    model_phy_fault = 1'b1;
+    repeat (3) begin
+      check(irq === 1'b0, "irq low after an enable cleared as the source rose");
+      @(negedge clk);
+    end
+    reg_read_check(ARD_REG_INT_STATUS);
+    reg_read_check(ARD_REG_INT_ENABLE);
+    reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     check_outputs();
 
     // Control pulses, mode-register read capture
@@ -1336,6 +1425,31 @@ module tb_csr;
     reg_read_check(ARD_REG_ERR_CE_COUNT);
     reg_read_check(ARD_REG_ERR_UE_COUNT);
     reg_read_check(ARD_REG_INT_STATUS);
+
+    // A write takes effect at the end of its access phase, so a transfer that follows at once reads
+    // the cleared log and counts
+    $display("tb_csr: log and count clears read by the next transfer");
+    err_event(2'b11, 2'b10);
+    reg_read_check(ARD_REG_ERR_INFO);
+    check(model_log_valid && model_log_overflow, "log valid with overflow before the clear");
+    apb_write_read(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, ARD_REG_ERR_INFO, rdata);
+    check_eq(rdata, model_read(ARD_REG_ERR_INFO), ARD_REG_ERR_INFO, "ERR_INFO right after its clear");
+    check(!rdata[ARD_ERR_INFO_VALID] && !rdata[ARD_ERR_INFO_OVERFLOW], "VALID and OVERFLOW 0 in the next transfer");
+    err_event(2'b01, 2'b00);
+    apb_write_read(ARD_REG_ERR_INFO, 32'd1 << ARD_ERR_INFO_VALID, 4'h8, ARD_REG_ERR_INFO, rdata);
+    check_eq(rdata, model_read(ARD_REG_ERR_INFO), ARD_REG_ERR_INFO, "ERR_INFO right after a clear without overflow");
+    check(model_ce_count != 0 && model_ue_count != 0, "counts not zero before the clear");
+    apb_write_read(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, ARD_REG_ERR_CE_COUNT, rdata);
+    check_eq(rdata, 32'd0, ARD_REG_ERR_CE_COUNT, "ERR_CE_COUNT right after CNT_CLEAR");
+    err_event(2'b10, 2'b10);
+    apb_write_read(ARD_REG_ECC_CTRL, 32'd1 << ARD_ECC_CTRL_CNT_CLEAR, 4'h1, ARD_REG_ERR_UE_COUNT, rdata);
+    check_eq(rdata, 32'd0, ARD_REG_ERR_UE_COUNT, "ERR_UE_COUNT right after CNT_CLEAR");
+    apb_write_read(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, ARD_REG_INT_STATUS, rdata);
+    check_eq(rdata, model_read(ARD_REG_INT_STATUS), ARD_REG_INT_STATUS, "INT_STATUS right after its clear");
+    reg_read_check(ARD_REG_ERR_ADDR);
+    reg_read_check(ARD_REG_ERR_INFO);
+    reg_read_check(ARD_REG_ERR_CE_COUNT);
+    reg_read_check(ARD_REG_ERR_UE_COUNT);
     reg_write(ARD_REG_INT_ENABLE, 32'd1 << ARD_INT_ECC_UE, 4'hF, 1'b0);
     reg_write(ARD_REG_INT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     err_event(2'b01, 2'b00);
@@ -1424,6 +1538,29 @@ module tb_csr;
     check(rdata < 32'd100, "refresh category wrapped through zero");
     check_category_sum("after wrap");
     reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+
+    // CNT_ECC_CE and CNT_ECC_UE count failing 64-bit words: an upper-word error counts one and an
+    // error in both words of a beat two
+    $display("tb_csr: ECC word counts");
+    reg_write(ARD_REG_CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    reg_write(ARD_REG_CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    @(posedge clk);
+    ecc_ce_force = 2'b10;
+    @(posedge clk);
+    ecc_ce_force = 2'b11;
+    @(posedge clk);
+    ecc_ce_force = 2'b00;
+    ecc_ue_force = 2'b10;
+    @(posedge clk);
+    ecc_ue_force = 2'b11;
+    @(posedge clk);
+    ecc_ue_force = 2'b00;
+    repeat (6) @(negedge clk);
+    reg_write(ARD_REG_CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    apb_xfer(1'b0, ARD_REG_CNT_ECC_CE, 0, 0, rdata, err);
+    check_eq(rdata, 32'd3, ARD_REG_CNT_ECC_CE, "corrected words of two beats");
+    apb_xfer(1'b0, ARD_REG_CNT_ECC_UE, 0, 0, rdata, err);
+    check_eq(rdata, 32'd3, ARD_REG_CNT_ECC_UE, "uncorrectable words of two beats");
 
     // Carry into the upper word, from a lower word preset while frozen
     $display("tb_csr: total counter carry");
