@@ -1275,7 +1275,10 @@ set and issues SRX. XSR after SRX is kept by the rank's power timer in ``ard_bnk
 resumes traffic when ``bnk_quiet`` is set again. ``ard_phy`` registers the handshake in both
 directions, beside the slot register, and passes the acknowledge on only while its request stands, so
 an acknowledge after a time-out is ignored. The request is raised two cycles after the last SRE, so the
-SRE reaches the PHY first.
+SRE reaches the PHY first. The time-out count starts with the sequencer's own request, a cycle before the
+request reaches the pins. When it expires the sequencer lowers its request and still watches the
+acknowledge for two cycles, because an acknowledge that rises at the pins in the last two cycles of the
+request reaches it only after its own request has fallen.
 
 Power states are decided per rank in ``ard_ref``, which already tracks the refresh credit that entry
 and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PDX, SRE and SRX events

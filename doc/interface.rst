@@ -276,12 +276,17 @@ PHY and the controller at timing set 0.
 Frequency-change handshake: the controller raises ``phy_freq_req`` only during a frequency switch, while
 every rank is in self-refresh, no read or write beat is due and no command is issued. ``phy_freq_set``
 carries the target set (0 to 2) and stays stable from the start of the switch to its end. The PHY answers
-with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls,
-which happens three cycles after the acknowledge rises. From the cycle in which the acknowledge rises every
-timing rule uses the target set. If no acknowledge arrives within ``FREQ.TIMEOUT`` cycles the controller lowers
-``phy_freq_req`` and stays on the old set, and the PHY must then remain at the old operating point. An
-acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req`` is low while the block
-is in reset.
+with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls.
+Every acknowledge that rises while ``phy_freq_req`` is high is taken, and the switch then completes on the
+target set. From the cycle in which the acknowledge rises every timing rule uses the target set.
+
+With ``phy_freq_req`` rising in cycle R and ``FREQ.TIMEOUT`` = N not zero, the time-out ends with cycle
+R + N. The request falls three cycles after the acknowledge rises, or in cycle R + N + 1 if that is earlier,
+so it falls two cycles after an acknowledge in cycle R + N - 1 and one cycle after an acknowledge in cycle
+R + N. If no acknowledge has risen by cycle R + N, the request falls in cycle R + N + 1 and the controller
+stays on the old set, and the PHY must then remain at the old operating point. With N = 0 the controller
+waits without limit. An acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req``
+is low while the block is in reset.
 
 Timing rules
 ------------
@@ -483,7 +488,7 @@ Nothing queued is lost or duplicated, and no access is accepted into the queues 
    * - FREQ_TARGET = 3
      - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 2, ``INT_STATUS.FREQ_ERR`` set
      - Unchanged: the controller keeps running on its active set
-   * - No ``phy_freq_ack`` within ``FREQ.TIMEOUT`` cycles (when TIMEOUT is not zero)
+   * - No ``phy_freq_ack`` by the end of the time-out (when TIMEOUT is not zero)
      - ``phy_freq_req`` falls, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 3,
        ``INT_STATUS.FREQ_ERR`` set, no FREQ_DONE
      - The active set is unchanged. The ranks leave self-refresh, refresh restarts as after a switch and

@@ -79,6 +79,7 @@ module ard_seq (
   localparam [STATE_W-1:0] ST_FLOAD = 5'd15;
   localparam [STATE_W-1:0] ST_FSRX = 5'd16;
   localparam [STATE_W-1:0] ST_FEXIT = 5'd17;
+  localparam [STATE_W-1:0] ST_FLATE = 5'd18;
 
   // Cycles for a granted insert to land and for the picker and slots to empty
   localparam [GAP_W-1:0] SETTLE = 16'd8;
@@ -205,7 +206,7 @@ module ard_seq (
         seq_freq_err <= 1'b1;
         seq_freq_cause <= (seq_state_q != ST_RUN || csr_init_start || csr_quiesce_req) ?
             ARD_FREQ_CAUSE_BUSY : ARD_FREQ_CAUSE_SET;
-      end else if ((seq_state_q == ST_FPHY) && seq_freq_req_q && !phy_freq_ack && seq_tout_hit) begin
+      end else if ((seq_state_q == ST_FLATE) && seq_gap_over && !phy_freq_ack) begin
         seq_freq_err   <= 1'b1;
         seq_freq_cause <= ARD_FREQ_CAUSE_TIMEOUT;
       end
@@ -430,8 +431,9 @@ module ard_seq (
           end
         end
 
-        // Hand the target set to the PHY after the last SRE has left the slot register. Without an
-        // acknowledge in time the old set stays.
+        // Hand the target set to the PHY after the last SRE has left the slot register. The count
+        // starts a cycle before the request reaches the pins, so without an acknowledge the request
+        // falls there TIMEOUT + 1 cycles after it rose and the old set stays.
         ST_FPHY: begin
           if (!seq_freq_req_q) begin
             if (seq_gap_over) begin
@@ -446,6 +448,21 @@ module ard_seq (
             seq_state_q <= ST_FLOAD;
           end else if (seq_tout_hit) begin
             seq_freq_req_q <= 1'b0;
+            seq_gap_cnt_q  <= 16'd2;
+            seq_state_q    <= ST_FLATE;
+          end
+        end
+
+        // Take an acknowledge that rose at the pins before the request fell there. The PHY's output
+        // and input registers delay both by a cycle, so it arrives up to two cycles after the fall
+        // here.
+        ST_FLATE: begin
+          if (phy_freq_ack) begin
+            seq_tim_load <= 1'b1;
+            seq_tim_sel <= seq_freq_set;
+            seq_gap_cnt_q <= LOAD_SETTLE;
+            seq_state_q <= ST_FLOAD;
+          end else if (seq_gap_over) begin
             seq_tout_q    <= 1'b1;
             seq_gap_cnt_q <= LOAD_SETTLE;
             seq_state_q   <= ST_FLOAD;
