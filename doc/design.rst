@@ -1280,6 +1280,15 @@ request reaches the pins. When it expires the sequencer lowers its request and s
 acknowledge for two cycles, because an acknowledge that rises at the pins in the last two cycles of the
 request reaches it only after its own request has fallen.
 
+An initialization takes the slots the same way. After the PHY handshake the sequencer waits until no
+refresh is owed, holds refresh for eight cycles, takes the slots and lets refresh go again, since
+``ard_bnk`` places nothing while the sequencer owns the slots. Once ``bnk_quiet`` is set it loads set 0.
+The bank timers of the earlier commands ran in the previous set, so a repeated initialization then also
+waits RFCAB and XSR of set 0 before the table. Before each command of the table the sequencer looks at
+``ref_owed``, and when a refresh is owed it gives the slots back until the refresh has issued and takes
+them again as above. After reset refresh has not started yet, so the first initialization goes straight
+through.
+
 Power states are decided per rank in ``ard_ref``, which already tracks the refresh credit that entry
 and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PDX, SRE and SRX events
 of ``ard_bnk``, so a request stays raised until the command is seen and a stale request is refused by

@@ -393,6 +393,15 @@ count is suspended. A rank enters self-refresh owing at most one refresh, the in
 the entry decision and the SRE. Refreshes pulled in before the entry are not carried over, and no refresh is
 forced on exit.
 
+In an initialization after the first, refresh goes on during the PHY handshake and between the commands
+of the mode-register table, and every command keeps the timing rules. The previous timing set stays active
+up to the first command of the table, or up to the end of initialization with an empty table. That point
+comes at least max(RFCAB, XSR) cycles of set 0 after every earlier command, and set 0 applies from it on.
+A refresh that is owed when a command of the table is due is issued before that command. No refresh is
+placed within an entry's gap, which lasts the largest of WAIT, MRW and MRD after the entry's command and,
+for an MRR, at least until its data has returned. The owed count therefore stays within L through the table
+as long as I is longer than RPAB + 32 cycles plus the largest of RFCAB, XSR and every entry's gap.
+
 In per-bank mode each REFPB covers one bank pair, banks b and b + 8 in the 16-bank and BG organizations and
 bank b alone with 8 banks. The pairs are refreshed in the fixed rotation 0, 1, ..., 7, which carries on
 across restarts of the count. A pair is therefore due once per rotation of 8 x REFIPB cycles. For each pair,
@@ -1788,7 +1797,8 @@ Timing sets
 ~~~~~~~~~~~
 
 The controller runs from an active copy of one timing set. The copy is loaded from set 0 at
-initialization and from the target set at a frequency switch, so you can write every set at any
+initialization (in a later initialization just before the mode-register table, as section "Refresh
+count" states) and from the target set at a frequency switch, so you can write every set at any
 time and a write takes effect only at the next load. After reset the active copy holds the reset
 value of set 0. Fields 30 and 31 are stored but not used.
 

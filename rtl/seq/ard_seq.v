@@ -80,6 +80,9 @@ module ard_seq (
   localparam [STATE_W-1:0] ST_FSRX = 5'd16;
   localparam [STATE_W-1:0] ST_FEXIT = 5'd17;
   localparam [STATE_W-1:0] ST_FLATE = 5'd18;
+  localparam [STATE_W-1:0] ST_HOLD = 5'd19;
+  localparam [STATE_W-1:0] ST_QUIET = 5'd20;
+  localparam [STATE_W-1:0] ST_REF = 5'd21;
 
   // Cycles for a granted insert to land and for the picker and slots to empty
   localparam [GAP_W-1:0] SETTLE = 16'd8;
@@ -148,6 +151,8 @@ module ard_seq (
   reg seq_sr_wait_q;
   reg seq_tout_q;
   reg seq_freq_req_q;
+  reg seq_load_q;
+  reg seq_again_q;
   reg [TOUT_W-1:0] seq_tout_cnt_q;
 
   wire [COUNT_W-1:0] seq_count;
@@ -164,6 +169,9 @@ module ard_seq (
   wire seq_last_rank;
   wire seq_freq_ok;
   wire seq_tout_hit;
+  wire [GAP_W-1:0] seq_tim_rfcab;
+  wire [GAP_W-1:0] seq_tim_xsr;
+  wire [GAP_W-1:0] seq_set_wait;
 
   // Table size and drain condition
   assign seq_count = (csr_mrw_count > ARD_MRW_N[COUNT_W-1:0]) ? ARD_MRW_N[COUNT_W-1:0] :
@@ -185,6 +193,11 @@ module ard_seq (
   assign seq_mrw_idx = seq_idx_q[IDX_W-1:0];
 
   assign seq_freq_req = seq_freq_req_q;
+
+  // Distance that set 0 asks of the commands placed before its load
+  assign seq_tim_rfcab = csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:ARD_TIM_W];
+  assign seq_tim_xsr = csr_tim_act[ARD_T_XSR*ARD_TIM_W+:ARD_TIM_W];
+  assign seq_set_wait = (seq_tim_rfcab > seq_tim_xsr) ? seq_tim_rfcab : seq_tim_xsr;
 
   // Switch steps that go rank by rank end on the last present rank
   assign seq_tim_sr = csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W];
@@ -246,6 +259,8 @@ module ard_seq (
       seq_ref_hold <= 1'b0;
       seq_ref_restart <= 1'b0;
       seq_freq_req_q <= 1'b0;
+      seq_load_q <= 1'b0;
+      seq_again_q <= 1'b0;
       seq_freq_set <= {ARD_SET_W{1'b0}};
       seq_sr_wait_q <= 1'b0;
       seq_tout_q <= 1'b0;
@@ -292,17 +307,58 @@ module ard_seq (
         ST_PHY: begin
           if (phy_init_done) begin
             phy_init_start <= 1'b0;
-            seq_tim_load <= 1'b1;
-            seq_tim_sel <= {ARD_SET_W{1'b0}};
-            seq_own <= 1'b1;
-            seq_state_q <= ST_LOAD;
+            seq_load_q <= 1'b1;
+            seq_state_q <= ST_REF;
           end
         end
 
-        // The active set is valid from the cycle after the load pulse
+        // Leave the slots to refresh until nothing is owed, then take them
+        ST_REF: begin
+          if (!ref_owed) begin
+            seq_ref_hold <= 1'b1;
+            seq_gap_cnt_q <= SETTLE;
+            seq_state_q <= ST_HOLD;
+          end
+        end
+
+        // Take the slots once a refresh already requested has had time to issue. Refresh is let go
+        // again at once, because the bank unit places nothing while the slots are owned.
+        ST_HOLD: begin
+          if (seq_gap_over && seq_drained && !ref_owed) begin
+            seq_own <= 1'b1;
+            seq_ref_hold <= 1'b0;
+            seq_gap_cnt_q <= 16'd2;
+            seq_state_q <= ST_QUIET;
+          end
+        end
+
+        // Wait for the bank timers, a refresh's RFCAB among them, then load set 0 or go on with the
+        // table
+        ST_QUIET: begin
+          if (seq_gap_over && bnk_quiet) begin
+            if (seq_load_q) begin
+              seq_tim_load <= 1'b1;
+              seq_tim_sel <= {ARD_SET_W{1'b0}};
+              seq_gap_cnt_q <= LOAD_SETTLE;
+              seq_state_q <= ST_LOAD;
+            end else begin
+              seq_state_q <= ST_ISSUE;
+            end
+          end
+        end
+
+        // The bank timers of the commands placed before the load ran in the previous set, so a
+        // repeated initialization also waits RFCAB and XSR of set 0 before the table.
         ST_LOAD: begin
-          seq_idx_q   <= {COUNT_W{1'b0}};
-          seq_state_q <= ST_FETCH;
+          if (seq_gap_over) begin
+            if (seq_load_q) begin
+              seq_load_q <= 1'b0;
+              seq_gap_cnt_q <= seq_again_q ? seq_set_wait : {GAP_W{1'b0}};
+            end else begin
+              seq_idx_q   <= {COUNT_W{1'b0}};
+              seq_state_q <= ST_FETCH;
+            end
+          end
         end
 
         ST_FETCH: begin
@@ -319,9 +375,12 @@ module ard_seq (
           end
         end
 
-        // One command per selected rank, rank 0 first
+        // One command per selected rank, rank 0 first. An owed refresh goes ahead of the command.
         ST_ISSUE: begin
-          if (seq_rank_sel) begin
+          if (seq_rank_sel && ref_owed) begin
+            seq_own <= 1'b0;
+            seq_state_q <= ST_REF;
+          end else if (seq_rank_sel) begin
             seq_cmd_valid <= 1'b1;
             seq_cmd_code <= seq_is_mrr_q ? ARD_CMD_MRR : ARD_CMD_MRW;
             seq_cmd_rank <= seq_rank_q;
@@ -353,6 +412,7 @@ module ard_seq (
         // Stay stopped if a quiesce is still requested
         ST_DONE: begin
           seq_own <= 1'b0;
+          seq_again_q <= 1'b1;
           seq_init_busy <= 1'b0;
           seq_init_done <= 1'b1;
           if (csr_quiesce_req) begin
