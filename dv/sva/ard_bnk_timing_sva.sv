@@ -318,6 +318,11 @@ module ard_bnk_timing_sva #(
           end
         end
 
+        // Mode-register commands: nothing to the rank during RFCAB
+        if (s == 0 && seq_cmd_valid && (code[s] == C_MRW || code[s] == C_MRR)) begin
+          if (s_refab[rnk[s]] < g_rfcab) v_rfc = 1'b1;
+        end
+
         // Refresh: target banks closed and precharged, nothing else during tRFC
         if (is_refab[s] || is_refpb[s]) begin
           if (s_refab[rnk[s]] < g_rfcab) v_rfc = 1'b1;

@@ -1,27 +1,35 @@
 // Sequencer checker
 
 module ard_seq_sva (
-    input       clk,
-    input       rst_n,
-    input       csr_two_ranks,
-    input       phy_init_done,
-    input       phy_init_start,
-    input       phy_freq_req,
-    input       phy_freq_ack,
-    input       seq_freq_busy,
-    input       seq_freq_done,
-    input       seq_running,
-    input       seq_init_busy,
-    input       seq_quiesced,
-    input       seq_init_done,
-    input       seq_tim_load,
-    input       seq_own,
-    input       seq_cmd_valid,
-    input [3:0] seq_cmd_code,
-    input [0:0] seq_cmd_rank
+    input        clk,
+    input        rst_n,
+    input        csr_two_ranks,
+    input [15:0] csr_freq_timeout,
+    input        phy_init_done,
+    input        phy_init_start,
+    input        phy_freq_req,
+    input        phy_freq_ack,
+    input        seq_freq_busy,
+    input        seq_freq_done,
+    input        seq_freq_err,
+    input [ 1:0] seq_freq_cause,
+    input [ 1:0] seq_freq_set,
+    input [ 1:0] seq_tim_sel,
+    input        seq_ref_hold,
+    input        ref_owed,
+    input        seq_running,
+    input        seq_init_busy,
+    input        seq_quiesced,
+    input        seq_init_done,
+    input        seq_tim_load,
+    input        seq_own,
+    input        seq_cmd_valid,
+    input [ 3:0] seq_cmd_code,
+    input [ 0:0] seq_cmd_rank
 );
 
   `include "ard_defs.vh"
+  `include "ard_regs.vh"
 
   // Level handshake with the PHY
   a_init_hold :
@@ -75,18 +83,99 @@ module ard_seq_sva (
   a_freq_ack_drop :
   assert property (@(posedge clk) disable iff (!rst_n) phy_freq_req && phy_freq_ack |=> !phy_freq_req);
 
+  // Follow the handshake at the pins. The PHY registers the request on its way out, and passes the
+  // acknowledge in one cycle later and only while the request stood at the pins.
+  reg pin_req_q;
+  reg [16:0] pin_age_q;
+  reg [15:0] pin_tout_q;
+  reg acked_q;
+  reg [1:0] ack_since_q;
+  wire ack_new = phy_freq_ack && seq_freq_busy && !acked_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_req_q <= 1'b0;
+      pin_age_q <= 17'd0;
+      pin_tout_q <= 16'd0;
+      acked_q <= 1'b0;
+      ack_since_q <= 2'd0;
+    end else begin
+      pin_req_q <= phy_freq_req;
+      if (phy_freq_req && !pin_req_q) begin
+        pin_age_q  <= 17'd0;
+        pin_tout_q <= csr_freq_timeout;
+      end else if (pin_req_q && pin_age_q != 17'h1ffff) begin
+        pin_age_q <= pin_age_q + 1'b1;
+      end
+      if (!seq_freq_busy) acked_q <= 1'b0;
+      else if (phy_freq_ack) acked_q <= 1'b1;
+      if (ack_new) ack_since_q <= 2'd1;
+      else if (acked_q && ack_since_q != 2'd3) ack_since_q <= ack_since_q + 1'b1;
+    end
+  end
+
+  // The request stands at the pins for at most TIMEOUT + 1 cycles, and without an acknowledge for
+  // exactly that long
+  a_freq_tout_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_req_q && (pin_tout_q != 16'd0) |-> pin_age_q <= {1'b0, pin_tout_q});
+
+  a_freq_tout_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pin_req_q && !phy_freq_req && $past(pin_req_q) && !acked_q |->
+    (pin_tout_q != 16'd0) && (pin_age_q == {1'b0, pin_tout_q} + 17'd1));
+
+  // Every acknowledge taken at the pins completes the switch on the target set, and the request
+  // falls at the pins no later than three cycles after it
+  a_freq_ack_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ack_new |=> seq_tim_load && (seq_tim_sel == seq_freq_set));
+
+  a_freq_ack_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_since_q == 2'd2 |-> !pin_req_q);
+
+  a_freq_ack_no_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_freq_err && (seq_freq_cause == ARD_FREQ_CAUSE_TIMEOUT) |-> !acked_q);
+
+  // A table command follows a cycle in which the slots were owned and no refresh was owed or held
+  reg own_q;
+  reg ref_free_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q <= 1'b0;
+      ref_free_q <= 1'b0;
+    end else begin
+      own_q <= seq_own;
+      ref_free_q <= !ref_owed && !seq_ref_hold;
+    end
+  end
+
+  a_table_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cmd_valid && !seq_freq_busy |-> own_q);
+
+  a_table_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cmd_valid && !seq_freq_busy |-> ref_free_q);
+
 endmodule
 
 bind ard_seq ard_seq_sva u_sva (
     .clk(clk),
     .rst_n(rst_n),
     .csr_two_ranks(csr_two_ranks),
+    .csr_freq_timeout(csr_freq_timeout),
     .phy_init_done(phy_init_done),
     .phy_init_start(phy_init_start),
     .phy_freq_req(seq_freq_req),
     .phy_freq_ack(phy_freq_ack),
     .seq_freq_busy(seq_freq_busy),
     .seq_freq_done(seq_freq_done),
+    .seq_freq_err(seq_freq_err),
+    .seq_freq_cause(seq_freq_cause),
+    .seq_freq_set(seq_freq_set),
+    .seq_tim_sel(seq_tim_sel),
+    .seq_ref_hold(seq_ref_hold),
+    .ref_owed(ref_owed),
     .seq_running(seq_running),
     .seq_init_busy(seq_init_busy),
     .seq_quiesced(seq_quiesced),

@@ -26,6 +26,11 @@ module tb_seq;
   logic phy_freq_ack = 1'b0;
   logic bnk_quiet = 1'b1;
   logic ref_owed = 1'b0;
+
+  // Refresh and bank-timer model of the table phases, quiet and empty while off
+  logic rm_owed = 1'b0;
+  logic rm_quiet = 1'b1;
+  logic rm_idle = 1'b1;
   wire seq_freq_busy;
   wire seq_freq_done;
   wire seq_freq_err;
@@ -42,7 +47,10 @@ module tb_seq;
   wire seq_mrr_valid;
   wire [7:0] seq_mrr_data;
   wire phy_init_start;
+  wire seq_freq_req;
+  logic phy_freq_req_q = 1'b0;
   wire phy_freq_req;
+  logic seq_freq_ack = 1'b0;
   wire [1:0] phy_freq_set;
   wire seq_own;
   wire seq_cmd_valid;
@@ -64,14 +72,14 @@ module tb_seq;
       .csr_freq_target(csr_freq_target),
       .csr_freq_timeout(csr_freq_timeout),
       .phy_init_done(phy_init_done),
-      .phy_freq_ack(phy_freq_ack),
+      .phy_freq_ack(seq_freq_ack),
       .phy_mrr_valid(phy_mrr_valid),
       .phy_mrr_data(phy_mrr_data),
       .txq_rq_empty(txq_rq_empty),
       .txq_wq_empty(txq_wq_empty),
-      .bnk_idle(bnk_idle),
-      .bnk_quiet(bnk_quiet),
-      .ref_owed(ref_owed),
+      .bnk_idle(bnk_idle && rm_idle),
+      .bnk_quiet(bnk_quiet && rm_quiet),
+      .ref_owed(ref_owed || rm_owed),
       .seq_running(seq_running),
       .seq_init_busy(seq_init_busy),
       .seq_quiesced(seq_quiesced),
@@ -88,7 +96,7 @@ module tb_seq;
       .seq_ref_hold(seq_ref_hold),
       .seq_ref_restart(seq_ref_restart),
       .phy_init_start(phy_init_start),
-      .seq_freq_req(phy_freq_req),
+      .seq_freq_req(seq_freq_req),
       .seq_freq_set(phy_freq_set),
       .seq_own(seq_own),
       .seq_cmd_valid(seq_cmd_valid),
@@ -99,6 +107,19 @@ module tb_seq;
   );
 
   always #5 clk = ~clk;
+
+  // PHY handshake registers: the request leaves through one and the acknowledge, passed on only
+  // while the request stands at the pins, enters through the other
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_freq_req_q <= 1'b0;
+      seq_freq_ack   <= 1'b0;
+    end else begin
+      phy_freq_req_q <= seq_freq_req;
+      seq_freq_ack   <= phy_freq_ack && phy_freq_req_q;
+    end
+  end
+  assign phy_freq_req = phy_freq_req_q && rst_n;
 
   int unsigned seed;
   int unsigned rnd_state = 32'h7f4a_7c15;
@@ -134,7 +155,11 @@ module tb_seq;
   int fq_sre_cyc;
   int fq_req_cyc;
   int fq_load_cyc;
-  int fq_srx_cyc;
+  int fq_srx_cyc = -100000;
+  int fq_fall_cyc;
+  int fq_ack_cyc;
+  logic [1:0] ctrl_set = 2'd0;
+  logic [1:0] phy_set = 2'd0;
   int fq_restarts;
   int fq_done;
   int fq_errs;
@@ -145,12 +170,16 @@ module tb_seq;
   logic [31:0] table_mem[0:31];
   int set0_mrw;
   int set0_mrd;
+  int set0_rfcab = 60;
+  int set0_xsr = 80;
+  int rm_cur_rfc = 0;
   bit loaded;
 
   assign csr_mrw_entry = table_mem[seq_mrw_idx];
 
   always @(posedge clk) begin
     if (seq_tim_load) begin
+      ctrl_set <= seq_tim_sel;
       if (seq_freq_busy) begin
         check(seq_tim_sel == fq_target && fq_acked, "a switch loads its target after the acknowledge");
         csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W] <= 16'(fq_new_sr);
@@ -160,6 +189,9 @@ module tb_seq;
         csr_tim_act <= '0;
         csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrw);
         csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrd);
+        csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_rfcab);
+        csr_tim_act[ARD_T_XSR*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_xsr);
+        rm_cur_rfc = set0_rfcab;
         loaded <= 1'b1;
       end
     end
@@ -213,7 +245,8 @@ module tb_seq;
     return ma ^ {7'd0, rank} ^ 8'h5a;
   endfunction
 
-  // Build the table and the stream it must produce
+  // Build the table and the stream it must produce, optionally with rank 0 in the first entry
+  bit first_rank0 = 1'b0;
   task automatic build_table(input int count, input bit two_ranks);
     int used;
     used = (count > 32) ? 32 : count;
@@ -225,6 +258,7 @@ module tb_seq;
       logic [7:0] op;
       logic [7:0] wait_cycles;
       mask = 2'(rnd());
+      if (i == 0 && first_rank0) mask[0] = 1'b1;
       is_mrr = (rnd() % 4) == 0;
       ma = 8'(rnd());
       op = 8'(rnd());
@@ -263,8 +297,12 @@ module tb_seq;
       if (fq_quiet_hold > 0) fq_quiet_hold--;
       bnk_quiet = (fq_quiet_hold == 0);
       if (phy_freq_req && !fq_no_ack) begin
-        if (fq_ack_delay > 0) fq_ack_delay--;
-        else phy_freq_ack = 1'b1;
+        if (fq_ack_delay > 0) begin
+          fq_ack_delay--;
+        end else if (!phy_freq_ack) begin
+          phy_freq_ack = 1'b1;
+          phy_set = phy_freq_set;
+        end
       end else if (!phy_freq_req) begin
         phy_freq_ack = 1'b0;
       end
@@ -291,7 +329,10 @@ module tb_seq;
         check(cyc > fq_sre_cyc, "request after the last SRE has left the slot register");
         check(phy_freq_set == fq_target, "target set on phy_freq_set");
         if (fq_req_cyc < 0) fq_req_cyc = cyc;
+      end else if (fq_req_cyc >= 0 && fq_fall_cyc < 0) begin
+        fq_fall_cyc = cyc;
       end
+      if (phy_freq_ack && phy_freq_req && fq_ack_cyc < 0) fq_ack_cyc = cyc;
       if (phy_freq_ack && phy_freq_req) fq_acked = 1'b1;
       if (seq_tim_load && seq_freq_busy) fq_load_cyc = cyc;
       if (seq_ref_restart) fq_restarts++;
@@ -313,6 +354,9 @@ module tb_seq;
         check(seq_own, "command only while owning the slot");
         check(loaded, "command after the timing set load");
         check(mrr_pending == 0, "command after the previous MRR value");
+        check(cyc - fq_srx_cyc >= set0_xsr, $sformatf(
+              "table command %0d cycles after a switch's SRX, XSR of set 0 %0d", cyc - fq_srx_cyc,
+              set0_xsr));
         if (want.size() == 0) begin
           check(1'b0, "command beyond the table");
         end else begin
@@ -364,6 +408,92 @@ module tb_seq;
       end
     end
   end
+
+  // Refresh model: the owed count rises once per interval, a request reaches the bank unit two
+  // cycles after it is made, and the bank unit places the refresh only while the sequencer leaves
+  // the slots. Refresh held by the sequencer is neither requested nor counted as owed.
+  bit rm_on = 1'b0;
+  bit rm_pull;
+  int rm_interval;
+  int rm_limit;
+  int rm_credit;
+  int rm_phase;
+  int rm_refs;
+  int rm_max_owed;
+  int rm_last_ref = -100000;
+  int rm_last_rfc = 0;
+  int rm_table_cyc = -100000;
+  bit rm_req_d1;
+  bit rm_req_d2;
+  always @(posedge clk) begin
+    if (!rst_n || !rm_on) begin
+      rm_req_d1 = 1'b0;
+      rm_req_d2 = 1'b0;
+      rm_owed  <= 1'b0;
+      rm_quiet <= 1'b1;
+      rm_idle  <= 1'b1;
+    end else begin
+      bit fire;
+      bit request;
+
+      // Table commands keep RFCAB of set 0 after a refresh
+      if (seq_cmd_valid && !seq_freq_busy) begin
+        check(cyc - rm_last_ref >= set0_rfcab, $sformatf(
+              "table command %0d cycles after a refresh, RFCAB %0d", cyc - rm_last_ref, set0_rfcab));
+        rm_table_cyc = cyc;
+      end
+
+      // Place a requested refresh when the slots are free and the last one has ended. Its timer
+      // runs with RFCAB of the set active at the time.
+      fire = rm_req_d2 && !seq_own && (cyc - rm_last_ref >= rm_last_rfc);
+      if (fire) begin
+        check(cyc - rm_table_cyc >= set0_mrd, "refresh MRD after a table command");
+        rm_last_ref = cyc;
+        rm_last_rfc = rm_cur_rfc;
+        rm_credit--;
+        rm_refs++;
+      end
+
+      // Count intervals and check the owed count at each
+      rm_phase++;
+      if (rm_phase >= rm_interval) begin
+        rm_phase = 0;
+        rm_credit++;
+        check(rm_credit <= ((rm_limit == 0) ? 1 : rm_limit), $sformatf(
+              "owed count %0d past REF.LIMIT %0d", rm_credit, rm_limit));
+      end
+      if (rm_credit > rm_max_owed) rm_max_owed = rm_credit;
+
+      request = !seq_ref_hold && ((rm_credit > 0) || (rm_pull && (rm_credit > -rm_limit)));
+      rm_req_d2 = rm_req_d1;
+      rm_req_d1 = request;
+      rm_owed  <= !seq_ref_hold && (rm_credit > 0);
+      rm_quiet <= (cyc + 1 - rm_last_ref >= rm_last_rfc) && !fire;
+      rm_idle  <= !(rm_req_d1 || rm_req_d2);
+    end
+  end
+
+  // Start the refresh model, with RFCAB of the set now active
+  task automatic refresh_on(input int interval, input int limit, input int rfc, input bit pull);
+    rm_interval = interval;
+    rm_limit = limit;
+    rm_cur_rfc = rfc;
+    rm_pull = pull;
+    rm_credit = 0;
+    rm_phase = 0;
+    rm_max_owed = 0;
+    rm_last_ref = -100000;
+    rm_last_rfc = 0;
+    rm_table_cyc = -100000;
+    @(negedge clk);
+    rm_on = 1'b1;
+  endtask
+
+  task automatic refresh_off();
+    @(negedge clk);
+    rm_on = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
 
   // Wait for done and check the final state
   task automatic init_and_check(input string name, input int count, input bit two_ranks);
@@ -440,6 +570,8 @@ module tb_seq;
     fq_acked = 1'b0;
     fq_no_ack = no_ack;
     fq_req_cyc = -1;
+    fq_fall_cyc = -1;
+    fq_ack_cyc = -1;
     fq_load_cyc = 0;
     fq_sre_cyc = 0;
     fq_seen = "";
@@ -496,6 +628,112 @@ module tb_seq;
       check(fq_acked && fq_done == done_before + 1, {name, ": load and done"});
       check(fq_errs == errs_before + 1, {name, ": no further error"});
     end
+    $display("tb_seq: %s: %0d passed, %0d failed", name, passed, failed);
+  endtask
+
+  // Run initialization again a few cycles after a refresh, while quiesced or while running
+  task automatic reinit_after_refresh(input string name, input bit quiesced);
+    int guard;
+    int refs_before;
+    refresh_on(250, 2, 30, 1'b0);
+    if (quiesced) begin
+      @(negedge clk);
+      csr_quiesce_req = 1'b1;
+    end
+    refs_before = rm_refs;
+    guard = 0;
+    while (rm_refs == refs_before && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(rm_refs > refs_before && seq_quiesced == quiesced, {name, ": refresh placed first"});
+    repeat (2 + int'(rnd() % 8)) @(posedge clk);
+    first_rank0 = 1'b1;
+    init_and_check(name, 8, 1'b1);
+    first_rank0 = 1'b0;
+    if (quiesced) begin
+      @(negedge clk);
+      csr_quiesce_req = 1'b0;
+      repeat (3) @(posedge clk);
+      check(seq_running, {name, ": running after release"});
+    end
+    refresh_off();
+  endtask
+
+  // Walk a long table while intervals keep ending
+  task automatic table_with_refresh(input string name, input int count, input bit two_ranks,
+                                    input int interval, input int limit, input int rfc);
+    int refs_before;
+    set0_mrw = 10;
+    set0_mrd = 30;
+    refresh_on(interval, limit, rfc, 1'b1);
+    repeat (interval / 2) @(posedge clk);
+    refs_before = rm_refs;
+    init_and_check(name, count, two_ranks);
+    check(rm_refs >= refs_before + 3, $sformatf("%s: %0d refreshes during the table", name,
+                                                 rm_refs - refs_before));
+    $display("tb_seq: %s: %0d refreshes, owed count at most %0d", name, rm_refs - refs_before,
+             rm_max_owed);
+    refresh_off();
+  endtask
+
+  // Acknowledge offset cycles from the end of the time-out, counted at the pins
+  task automatic freq_edge(input int timeout, input int offset);
+    int guard;
+    int errs_before;
+    int done_before;
+    int ack_at;
+    logic [1:0] set_before;
+    logic [1:0] target;
+    string name;
+    set_before = ctrl_set;
+    target = 2'((int'(ctrl_set) + 1 + int'(rnd() % 2)) % 3);
+    ack_at = timeout + offset;
+    name = $sformatf("acknowledge %0d cycles after the request, time-out %0d", ack_at, timeout);
+    fq_target = target;
+    fq_new_sr = 2 + int'(rnd() % 6);
+    fq_ack_delay = ack_at;
+    fq_acked = 1'b0;
+    fq_no_ack = 1'b0;
+    fq_req_cyc = -1;
+    fq_fall_cyc = -1;
+    fq_ack_cyc = -1;
+    fq_load_cyc = 0;
+    fq_sre_cyc = 0;
+    fq_seen = "";
+    phy_set = ctrl_set;
+    errs_before = fq_errs;
+    done_before = fq_done;
+    csr_freq_timeout = 16'(timeout);
+    @(negedge clk);
+    csr_freq_target = target;
+    csr_freq_start = 1'b1;
+    @(negedge clk);
+    csr_freq_start = 1'b0;
+    guard = 0;
+    while (!(seq_running && !seq_freq_busy) && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (2) @(posedge clk);
+    check(seq_running && fq_req_cyc >= 0 && fq_fall_cyc > fq_req_cyc, {name, ": handshake ran"});
+    if (ack_at <= timeout) begin
+      check(fq_ack_cyc == fq_req_cyc + ack_at, {name, ": acknowledge while the request stands"});
+      check(fq_fall_cyc == ((ack_at + 3 < timeout + 1) ? fq_req_cyc + ack_at + 3 :
+                                                      fq_req_cyc + timeout + 1), $sformatf(
+            "%s: request fell %0d cycles after it rose", name, fq_fall_cyc - fq_req_cyc));
+      check(fq_done == done_before + 1 && fq_errs == errs_before && ctrl_set == target, $sformatf(
+            "%s: switch completes (done %0d, errors %0d, set %0d)", name, fq_done - done_before,
+            fq_errs - errs_before, ctrl_set));
+    end else begin
+      check(fq_ack_cyc < 0, {name, ": no acknowledge after the fall"});
+      check(fq_fall_cyc == fq_req_cyc + timeout + 1, $sformatf(
+            "%s: request fell %0d cycles after it rose", name, fq_fall_cyc - fq_req_cyc));
+      check(fq_errs == errs_before + 1 && fq_last_cause == ARD_FREQ_CAUSE_TIMEOUT &&
+                fq_done == done_before && ctrl_set == set_before, {name, ": time-out reported"});
+    end
+    check(phy_set == ctrl_set, $sformatf("%s: PHY on set %0d, controller on set %0d", name,
+                                         phy_set, ctrl_set));
     $display("tb_seq: %s: %0d passed, %0d failed", name, passed, failed);
   endtask
 
@@ -573,6 +811,7 @@ module tb_seq;
     repeat (60) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
+    fq_srx_cyc = -100000;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
@@ -632,6 +871,7 @@ module tb_seq;
     check(phy_freq_req, "handshake waiting before the reset");
     @(negedge clk);
     rst_n = 1'b0;
+    fq_srx_cyc = -100000;
     #1;
     check(!phy_freq_req, "request low on the reset level");
     repeat (2) @(negedge clk);
@@ -640,6 +880,18 @@ module tb_seq;
     repeat (3) @(posedge clk);
     check(!seq_running && !seq_own && !seq_freq_busy && !seq_ref_hold, "reset in mid-switch");
     init_and_check("init after a reset in mid-switch", 6, 1'b1);
+
+    // Repeated initialization against refresh: RFCAB of a refresh just placed, and the owed count
+    // through long tables
+    reinit_after_refresh("re-init after a refresh, quiesced", 1'b1);
+    reinit_after_refresh("re-init after a refresh, running", 1'b0);
+    table_with_refresh("long table, two ranks, limit 1", 32, 1'b1, 150, 1, 20);
+    table_with_refresh("long table, one rank, limit 0", 32, 1'b0, 120, 0, 30);
+
+    // Acknowledges around the end of the time-out
+    for (int offset = -3; offset <= 2; offset++) begin
+      freq_edge(10 + int'(rnd() % 20), offset);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_seq failed");
@@ -653,7 +905,7 @@ module tb_seq;
 
   // Stop a run that no longer makes progress: the cycle watchdog fails the test
   int unsigned wd_cycles = 0;
-  int unsigned wd_limit = 10000;
+  int unsigned wd_limit = 40000;
   initial begin
     if ($value$plusargs("max_cycles=%d", wd_limit)) $display("tb_seq: cycle watchdog at %0d cycles", wd_limit);
   end
