@@ -289,12 +289,17 @@ PHY and the controller at timing set 0.
 Frequency-change handshake: the controller raises ``phy_freq_req`` only during a frequency switch, while
 every rank is in self-refresh, no read or write beat is due and no command is issued. ``phy_freq_set``
 carries the target set (0 to 2) and stays stable from the start of the switch to its end. The PHY answers
-with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls,
-which happens three cycles after the acknowledge rises. From the cycle in which the acknowledge rises every
-timing rule uses the target set. If no acknowledge arrives within ``FREQ.TIMEOUT`` cycles the controller lowers
-``phy_freq_req`` and stays on the old set, and the PHY must then remain at the old operating point. An
-acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req`` is low while the block
-is in reset.
+with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls.
+Every acknowledge that rises while ``phy_freq_req`` is high is taken, and the switch then completes on the
+target set. From the cycle in which the acknowledge rises every timing rule uses the target set.
+
+With ``phy_freq_req`` rising in cycle R and ``FREQ.TIMEOUT`` = N not zero, the time-out ends with cycle
+R + N. The request falls three cycles after the acknowledge rises, or in cycle R + N + 1 if that is earlier,
+so it falls two cycles after an acknowledge in cycle R + N - 1 and one cycle after an acknowledge in cycle
+R + N. If no acknowledge has risen by cycle R + N, the request falls in cycle R + N + 1 and the controller
+stays on the old set, and the PHY must then remain at the old operating point. With N = 0 the controller
+waits without limit. An acknowledge that arrives after the request has fallen is ignored. ``phy_freq_req``
+is low while the block is in reset.
 
 Timing rules
 ------------
@@ -403,6 +408,15 @@ count is suspended. A rank enters self-refresh owing at most one refresh, the in
 the entry decision and the SRE. Refreshes pulled in before the entry are not carried over, and no refresh is
 forced on exit.
 
+In an initialization after the first, refresh goes on during the PHY handshake and between the commands
+of the mode-register table, and every command keeps the timing rules. The previous timing set stays active
+up to the first command of the table, or up to the end of initialization with an empty table. That point
+comes at least max(RFCAB, XSR) cycles of set 0 after every earlier command, and set 0 applies from it on.
+A refresh that is owed when a command of the table is due is issued before that command. No refresh is
+placed within an entry's gap, which lasts the largest of WAIT, MRW and MRD after the entry's command and,
+for an MRR, at least until its data has returned. The owed count therefore stays within L through the table
+as long as I is longer than RPAB + 32 cycles plus the largest of RFCAB, XSR and every entry's gap.
+
 In per-bank mode each REFPB covers one bank pair, banks b and b + 8 in the 16-bank and BG organizations and
 bank b alone with 8 banks. The pairs are refreshed in the fixed rotation 0, 1, ..., 7, which carries on
 across restarts of the count. A pair is therefore due once per rotation of 8 x REFIPB cycles. For each pair,
@@ -499,7 +513,7 @@ Nothing queued is lost or duplicated, and no access is accepted into the queues 
        reported)
      - Request ignored, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 2, ``INT_STATUS.FREQ_ERR`` set
      - Unchanged: the controller keeps running on its active set
-   * - No ``phy_freq_ack`` within ``FREQ.TIMEOUT`` cycles (when TIMEOUT is not zero)
+   * - No ``phy_freq_ack`` by the end of the time-out (when TIMEOUT is not zero)
      - ``phy_freq_req`` falls, ``STATUS.FREQ_ERR`` set, ``STATUS.FREQ_CAUSE`` = 3,
        ``INT_STATUS.FREQ_ERR`` set, no FREQ_DONE
      - The active set is unchanged. The ranks leave self-refresh, refresh restarts as after a switch and
@@ -1849,7 +1863,8 @@ Timing sets
 ~~~~~~~~~~~
 
 The controller runs from an active copy of one timing set. The copy is loaded from set 0 at
-initialization and from the target set at a frequency switch, so you can write every set at any
+initialization (in a later initialization just before the mode-register table, as section "Refresh
+count" states) and from the target set at a frequency switch, so you can write every set at any
 time and a write takes effect only at the next load. After reset the active copy holds the reset
 value of set 0. Fields 30 and 31 are stored but not used.
 
