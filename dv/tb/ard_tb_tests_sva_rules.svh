@@ -207,6 +207,8 @@
     int age = 1024;
     int classes[NPORT];
     longint line = bg_line(0, 40, 0);
+    longint age_read;
+    longint queued;
     longint scheduled;
     longint due_at = -1;
     bit started = 0;
@@ -216,7 +218,7 @@
     bound_classes(classes);
     set_port_qos(RULES_READER, ARD_CLASS_RT, 0, deadline, 0, 16);
     apb_write(ARD_REG_AGE, age);
-    bound_aging(scheduled);
+    bound_aging(age_read, queued, scheduled);
     set_all_knobs(0, 0, 0, 100, 100, 8);
     set_knobs(RULES_READER, 0, 0, 0, 100, 100, 1);
 

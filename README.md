@@ -536,20 +536,25 @@ count the case, and that change needs a design review before its RTL.
 | Item | Reason |
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
-| ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 4,738,690 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
+| ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 8,531,898 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (15,809 cycles with the reset values at 575 MHz). `make test` of the two cases, seed 1, measured 12 cycles to the B and 643 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+27.0 ps on commit 86d61d4), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 86d61d4 misses by -70.4 ps in `u_axi` (the write buffer allocator's round-robin pointer into a port's line count) and by -10.3 ps in `u_qos` (the hold register's valid flag into the write insert's data). The best figure was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed; there `u_axi` met by +4.4 ps. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently. Each of the named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's grant into the RAM byte masks and the ECC cache's line-valid flags have less than 5 ps in some runs and would need a pipeline stage |
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 86d61d4 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (701 s in the `.ci/run` on commit 86d61d4). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
-| Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index. That is above the aging bound S with the reset values (7,260 cycles with one rank, 11,746 with two), but S also adds the cycles in which the aged rules are off (a due entry, an inheriting write), and where those take a read past 16,383 cycles the order among the saturated is by index. No case reaches it |
+| Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72). `top_insert_age_rt_subword` also passed on the RTL before the reserve change, so no case shows the starvation of design review row 69 |
+| Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
+| Lowered refresh limit | The interface specification does not say how soon the owed count must come within REF.LIMIT when the limit is lowered below a rank's count. The top-level refresh checker (`ard_ref_bound_sva`) arms each rank again once its count is within the new limit and sets no time limit for that |
+| Order before a self-refresh entry on idle | With per-bank refresh the scheduler places the PREA of a rank before the refreshes pulled in ahead of its SRE, and may place two PREAs (seen in `top_pwr_sre_prea`: PREA, PREA, REFPB, REFPB, SRE), where the interface specification, section "Power-down and self-refresh on idle", lists the pull-ins first. No timing rule is broken |
+| Refresh count through a frequency switch | The sequencer's SRE and SRX of a switch do not reach the refresh unit, so its internal count runs on while the ranks are in self-refresh for the handshake and restarts from zero at the exit. This is not seen at the slot interface, where the device model checks the owed count at every SRE |
+| Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index, so the interface specification states the aging bounds only where the queue waits Q and Q_w are at most 16,383 cycles. With one rank and the reset values at 575 MHz Q is 10,501 cycles. With two ranks Q is 19,685 cycles, past the saturation, so no bound is given for a best-effort or low-latency read with two ranks at the reset values. A wider wait count was not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M34, M74, M91, M92, M96, M139, M141, M145 and M146 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All but M146 are defaults, reset values or loads of fields that are reloaded before they are read. M146 joins the write drain of an ECC write-back and that of a held port write with AND in place of OR, and no case, in a trial of four ECC-on cases as well as its own test, shows a wait that only one drain ends. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
-| Read bursts open per port | The interface specification allows four accepted read bursts without a finished R transfer per port, but it does not give the depth of the AR FIFO and split stages in front of them, so the number of AR handshakes a port takes before it stalls cannot be checked from the specification. `top_axi_long` (`make test`) saw up to 10 AR handshakes without their RLAST at one port and prints the figure without a limit |
+| Read bursts open per port | The interface specification (section "Requests and responses") gives the depths in front of the burst table: a running port takes at least eight AR transfers before `s_arready` falls and holds at most 12 bursts without their RLAST. `top_axi_long` (`make test`) saw up to 10 AR handshakes without their RLAST at one port and prints the figure without checking it against that limit |
 | Verilator coverage exclusions | `dv/coverage/testbench_off.vlt` names the testbench and checker files exactly, because Verilator matches its file patterns before `../` is resolved, and a wildcard such as `dv/tb/*` also turned off every RTL line |
 | Simulator fold of the top-level bench | The top-level bench keeps the simulator's fold. A run can leave the compile cache marked slow, after which its runs go unfolded; `dv/run_tests.py` then moves the bench's later runs to a cache of its own in plain form. Which runs leave the mark is not fixed per case |
