@@ -47,8 +47,8 @@ command-slot PHY interface that carries two commands per cycle.
   row-command sub-controller per rank with open, closed and idle-timer page policies.
 - Every timer of the timing set checked before a command is placed in one of two slots per cycle.
 - All-bank and per-bank refresh with postponement, pull-in and rank staggering.
-- Three traffic classes with deadlines, token-bucket regulators, aging and outstanding-read limits. Aged
-  reads and writes get turns of the data bus against the other direction's watermarks and drains. A due
+- Three traffic classes with deadlines, token-bucket regulators, aging at the insert arbiters and in the
+  queues, and outstanding-read limits. Aged reads and writes get turns of the data bus against the other direction's watermarks and drains. A due
   real-time read passes its priority to the writes it waits for and to the older reads of their line; with
   ECC on a late one also passes it to a sub-word write's RMW fill and to the check-byte lookups of that
   chain. With ECC on at most one unissued write per line is queued.
@@ -99,9 +99,9 @@ left out, and `make regress` runs them. It ends with `N passed, N failed`, and c
 | `make model` | Murphi models of the ordering protocol (needs the `rumur` package; not run in CI) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit for ASAP7 at the slow and fast corners (needs `FLOW_HOME`; not run in CI) |
 
-The last `make regress` passed on commit 86d61d4: 505 runs passed and none failed, and `top_cnt_idle_ref`
-failed in both simulators as its listed known issue. It took about 7 minutes of wall time with seven jobs
-and 3,145 s of CPU time (simulator runs 1,663 s, Verilator builds 381 s and runs 1,101 s).
+The last `make regress` passed on commit 86d61d4, an earlier RTL: 505 runs passed and none failed, and
+`top_cnt_idle_ref` failed in both simulators as its listed known issue. It took about 7 minutes of wall time
+with seven jobs and 3,145 s of CPU time. It has not been run on the current RTL.
 
 CI runs `.ci/run`, which installs its packages, starts `make formal` in the background and runs lint,
 elab, test, coverage and mutants beside it, with job counts from the core count, and prints each stage's
@@ -109,23 +109,19 @@ wall and CPU time. It prints the CPU time of the whole run beside its target of 
 cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two cores). The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
 
-The whole `.ci/run` on a clean clone of commit 86d61d4 with an empty `HOME`, on an eight-core machine that
-also ran `make synth`, `make gate` and `make pnr` at a low priority, passed in 901 s of wall time and 4,291 s
-of CPU time, 35 minutes over two cores against the target of 75. A run on commit dfa6918, before the
-scheduler's column hold and the last cases, took 689 s and 3,722 s on the same machine with other work
-beside it. The last run, on commit 2bb34af (the same RTL with mutant rows M139 to M146 added), passed on
-the idle machine in 801 s of wall time and 4,214 s of CPU time (test 2,192 s, formal 1,024 s, mutants
-975 s), with the same test, coverage and proof results, and `make mutants` killed 98 of the 113 rows, proved
-5 equivalent, and left M25 waived and 9 listed survivors.
+The whole `.ci/run` on a clean clone of commit cd01e05 with an empty `HOME`, on an eight-core machine that
+also ran `make synth`, `make gate` and `make pnr` at a low priority, passed in 1,259 s of wall time and
+6,588 s of CPU time, 54 minutes over two cores against the target of 75. The commits after cd01e05 change
+only the README.
 
 | Stage | Wall | CPU | Result |
 |---|---|---|---|
-| lint | 21 s | 20 s | pass |
-| elab | 0 s | 0 s | pass |
-| test (`make formal` started beside it) | 487 s | 2,247 s | pass: 383 runs passed, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
-| coverage | 3 s | 2 s | pass |
-| formal (its wait; the proofs ran 701 s beside the regression) | 190 s | 1,074 s | pass: 11 jobs passed, `rt_deep` failed as listed |
-| mutants | 200 s | 947 s | pass: 94 killed, 5 proved equivalent, 1 waived, 5 listed survivors |
+| lint | 27 s | 23 s | pass |
+| elab | 1 s | 1 s | pass |
+| test (`make formal` started beside it) | 876 s | 3,760 s | pass: 420 runs passed, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
+| coverage | 4 s | 5 s | pass |
+| formal (its wait; the proofs ran 998 s beside the regression) | 89 s | 1,360 s | pass: 11 jobs passed, `rt_deep` failed as listed |
+| mutants | 261 s | 1,437 s | pass: 99 killed, 5 proved equivalent, 1 waived, 9 listed survivors |
 
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
@@ -134,25 +130,29 @@ The tools that the flow names (simulator, synthesis and layout) are called only 
 
 Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
 test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from the
-whole `.ci/run` on a clean clone of commit 86d61d4.
+whole `.ci/run` on a clean clone of commit cd01e05.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 65.1% (65.6% in Verilator; 67.3% before the aged turns) | `top_util_rand` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 64.2% (64.6% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,123 cycles, the ECC-on bound in `doc/design.rst` | 531 cycles | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,118 cycles, the ECC-on bound in `doc/design.rst` | 571 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.0% (44.1% before the row hold of ready hits, `doc/design.rst`) | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.6% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (26,063,306 cycles on seed 1) | 7,727 cycles (7,097 on seed 2 in Verilator; 52,991 before the write drain and the lookup rotation) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 7,396 cycles (6,211 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
-| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 7,204 cycles | 1,295 best-effort, 1,263 low-latency (about 35,000 before the aged turns) | `top_age_wr_load` |
-| The same with ECC on | S plus the ECC fill wait, 15,697 cycles | 1,600 best-effort, 1,528 low-latency | `top_age_wr_load_ecc` |
-| Held port write under other ports' write streams, ECC on | reported only | 1,324 cycles (41,465 before the aged turns) | `top_ecc_wr_stall` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 72.1% | `top_ecc_util_seq` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.1% | `top_ecc_util_rand` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,714 cycles on seed 1) | 7,817 cycles (6,110 on seed 2 in Verilator) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 7,414 cycles (5,574 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
+| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 21,106 cycles | 1,864 best-effort, 1,836 low-latency (3,554 and 5,954 in Verilator) | `top_age_wr_load` |
+| The same with ECC on | S plus the ECC fill wait F, 35,594 cycles | 1,849 best-effort, 1,206 low-latency | `top_age_wr_load_ecc` |
+| Held port write under other ports' write streams, ECC on | reported only | 1,415 cycles | `top_ecc_wr_stall` |
 | Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
+| Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 271 cycles (none in 30,000 cycles before aging at the insert) | `top_insert_age_wr` |
+| Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 584 cycles (none in 36,000 cycles before aging at the insert) | `top_insert_age_rd` |
+| Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 605 cycles | `top_insert_age_ll_rt` |
+| Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 555 cycles | `top_insert_age_held_wr` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
 with row-missing reads, full and partial writes and same-line chains. The testbench computes the bound of
@@ -163,54 +163,54 @@ fails on any read that exceeds it. The due-read checker bound into the scheduler
 from the cycle a read falls due. A further real-time read ahead of the checked one adds a
 precharge-activate term and that read's own additions, and where a case cannot tell which reads are ahead,
 each is taken to carry the checked read's additions. The table gives the worst latency from the AR handshake
-to the last R beat in the `make test` run of the `.ci/run` on commit 86d61d4: seed 1 in the simulator and
+to the last R beat in the `make test` run of the `.ci/run` on commit cd01e05: seed 1 in the simulator and
 seeds 1 to 4 in Verilator in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose seeds 2 and 4 pick
 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms,
-which is why their bounds are far above the ECC-off D + 284 and ECC-on D + 468 of a read with no same-line
-write. The two-due-read cases give D1 and D2 apart.
+which is why their bounds are far above the ECC-off D + 285 and ECC-on D + 469 of a read with no same-line
+write. The front end of the bound counts 2 + 2k cycles for k ports programmed real-time. The two-due-read cases give D1 and D2 apart.
 
 | Case | Settings | Bound (cycles) | Worst, simulator (seed 1) | Worst, Verilator (seeds 1 to 4) |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 284 | 247 | 255 / 250 / 272 / 244 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 398 | 162 | 167 / 183 / 168 / 180 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1223 | 349 | 300 / 375 / 353 / 327 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 427 | 242 | 248 / 248 / 252 / 251 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1859 | 189 | 179 / 198 / 186 / 192 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 280 | 249 | 242 / 250 / 217 / 224 |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 284 | 221 | 206 / 244 / 253 / 244 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 607 | 380 | 379 / 375 / 404 / 394 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 468 | 308 | 312 / 294 / 307 / 307 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1134 | 247 | 274 / 265 / 252 / 228 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2549 | 257 | 236 / 228 / 248 / 240 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 987 | 349 | 287 / 322 / 301 / 330 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1890 | 383 | 411 / 387 / 426 / 431 |
-| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 468 | 298 | 303 / 299 / 319 / 322 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 224 / 387 | 218 | 232 / 149 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1750 | 393 | 404 / 395 / 368 / 414 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1878 | 539 | 519 / 554 / 536 / 552 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1358 | 312 | 325 / 307 / 285 / 320 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1486 | 407 | 423 / 422 / 403 / 419 |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 468 | 151 | 156 / 149 / 163 / 155 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1089 | 275 | 274 / 308 / 279 / 269 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1217 | 430 | 463 / 444 / 449 / 369 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1750 | 144 | 257 / 144 / 147 / 143 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1878 | 419 | 467 / 384 / 500 / 400 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1750 | 436 | 383 / 398 / 418 / 360 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1878 | 527 | 536 / 510 / 507 / 513 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1358 | 311 | 332 / 288 / 324 / 307 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1486 | 419 | 440 / 407 / 441 / 419 |
-| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1215 | 356 | 341 / 359 / 361 / 315 |
-| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 663 | 327 | 335 / 337 / 338 / 326 |
-| `top_rt_two_due_chain` D1 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1154 | 182 | 182 |
-| `top_rt_two_due_chain` D2 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1154 | 217 | 217 |
-| `top_rt_two_due_write_chain` D1 | the same with a chain of 9 writes of the line | 1154 | 326 | 326 |
-| `top_rt_two_due_write_chain` D2 | the same with a chain of 9 writes of the line | 1154 | 361 | 361 |
-| `top_rt_due_hit_stream` D1 | the same while a best-effort port keeps reading the open row | 1154 | 182 | 182 |
-| `top_rt_due_hit_stream` D2 | the same while a best-effort port keeps reading the open row | 1154 | 217 | 217 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 6343 | 406 | 442 / 442 / 425 / 463 |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 284 | 235 | 235 / 235 / 238 / 235 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 203 | 151 | 155 / 151 / 151 / 151 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 160 | 127 | 118 / 119 / 123 / 127 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 285 | 239 | 249 / 252 / 254 / 257 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 399 | 161 | 182 / 157 / 193 / 170 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1224 | 381 | 378 / 379 / 304 / 322 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 428 | 244 | 259 / 241 / 247 / 225 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1860 | 168 | 182 / 171 / 182 / 182 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 281 | 244 | 230 / 236 / 244 / 249 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 285 | 233 | 232 / 260 / 256 / 252 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 608 | 393 | 421 / 391 / 383 / 389 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 469 | 311 | 333 / 291 / 321 / 330 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1135 | 235 | 257 / 276 / 231 / 238 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2550 | 235 | 280 / 250 / 257 / 246 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 988 | 289 | 282 / 336 / 320 / 290 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1891 | 399 | 509 / 391 / 364 / 355 |
+| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 469 | 315 | 327 / 299 / 322 / 338 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 388 (seed 1) / 225 (seed 3) | 238 | 223 / 160 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1751 | 419 | 379 / 405 / 408 / 368 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1879 | 516 | 557 / 550 / 538 / 563 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1359 | 304 | 325 / 304 / 308 / 314 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1487 | 397 | 419 / 421 / 424 / 416 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 469 | 155 | 153 / 164 / 158 / 158 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1090 | 287 | 291 / 282 / 322 / 304 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1218 | 413 | 427 / 416 / 421 / 401 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1751 | 145 | 344 / 149 / 312 / 147 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1879 | 473 | 408 / 415 / 523 / 378 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1751 | 405 | 432 / 413 / 382 / 397 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1879 | 540 | 574 / 539 / 544 / 494 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1359 | 319 | 322 / 307 / 314 / 310 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1487 | 431 | 412 / 414 / 421 / 443 |
+| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1216 | 339 | 374 / 372 / 328 / 346 |
+| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 664 | 330 | 345 / 313 / 324 / 343 |
+| `top_rt_two_due_chain` D1 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1155 | 182 | 182 |
+| `top_rt_two_due_chain` D2 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1155 | 217 | 217 |
+| `top_rt_two_due_write_chain` D1 | the same with a chain of 9 writes of the line | 1155 | 326 | 326 |
+| `top_rt_two_due_write_chain` D2 | the same with a chain of 9 writes of the line | 1155 | 361 | 361 |
+| `top_rt_due_hit_stream` D1 | the same while a best-effort port keeps reading the open row | 1155 | 184 | 184 |
+| `top_rt_due_hit_stream` D2 | the same while a best-effort port keeps reading the open row | 1155 | 219 | 219 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 6344 | 435 | 418 / 422 / 442 / 415 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 285 | 235 | 235 / 235 / 235 / 235 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 204 | 153 | 153 / 153 / 153 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 161 | 121 | 122 / 130 / 123 / 123 |
 
 ## Proofs
 
@@ -223,21 +223,21 @@ on smtbmc with bitwuzla, and the other jobs on smtbmc with yices.
 
 | Job | What it proves | Result | Depth | Run time |
 |---|---|---|---|---|
-| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 21 s |
-| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 29 s |
-| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 23 s |
-| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 53 s |
-| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 84 s |
-| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 41 s |
-| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 156 s |
-| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 83 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 152 s |
-| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 82 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 223 s |
-| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 701 s |
+| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 64 s |
+| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 63 s |
+| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 25 s |
+| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 136 s |
+| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 192 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 69 s |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 337 s |
+| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 183 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 316 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 180 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 432 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 998 s |
 
-The run times are the wall times of the jobs in the `.ci/run` on commit 86d61d4, eight at a time beside
-the regression. The whole stage took 1,074 s of processor time. Every job has a deliberate test bug in
+The run times are the wall times of the jobs in the `.ci/run` on commit cd01e05, eight at a time beside
+the regression and a layout run. The whole stage took 1,360 s of processor time. Every job has a deliberate test bug in
 `dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132, M133 and M137), which `make mutants`
 applies to a copy and runs against its job, and each is killed with a counterexample. `rt_deep` has none,
 because it fails on the unmodified RTL. M136 and M138, on the column hold of a bank with a due miss, are
@@ -248,14 +248,16 @@ aimed at `fv_sch bmc`, changes only the timing of the row pick and is now caught
 
 ## Coverage and mutants
 
-`make coverage` in the `.ci/run` on commit 86d61d4 read the Verilator leg of `make test` (252 passing
-runs): 99.6% of the RTL's lines (4,740 of 4,757) and 99.0% of its branch arms (1,888 of 1,908) are hit, and
-all 92 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
+`make coverage` in the `.ci/run` on commit cd01e05 read the Verilator leg of `make test` (272 passing
+runs): 99.7% of the RTL's lines (4,809 of 4,824) and 99.0% of its branch arms (1,931 of 1,951) are hit, and
+all 94 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
 the inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE
 and SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
 outstanding-read limit, the cap of eight line lookups full while a sub-word write waits, and the seven
 counter categories) are hit. The testbench files and bound checkers are not counted for lines and branches
-(`dv/coverage/testbench_off.vlt`); their cover points are.
+(`dv/coverage/testbench_off.vlt`); their cover points are. The one exclusion inside an RTL file, the
+recovery arm of the sequencer's state register, is named in `dv/coverage/exclusions.txt` by the text of its
+lines, and the report fails when that text is found in no place or in more than one.
 
 The mutant table holds 114 rows, M02 to M147, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
@@ -265,15 +267,15 @@ included, the longest jobs first, and prints the counts. It fails on a survivor 
 known, on a row that is not run, and when more than two rows are waived. `doc/test_plan.rst` lists the
 rows and how they were drawn.
 
-In the `.ci/run` on commit 86d61d4, `make mutants` ran all 105 rows in 200 s of wall time and 947 s of
-processor time. It killed 94 rows, among them M116 to M118 (the auto-precharge and distance-limit rules of
+In the `.ci/run` on commit cd01e05, `make mutants` ran all 114 rows in 261 s of wall time and 1,437 s of
+processor time. It killed 99 rows, among them M147 (the refresh urgency hidden from the row pick, through
+the restored refresh-limit check of `top_rt_race_d0_pb_575_lim1`) and, in earlier runs, among them M116 to M118 (the auto-precharge and distance-limit rules of
 the scheduler bench's timing checker), M120 (the power-down exit wait, through the reads queued after a
 PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of `top_ecc_cap_subword`), M132 and
 M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a bank with a due miss and the
 stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`). eqy proved M09, M20, M37, M100
-and M101 equivalent. M25 is waived, and M34, M74, M91, M92 and M96 survive as listed known issues. A
-later draw gave one row to each RTL file that had none (M139 to M146). `make mutants MUTANTS_ONLY=...` on
-them killed M140, M142, M143 and M144, and M139, M141, M145 and M146 survive as listed known issues. A
+and M101 equivalent. M25 is waived, and M34, M74, M91, M92, M96, M139, M141, M145 and M146 survive as
+listed known issues. A
 row's failure counts as a kill only where the same seed, or the same proof, passes without the fault.
 
 ## Synthesis
@@ -285,24 +287,24 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run, on commit 86d61d4.
+describes the reports. The figures below are those of the last run, on commit cd01e05.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +27.0 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -70.4 ps (see known issues) |
-| Cells, of which registers | 506,374, of which 83,054 |
-| Cell area, macros included | 75,597 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +7.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -26.4 ps (see known issues) |
+| Cells, of which registers | 509,640, of which 83,272 |
+| Cell area, macros included | 76,059 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 3.0 minutes on two threads, at a low priority beside a whole `.ci/run` (0.7 to 1.1 minutes on an idle machine) |
+| Run time | 7.9 minutes on four threads, at a low priority beside a whole `.ci/run` and `make pnr` (0.7 to 1.1 minutes on an idle machine in earlier runs) |
 
-The worst path of each unit with an ideal clock, in ps: `u_axi` -70.4 (the write buffer allocator's
-round-robin pointer into a port's line count), `u_qos` -10.3 (the hold register's valid flag into the write
-insert's data), `u_sch` +12.3, `u_csr` +18.7, `u_txq` +38.1, `u_ecc` +76.7, `u_bnk` +77.7, and every other
-unit above +160. The run before, on the RTL of the synthesis rework and before the scheduler's column hold
-and stage-two check, gave +17.0 ps with the layout estimate and -12.5 ps with an ideal clock, with `u_bnk`
-the only unit that missed and `u_axi` at +4.4 ps. The scheduler change touched neither `u_axi` nor `u_qos`,
-so the swing of the other units' worst paths between runs is more than 75 ps.
+The worst path of each unit with an ideal clock, in ps: `u_sch` -26.4 (the queue's allocated read index
+into the column picker's stage-one bank register), `u_axi` -23.6 (the write insert's park flag into a write
+buffer byte mask), `u_txq` -7.6 (the ECC lookup's wait flag into its pick), `u_qos` +15.7, `u_bnk` +76.5,
+`u_ecc` +80.1, `u_csr` +81.7, and every other unit above +200. The run before, on commit 86d61d4, gave
++27.0 ps with the layout estimate and -70.4 ps with an ideal clock in `u_axi` and -10.3 ps in `u_qos`. The
+changes since touched neither `u_sch` nor `u_axi`, so the swing of a unit's worst path between runs is
+again tens of picoseconds.
 
 The synthesis rework changed the paths below. The figures before are from a `make synth` run on the RTL
 before the rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are
@@ -413,54 +415,54 @@ which leaves 14,498 cells of own logic in `ard_ecc_cache`.
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
 checked and are positive for every unit. Every row comes from one `make pnr PNR_CORES=1 PNR_PARALLEL=3`
-over the whole unit list on commit 86d61d4, with the stock flow, run at a low priority beside a whole
-`.ci/run` on the same machine. An earlier run of the same list on commit 472daea took 10.1 minutes of wall
-time and 1,408 s of CPU time. The run times include synthesis, the cut and the equivalence proof. A cell count in the own-logic rows leaves out the
+over the whole unit list on commit cd01e05, with the stock flow, run at a low priority beside a whole
+`.ci/run` and `make synth` on the same machine, in about 12.5 minutes of wall time. The run times include
+synthesis, the cut and the equivalence proof. No ECO or metal change was made, so no such script exists. A cell count in the own-logic rows leaves out the
 black-box instances.
 
 | Unit | Cells (synthesis / placed) | Routed | Router DRC | WNS setup, WC | TNS setup, WC | Worst hold, BC | Equivalence | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 0.4 min |
-| `u_seq` | 660 / 867 | yes | 0 | 276.6 | 0.0 | 12.3 | pass | 0.4 min |
-| `u_ref` | 665 / 820 | yes | 0 | 172.2 | 0.0 | 13.8 | pass | 0.4 min |
-| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 0.4 min |
-| `u_phy` | 2,514 / 3,699 | yes | 0 | 605.6 | 0.0 | 10.5 | pass | 0.5 min |
-| `u_dp` | 12,631 / 14,765 | yes | 0 | 237.1 | 0.0 | 10.1 | pass | 0.7 min |
-| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.2 min |
-| `u_qos` | 33,589 / 40,397 | yes | 0 | 71.5 | 0.0 | 10.8 | pass | 1.3 min |
-| `u_csr` | 21,826 / 25,391 | yes | 0 | 216.4 | 0.0 | 9.4 | pass | 0.9 min |
-| `ard_axi_rsplit` | 2,086 / 2,397 | yes | 0 | 55.2 | 0.0 | 14.1 | pass | 0.4 min |
-| `ard_axi_wport` | 4,170 / 4,850 | yes | 0 | 102.5 | 0.0 | 11.7 | pass | 0.5 min |
-| `ard_axi_rport` | 7,894 / 9,337 | yes | 0 | 297.9 | 0.0 | 11.2 | pass | 0.6 min |
-| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 0.9 min |
-| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.2 min |
-| `ard_axi:-ard_axi_wport,-ard_axi_rsplit,-ard_axi_rport,-ard_axi_wbuf,-ard_axi_rbuf` | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.4 min |
-| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.4 min |
-| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.4 min |
-| `ard_txq_ecc` | 17,596 / 23,074 | yes | 0 | 140.6 | 0.0 | 10.1 | pass | 1.0 min |
-| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 0.9 min |
-| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.1 min |
-| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 0.9 min |
-| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.1 min |
-| `ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc` | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.3 min |
-| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.2 min |
-| `ard_sch_col` | 17,399 / 26,172 | yes | 0 | 220.0 | 0.0 | 16.0 | pass | 1.0 min |
-| `ard_sch_row` | 23,663 / 29,547 | yes | 0 | 142.1 | 0.0 | 12.9 | pass | 1.2 min |
-| `ard_sch_row:RANK=1` | 24,092 / 30,239 | yes | 0 | 128.0 | 0.0 | 13.1 | pass | 1.2 min |
-| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 29,687 / 36,415 | yes | 0 | 67.2 | 0.0 | 12.9 | pass | 1.2 min |
-| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.3 min |
-| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.5 min |
-| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.4 min |
-| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.5 min |
-| `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 0.3 min |
-| `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 0.3 min |
-| `ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look,-ard_ecc_cache_line` | 14,498 / 26,618 | yes | 0 | 172.3 | 0.0 | 11.5 | pass | 0.9 min |
-| `ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub` | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.2 min |
-| `ard_ddrc:-ard_rst_sync,-ard_csr,-ard_seq,-ard_axi,-ard_map,-ard_qos,-ard_txq,-ard_sch,-ard_bnk,-ard_ref,-ard_phy,-ard_dp,-ard_ecc` | 407 / 1,026 | yes | 0 | 253.0 | 0.0 | 52.4 | pass | 0.3 min |
+| `u_rst_sync` | 5 / 11 | yes | 0 | 1062.2 | 0.0 | 11.1 | pass | 0.5 min |
+| `u_seq` | 748 / 992 | yes | 0 | 238.6 | 0.0 | 12.8 | pass | 0.5 min |
+| `u_ref` | 665 / 820 | yes | 0 | 172.2 | 0.0 | 13.8 | pass | 0.5 min |
+| `u_map` | 1,001 / 2,145 | yes | 0 | 76.4 | 0.0 | 19.3 | pass | 0.6 min |
+| `u_phy` | 2,514 / 3,699 | yes | 0 | 605.6 | 0.0 | 10.5 | pass | 0.6 min |
+| `u_dp` | 12,631 / 14,765 | yes | 0 | 237.1 | 0.0 | 10.1 | pass | 0.9 min |
+| `u_bnk` | 23,621 / 27,139 | yes | 0 | 53.0 | 0.0 | 12.5 | pass | 1.9 min |
+| `u_qos` | 34,605 / 41,582 | yes | 0 | 61.9 | 0.0 | 15.0 | pass | 2.0 min |
+| `u_csr` | 21,925 / 25,632 | yes | 0 | 203.2 | 0.0 | 8.3 | pass | 1.4 min |
+| `ard_axi_rsplit` | 2,086 / 2,397 | yes | 0 | 55.2 | 0.0 | 14.1 | pass | 0.6 min |
+| `ard_axi_wport` | 4,170 / 4,850 | yes | 0 | 102.5 | 0.0 | 11.7 | pass | 0.6 min |
+| `ard_axi_rport` | 7,894 / 9,337 | yes | 0 | 297.9 | 0.0 | 11.2 | pass | 0.8 min |
+| `ard_axi_wbuf` | 8,563 / 11,297 | yes | 0 | 127.0 | 0.0 | 12.6 | pass | 1.3 min |
+| `ard_axi_rbuf` | 13,759 / 16,894 | yes | 0 | 58.4 | 0.0 | 12.1 | pass | 1.7 min |
+| `ard_axi:-ard_axi_wport,-ard_axi_rsplit,-ard_axi_rport,-ard_axi_wbuf,-ard_axi_rbuf` | 61 / 81 | yes | 0 | 943.8 | 0.0 | 12.8 | pass | 0.5 min |
+| `ard_txq_free` | 245 / 321 | yes | 0 | 90.5 | 0.0 | 13.8 | pass | 0.5 min |
+| `ard_txq_free:N=32,W=5` | 144 / 187 | yes | 0 | 555.3 | 0.0 | 13.4 | pass | 0.5 min |
+| `ard_txq_ecc` | 17,596 / 23,074 | yes | 0 | 140.6 | 0.0 | 10.1 | pass | 1.4 min |
+| `ard_txq_rq` | 19,428 / 26,915 | yes | 0 | 196.6 | 0.0 | 19.4 | pass | 1.2 min |
+| `ard_txq_wq` | 23,554 / 31,358 | yes | 0 | 149.5 | 0.0 | 13.8 | pass | 1.5 min |
+| `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 1.4 min |
+| `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 1.7 min |
+| `ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc` | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.5 min |
+| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.4 min |
+| `ard_sch_col` | 17,399 / 26,172 | yes | 0 | 220.0 | 0.0 | 16.0 | pass | 1.6 min |
+| `ard_sch_row` | 23,663 / 29,547 | yes | 0 | 142.1 | 0.0 | 12.9 | pass | 1.8 min |
+| `ard_sch_row:RANK=1` | 24,092 / 30,239 | yes | 0 | 128.0 | 0.0 | 13.1 | pass | 1.8 min |
+| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 29,687 / 36,415 | yes | 0 | 67.2 | 0.0 | 12.9 | pass | 2.0 min |
+| `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.5 min |
+| `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 0.8 min |
+| `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 0.6 min |
+| `ard_ecc_cache_ent` | 11,368 / 12,617 | yes | 0 | 127.5 | 0.0 | 13.6 | pass | 0.9 min |
+| `ard_ecc_cache_look` | 1,916 / 3,646 | yes | 0 | 106.1 | 0.0 | 12.6 | pass | 0.5 min |
+| `ard_ecc_cache_line` | 3,059 / 4,041 | yes | 0 | 292.5 | 0.0 | 22.7 | pass | 0.6 min |
+| `ard_ecc_cache:-ard_ecc_cache_ent,-ard_ecc_cache_wbb,-ard_ecc_cache_look,-ard_ecc_cache_line` | 14,498 / 26,618 | yes | 0 | 172.3 | 0.0 | 11.5 | pass | 1.5 min |
+| `ard_ecc:-ard_ecc_cache,-ard_ecc_chkq,-ard_ecc_scrub` | 551 / 952 | yes | 0 | 553.6 | 0.0 | 11.1 | pass | 0.5 min |
+| `ard_ddrc:-ard_rst_sync,-ard_csr,-ard_seq,-ard_axi,-ard_map,-ard_qos,-ard_txq,-ard_sch,-ard_bnk,-ard_ref,-ard_phy,-ard_dp,-ard_ecc` | 407 / 1,026 | yes | 0 | 253.0 | 0.0 | 52.4 | pass | 0.5 min |
 
 All 37 rows pass, so every cell of the design is in a row that is laid out. `ard_txq_ins` passes setup by
 only 9.1 ps, on paths from its address inputs through to its outputs within the 500 ps port budgets.
-`u_qos` has 33,589 cells from synthesis, below the limit, but 40,397 once placed with its buffers and
+`u_qos` has 34,605 cells from synthesis, below the limit, but 41,582 once placed with its buffers and
 clock tree.
 
 The two AXI buffers (`ard_axi_wbuf` and `ard_axi_rbuf`) are the only units with register-file macros,
@@ -487,14 +489,14 @@ control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both 
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
 top-level cases. It is not run in CI. The two default cases ran on the netlist of the `make synth` run on
-commit 86d61d4. The three further cases ran with `GATE_CASES` on the netlist of the run before, on the RTL
-before the scheduler's column hold and stage-two check.
+commit cd01e05. The three further cases ran with `GATE_CASES` on an earlier netlist, on the RTL before the
+scheduler's column hold and stage-two check, and were not run again.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, two threads) | 3.0 minutes, beside a whole `.ci/run` |
-| `top_smoke`, seed 1 | pass, 557 checks, 4 s |
-| `top_ecc_smoke`, seed 1 | pass, 559 checks, 9 s |
+| Synthesis (`make synth`, four threads) | 7.9 minutes, beside a whole `.ci/run` and `make pnr` |
+| `top_smoke`, seed 1 | pass, 567 checks, 14 s |
+| `top_ecc_smoke`, seed 1 | pass, 569 checks, 17 s |
 | Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
 | `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`, earlier netlist) | pass, in 41 s, 25 s and 10 s |
 
@@ -504,22 +506,23 @@ the sequencer's state flops.
 
 ## Release 1.0
 
-Release 1.0 is not made, because the real-time bound is not proved (see the table). Every check of the
-requirements was run on commit 86d61d4, the last RTL, and the table gives its result there.
+Release 1.0 is not made, because the real-time bound is not proved (see the table). The checks of the
+requirements were run on commit cd01e05, the last RTL, except `make regress` and `make model`, whose last
+runs were on commit 86d61d4, an earlier RTL. The table gives each result and its commit.
 
-| Check | Target | Result on commit 86d61d4 |
+| Check | Target | Result |
 |---|---|---|
-| Lint | `make lint` | pass (Verilator `-Wall` and slang, both builds) |
-| Elaboration | `make elab` | pass (no latch, loop, undriven or multiply driven net) |
-| Regression | `make test` | pass: 383 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
-| Full regression | `make regress` | pass: 505 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
-| Coverage | `make coverage` | pass: 99.6% of lines, 99.0% of branch arms, 92 of 92 cover points |
-| Proofs | `make formal` | 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
-| Mutants | `make mutants` | pass: 94 of 105 rows killed, 5 proved equivalent, 1 waived, 5 listed survivors; on commit 2bb34af, with M139 to M146 added, 98 of 113 killed and 9 listed survivors |
-| Protocol models | `make model` | 15 passed, 0 failed (run outside CI) |
-| Synthesis and timing | `make synth` | layout estimate +27.0 ps; ideal clock -70.4 ps in `u_axi` and -10.3 ps in `u_qos` (missed, listed) |
-| Layout and equivalence | `make pnr` | 37 of 37 rows pass at WC and BC, each with its routed netlist proved equal to its RTL |
-| Gate level | `make gate` | `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
+| Lint | `make lint` | pass on cd01e05 (Verilator `-Wall` and slang, both builds) |
+| Elaboration | `make elab` | pass on cd01e05 (no latch, loop, undriven or multiply driven net) |
+| Regression | `make test` | pass on cd01e05: 420 runs, 0 failed, `top_cnt_idle_ref` failed in both simulators as listed |
+| Full regression | `make regress` | not run on the current RTL; passed on 86d61d4 with 505 runs |
+| Coverage | `make coverage` | pass on cd01e05: 99.7% of lines, 99.0% of branch arms, 94 of 94 cover points |
+| Proofs | `make formal` | on cd01e05, 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
+| Mutants | `make mutants` | pass on cd01e05: 99 of 114 rows killed, 5 proved equivalent, 1 waived, 9 listed survivors |
+| Protocol models | `make model` | not run on the current RTL; 15 passed, 0 failed on 86d61d4 (run outside CI) |
+| Synthesis and timing | `make synth` | on cd01e05, layout estimate +7.0 ps; ideal clock -26.4 ps in `u_sch`, -23.6 ps in `u_axi` and -7.6 ps in `u_txq` (missed, listed) |
+| Layout and equivalence | `make pnr` | 37 of 37 rows pass on cd01e05 at WC and BC, each with its routed netlist proved equal to its RTL |
+| Gate level | `make gate` | on cd01e05, `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
 
 The known-issues list below holds no case of wrong data returned without an error response and no
 transaction that never completes. Every feature of the Features list is exercised by a top-level case, except
@@ -537,11 +540,11 @@ count the case, and that change needs a design review before its RTL.
 |---|---|
 | Poisoned words and forwarding | A write entry with a poisoned word is never a forward source; a read of it waits for the write and gets SLVERR from the DRAM copy, rather than a forward with SLVERR |
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 8,531,898 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
-| Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (15,809 cycles with the reset values at 575 MHz). `make test` of the two cases, seed 1, measured 12 cycles to the B and 643 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
+| Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (35,818 cycles with the reset values at 575 MHz). `make test` of the case, seed 1, measured 12 cycles to the B and 644 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+27.0 ps on commit 86d61d4), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 86d61d4 misses by -70.4 ps in `u_axi` (the write buffer allocator's round-robin pointer into a port's line count) and by -10.3 ps in `u_qos` (the hold register's valid flag into the write insert's data). The best figure was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed; there `u_axi` met by +4.4 ps. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently. Each of the named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's grant into the RAM byte masks and the ECC cache's line-valid flags have less than 5 ps in some runs and would need a pipeline stage |
-| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 86d61d4 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 40,397 cells once placed, from 33,589 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (701 s in the `.ci/run` on commit 86d61d4). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+7.0 ps on commit cd01e05), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit cd01e05 misses by -26.4 ps in `u_sch` (the queue's allocated read index into the column picker's stage-one bank register), by -23.6 ps in `u_axi` (the write insert's park flag into a write-buffer byte mask) and by -7.6 ps in `u_txq` (the ECC lookup's wait flag into its pick). The run on commit 86d61d4 missed by -70.4 ps in `u_axi` and -10.3 ps in `u_qos`. The best figure was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed; there `u_axi` met by +4.4 ps. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently. Each of the named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's grant into the RAM byte masks and the ECC cache's line-valid flags have less than 5 ps in some runs and would need a pipeline stage |
+| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit cd01e05 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (998 s in the `.ci/run` on commit cd01e05). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72). `top_insert_age_rt_subword` also passed on the RTL before the reserve change, so no case shows the starvation of design review row 69 |
 | Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
