@@ -284,9 +284,9 @@ fill was uncorrectable.
      - The ``top_rt_*`` settings with ``+rt_ecc``: ECC on with a zero background, and the scrubber reading
        the whole data range every 500 cycles (``+rt_scrub_rate``). Every read is checked against the
        bound of the design document for the case with one ECC fill and one write-back added, for example
-       468 cycles at deadline 0 with one rank at 575 MHz. Each further outstanding real-time read adds one
+       469 cycles at deadline 0 with one rank at 575 MHz. Each further outstanding real-time read adds one
        precharge-activate and its own fill and write-back, so with four reads outstanding the fill and
-       write-back are counted four times (1,134 cycles at deadline 0, one rank, per-bank refresh, 575 MHz,
+       write-back are counted four times (1,135 cycles at deadline 0, one rank, per-bank refresh, 575 MHz,
        ``top_rt_ecc_d0_4rd_pb_575``). After the run no corrected error may be logged, ECC-region reads and
        writes must have reached the device (counted with one rank only), and after a flush every stored
        check byte of the chain lines must match its data. ``top_rt_ecc_d0_rdbg_575`` runs the other ports
@@ -533,7 +533,8 @@ fill was uncorrectable.
        write 16 lines each in address order, and port 2 sends pairs of writes to one line, the second a
        sub-word write with another ID, so that it is held at insert behind the first. Every write of ports 3
        to 5 must get B within its bound from the AW handshake: the four data beats, 3 cycles of split,
-       arbiter and insert, one grant to every other port, to each of the 16 ECC write-backs and to the
+       arbiter and insert, two grants to every other port (a class turn and an aged turn), one to each of
+       the 16 ECC write-backs and to the
        park register, 2 cycles of response, and the first WR of write mode (B0 and an ECC lookup of 4).
        The worst write wait of every port is printed
    * - ``top_ecc_lookup_cap``

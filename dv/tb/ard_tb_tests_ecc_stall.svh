@@ -14,13 +14,14 @@
   // front end and the grants taken ahead of it, and, while the write queue is at WR_HI, for the first WR
   // of write mode, which pays at most the refresh, precharge-activate, turnaround and columns of B0 and an
   // ECC lookup. The case keeps at most 11 ECC lines in use, so no lookup is refused, and at most eight
-  // port writes in flight, so the queue never passes WR_HI by more than that.
+  // port writes in flight, so the queue never passes WR_HI by more than that. Aged turns at the insert
+  // alternate with class turns, so every other port can take one grant of each kind ahead of the write.
   task automatic stall_write_bound(output int bound);
     /*verilator no_inline_task*/
     logic [31:0] value;
     int beats = 4;
     int front = 3;
-    int grants = (NPORT - 1) + 16 + 1;
+    int grants = 2 * (NPORT - 1) + 16 + 1;
     int response = 2;
     int lookup = 4;
     int first_write;
