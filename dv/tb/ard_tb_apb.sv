@@ -39,13 +39,12 @@ module ard_tb_apb (
     sampled_prdata  = prdata;
   end
 
-  // Run one transfer; returns read data and the error flag
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          output logic [31:0] rdata, output bit err);
+  // Drive the setup and access phases of one transfer, from 1 ps after an edge to the edge that ends the
+  // access phase, and leave PSEL high
+  task automatic phases(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                        output logic [31:0] rdata, output bit err);
     /*verilator no_inline_task*/
     int wait_cycles = 0;
-    @(posedge clk);
-    #1;
     psel = 1;
     penable = 0;
     pwrite = write;
@@ -63,6 +62,15 @@ module ard_tb_apb (
     check(sampled_pready, $sformatf("APB no PREADY at 0x%03h", addr));
     rdata = sampled_prdata;
     err = sampled_pslverr;
+  endtask
+
+  // Run one transfer; returns read data and the error flag
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          output logic [31:0] rdata, output bit err);
+    /*verilator no_inline_task*/
+    @(posedge clk);
+    #1;
+    phases(write, addr, data, rdata, err);
     psel = 0;
     penable = 0;
   endtask
@@ -77,35 +85,16 @@ module ard_tb_apb (
     @(posedge clk);
     #1;
     for (int i = 0; i < n; i++) begin
-      int wait_cycles = 0;
+      bit err;
       psel = 0;
       penable = 0;
       repeat (gap[i]) begin
         @(posedge clk);
         #1;
       end
-
-      // Setup phase
-      psel = 1;
-      pwrite = write_list[i];
-      paddr = addr_list[i];
-      pwdata = write_list[i] ? data_list[i] : '0;
-      pstrb = write_list[i] ? 4'hf : 4'h0;
-      @(posedge clk);
-      #1;
-
-      // Access phase, ended by PREADY
-      penable = 1;
-      do begin
-        @(posedge clk);
-        #1;
-        wait_cycles++;
-      end while (!sampled_pready && wait_cycles < TIMEOUT);
+      phases(write_list[i], addr_list[i], data_list[i], rdata_list[i], err);
       access_cycle[i] = cycle - 1;
-      check(sampled_pready, $sformatf("APB no PREADY at 0x%03h", addr_list[i]));
-      check(!sampled_pslverr, $sformatf("APB %s 0x%03h PSLVERR", write_list[i] ? "write" : "read",
-                                        addr_list[i]));
-      rdata_list[i] = sampled_prdata;
+      check(!err, $sformatf("APB %s 0x%03h PSLVERR", write_list[i] ? "write" : "read", addr_list[i]));
     end
     psel = 0;
     penable = 0;
