@@ -556,17 +556,11 @@ module tb_seq;
     $display("tb_seq: quiesce: %0d passed, %0d failed", passed, failed);
   endtask
 
-  // Request a switch and return when the controller runs again
-  task automatic freq_and_check(input string name, input logic [1:0] target, input bit two_ranks,
-                                input bit no_ack);
-    int guard;
-    int errs_before;
-    int done_before;
-    int restarts_before;
-    string want_seen;
+  // Arm the PHY model and the handshake record for one switch
+  task automatic fq_arm(input logic [1:0] target, input int new_sr, input int ack_delay, input bit no_ack);
     fq_target = target;
-    fq_new_sr = 2 + int'(rnd() % 12);
-    fq_ack_delay = 2 + int'(rnd() % 20);
+    fq_new_sr = new_sr;
+    fq_ack_delay = ack_delay;
     fq_acked = 1'b0;
     fq_no_ack = no_ack;
     fq_req_cyc = -1;
@@ -575,6 +569,17 @@ module tb_seq;
     fq_load_cyc = 0;
     fq_sre_cyc = 0;
     fq_seen = "";
+  endtask
+
+  // Request a switch and return when the controller runs again
+  task automatic freq_and_check(input string name, input logic [1:0] target, input bit two_ranks,
+                                input bit no_ack);
+    int guard;
+    int errs_before;
+    int done_before;
+    int restarts_before;
+    string want_seen;
+    fq_arm(target, 2 + int'(rnd() % 12), 2 + int'(rnd() % 20), no_ack);
     errs_before = fq_errs;
     done_before = fq_done;
     restarts_before = fq_restarts;
@@ -690,17 +695,7 @@ module tb_seq;
     target = 2'((int'(ctrl_set) + 1 + int'(rnd() % 2)) % 3);
     ack_at = timeout + offset;
     name = $sformatf("acknowledge %0d cycles after the request, time-out %0d", ack_at, timeout);
-    fq_target = target;
-    fq_new_sr = 2 + int'(rnd() % 6);
-    fq_ack_delay = ack_at;
-    fq_acked = 1'b0;
-    fq_no_ack = 1'b0;
-    fq_req_cyc = -1;
-    fq_fall_cyc = -1;
-    fq_ack_cyc = -1;
-    fq_load_cyc = 0;
-    fq_sre_cyc = 0;
-    fq_seen = "";
+    fq_arm(target, 2 + int'(rnd() % 6), ack_at, 1'b0);
     phy_set = ctrl_set;
     errs_before = fq_errs;
     done_before = fq_done;
