@@ -111,8 +111,10 @@ cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two co
 
 The whole `.ci/run` on a clean clone of commit cd01e05 with an empty `HOME`, on an eight-core machine that
 also ran `make synth`, `make gate` and `make pnr` at a low priority, passed in 1,259 s of wall time and
-6,588 s of CPU time, 54 minutes over two cores against the target of 75. The commits after cd01e05 change
-the README, the test plan and the write bound of `top_ecc_wr_stall`, which passed again in both simulators.
+6,588 s of CPU time, 54 minutes over two cores against the target of 75. A second run, on commit 8601266
+(after the README, the test plan, the write bound of `top_ecc_wr_stall` and two testbench tasks changed),
+passed on the idle machine in 1,048 s of wall time and 6,452 s of CPU time (53 minutes over two cores), with
+the same test, coverage, proof and mutant results. Later commits change only the README.
 
 | Stage | Wall | CPU | Result |
 |---|---|---|---|
