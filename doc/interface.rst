@@ -447,8 +447,8 @@ issued after the exit, and the rank enters power-down again as soon as it owes n
 have expired, because its idle count was not restarted.
 
 With ``PWR.SR_IDLE`` not zero, a rank whose count reaches SR_IDLE and that owes no refresh enters
-self-refresh. Refreshes that can be pulled in are issued first. Open banks are closed by a PREA, and SRE
-follows the precharge time. The rank leaves self-refresh (SRX), no earlier than SR cycles after SRE, when
+self-refresh. Refreshes that can be pulled in and a PREA that closes the open banks are issued first, in
+either order, and the PREA may be issued twice. SRE follows the precharge time of the last PREA. The rank leaves self-refresh (SRX), no earlier than SR cycles after SRE, when
 an access for it is queued or when the controller stops admitting accesses. The device refreshes itself
 in self-refresh, so refresh accounting restarts at SRX as stated under the timing rules.
 
@@ -1152,9 +1152,10 @@ it, so every transfer completes in two cycles without wait states. Read data is 
 phase and returned in the access phase. A write takes effect at the end of its access phase and
 honours PSTRB byte by byte. The status that a W1P command starts or clears shows from the second cycle
 after its access phase: STATUS.FREQ_BUSY, ECC_CTRL.FLUSH_BUSY and INIT_BUSY, STATUS.FREQ_ERR cleared by
-CTRL.INIT_START, and the counters cleared by CNT_CTRL.CLEAR and ECC_CTRL.CNT_CLEAR. A read in the transfer
-that directly follows the write therefore still returns the old value (FREQ_BUSY 0 with RUNNING 1, for
-example), and every later transfer returns the new one.
+CTRL.INIT_START, and the counters cleared by CNT_CTRL.CLEAR. A read in the transfer that directly follows
+the write therefore still returns the old value (FREQ_BUSY 0 with RUNNING 1, for example), and every later
+transfer returns the new one. ECC_CTRL.CNT_CLEAR clears ERR_CE_COUNT and ERR_UE_COUNT at the end of its
+access phase, so they read 0 from the next transfer.
 
 PSLVERR is asserted in the access phase in the cases below, and the transfer then changes nothing. No
 field of a refused write is taken. Every case is decided from the state in the setup cycle.

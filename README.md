@@ -151,8 +151,8 @@ whole `.ci/run` on a clean clone of commit cd01e05.
 | Held port write under other ports' write streams, ECC on | reported only | 1,415 cycles | `top_ecc_wr_stall` |
 | Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
-| Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 271 cycles (none in 30,000 cycles before aging at the insert) | `top_insert_age_wr` |
-| Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 584 cycles (none in 36,000 cycles before aging at the insert) | `top_insert_age_rd` |
+| Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 271 cycles | `top_insert_age_wr` |
+| Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 584 cycles | `top_insert_age_rd` |
 | Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 605 cycles | `top_insert_age_ll_rt` |
 | Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 555 cycles | `top_insert_age_held_wr` |
 
@@ -548,10 +548,9 @@ count the case, and that change needs a design review before its RTL.
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit cd01e05 pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (998 s in the `.ci/run` on commit cd01e05). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
-| Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72). `top_insert_age_rt_subword` also passed on the RTL before the reserve change, so no case shows the starvation of design review row 69 |
+| Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72) |
 | Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
 | Lowered refresh limit | The interface specification does not say how soon the owed count must come within REF.LIMIT when the limit is lowered below a rank's count. The top-level refresh checker (`ard_ref_bound_sva`) arms each rank again once its count is within the new limit and sets no time limit for that |
-| Order before a self-refresh entry on idle | With per-bank refresh the scheduler places the PREA of a rank before the refreshes pulled in ahead of its SRE, and may place two PREAs (seen in `top_pwr_sre_prea`: PREA, PREA, REFPB, REFPB, SRE), where the interface specification, section "Power-down and self-refresh on idle", lists the pull-ins first. No timing rule is broken |
 | Refresh count through a frequency switch | The sequencer's SRE and SRX of a switch do not reach the refresh unit, so its internal count runs on while the ranks are in self-refresh for the handshake and restarts from zero at the exit. This is not seen at the slot interface, where the device model checks the owed count at every SRE |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index, so the interface specification states the aging bounds only where the queue waits Q and Q_w are at most 16,383 cycles. With one rank and the reset values at 575 MHz Q is 10,501 cycles. With two ranks Q is 19,685 cycles, past the saturation, so no bound is given for a best-effort or low-latency read with two ranks at the reset values. A wider wait count was not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
