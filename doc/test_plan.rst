@@ -184,7 +184,11 @@ From the acknowledge on, it checks every rule with the new set. A test can place
 number of cycles after the request rises or falls, and the model then takes the new set only when the
 request is high in the acknowledge's first cycle. A repeated initialization without reset leaves the
 device model's banks, refresh windows and mode registers as they were, because it neither resets nor
-refreshes the device.
+refreshes the device. The model takes set 0 when ``phy_init_start`` rises. Every rule is measured from the
+issue cycle of the earlier command with the set that is active at the later one, so from either change
+on the new set also applies to the commands issued before it. At a repeated initialization the refresh
+interval in progress ends with its own length and the next one takes set 0's. The model accepts that
+change anywhere from the rise of ``phy_init_start`` to the first command of the mode-register table.
 
 With ECC on, the device model reads a never-written unit as zero, whose check bytes are zero, unless a test
 says otherwise, and the reference model then requires never-written bytes to read as zero. Tests place bit
@@ -479,6 +483,15 @@ fill was uncorrectable.
        reach the rank within RFCAB of its REFAB, at the slot interface or in the device model. Each round's
        new MRW value must reach the device and MRR_DATA, refresh must stay within REF.LIMIT, and traffic
        after the last round is checked
+   * - ``top_reinit_slow_set``, ``top_reinit_slow_set_pb``, ``top_reinit_slow_set2``, ``top_reinit_slow_set2_pb``
+     - One rank and REF.LIMIT 8, with all-bank or per-bank refresh. The PHY holds ``phy_init_done`` high
+       from the first initialization. A switch to set 1 or set 2 is followed by 10,000 cycles of random
+       traffic on all ports, so that refreshes are postponed, and a quiesce. The case then writes CTRL
+       with QUIESCE and INIT_START so that its access phase comes 4 cycles after a refresh of rank 0, and
+       in a second round 8 cycles before the slow set's gap (RFCAB, or PBR2PBR per bank) would end.
+       ``phy_init_start`` must rise within set 0's gap of that refresh, and from then on no command may
+       break a rule of set 0, counted from the commands before it too. Each round's new MRW value must
+       reach rank 0, set 0 must be active at the controller and the device, and later traffic is checked
    * - ``top_pwr_states``, ``top_pwr_states_2r``
      - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
        one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device

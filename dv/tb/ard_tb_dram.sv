@@ -53,15 +53,22 @@ module ard_tb_dram (
   bit open[NR][NB];
   int open_row[NR][NB];
   bit ap_pending[NR][NB];
-  longint ap_close[NR][NB];
   longint t_act[NR][NB];
   longint t_rd[NR][NB];
   int b_rd[NR][NB];
   longint t_wr[NR][NB];
   int b_wr[NR][NB];
   longint t_mwr[NR][NB];
-  longint closed_ready[NR][NB];
-  longint ref_block[NR][NB];
+
+  // Every rule is measured from the issue cycle of the earlier command with the set that is active at the
+  // later one, so a bank keeps the commands that closed or refreshed it rather than a ready cycle
+  longint t_pre[NR][NB];
+  longint t_prea[NR][NB];
+  bit ap_closed[NR][NB];
+  longint t_ap[NR][NB];
+  bit ap_write[NR][NB];
+  int ap_beats[NR][NB];
+  longint t_refpb_bank[NR][NB];
 
   // Rank state
   longint last_act_g[NR][NG];
@@ -75,7 +82,7 @@ module ard_tb_dram (
   longint last_wr_rank[NR];
   int last_wr_rank_b[NR];
   longint last_rd_any;
-  longint busy_until[NR];
+  longint t_refab[NR];
   longint last_refpb[NR];
   longint t_mrw[NR];
   longint t_sre[NR];
@@ -90,6 +97,21 @@ module ard_tb_dram (
   bit ref_armed[NR];
   longint ref_base_lo[NR];
   longint ref_base_hi[NR];
+
+  // Interval ends of the count in two forms, 0 with the fewest ends (owed bound) and 1 with the most
+  // (pull-in bound). Ends after ref_from come every ref_len cycles, ref_ends_at of them by ref_from itself,
+  // and ref_ends_before of them until then. A change of length shifts ref_from to the end of the interval
+  // in progress.
+  longint ref_from[NR][2];
+  int ref_len[NR][2];
+  longint ref_ends_at[NR][2];
+  longint ref_ends_before[NR][2];
+
+  // A repeated initialization changes the interval length at some point from phy_init_start to the first
+  // command of the mode-register table (or the end of an empty table). Each form takes the change at the
+  // end of that window that keeps it the fewest or the most ends, so both placements pass.
+  bit ref_len_pending[NR][2];
+  int ref_len_next;
   longint ref_init_end;
   bit ref_switch_exit[NR];
   int refs_ab[NR];
@@ -236,11 +258,13 @@ module ard_tb_dram (
         ref_armed[r] = 1;
         ref_base_lo[r] = ref_init_end + ref_stagger(r);
         ref_base_hi[r] = cyc + ref_stagger(r);
+        ref_forms_start(r);
         if (r == 0 || two_ranks)
           $display("DRAM cycle %0d: rank %0d refresh count starts between cycles %0d and %0d", cyc, r,
                    ref_init_end, cyc);
       end
     end
+    ref_len_settle(cyc);
   endfunction
 
   function automatic void inject_drop();
@@ -283,8 +307,13 @@ module ard_tb_dram (
         t_wr[r][b] = NEVER;
         b_wr[r][b] = 4;
         t_mwr[r][b] = NEVER;
-        closed_ready[r][b] = NEVER;
-        ref_block[r][b] = NEVER;
+        t_pre[r][b] = NEVER;
+        t_prea[r][b] = NEVER;
+        ap_closed[r][b] = 0;
+        t_ap[r][b] = NEVER;
+        ap_write[r][b] = 0;
+        ap_beats[r][b] = 4;
+        t_refpb_bank[r][b] = NEVER;
       end
       for (int g = 0; g < NG; g++) begin
         last_act_g[r][g]  = NEVER;
@@ -298,7 +327,7 @@ module ard_tb_dram (
       last_wr_rank[r] = NEVER;
       last_rd_rank_b[r] = 4;
       last_wr_rank_b[r] = 4;
-      busy_until[r] = NEVER;
+      t_refab[r] = NEVER;
       last_refpb[r] = NEVER;
       t_mrw[r] = NEVER;
       t_sre[r] = NEVER;
@@ -326,6 +355,7 @@ module ard_tb_dram (
     ref_armed[r] = armed;
     ref_base_lo[r] = lo;
     ref_base_hi[r] = hi;
+    ref_forms_start(r);
     refs_ab[r] = 0;
     for (int p = 0; p < 8; p++) refs_pb[r][p] = 0;
     for (int i = 0; i < 9; i++) ref_late_flag[r][i] = 0;
@@ -336,15 +366,61 @@ module ard_tb_dram (
     return ref_per_bank ? t(ARD_T_REFIPB) : t(ARD_T_REFI);
   endfunction
 
+  // Start both forms of the count at the latest and the earliest start
+  function automatic void ref_forms_start(input int r);
+    for (int v = 0; v < 2; v++) begin
+      ref_from[r][v] = (v == 0) ? ref_base_hi[r] : ref_base_lo[r];
+      ref_len[r][v] = ref_interval();
+      ref_ends_at[r][v] = 0;
+      ref_ends_before[r][v] = 0;
+      ref_len_pending[r][v] = 0;
+    end
+  endfunction
+
+  // Intervals of a rank's count ended by now, in form v
+  function automatic longint ref_ends(input int r, input int v, input longint now);
+    if (ref_len[r][v] <= 0) return 0;
+    if (now < ref_from[r][v]) return ref_ends_before[r][v];
+    return ref_ends_at[r][v] + (now - ref_from[r][v]) / ref_len[r][v];
+  endfunction
+
+  // Let the interval in progress at now end with its own length and give the later ones len
+  function automatic void ref_len_change(input int r, input int v, input longint now, input int len);
+    if (ref_len[r][v] > 0 && now >= ref_from[r][v]) begin
+      longint k = (now - ref_from[r][v]) / ref_len[r][v];
+      ref_ends_before[r][v] = ref_ends_at[r][v] + k;
+      ref_from[r][v] = ref_from[r][v] + (k + 1) * ref_len[r][v];
+      ref_ends_at[r][v] = ref_ends_at[r][v] + k + 1;
+    end
+    ref_len[r][v] = len;
+  endfunction
+
+  // Open the window of a repeated initialization's change to the lengths of set 0
+  function automatic void ref_len_window(input longint now);
+    ref_len_settle(now);
+    ref_len_next = ref_per_bank ? tim[0][ARD_T_REFIPB] : tim[0][ARD_T_REFI];
+    for (int r = 0; r < NR; r++) begin
+      if (!ref_on[r]) continue;
+      for (int v = 0; v < 2; v++) begin
+        if ((v == 0) == (ref_len_next >= ref_len[r][v])) ref_len_change(r, v, now, ref_len_next);
+        else ref_len_pending[r][v] = 1;
+      end
+    end
+  endfunction
+
+  // Close the window: the forms that wait take the new length now
+  function automatic void ref_len_settle(input longint now);
+    for (int r = 0; r < NR; r++)
+    for (int v = 0; v < 2; v++)
+    if (ref_len_pending[r][v]) begin
+      ref_len_pending[r][v] = 0;
+      ref_len_change(r, v, now, ref_len_next);
+    end
+  endfunction
+
   // Rank 1 counts from half an interval earlier, so its first interval ends half an interval in
   function automatic int ref_stagger(input int r);
     return (r == 1) ? ref_interval() / 2 - ref_interval() : 0;
-  endfunction
-
-  // Intervals of the given length ended since base
-  function automatic longint ref_elapsed(input longint now, input longint base, input int len);
-    if (len <= 0 || now < base) return 0;
-    return (now - base) / len;
   endfunction
 
   function automatic int group_of(input int b);
@@ -373,15 +449,27 @@ module ard_tb_dram (
     return load_unit(k);
   endfunction
 
+  // Cycle at which an auto-precharge closes its bank
+  function automatic longint ap_close(input int r, input int b);
+    longint column_end = ap_write[r][b] ? t_ap[r][b] + t(ARD_T_WDLAT) + ap_beats[r][b] + t(ARD_T_WR) :
+        t_ap[r][b] + ap_beats[r][b] + t(ARD_T_RTP);
+    return max2l(t_act[r][b] + t(ARD_T_RAS), column_end);
+  endfunction
+
+  // Check that a closed bank has had its precharge time, from a PRE, a PREA or an auto-precharge
+  function automatic bit precharged(input longint now, input int r, input int b);
+    return now - t_pre[r][b] >= t(ARD_T_RPPB) && now - t_prea[r][b] >= t(ARD_T_RPAB) &&
+        (!ap_closed[r][b] || now - ap_close(r, b) >= t(ARD_T_RPPB));
+  endfunction
+
   // Close banks whose auto-precharge has completed
   function automatic void settle(input longint now);
     for (int r = 0; r < NR; r++)
     for (int b = 0; b < NB; b++)
-    if (ap_pending[r][b] && now >= ap_close[r][b]) begin
+    if (ap_pending[r][b] && now >= ap_close(r, b)) begin
       ap_pending[r][b] = 0;
+      ap_closed[r][b] = 1;
       open[r][b] = 0;
-      if (ap_close[r][b] + t(ARD_T_RPPB) > closed_ready[r][b])
-        closed_ready[r][b] = ap_close[r][b] + t(ARD_T_RPPB);
     end
   endfunction
 
@@ -412,7 +500,7 @@ module ard_tb_dram (
           (r == 1 && !two_ranks))
         continue;
       if (!ref_per_bank) begin
-        owed = ref_elapsed(now, ref_base_hi[r], t(ARD_T_REFI)) - refs_ab[r];
+        owed = ref_ends(r, 0, now) - refs_ab[r];
         if (owed > ref_owed_peak) ref_owed_peak = owed;
         if (owed > 8 && !ref_late_flag[r][8]) begin
           ref_late_flag[r][8] = 1;
@@ -424,7 +512,7 @@ module ard_tb_dram (
         // Each pair is due once per rotation of eight REFIPB intervals
         for (int p = 0; p < 8; p++) begin
           total_pb += refs_pb[r][p];
-          owed = ref_elapsed(now, ref_base_hi[r], 8 * t(ARD_T_REFIPB)) - refs_pb[r][p];
+          owed = ref_ends(r, 0, now) / 8 - refs_pb[r][p];
           if (owed > ref_pair_owed_peak) ref_pair_owed_peak = owed;
           if (owed > 1 && !ref_late_flag[r][p]) begin
             ref_late_flag[r][p] = 1;
@@ -432,7 +520,7 @@ module ard_tb_dram (
                  "rank %0d bank pair %0d owes %0d rotations", r, p, owed));
           end else if (owed <= 1) ref_late_flag[r][p] = 0;
         end
-        owed = ref_elapsed(now, ref_base_hi[r], t(ARD_T_REFIPB)) - total_pb;
+        owed = ref_ends(r, 0, now) - total_pb;
         if (owed > ref_owed_peak) ref_owed_peak = owed;
         if (owed > 8 && !ref_late_flag[r][8]) begin
           ref_late_flag[r][8] = 1;
@@ -446,9 +534,9 @@ module ard_tb_dram (
   function automatic int owed_refreshes(input int r);
     int total_pb = 0;
     if (!ref_on[r] || !ref_armed[r] || ref_interval() == 0) return 0;
-    if (!ref_per_bank) return int'(ref_elapsed(cyc, ref_base_hi[r], t(ARD_T_REFI))) - refs_ab[r];
+    if (!ref_per_bank) return int'(ref_ends(r, 0, cyc)) - refs_ab[r];
     for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
-    return int'(ref_elapsed(cyc, ref_base_hi[r], t(ARD_T_REFIPB))) - total_pb;
+    return int'(ref_ends(r, 0, cyc)) - total_pb;
   endfunction
 
   // Allow at most the interval that can end between the entry request and the SRE
@@ -466,16 +554,16 @@ module ard_tb_dram (
     int total_pb = 0;
     if (!ref_on[r] || !ref_armed[r] || !ref_check_en || ref_interval() == 0) return;
     if (pair < 0) begin
-      ahead = refs_ab[r] - ref_elapsed(now, ref_base_lo[r], t(ARD_T_REFI));
+      ahead = refs_ab[r] - ref_ends(r, 1, now);
       if (ahead > ref_ahead_peak) ref_ahead_peak = ahead;
       need(ahead <= 8, "refresh pull-in", $sformatf("rank %0d is %0d all-bank refreshes ahead", r, ahead));
     end else begin
-      ahead = refs_pb[r][pair] - ref_elapsed(now, ref_base_lo[r], 8 * t(ARD_T_REFIPB));
+      ahead = refs_pb[r][pair] - ref_ends(r, 1, now) / 8;
       if (ahead > ref_pair_ahead_peak) ref_pair_ahead_peak = ahead;
       need(ahead <= 2, "refresh pull-in", $sformatf(
            "rank %0d bank pair %0d is %0d rotations ahead", r, pair, ahead));
       for (int p = 0; p < 8; p++) total_pb += refs_pb[r][p];
-      ahead = total_pb - ref_elapsed(now, ref_base_lo[r], t(ARD_T_REFIPB));
+      ahead = total_pb - ref_ends(r, 1, now);
       if (ahead > ref_ahead_peak) ref_ahead_peak = ahead;
       need(ahead <= 8, "refresh pull-in", $sformatf("rank %0d is %0d per-bank refreshes ahead", r, ahead));
     end
@@ -495,6 +583,10 @@ module ard_tb_dram (
                      col);
     if (verbose) $display("DRAM cycle %0d: %s", now, what);
     if (code < 16) n_cmd[code]++;
+
+    // Close a repeated initialization's window at its first table command, or at an access
+    if (code == ARD_CMD_MRW || code == ARD_CMD_MRR || code == ARD_CMD_ACT || is_column(4'(code)))
+      ref_len_settle(now);
 
     // Check rank, geometry and state rules common to every command
     need(code >= ARD_CMD_ACT && code <= ARD_CMD_PDX, "command code", what);
@@ -521,7 +613,7 @@ module ard_tb_dram (
         if (xp_min_gap[r] < 0 || now - t_pdx[r] < xp_min_gap[r]) xp_min_gap[r] = now - t_pdx[r];
       end
     end
-    need(now >= busy_until[r], "tRFCab", $sformatf("%s during all-bank refresh", what));
+    need(now - t_refab[r] >= t(ARD_T_RFCAB), "tRFCab", $sformatf("%s during all-bank refresh", what));
     if (code == ARD_CMD_MRW) need(now - t_mrw[r] >= t(ARD_T_MRW), "tMRW", what);
     else need(now - t_mrw[r] >= t(ARD_T_MRD), "tMRD", what);
     settle(now);
@@ -529,9 +621,10 @@ module ard_tb_dram (
     case (code)
       ARD_CMD_ACT: begin
         need(!open[r][b] && !ap_pending[r][b], "ACT to open bank", what);
-        need(now >= closed_ready[r][b], "tRP", what);
+        need(precharged(now, r, b), "tRP", what);
         need(now - t_act[r][b] >= t(ARD_T_RC), "tRC", what);
-        need(now >= ref_block[r][b], "tRFCpb", $sformatf("%s during refresh of the bank", what));
+        need(now - t_refpb_bank[r][b] >= t(ARD_T_RFCPB), "tRFCpb", $sformatf(
+             "%s during refresh of the bank", what));
         for (int gg = 0; gg < NG; gg++)
         need(now - last_act_g[r][gg] >= t(gg == g ? ARD_T_RRDL : ARD_T_RRDS),
              gg == g ? "tRRD_L" : "tRRD_S", what);
@@ -539,6 +632,7 @@ module ard_tb_dram (
         need(now - last_refpb[r] >= t(ARD_T_RRDL), "REFpb to ACT", what);
         open[r][b] = 1;
         open_row[r][b] = row;
+        ap_closed[r][b] = 0;
         t_act[r][b] = now;
         last_act_g[r][g] = now;
         faw_q[r].push_back(now);
@@ -575,7 +669,9 @@ module ard_tb_dram (
         b_rd[r][b] = nbeat;
         if (ap) begin
           ap_pending[r][b] = 1;
-          ap_close[r][b]   = max2l(t_act[r][b] + t(ARD_T_RAS), now + nbeat + t(ARD_T_RTP));
+          t_ap[r][b] = now;
+          ap_write[r][b] = 0;
+          ap_beats[r][b] = nbeat;
         end
       end
 
@@ -609,8 +705,9 @@ module ard_tb_dram (
         b_wr[r][b] = nbeat;
         if (ap) begin
           ap_pending[r][b] = 1;
-          ap_close[r][b] =
-              max2l(t_act[r][b] + t(ARD_T_RAS), now + t(ARD_T_WDLAT) + nbeat + t(ARD_T_WR));
+          t_ap[r][b] = now;
+          ap_write[r][b] = 1;
+          ap_beats[r][b] = nbeat;
         end
       end
 
@@ -618,7 +715,7 @@ module ard_tb_dram (
         if (open[r][b] && !ap_pending[r][b]) begin
           precharge_checks(now, r, b, what);
           open[r][b] = 0;
-          closed_ready[r][b] = now + t(ARD_T_RPPB);
+          t_pre[r][b] = now;
         end
       end
 
@@ -628,7 +725,7 @@ module ard_tb_dram (
           if (ap_pending[r][bb]) need(0, "PREA with auto-precharge pending", what);
           open[r][bb] = 0;
           ap_pending[r][bb] = 0;
-          closed_ready[r][bb] = max2l(closed_ready[r][bb], now + t(ARD_T_RPAB));
+          t_prea[r][bb] = now;
         end
       end
 
@@ -636,11 +733,11 @@ module ard_tb_dram (
         for (int bb = 0; bb < NB; bb++) begin
           need(!open[r][bb] && !ap_pending[r][bb], "REFab with open bank", $sformatf(
                "%s, bank %0d open", what, bb));
-          need(now >= closed_ready[r][bb], "tRP before REFab", $sformatf("%s, bank %0d", what, bb));
-          need(now >= ref_block[r][bb], "tRFCpb before REFab", $sformatf("%s, bank %0d", what, bb));
-          ref_block[r][bb] = now + t(ARD_T_RFCAB);
+          need(precharged(now, r, bb), "tRP before REFab", $sformatf("%s, bank %0d", what, bb));
+          need(now - t_refpb_bank[r][bb] >= t(ARD_T_RFCPB), "tRFCpb before REFab", $sformatf(
+               "%s, bank %0d", what, bb));
         end
-        busy_until[r] = now + t(ARD_T_RFCAB);
+        t_refab[r] = now;
         refs_ab[r]++;
         if (ref_per_bank) for (int p = 0; p < 8; p++) refs_pb[r][p]++;
         ref_pullin_check(r, -1, now);
@@ -649,18 +746,17 @@ module ard_tb_dram (
       ARD_CMD_REFPB: begin
         int pair_b = (org == ARD_ORG_8B) ? -1 : (b ^ 8);
         need(!open[r][b] && !ap_pending[r][b], "REFpb with open bank", what);
-        need(now >= closed_ready[r][b], "tRP before REFpb", what);
-        need(now >= ref_block[r][b], "tRFCpb before REFpb", what);
+        need(precharged(now, r, b), "tRP before REFpb", what);
+        need(now - t_refpb_bank[r][b] >= t(ARD_T_RFCPB), "tRFCpb before REFpb", what);
         if (pair_b >= 0) begin
           need(!open[r][pair_b] && !ap_pending[r][pair_b], "REFpb with open pair bank", what);
-          need(now >= closed_ready[r][pair_b], "tRP before REFpb", $sformatf("%s, pair bank", what
-               ));
-          need(now >= ref_block[r][pair_b], "tRFCpb before REFpb", $sformatf("%s, pair bank", what
-               ));
-          ref_block[r][pair_b] = now + t(ARD_T_RFCPB);
+          need(precharged(now, r, pair_b), "tRP before REFpb", $sformatf("%s, pair bank", what));
+          need(now - t_refpb_bank[r][pair_b] >= t(ARD_T_RFCPB), "tRFCpb before REFpb", $sformatf(
+               "%s, pair bank", what));
+          t_refpb_bank[r][pair_b] = now;
         end
         need(now - last_refpb[r] >= t(ARD_T_PBR2PBR), "tpbR2pbR", what);
-        ref_block[r][b] = now + t(ARD_T_RFCPB);
+        t_refpb_bank[r][b] = now;
         last_refpb[r]   = now;
         if (ref_per_bank) begin
           refs_pb[r][b&7]++;
@@ -687,7 +783,7 @@ module ard_tb_dram (
         for (int bb = 0; bb < NB; bb++) begin
           need(!open[r][bb] && !ap_pending[r][bb], "SRE with open bank", $sformatf(
                "%s, bank %0d", what, bb));
-          need(now >= closed_ready[r][bb], "tRP before SRE", $sformatf("%s, bank %0d", what, bb));
+          need(precharged(now, r, bb), "tRP before SRE", $sformatf("%s, bank %0d", what, bb));
         end
         need(pstate[r] == 0, "SRE outside idle", what);
         sre_owed_check(r, now, what);
@@ -873,12 +969,15 @@ module ard_tb_dram (
         device_reset();
       end else begin
         reinits++;
-        $display("DRAM cycle %0d: repeated initialization, device state kept", now);
+        $display("DRAM cycle %0d: repeated initialization from set %0d, device state kept", now,
+                 active_set);
       end
       reset_since_init = 0;
       init_start_t = now;
 
-      // Initialization brings the interface back to the set that the controller loads, set 0
+      // Run the interface at set 0 from the start of initialization. Every rule then takes set 0, also
+      // against the commands issued before, and the refresh interval changes as it would at a load.
+      if (init_seen) ref_len_window(now);
       active_set = 0;
     end
     init_start_q = phy_init_start;
