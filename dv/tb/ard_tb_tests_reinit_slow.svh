@@ -59,6 +59,7 @@
     /*verilator no_inline_task*/
     int gap_field = cfg_ref_pb ? ARD_T_PBR2PBR : ARD_T_RFCAB;
     string kind = cfg_ref_pb ? "REFPB" : "REFAB";
+    string gap_name = "RFCAB";
     logic [31:0] status;
     logic [31:0] mrr;
     bit done;
@@ -74,6 +75,7 @@
     longint access_cycle[8];
     int violations = u_dram.violations;
 
+    if (cfg_ref_pb) gap_name = "PBR2PBR";
     freq_switch_to(target, 20000, done);
 
     // Run random traffic on every port, so that refreshes are postponed
@@ -129,7 +131,7 @@
     check(access_cycle[0] == at_cycle, $sformatf("INIT_START written in cycle %0d, planned %0d", access_cycle[0],
                                                  at_cycle));
     $display("cycle %0d: %s to rank 0 in cycle %0d, INIT_START written %0d cycles after it (%s of set %0d %0d, of set 0 %0d)",
-             cycle, kind, slow_ref_t, access_cycle[0] - slow_ref_t, cfg_ref_pb ? "PBR2PBR" : "RFCAB", target,
+             cycle, kind, slow_ref_t, access_cycle[0] - slow_ref_t, gap_name, target,
              tset[target][gap_field], tset[0][gap_field]);
 
     // Wait for the table, then leave the quiesce
@@ -151,7 +153,7 @@
     // Check the rule was live across phy_init_start, and report the commands that followed it
     check(slow_start_t >= 0 && slow_ref_before >= 0 && slow_start_t - slow_ref_before < tset[0][gap_field],
           $sformatf("phy_init_start rose in cycle %0d, within %s %0d of set 0 after the %s in cycle %0d",
-                    slow_start_t, cfg_ref_pb ? "PBR2PBR" : "RFCAB", tset[0][gap_field], kind, slow_ref_before));
+                    slow_start_t, gap_name, tset[0][gap_field], kind, slow_ref_before));
     $display("cycle %0d: phy_init_start rose %0d cycles after the %s; first command to rank 0 after it (code %0d) %0d cycles after the %s, first refresh %0d cycles after it",
              cycle, slow_start_t - slow_ref_before, kind, slow_cmd_code, slow_cmd_t - slow_ref_before, kind,
              (slow_next_ref_t < 0) ? -1 : slow_next_ref_t - slow_ref_before);
