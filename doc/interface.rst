@@ -291,7 +291,9 @@ every rank is in self-refresh, no read or write beat is due and no command is is
 carries the target set (0 to 2) and stays stable from the start of the switch to its end. The PHY answers
 with ``phy_freq_ack`` once it runs at the target operating point and holds it until ``phy_freq_req`` falls.
 Every acknowledge that rises while ``phy_freq_req`` is high is taken, and the switch then completes on the
-target set. From the cycle in which the acknowledge rises every timing rule uses the target set.
+target set. From the cycle in which the acknowledge rises every timing rule uses the target set. The
+commands before the switch's SRE have met their rules under the old set by then, so only SR and XSR reach
+across the switch.
 
 With ``phy_freq_req`` rising in cycle R and ``FREQ.TIMEOUT`` = N not zero, the time-out ends with cycle
 R + N. The request falls three cycles after the acknowledge rises, or in cycle R + N + 1 if that is earlier,

@@ -295,6 +295,36 @@ module ard_tb_dram (
     if (violations <= 40) $display("DRAM VIOLATION cycle %0d: %s: %s", cyc, rule, msg);
   endfunction
 
+  // Forget the command history of ranks in self-refresh at a frequency change. The switch's SRE came
+  // after every bank timer had run out under the old set, so only SR and XSR reach across the change.
+  function automatic void sr_history_clear();
+    for (int r = 0; r < NR; r++) begin
+      if (pstate[r] != 2) continue;
+      for (int b = 0; b < NB; b++) begin
+        t_act[r][b] = NEVER;
+        t_rd[r][b] = NEVER;
+        t_wr[r][b] = NEVER;
+        t_mwr[r][b] = NEVER;
+        t_pre[r][b] = NEVER;
+        t_prea[r][b] = NEVER;
+        ap_closed[r][b] = 0;
+        t_ap[r][b] = NEVER;
+        t_refpb_bank[r][b] = NEVER;
+      end
+      for (int g = 0; g < NG; g++) begin
+        last_act_g[r][g] = NEVER;
+        last_rd_g[r][g]  = NEVER;
+        last_wr_g[r][g]  = NEVER;
+      end
+      faw_q[r].delete();
+      last_rd_rank[r] = NEVER;
+      last_wr_rank[r] = NEVER;
+      t_refab[r] = NEVER;
+      last_refpb[r] = NEVER;
+      t_mrw[r] = NEVER;
+    end
+  endfunction
+
   // Return the device to its power-up state
   function automatic void device_reset();
     for (int r = 0; r < NR; r++) begin
@@ -919,6 +949,7 @@ module ard_tb_dram (
       freq_ack_t = now;
       freq_ack_with_req = phy_freq_req;
       if (phy_freq_req) begin
+        sr_history_clear();
         active_set = freq_set_seen;
         freq_changes++;
         $display("DRAM cycle %0d: acknowledge %0d cycles after the request, frequency change to set %0d",
@@ -1017,6 +1048,7 @@ module ard_tb_dram (
       end
       if (freq_active && !freq_no_ack && now - freq_req_t >= freq_delay) begin
         freq_active = 0;
+        sr_history_clear();
         active_set  = phy_freq_set;
         freq_changes++;
         phy_freq_ack <= 1;
