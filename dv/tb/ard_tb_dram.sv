@@ -369,6 +369,10 @@ module ard_tb_dram (
     if (verbose) $display("DRAM cycle %0d: stored bits flipped in unit 0x%0h", cyc, k);
   endfunction
 
+  function automatic void preload_unit(input int k, input bit [255:0] data);
+    store[k] = data;
+  endfunction
+
   function automatic bit [255:0] peek_unit(input int k);
     return load_unit(k);
   endfunction

@@ -71,6 +71,12 @@ package ard_tb_ref_model;
     return h;
   endfunction
 
+  // Give a byte the value that a test placed in the device model
+  function automatic void preload(input longint a, input byte unsigned v);
+    mem[a] = '0;
+    mem[a][v] = 1'b1;
+  endfunction
+
   function automatic void wr_byte(input int h, input longint a, input byte unsigned v);
     w_byte[key(h, w_lo[h], a)] = v;
   endfunction
