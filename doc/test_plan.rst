@@ -138,7 +138,9 @@ are set in cycles. RTW is RL + B - WL + 1.
      - 5
      - 4
 
-The utilization targets use one rank in the BG organization with BL32 and per-bank refresh.
+The utilization targets use one rank in the BG organization with BL32. ``top_util_seq`` and
+``top_util_rand`` use per-bank refresh, and the cases with separate streams keep every register but the
+timing sets and the mode-register table at its reset value, all-bank refresh included.
 
 Targets
 -------
@@ -154,7 +156,7 @@ Targets
      - ``make test`` case ``top_lat_idle``
    * - Sequential 64 B reads from four ports, interleaved map
      - at least 85% data-bus utilization
-     - ``make test`` case ``top_util_seq``
+     - ``make test`` cases ``top_util_seq``, ``top_util_seq_streams_k20`` and ``top_util_seq_streams_k26``
    * - Random 64 B reads and writes, 2:1, 16 banks, refresh included
      - at least 60% data-bus utilization
      - ``make test`` case ``top_util_rand``
@@ -265,6 +267,21 @@ fill was uncorrectable.
        over 25,000 cycles
    * - ``top_util_rand``
      - Eight ports issue random 64 B reads and writes (2:1) over 256 MB in the same configuration
+   * - ``top_util_seq_streams_k20``, ``top_util_seq_streams_k26``
+     - Ports 0 to 3 each read their own stream of sequential 64 B lines (ARLEN 3, ARSIZE 4, INCR, ID 0)
+       upwards from p x 2^k, with k from ``+stream_shift`` (20 or 26), so the streams share banks in
+       different rows. Each port keeps 16 bursts offered or outstanding with RREADY high. Every register
+       but the timing sets and the mode-register table is at its reset value. After 3,000 cycles the
+       share of a 20,000-cycle window with read data must be at least 85%. The share outside the RFCAB
+       of the window's refreshes is printed too, with each RFCAB counted from RDLAT after its REFAB.
+       Every line is given random data in the device model and the reference model before it is read, so
+       every read byte is checked. ``+row_bits`` sets the row width, which k = 30 needs to keep port 3
+       below the data limit
+   * - ``top_util_rand_held``
+     - BL16 and otherwise the reset values. Every port reads 128 B bursts at random addresses with 16
+       bursts offered or outstanding, and port 7 holds RREADY low for 15,000 cycles. The reads finished
+       per port in that window are printed. Each of ports 0 to 6 must finish a read at least once every
+       2,000 cycles of the window, and after port 7 is released every read must complete with its data
    * - ``top_freq_switch``
      - Random traffic while the controller switches to set 1, set 2 and back to set 0
    * - ``top_rt_*``
