@@ -24,6 +24,7 @@ module ard_ref (
     ref_pb,
     ref_bank,
     ref_owed,
+    ref_interval_near,
     ref_pwr_valid,
     ref_pwr_code,
     ref_pwr_down
@@ -39,6 +40,8 @@ module ard_ref (
   localparam [3:0] LIMIT_MAX = 4'd8;
   localparam ROT_W = 3;
   localparam IDLE_W = 16;
+  // Cycles ahead that an interval end is reported, more than a set load takes to reach the timers
+  localparam [ARD_TIM_W-1:0] NEAR = 16'd4;
 
   // Power state of a rank
   localparam PWR_W = 2;
@@ -78,6 +81,7 @@ module ard_ref (
   output reg ref_pb;
   output reg [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
   output reg ref_owed;
+  output reg ref_interval_near;
   output reg [ARD_NRANK-1:0] ref_pwr_valid;
   output reg [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
   output reg [ARD_NRANK-1:0] ref_pwr_down;
@@ -308,6 +312,23 @@ module ard_ref (
         ref_bank[rank*ARD_BANK_W+:ARD_BANK_W] <= {
           1'b0, ref_pb_done[rank] ? ref_pb_bank[rank] + 1'b1 : ref_rot_q[rank]
         };
+      end
+    end
+  end
+
+  // Flag an interval that ends from the last cycle to two cycles ahead. The sequencer takes the
+  // slots for an initialization only without one, because an interval that starts before set 0
+  // reaches the active copy keeps the old length.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_interval_near <= 1'b0;
+    end else begin
+      ref_interval_near <= 1'b0;
+      for (rank = 0; rank < ARD_NRANK; rank = rank + 1) begin
+        if (ref_started_q && csr_ref_en && ref_present[rank] && (ref_pwr_q[rank] != PWR_SR) &&
+            (ref_timer_q[rank] <= NEAR)) begin
+          ref_interval_near <= 1'b1;
+        end
       end
     end
   end

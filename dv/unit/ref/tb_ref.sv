@@ -26,6 +26,7 @@ module tb_ref;
   logic [15:0] csr_pd_idle = 16'd0;
   logic [15:0] csr_sr_idle = 16'd0;
   wire ref_owed;
+  wire ref_interval_near;
   wire [1:0] ref_pwr_valid;
   wire [7:0] ref_pwr_code;
   wire [1:0] ref_pwr_down;
@@ -54,6 +55,7 @@ module tb_ref;
       .ref_pb(ref_pb),
       .ref_bank(ref_bank),
       .ref_owed(ref_owed),
+      .ref_interval_near(ref_interval_near),
       .ref_pwr_valid(ref_pwr_valid),
       .ref_pwr_code(ref_pwr_code),
       .ref_pwr_down(ref_pwr_down)
@@ -99,6 +101,13 @@ module tb_ref;
   int min_credit[2];
   int urgent_cycles[2];
   int refreshes[2];
+
+  // Interval ends of the model, whose near flag must be up from two cycles before to one after.
+  // An end that follows REF.EN set within three cycles cannot be seen ahead.
+  int near_due[$];
+  int near_low = -1;
+  int near_en_low = -1;
+  int near_checked = 0;
 
   // Per-pair window of per-bank mode: rotations of eight intervals minus the pair's refreshes
   int mdl_ticks[2];
@@ -178,6 +187,7 @@ module tb_ref;
             (mdl_elapsed[r] >= ofs && (mdl_elapsed[r] - ofs) % period == 0)) begin
           mdl_credit[r]++;
           mdl_ticks[r]++;
+          near_due.push_back(cyc);
           if (mdl_first_tick[r] < 0) mdl_first_tick[r] = cyc - mdl_start_cyc;
         end
       end
@@ -275,7 +285,18 @@ module tb_ref;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      near_due.delete();
     end else begin
+      if (!ref_interval_near) near_low = cyc;
+      if (!csr_ref_en) near_en_low = cyc;
+      while (near_due.size() > 0 && near_due[0] + 1 <= cyc) begin
+        if (near_en_low < near_due[0] - 3) begin
+          check(near_low < near_due[0] - 2, $sformatf(
+                "interval end in cycle %0d, near flag low in cycle %0d", near_due[0], near_low));
+          near_checked++;
+        end
+        void'(near_due.pop_front());
+      end
       for (int r = 0; r < 2; r++) begin
         check(ref_req[r] == mdl_req[r], $sformatf(
               "rank %0d req %b want %b (credit %0d)", r, ref_req[r], mdl_req[r], mdl_credit[r]));
@@ -529,6 +550,8 @@ module tb_ref;
     check(mdl_first_tick[0] == interval_ab, "restart after reset");
     report("reset in mid-run");
 
+    check(near_checked > 0, $sformatf("%0d interval ends checked against the near flag", near_checked));
+    $display("tb_ref: %0d interval ends checked against the near flag", near_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ref failed");
     $finish;
