@@ -1414,14 +1414,23 @@ request reaches the pins. When it expires the sequencer lowers its request and s
 acknowledge for two cycles, because an acknowledge that rises at the pins in the last two cycles of the
 request reaches it only after its own request has fallen.
 
-An initialization takes the slots the same way. After the PHY handshake the sequencer waits until no
-refresh is owed, holds refresh for eight cycles, takes the slots and lets refresh go again, since
-``ard_bnk`` places nothing while the sequencer owns the slots. Once ``bnk_quiet`` is set it loads set 0.
-The bank timers of the earlier commands ran in the previous set, so a repeated initialization then also
-waits RFCAB and XSR of set 0 before the table. Before each command of the table the sequencer looks at
-``ref_owed``, and when a refresh is owed it gives the slots back until the refresh has issued and takes
-them again as above. After reset refresh has not started yet, so the first initialization goes straight
-through.
+An initialization waits eight cycles for an insert already granted to land, then until the queues and the
+command pipeline are empty, no refresh is owed, every rank is awake and ``ref_interval_near`` is clear. It
+then takes the slots, and in the next cycle raises ``phy_init_start`` and loads set 0, so the last command
+that ``ard_bnk`` placed reaches the PHY before the rise. ``ard_ref`` sets ``ref_interval_near`` when a
+counting rank's interval ends from the previous cycle to two cycles ahead. Without it, an interval could
+end between the take and the cycle in which the active copy holds set 0, and the next one would take the
+previous set's length and could end again within the guard. The timers of the earlier commands ran in
+the previous set, so a repeated initialization then keeps the slots for G, the longest distance of the
+timing rules under set 0 (section "Refresh count" of the interface specification). Two register stages
+form G from the active copy within the four cycles that the load takes to reach ``ard_bnk``. The longest
+distance of one earlier command is never more than G, whichever bank or rank timer counts it, and every
+command after the guard is timed from set 0. The sequencer then gives the slots to refresh for the rest of
+the PHY handshake. After the handshake it waits until no refresh is owed, holds refresh for eight cycles,
+takes the slots and lets refresh go again, since ``ard_bnk`` places nothing while the sequencer owns the
+slots, and starts the table once ``bnk_quiet`` is set. Before each command of the table the sequencer looks
+at ``ref_owed``, and when a refresh is owed it gives the slots back until the refresh has issued and takes
+them again as above. The first initialization after reset follows no command, so it has no guard.
 
 Power states are decided per rank in ``ard_ref``, which already tracks the refresh credit that entry
 and exit depend on. Its state (on, power-down, self-refresh) follows the PDE, PDX, SRE and SRX events

@@ -284,7 +284,8 @@ Initialization handshake: the controller raises ``phy_init_start`` and holds it 
 ``phy_init_done``. The PHY must hold ``phy_init_done`` high from then on. It may also keep it high across a
 reset of the block, because the controller looks at it only while ``phy_init_start`` is high, so such a
 PHY answers the next initialization at once. Initialization always runs the
-PHY and the controller at timing set 0.
+PHY and the controller at timing set 0. From the cycle in which ``phy_init_start`` rises every timing rule
+uses set 0.
 
 Frequency-change handshake: the controller raises ``phy_freq_req`` only during a frequency switch, while
 every rank is in self-refresh, no read or write beat is due and no command is issued. ``phy_freq_set``
@@ -403,19 +404,26 @@ Rank 1 is staggered by half an interval, so its k-th interval ends floor(I / 2) 
 Nothing else restarts the count. It keeps running in power-down, during a quiesce and through a later
 initialization without reset, because none of them refreshes the device. Where such an initialization
 changes the active set, the interval in progress ends with the length that it started with, and the next
-interval takes the length of the new set. From a rank's SRE to its SRX the
+interval takes the length of the new set. The interval in progress is the one that has not ended by the
+cycle in which ``phy_init_start`` rises. From a rank's SRE to its SRX the
 count is suspended. A rank enters self-refresh owing at most one refresh, the interval that can end between
 the entry decision and the SRE. Refreshes pulled in before the entry are not carried over, and no refresh is
 forced on exit.
 
-In an initialization after the first, refresh goes on during the PHY handshake and between the commands
-of the mode-register table, and every command keeps the timing rules. The previous timing set stays active
-up to the first command of the table, or up to the end of initialization with an empty table. That point
-comes at least max(RFCAB, XSR) cycles of set 0 after every earlier command, and set 0 applies from it on.
-A refresh that is owed when a command of the table is due is issued before that command. No refresh is
-placed within an entry's gap, which lasts the largest of WAIT, MRW and MRD after the entry's command and,
-for an MRR, at least until its data has returned. The owed count therefore stays within L through the table
-as long as I is longer than RPAB + 32 cycles plus the largest of RFCAB, XSR and every entry's gap.
+In an initialization after the first, the controller finishes every queued access and every owed refresh,
+with every rank awake, and then stops issuing commands. ``phy_init_start`` rises in the next cycle, and from
+that cycle on every command keeps the timing rules of set 0, counted from the earlier commands too. For
+this, no command is issued within G cycles of the rise, where G is the longest distance of the table in
+section "Timing rules" with the values of set 0 and B = 4. For the auto-precharge row that distance is
+max(RAS, WDLAT + B + WR, B + RTP) + RPPB. At the test plan's set 0, G is XSR (166 cycles). After the G
+cycles refresh goes on during the rest of the PHY handshake and between the commands of the mode-register
+table. A refresh that is owed when a command of the table is due is issued before that command. No refresh
+is placed within an entry's gap, which lasts the largest of WAIT, MRW and MRD after the entry's command and,
+for an MRR, at least until its data has returned. No refresh interval ends in the cycle in which
+``phy_init_start`` rises or in the three cycles before it, unless ``REF.EN`` is set in those cycles, so at
+most the interval in progress ends within the G cycles, however short it is. The owed count therefore stays
+within L through the initialization as long as I of set 0 is longer than RPAB + 32 cycles plus the largest
+of G and every entry's gap.
 
 In per-bank mode each REFPB covers one bank pair, banks b and b + 8 in the 16-bank and BG organizations and
 bank b alone with 8 banks. The pairs are refreshed in the fixed rotation 0, 1, ..., 7, which carries on
@@ -1862,10 +1870,9 @@ so the two reads form one 64-bit value.
 Timing sets
 ~~~~~~~~~~~
 
-The controller runs from an active copy of one timing set. The copy is loaded from set 0 at
-initialization (in a later initialization just before the mode-register table, as section "Refresh
-count" states) and from the target set at a frequency switch, so you can write every set at any
-time and a write takes effect only at the next load. After reset the active copy holds the reset
+The controller runs from an active copy of one timing set. The copy is loaded from set 0 when
+``phy_init_start`` rises and from the target set at a frequency switch, so you can write every set at
+any time and a write takes effect only at the next load. After reset the active copy holds the reset
 value of set 0. Fields 30 and 31 are stored but not used.
 
 .. list-table::

@@ -748,10 +748,14 @@ fill was uncorrectable.
        WR, a write of the line in the cycle of that WR, a chain of three ports' writes of one line entering
        in arrival order, and a held scrub write in the internal hold while port writes go on
    * - ``unit_ref``, ``unit_seq``, ``unit_phy``
-     - Refresh credits, postponement, pull-in and rotation; initialization and quiesce, a repeated
-       initialization against a refresh model (RFCAB and XSR of set 0 before the table, the owed count
-       through long tables), and acknowledges around the end of the frequency time-out seen through the
-       PHY's handshake registers; slot packing, read alignment and PHY faults
+     - Refresh credits, postponement, pull-in, rotation and the flag of a near interval end; initialization
+       and quiesce, a repeated initialization against a refresh model (RFCAB and XSR of set 0 before the
+       table, the owed count through long tables, and after a switch to a set with a shorter RFCAB every
+       command from the rise of ``phy_init_start`` the longest distance of set 0 after every earlier one,
+       with each of eight rules the longest in turn and a PHY that answers at once or after the guard, the
+       drain released around the end of an interval shorter than the guard, and an insert that lands after
+       INIT_START), and acknowledges around the end of the frequency time-out seen through the PHY's
+       handshake registers; slot packing, read alignment and PHY faults
    * - ``unit_dp``
      - Write fetch timing with ECC off and on: every write source, word-whole masks, check bytes and poison
        against a reference encoder, cancelled scrub write-backs; read decode against injected single-bit,

@@ -15,6 +15,7 @@ module ard_seq_sva (
     input [ 1:0] seq_freq_cause,
     input [ 1:0] seq_freq_set,
     input [ 1:0] seq_tim_sel,
+    input [511:0] csr_tim_act,
     input        seq_ref_hold,
     input        ref_owed,
     input        seq_running,
@@ -157,6 +158,80 @@ module ard_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_cmd_valid && !seq_freq_busy |-> ref_free_q);
 
+  // Initialization starts on set 0, a cycle after the slots are taken
+  a_init_set0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(phy_init_start) |-> seq_tim_load && (seq_tim_sel == 2'd0));
+
+  a_init_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(phy_init_start) |-> seq_own && $past(seq_own));
+
+  // Longest distance of the timing rules in a set, with B = 4
+  function automatic int longest(input logic [511:0] tim);
+    int f[32];
+    int spans[$];
+    int close;
+    int result = 0;
+    for (int i = 0; i < 32; i++) f[i] = int'(tim[i*16+:16]);
+    spans = '{f[ARD_T_RCD], f[ARD_T_RPAB], f[ARD_T_RC], f[ARD_T_RRDL], f[ARD_T_RRDS], f[ARD_T_FAW],
+              f[ARD_T_CCDL], f[ARD_T_CCDS], f[ARD_T_CCDMW], f[ARD_T_RTW], f[ARD_T_RFCAB],
+              f[ARD_T_RFCPB], f[ARD_T_PBR2PBR], f[ARD_T_XP], f[ARD_T_XSR], f[ARD_T_SR], f[ARD_T_MRW],
+              f[ARD_T_MRD], f[ARD_T_WDLAT] + 4 + f[ARD_T_WTRL], f[ARD_T_WDLAT] + 4 + f[ARD_T_WTRS],
+              4 + f[ARD_T_RKRD], 4 + f[ARD_T_RKWR]};
+    close = f[ARD_T_RAS];
+    if (4 + f[ARD_T_RTP] > close) close = 4 + f[ARD_T_RTP];
+    if (f[ARD_T_WDLAT] + 4 + f[ARD_T_WR] > close) close = f[ARD_T_WDLAT] + 4 + f[ARD_T_WR];
+    spans.push_back(close + f[ARD_T_RPPB]);
+    foreach (spans[i]) if (spans[i] > result) result = spans[i];
+    return result;
+  endfunction
+
+  // A repeated initialization keeps the slots for the longest distance of set 0 after the start
+  reg again_q;
+  reg start_q;
+  reg guarding_q;
+  int since_q;
+  int need_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_q <= 1'b0;
+      start_q <= 1'b0;
+      guarding_q <= 1'b0;
+      since_q <= 0;
+      need_q <= 0;
+    end else begin
+      start_q <= phy_init_start;
+      if (seq_init_done) again_q <= 1'b1;
+      if (phy_init_start && !start_q && again_q) begin
+        guarding_q <= 1'b1;
+        since_q <= 0;
+      end else if (guarding_q) begin
+        since_q <= since_q + 1;
+        if (since_q == 0) need_q <= longest(csr_tim_act);
+        else if (since_q >= need_q) guarding_q <= 1'b0;
+      end
+    end
+  end
+
+  // The table waits for the PHY, and the start falls only after the PHY has answered
+  reg done_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_q <= 1'b0;
+    else done_q <= phy_init_done;
+  end
+
+  a_table_after_phy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cmd_valid && !seq_freq_busy |-> !phy_init_start);
+
+  a_init_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) start_q && !phy_init_start |-> done_q);
+
+  a_init_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guarding_q && ((since_q == 0) || (since_q < need_q)) |-> seq_own);
+
 endmodule
 
 bind ard_seq ard_seq_sva u_sva (
@@ -174,6 +249,7 @@ bind ard_seq ard_seq_sva u_sva (
     .seq_freq_cause(seq_freq_cause),
     .seq_freq_set(seq_freq_set),
     .seq_tim_sel(seq_tim_sel),
+    .csr_tim_act(csr_tim_act),
     .seq_ref_hold(seq_ref_hold),
     .ref_owed(ref_owed),
     .seq_running(seq_running),

@@ -21,6 +21,7 @@ module ard_seq (
     bnk_idle,
     bnk_quiet,
     ref_owed,
+    ref_interval_near,
     seq_running,
     seq_init_busy,
     seq_quiesced,
@@ -58,6 +59,7 @@ module ard_seq (
   localparam GAP_W = 16;
   localparam WAIT_W = 8;
   localparam TOUT_W = 16;
+  localparam DIST_W = 18;
 
   // Sequencer states
   localparam STATE_W = 5;
@@ -83,11 +85,14 @@ module ard_seq (
   localparam [STATE_W-1:0] ST_HOLD = 5'd19;
   localparam [STATE_W-1:0] ST_QUIET = 5'd20;
   localparam [STATE_W-1:0] ST_REF = 5'd21;
+  localparam [STATE_W-1:0] ST_START = 5'd22;
 
   // Cycles for a granted insert to land and for the picker and slots to empty
   localparam [GAP_W-1:0] SETTLE = 16'd8;
-  // Cycles for a timing-set load to reach the bank timers
+  // Cycles for a timing-set load to reach the bank timers and the guard
   localparam [GAP_W-1:0] LOAD_SETTLE = 16'd4;
+  // Burst length in cycles that the guard assumes, the longer of BL16 and BL32
+  localparam [DIST_W-1:0] GUARD_BURST = 18'd4;
 
   input clk;
   input rst_n;
@@ -97,7 +102,7 @@ module ard_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits 7:3 of a table entry are reserved.
   input [31:0] csr_mrw_entry;
-  // Only the mode-register gaps of the active timing set are used here.
+  // The intervals and the read latency of the active timing set are not used here.
   input [ARD_TIM_BUS_W-1:0] csr_tim_act;
   /* verilator lint_on UNUSEDSIGNAL */
   input csr_two_ranks;
@@ -113,6 +118,7 @@ module ard_seq (
   input bnk_idle;
   input bnk_quiet;
   input ref_owed;
+  input ref_interval_near;
   output reg seq_running;
   output reg seq_init_busy;
   output reg seq_quiesced;
@@ -151,12 +157,18 @@ module ard_seq (
   reg seq_sr_wait_q;
   reg seq_tout_q;
   reg seq_freq_req_q;
-  reg seq_load_q;
+  reg seq_first_q;
   reg seq_again_q;
   reg [TOUT_W-1:0] seq_tout_cnt_q;
+  reg [DIST_W-1:0] seq_dist_col_q;
+  reg [DIST_W-1:0] seq_dist_turn_q;
+  reg [DIST_W-1:0] seq_dist_row_q;
+  reg [DIST_W-1:0] seq_dist_rank_q;
+  reg [GAP_W-1:0] seq_guard_q;
 
   wire [COUNT_W-1:0] seq_count;
   wire seq_drained;
+  wire seq_take_ok;
   wire [GAP_W-1:0] seq_tim_mrw;
   wire [GAP_W-1:0] seq_tim_mrd;
   wire [GAP_W-1:0] seq_wait;
@@ -169,14 +181,30 @@ module ard_seq (
   wire seq_last_rank;
   wire seq_freq_ok;
   wire seq_tout_hit;
-  wire [GAP_W-1:0] seq_tim_rfcab;
-  wire [GAP_W-1:0] seq_tim_xsr;
-  wire [GAP_W-1:0] seq_set_wait;
+  wire [DIST_W-1:0] seq_dist_max;
+
+  function [DIST_W-1:0] span;
+    input [ARD_TIM_BUS_W-1:0] tim;
+    input integer pos;
+    begin
+      span = {{(DIST_W - ARD_TIM_W) {1'b0}}, tim[pos*ARD_TIM_W+:ARD_TIM_W]};
+    end
+  endfunction
+
+  function [DIST_W-1:0] max2;
+    input [DIST_W-1:0] first;
+    input [DIST_W-1:0] second;
+    begin
+      max2 = (first > second) ? first : second;
+    end
+  endfunction
 
   // Table size and drain condition
   assign seq_count = (csr_mrw_count > ARD_MRW_N[COUNT_W-1:0]) ? ARD_MRW_N[COUNT_W-1:0] :
       csr_mrw_count;
   assign seq_drained = txq_rq_empty && txq_wq_empty && bnk_idle;
+  assign seq_take_ok = (seq_gap_cnt_q == {GAP_W{1'b0}}) && seq_drained && !ref_owed &&
+      !ref_interval_near;
 
   // Gap after an entry: its wait, and at least tMRD and tMRW
   assign seq_tim_mrw = csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W];
@@ -194,11 +222,6 @@ module ard_seq (
 
   assign seq_freq_req = seq_freq_req_q;
 
-  // Distance that set 0 asks of the commands placed before its load
-  assign seq_tim_rfcab = csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:ARD_TIM_W];
-  assign seq_tim_xsr = csr_tim_act[ARD_T_XSR*ARD_TIM_W+:ARD_TIM_W];
-  assign seq_set_wait = (seq_tim_rfcab > seq_tim_xsr) ? seq_tim_rfcab : seq_tim_xsr;
-
   // Switch steps that go rank by rank end on the last present rank
   assign seq_tim_sr = csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W];
   assign seq_last_rank = seq_rank_q || !csr_two_ranks;
@@ -207,6 +230,71 @@ module ard_seq (
   assign seq_freq_ok = (seq_state_q == ST_RUN) && !csr_init_start && !csr_quiesce_req &&
       (csr_freq_target < ARD_NSET[ARD_SET_W-1:0]);
   assign seq_tout_hit = (csr_freq_timeout != {TOUT_W{1'b0}}) && (seq_tout_cnt_q == {TOUT_W{1'b0}});
+
+  // Widen the fields of the active set for the sums
+  wire [DIST_W-1:0] seq_t_rcd = span(csr_tim_act, ARD_T_RCD);
+  wire [DIST_W-1:0] seq_t_rppb = span(csr_tim_act, ARD_T_RPPB);
+  wire [DIST_W-1:0] seq_t_rpab = span(csr_tim_act, ARD_T_RPAB);
+  wire [DIST_W-1:0] seq_t_ras = span(csr_tim_act, ARD_T_RAS);
+  wire [DIST_W-1:0] seq_t_rc = span(csr_tim_act, ARD_T_RC);
+  wire [DIST_W-1:0] seq_t_rrdl = span(csr_tim_act, ARD_T_RRDL);
+  wire [DIST_W-1:0] seq_t_rrds = span(csr_tim_act, ARD_T_RRDS);
+  wire [DIST_W-1:0] seq_t_faw = span(csr_tim_act, ARD_T_FAW);
+  wire [DIST_W-1:0] seq_t_ccdl = span(csr_tim_act, ARD_T_CCDL);
+  wire [DIST_W-1:0] seq_t_ccds = span(csr_tim_act, ARD_T_CCDS);
+  wire [DIST_W-1:0] seq_t_wtrl = span(csr_tim_act, ARD_T_WTRL);
+  wire [DIST_W-1:0] seq_t_wtrs = span(csr_tim_act, ARD_T_WTRS);
+  wire [DIST_W-1:0] seq_t_rtw = span(csr_tim_act, ARD_T_RTW);
+  wire [DIST_W-1:0] seq_t_wr = span(csr_tim_act, ARD_T_WR);
+  wire [DIST_W-1:0] seq_t_rtp = span(csr_tim_act, ARD_T_RTP);
+  wire [DIST_W-1:0] seq_t_ccdmw = span(csr_tim_act, ARD_T_CCDMW);
+  wire [DIST_W-1:0] seq_t_rkrd = span(csr_tim_act, ARD_T_RKRD);
+  wire [DIST_W-1:0] seq_t_rkwr = span(csr_tim_act, ARD_T_RKWR);
+  wire [DIST_W-1:0] seq_t_rfcab = span(csr_tim_act, ARD_T_RFCAB);
+  wire [DIST_W-1:0] seq_t_rfcpb = span(csr_tim_act, ARD_T_RFCPB);
+  wire [DIST_W-1:0] seq_t_pbr2pbr = span(csr_tim_act, ARD_T_PBR2PBR);
+  wire [DIST_W-1:0] seq_t_xp = span(csr_tim_act, ARD_T_XP);
+  wire [DIST_W-1:0] seq_t_xsr = span(csr_tim_act, ARD_T_XSR);
+  wire [DIST_W-1:0] seq_t_sr = span(csr_tim_act, ARD_T_SR);
+  wire [DIST_W-1:0] seq_t_mrw = span(csr_tim_act, ARD_T_MRW);
+  wire [DIST_W-1:0] seq_t_mrd = span(csr_tim_act, ARD_T_MRD);
+  wire [DIST_W-1:0] seq_t_wdlat = span(csr_tim_act, ARD_T_WDLAT);
+
+  // Recovery and turnaround sums with the longer burst
+  wire [DIST_W-1:0] seq_t_wr_pre = seq_t_wdlat + GUARD_BURST + seq_t_wr;
+  wire [DIST_W-1:0] seq_t_rd_pre = GUARD_BURST + seq_t_rtp;
+  wire [DIST_W-1:0] seq_t_wtr = seq_t_wdlat + GUARD_BURST + max2(seq_t_wtrl, seq_t_wtrs);
+  wire [DIST_W-1:0] seq_t_rank = GUARD_BURST + max2(seq_t_rkrd, seq_t_rkwr);
+  wire [DIST_W-1:0] seq_t_column = max2(max2(seq_t_rtw, seq_t_ccdmw), max2(seq_t_ccdl, seq_t_ccds));
+  wire [DIST_W-1:0] seq_t_refresh = max2(
+      max2(seq_t_rfcab, seq_t_rfcpb), max2(seq_t_pbr2pbr, seq_t_xsr)
+  );
+  wire [DIST_W-1:0] seq_t_power = max2(max2(seq_t_xp, seq_t_sr), max2(seq_t_mrw, seq_t_mrd));
+
+  // Find the longest distance of the timing rules in the active set, in two steps. The
+  // auto-precharge term also covers RPPB, RAS, RTP and the write recovery alone.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_dist_col_q  <= {DIST_W{1'b0}};
+      seq_dist_turn_q <= {DIST_W{1'b0}};
+      seq_dist_row_q  <= {DIST_W{1'b0}};
+      seq_dist_rank_q <= {DIST_W{1'b0}};
+      seq_guard_q     <= {GAP_W{1'b0}};
+    end else begin
+      seq_dist_col_q <= max2(max2(seq_t_ras, seq_t_wr_pre), seq_t_rd_pre) + seq_t_rppb;
+      seq_dist_turn_q <= max2(max2(seq_t_wtr, seq_t_rank), seq_t_column);
+      seq_dist_row_q <= max2(
+          max2(max2(seq_t_rcd, seq_t_rpab), seq_t_rc), max2(max2(seq_t_rrdl, seq_t_rrds), seq_t_faw)
+      );
+      seq_dist_rank_q <= max2(seq_t_refresh, seq_t_power);
+      seq_guard_q <= (seq_dist_max > {{(DIST_W - GAP_W) {1'b0}}, {GAP_W{1'b1}}}) ? {GAP_W{1'b1}} :
+          seq_dist_max[GAP_W-1:0];
+    end
+  end
+
+  assign seq_dist_max = max2(
+      max2(seq_dist_col_q, seq_dist_turn_q), max2(seq_dist_row_q, seq_dist_rank_q)
+  );
 
   // Report refused requests
   always @(posedge clk or negedge rst_n) begin
@@ -259,7 +347,7 @@ module ard_seq (
       seq_ref_hold <= 1'b0;
       seq_ref_restart <= 1'b0;
       seq_freq_req_q <= 1'b0;
-      seq_load_q <= 1'b0;
+      seq_first_q <= 1'b0;
       seq_again_q <= 1'b0;
       seq_freq_set <= {ARD_SET_W{1'b0}};
       seq_sr_wait_q <= 1'b0;
@@ -289,26 +377,52 @@ module ard_seq (
         ST_IDLE: begin
           if (csr_init_start) begin
             seq_init_busy <= 1'b1;
-            phy_init_start <= 1'b1;
             seq_mrr_valid <= 1'b0;
-            seq_state_q <= ST_PHY;
+            seq_gap_cnt_q <= SETTLE;
+            seq_state_q   <= ST_DRAIN;
           end
         end
 
-        // Drain traffic before a second initialization
+        // Let a granted insert land, drain traffic and owed refreshes, and take the slots where no
+        // refresh interval ends before set 0 is active, so that at most the interval in progress
+        // ends in the guard
         ST_DRAIN: begin
-          if (seq_drained) begin
+          if (seq_take_ok) begin
             seq_quiesced <= 1'b0;
-            phy_init_start <= 1'b1;
-            seq_state_q <= ST_PHY;
+            seq_own <= 1'b1;
+            seq_state_q <= ST_START;
           end
         end
 
+        // Start the PHY and load set 0 a cycle after the slots are taken, so that the last command
+        // placed before reaches the pins ahead of phy_init_start
+        ST_START: begin
+          phy_init_start <= 1'b1;
+          seq_tim_load <= 1'b1;
+          seq_tim_sel <= {ARD_SET_W{1'b0}};
+          seq_first_q <= 1'b1;
+          seq_gap_cnt_q <= LOAD_SETTLE;
+          seq_state_q <= ST_LOAD;
+        end
+
+        // Set 0 must also hold against the commands before the start, whose timers ran in the
+        // previous set, so a repeated initialization keeps the slots for the longest distance of
+        // set 0 once the load has reached the guard registers.
+        ST_LOAD: begin
+          if (seq_gap_over) begin
+            seq_gap_cnt_q <= seq_again_q ? seq_guard_q : {GAP_W{1'b0}};
+            seq_state_q   <= ST_PHY;
+          end
+        end
+
+        // Give the slots to refresh after the guard, and go on once the PHY has answered
         ST_PHY: begin
-          if (phy_init_done) begin
-            phy_init_start <= 1'b0;
-            seq_load_q <= 1'b1;
-            seq_state_q <= ST_REF;
+          if (seq_gap_over) begin
+            seq_own <= 1'b0;
+            if (phy_init_done) begin
+              phy_init_start <= 1'b0;
+              seq_state_q <= ST_REF;
+            end
           end
         end
 
@@ -332,31 +446,15 @@ module ard_seq (
           end
         end
 
-        // Wait for the bank timers, a refresh's RFCAB among them, then load set 0 or go on with the
-        // table
+        // Wait for the bank timers, a refresh's RFCAB among them, then start the table or go on
         ST_QUIET: begin
           if (seq_gap_over && bnk_quiet) begin
-            if (seq_load_q) begin
-              seq_tim_load <= 1'b1;
-              seq_tim_sel <= {ARD_SET_W{1'b0}};
-              seq_gap_cnt_q <= LOAD_SETTLE;
-              seq_state_q <= ST_LOAD;
-            end else begin
-              seq_state_q <= ST_ISSUE;
-            end
-          end
-        end
-
-        // The bank timers of the commands placed before the load ran in the previous set, so a
-        // repeated initialization also waits RFCAB and XSR of set 0 before the table.
-        ST_LOAD: begin
-          if (seq_gap_over) begin
-            if (seq_load_q) begin
-              seq_load_q <= 1'b0;
-              seq_gap_cnt_q <= seq_again_q ? seq_set_wait : {GAP_W{1'b0}};
-            end else begin
+            if (seq_first_q) begin
+              seq_first_q <= 1'b0;
               seq_idx_q   <= {COUNT_W{1'b0}};
               seq_state_q <= ST_FETCH;
+            end else begin
+              seq_state_q <= ST_ISSUE;
             end
           end
         end
@@ -428,6 +526,7 @@ module ard_seq (
             seq_running   <= 1'b0;
             seq_init_busy <= 1'b1;
             seq_mrr_valid <= 1'b0;
+            seq_gap_cnt_q <= SETTLE;
             seq_state_q   <= ST_DRAIN;
           end else if (csr_quiesce_req) begin
             seq_running <= 1'b0;
@@ -578,6 +677,7 @@ module ard_seq (
           if (csr_init_start) begin
             seq_init_busy <= 1'b1;
             seq_mrr_valid <= 1'b0;
+            seq_gap_cnt_q <= SETTLE;
             seq_state_q   <= ST_DRAIN;
           end else if (!csr_quiesce_req) begin
             seq_quiesced <= 1'b0;

@@ -445,6 +445,7 @@ module ard_ddrc (
   wire ref_pb;
   wire [ARD_NRANK*ARD_BANK_W-1:0] ref_bank;
   wire ref_owed;
+  wire ref_interval_near;
   wire [ARD_NRANK-1:0] ref_pwr_valid;
   wire [ARD_NRANK*ARD_CMD_W-1:0] ref_pwr_code;
   wire [ARD_NRANK-1:0] ref_pwr_down;
@@ -618,6 +619,7 @@ module ard_ddrc (
       .phy_freq_ack    (phy_freq_ack_q),
       .bnk_quiet       (bnk_quiet),
       .ref_owed        (ref_owed),
+      .ref_interval_near(ref_interval_near),
       .seq_freq_busy   (seq_freq_busy),
       .seq_freq_done   (seq_freq_done),
       .seq_freq_err    (seq_freq_err),
@@ -1197,6 +1199,7 @@ module ard_ddrc (
       .ref_pb          (ref_pb),
       .ref_bank        (ref_bank),
       .ref_owed        (ref_owed),
+      .ref_interval_near(ref_interval_near),
       .ref_pwr_valid   (ref_pwr_valid),
       .ref_pwr_code    (ref_pwr_code),
       .ref_pwr_down    (ref_pwr_down)

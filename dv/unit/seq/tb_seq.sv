@@ -29,6 +29,7 @@ module tb_seq;
 
   // Refresh and bank-timer model of the table phases, quiet and empty while off
   logic rm_owed = 1'b0;
+  logic rm_near = 1'b0;
   logic rm_quiet = 1'b1;
   logic rm_idle = 1'b1;
   wire seq_freq_busy;
@@ -80,6 +81,7 @@ module tb_seq;
       .bnk_idle(bnk_idle && rm_idle),
       .bnk_quiet(bnk_quiet && rm_quiet),
       .ref_owed(ref_owed || rm_owed),
+      .ref_interval_near(rm_near),
       .seq_running(seq_running),
       .seq_init_busy(seq_init_busy),
       .seq_quiesced(seq_quiesced),
@@ -172,6 +174,12 @@ module tb_seq;
   int set0_mrd;
   int set0_rfcab = 60;
   int set0_xsr = 80;
+  int set0_extra[32];
+  int fq_rfcab = 0;
+  int fq_xsr = 0;
+  int fq_interval = 0;
+  int set0_interval = 0;
+  int rm_next_interval;
   int rm_cur_rfc = 0;
   bit loaded;
 
@@ -183,15 +191,23 @@ module tb_seq;
       if (seq_freq_busy) begin
         check(seq_tim_sel == fq_target && fq_acked, "a switch loads its target after the acknowledge");
         csr_tim_act[ARD_T_SR*ARD_TIM_W+:ARD_TIM_W] <= 16'(fq_new_sr);
+        if (fq_rfcab > 0) begin
+          csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:ARD_TIM_W] <= 16'(fq_rfcab);
+          csr_tim_act[ARD_T_XSR*ARD_TIM_W+:ARD_TIM_W] <= 16'(fq_xsr);
+          rm_cur_rfc = fq_rfcab;
+        end
+        if (fq_interval > 0) rm_next_interval <= fq_interval;
         fq_loads++;
       end else begin
         check(seq_tim_sel == 2'd0, "initialization loads set 0");
         csr_tim_act <= '0;
+        for (int f = 0; f < 32; f++) csr_tim_act[f*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_extra[f]);
         csr_tim_act[ARD_T_MRW*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrw);
         csr_tim_act[ARD_T_MRD*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_mrd);
         csr_tim_act[ARD_T_RFCAB*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_rfcab);
         csr_tim_act[ARD_T_XSR*ARD_TIM_W+:ARD_TIM_W] <= 16'(set0_xsr);
         rm_cur_rfc = set0_rfcab;
+        if (set0_interval > 0) rm_next_interval <= set0_interval;
         loaded <= 1'b1;
       end
     end
@@ -202,12 +218,16 @@ module tb_seq;
   int mrr_due;
   logic [7:0] mrr_value;
   bit init_seen;
+  bit phy_done_hold = 1'b0;
+  int phy_slow = 0;
   always @(negedge clk) begin
     cyc++;
     phy_mrr_valid = 1'b0;
-    if (!phy_init_start) begin
+    if (phy_done_hold && phy_init_done) begin
+      init_delay = 0;
+    end else if (!phy_init_start) begin
       phy_init_done = 1'b0;
-      init_delay = 3 + int'(rnd() % 20);
+      init_delay = 3 + int'(rnd() % 20) + phy_slow;
     end else if (init_delay > 0) begin
       init_delay--;
     end else begin
@@ -220,6 +240,105 @@ module tb_seq;
         phy_mrr_data  = mrr_value;
       end
     end
+  end
+
+  // Longest distance of the timing rules of the interface specification under set 0, with B = 4.
+  // The auto-precharge row closes the bank at the latest of RAS, the RD-to-PRE and the WR-to-PRE
+  // distances, and its next ACT waits RPPB more.
+  function automatic int set0_field(input int f);
+    if (f == ARD_T_MRW) return set0_mrw;
+    if (f == ARD_T_MRD) return set0_mrd;
+    if (f == ARD_T_RFCAB) return set0_rfcab;
+    if (f == ARD_T_XSR) return set0_xsr;
+    return set0_extra[f];
+  endfunction
+
+  function automatic int set0_longest();
+    int b = 4;
+    int fields[20] = '{ARD_T_RCD, ARD_T_RPPB, ARD_T_RPAB, ARD_T_RAS, ARD_T_RC, ARD_T_RRDL, ARD_T_RRDS,
+                       ARD_T_FAW, ARD_T_CCDMW, ARD_T_RTW, ARD_T_RFCAB, ARD_T_RFCPB, ARD_T_PBR2PBR,
+                       ARD_T_XP, ARD_T_XSR, ARD_T_SR, ARD_T_MRW, ARD_T_MRD, ARD_T_CCDL, ARD_T_CCDS};
+    int spans[$];
+    int longest = 0;
+    int close;
+    foreach (fields[i]) spans.push_back(set0_field(fields[i]));
+    spans.push_back(set0_field(ARD_T_WDLAT) + b + set0_field(ARD_T_WTRL));
+    spans.push_back(set0_field(ARD_T_WDLAT) + b + set0_field(ARD_T_WTRS));
+    spans.push_back(b + set0_field(ARD_T_RKRD));
+    spans.push_back(b + set0_field(ARD_T_RKWR));
+    spans.push_back(b + set0_field(ARD_T_RTP));
+    spans.push_back(set0_field(ARD_T_WDLAT) + b + set0_field(ARD_T_WR));
+    close = set0_field(ARD_T_RAS);
+    if (b + set0_field(ARD_T_RTP) > close) close = b + set0_field(ARD_T_RTP);
+    if (set0_field(ARD_T_WDLAT) + b + set0_field(ARD_T_WR) > close)
+      close = set0_field(ARD_T_WDLAT) + b + set0_field(ARD_T_WR);
+    spans.push_back(close + set0_field(ARD_T_RPPB));
+    foreach (spans[i]) if (spans[i] > longest) longest = spans[i];
+    return longest;
+  endfunction
+
+  // Commands at the pins against the rise of phy_init_start: in a repeated initialization every
+  // command from the rise on must be at least the longest distance of set 0 after every command
+  // before it. A command is at the pins in the cycle after it leaves the sequencer or the refresh
+  // model, and phy_init_start is at the pins in its own cycle.
+  bit sc_again = 1'b0;
+  bit sc_start_q = 1'b0;
+  bit sc_pending = 1'b0;
+  int sc_rise = -1;
+  int sc_before = -100000;
+  int sc_pins[$];
+  int sc_guard = 0;
+  int sc_checked = 0;
+  int sc_nearest = -1;
+
+  task automatic sc_judge(input int pin);
+    int gap = pin - sc_before;
+    sc_pending = 1'b0;
+    sc_checked++;
+    if (sc_nearest < 0 || gap < sc_nearest) sc_nearest = gap;
+    check(gap >= sc_guard, $sformatf(
+          "command at the pins in cycle %0d, %0d cycles after phy_init_start rose and %0d after the last command before it, set 0 asks for %0d",
+          pin, pin - sc_rise, gap, sc_guard));
+  endtask
+
+  // Record a command; the rise may be seen in the same step after it
+  task automatic sc_command(input int pin);
+    sc_pins.push_back(pin);
+    if (sc_pins.size() > 8) void'(sc_pins.pop_front());
+    if (sc_pending && pin >= sc_rise) sc_judge(pin);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sc_again   = 1'b0;
+      sc_start_q = 1'b0;
+      sc_pending = 1'b0;
+      sc_rise    = -1;
+      sc_pins.delete();
+    end else begin
+      if (seq_cmd_valid) sc_command(cyc + 1);
+      if (phy_init_start && !sc_start_q && sc_again) begin
+        int first_after = -1;
+        sc_rise = cyc;
+        sc_guard = set0_longest();
+        sc_before = -100000;
+        foreach (sc_pins[i]) begin
+          if (sc_pins[i] < sc_rise && sc_pins[i] > sc_before) sc_before = sc_pins[i];
+          if (sc_pins[i] >= sc_rise && (first_after < 0 || sc_pins[i] < first_after))
+            first_after = sc_pins[i];
+        end
+        sc_pending = 1'b1;
+        if (first_after >= 0) sc_judge(first_after);
+      end
+      sc_start_q = phy_init_start;
+      if (seq_init_done) sc_again = 1'b1;
+    end
+  end
+
+  // Slots given back while the PHY has not yet answered
+  bit free_in_phy = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && phy_init_start && !phy_init_done && !seq_own) free_in_phy = 1'b1;
   end
 
   // Expected command stream
@@ -411,7 +530,11 @@ module tb_seq;
 
   // Refresh model: the owed count rises once per interval, a request reaches the bank unit two
   // cycles after it is made, and the bank unit places the refresh only while the sequencer leaves
-  // the slots. Refresh held by the sequencer is neither requested nor counted as owed.
+  // the slots. Refresh held by the sequencer is neither requested nor counted as owed. A request
+  // that still waits for the last refresh's RFCAB is not yet in the command pipeline, so it leaves
+  // the bank unit idle. A new interval takes the length of the set active in the cycle in which
+  // the last one ends, and the end of an interval is flagged from the cycle before to two cycles
+  // ahead.
   bit rm_on = 1'b0;
   bit rm_pull;
   int rm_interval;
@@ -430,11 +553,13 @@ module tb_seq;
       rm_req_d1 = 1'b0;
       rm_req_d2 = 1'b0;
       rm_owed  <= 1'b0;
+      rm_near  <= 1'b0;
       rm_quiet <= 1'b1;
       rm_idle  <= 1'b1;
     end else begin
       bit fire;
       bit request;
+      bit tick;
 
       // Table commands keep RFCAB of set 0 after a refresh
       if (seq_cmd_valid && !seq_freq_busy) begin
@@ -447,6 +572,7 @@ module tb_seq;
       // runs with RFCAB of the set active at the time.
       fire = rm_req_d2 && !seq_own && (cyc - rm_last_ref >= rm_last_rfc);
       if (fire) begin
+        sc_command(cyc + 1);
         check(cyc - rm_table_cyc >= set0_mrd, "refresh MRD after a table command");
         rm_last_ref = cyc;
         rm_last_rfc = rm_cur_rfc;
@@ -456,8 +582,10 @@ module tb_seq;
 
       // Count intervals and check the owed count at each
       rm_phase++;
-      if (rm_phase >= rm_interval) begin
+      tick = rm_phase >= rm_interval;
+      if (tick) begin
         rm_phase = 0;
+        rm_interval = rm_next_interval;
         rm_credit++;
         check(rm_credit <= ((rm_limit == 0) ? 1 : rm_limit), $sformatf(
               "owed count %0d past REF.LIMIT %0d", rm_credit, rm_limit));
@@ -468,14 +596,16 @@ module tb_seq;
       rm_req_d2 = rm_req_d1;
       rm_req_d1 = request;
       rm_owed  <= !seq_ref_hold && (rm_credit > 0);
+      rm_near  <= tick || (rm_interval - rm_phase <= 3);
       rm_quiet <= (cyc + 1 - rm_last_ref >= rm_last_rfc) && !fire;
-      rm_idle  <= !(rm_req_d1 || rm_req_d2);
+      rm_idle  <= !((rm_req_d1 || rm_req_d2) && (cyc + 2 - rm_last_ref >= rm_last_rfc));
     end
   end
 
   // Start the refresh model, with RFCAB of the set now active
   task automatic refresh_on(input int interval, input int limit, input int rfc, input bit pull);
     rm_interval = interval;
+    rm_next_interval = interval;
     rm_limit = limit;
     rm_cur_rfc = rfc;
     rm_pull = pull;
@@ -682,6 +812,155 @@ module tb_seq;
     refresh_off();
   endtask
 
+  // Initialize again after a switch to a set with a shorter RFCAB and XSR, a few cycles after a
+  // refresh, with refreshes owed and a PHY that answers at once. The longest distance of set 0
+  // comes from another timing rule in each round.
+  task automatic reinit_after_switch(input int round);
+    string name;
+    string rule;
+    int refs_before;
+    int checked_before;
+    bit quiesced;
+    quiesced = round[0];
+    foreach (set0_extra[f]) set0_extra[f] = 0;
+    case (round)
+      0: rule = "XSR";
+      1: begin
+        set0_extra[ARD_T_RC] = set0_xsr + 30 + int'(rnd() % 40);
+        rule = "RC";
+      end
+      2: begin
+        set0_extra[ARD_T_WDLAT] = 10 + int'(rnd() % 10);
+        set0_extra[ARD_T_WR] = 60 + int'(rnd() % 30);
+        set0_extra[ARD_T_RAS] = 30;
+        set0_extra[ARD_T_RPPB] = 20 + int'(rnd() % 20);
+        rule = "write auto-precharge";
+      end
+      3: begin
+        set0_extra[ARD_T_PBR2PBR] = set0_xsr + 20 + int'(rnd() % 20);
+        rule = "PBR2PBR";
+      end
+      4: begin
+        set0_extra[ARD_T_FAW] = set0_xsr + 20 + int'(rnd() % 20);
+        set0_extra[ARD_T_RFCPB] = set0_xsr + 10;
+        rule = "FAW";
+      end
+      5: begin
+        set0_extra[ARD_T_WDLAT] = 20;
+        set0_extra[ARD_T_WTRL] = set0_xsr + int'(rnd() % 20);
+        rule = "WTRL";
+      end
+      6: begin
+        set0_extra[ARD_T_RAS] = set0_xsr + 10 + int'(rnd() % 20);
+        set0_extra[ARD_T_RPPB] = 15;
+        rule = "RAS auto-precharge";
+      end
+      default: begin
+        set0_extra[ARD_T_SR] = set0_xsr + 25;
+        rule = "SR";
+      end
+    endcase
+    name = {"re-init after a switch, ", rule};
+    if (quiesced) name = {name, ", quiesced"};
+    else name = {name, ", running"};
+    if (round[2]) name = {name, ", slow PHY"};
+
+    // Switch to a set whose refresh is shorter
+    fq_rfcab = 16 + int'(rnd() % 12);
+    fq_xsr = fq_rfcab + 6;
+    freq_and_check({name, ": switch"}, 2'd1, csr_two_ranks, 1'b0);
+    fq_rfcab = 0;
+
+    // Owe three refreshes, which go out at the short RFCAB, and start a few cycles after one
+    refresh_on(500, 4, rm_cur_rfc, round[1]);
+    rm_credit = 3;
+    if (round[2]) begin
+      phy_slow = 150;
+    end else begin
+      phy_done_hold = 1'b1;
+      phy_init_done = 1'b1;
+    end
+    free_in_phy = 1'b0;
+    if (quiesced) begin
+      @(negedge clk);
+      csr_quiesce_req = 1'b1;
+    end
+    refs_before = rm_refs;
+    while (rm_refs < refs_before + 2) @(posedge clk);
+    repeat (1 + int'(rnd() % 6)) @(posedge clk);
+    checked_before = sc_checked;
+    sc_nearest = -1;
+    first_rank0 = 1'b1;
+    init_and_check(name, 6, 1'b1);
+    first_rank0 = 1'b0;
+    check(sc_checked == checked_before + 1, {name, ": a command after the start was checked"});
+    if (round[2]) check(free_in_phy, {name, ": slots given to refresh before the PHY answered"});
+    $display("tb_seq: %s: nearest command across the start %0d cycles apart, set 0 asks for %0d, owed count at most %0d",
+             name, sc_nearest, sc_guard, rm_max_owed);
+    if (quiesced) begin
+      @(negedge clk);
+      csr_quiesce_req = 1'b0;
+      repeat (3) @(posedge clk);
+      check(seq_running, {name, ": running after release"});
+    end
+    refresh_off();
+    phy_done_hold = 1'b0;
+    phy_slow = 0;
+    foreach (set0_extra[f]) set0_extra[f] = 0;
+  endtask
+
+  // Initialization written while an insert granted in the same cycle is still to land
+  task automatic init_with_late_insert();
+    int landed = -1;
+    int released = -1;
+    int rise = -1;
+    fork
+      init_and_check("init with a late insert", 2, 1'b0);
+      begin
+        @(posedge csr_init_start);
+        repeat (2) @(negedge clk);
+        txq_rq_empty = 1'b0;
+        landed = cyc;
+        repeat (12) @(negedge clk);
+        txq_rq_empty = 1'b1;
+        released = cyc;
+      end
+      begin
+        @(posedge phy_init_start);
+        rise = cyc;
+      end
+    join
+    check(landed >= 0 && rise > released, $sformatf(
+          "init with a late insert: insert from cycle %0d to %0d, phy_init_start in cycle %0d",
+          landed, released, rise));
+  endtask
+
+  // Initialize again on a set whose refresh interval is shorter than the guard, with the drain
+  // released around an interval end. An interval that started on that set must not end a second
+  // time in the guard, so the owed count stays within the limit.
+  task automatic reinit_short_interval(input int offset);
+    string name;
+    int interval;
+    name = $sformatf("re-init on a short interval, offset %0d", offset);
+    foreach (set0_extra[f]) set0_extra[f] = 0;
+    interval = 40 + int'(rnd() % 20);
+    fq_rfcab = 16;
+    fq_xsr = 22;
+    fq_interval = interval;
+    freq_and_check({name, ": switch"}, 2'd1, csr_two_ranks, 1'b0);
+    fq_rfcab = 0;
+    fq_interval = 0;
+    set0_interval = 600;
+    refresh_on(interval, offset % 2, 16, 1'b0);
+    repeat (interval + int'(rnd() % 7)) @(posedge clk);
+    @(negedge clk);
+    while (rm_interval - rm_phase != offset + 2) @(negedge clk);
+    init_and_check(name, 2, 1'b0);
+    check(rm_max_owed <= 1, $sformatf("%s: owed count at most %0d", name, rm_max_owed));
+    refresh_off();
+    set0_interval = 0;
+  endtask
+
   // Acknowledge offset cycles from the end of the time-out, counted at the pins
   task automatic freq_edge(input int timeout, input int offset);
     int guard;
@@ -882,6 +1161,11 @@ module tb_seq;
     reinit_after_refresh("re-init after a refresh, running", 1'b0);
     table_with_refresh("long table, two ranks, limit 1", 32, 1'b1, 150, 1, 20);
     table_with_refresh("long table, one rank, limit 0", 32, 1'b0, 120, 0, 30);
+
+    // Repeated initialization after a switch: set 0 from phy_init_start on
+    for (int round = 0; round < 8; round++) reinit_after_switch(round);
+    for (int offset = 0; offset < 10; offset++) reinit_short_interval(offset);
+    init_with_late_insert();
 
     // Acknowledges around the end of the time-out
     for (int offset = -3; offset <= 2; offset++) begin
