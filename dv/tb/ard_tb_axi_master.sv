@@ -146,8 +146,18 @@ module ard_tb_axi_master #(
       for (int n = 0; n <= c.len; n++) begin
         bit [15:0] strb = '0;
         beat_lanes(c.addr, c.size, c.len, c.burst, n, lo_lane, hi_lane);
-        for (int lane = lo_lane; lane <= hi_lane; lane++)
-        if ($urandom_range(99) < c.strb_pct) strb[lane] = 1'b1;
+
+        // Write whole 64-bit words, at least one, or one byte of the beat, or lanes at random
+        if (c.strb_pct == STRB_WORDS) begin
+          bit [1:0] words = 2'($urandom_range(1, 3));
+          if (lo_lane / 8 == hi_lane / 8) words = 2'b11;
+          for (int lane = lo_lane; lane <= hi_lane; lane++) strb[lane] = words[lane/8];
+        end else if (c.strb_pct == STRB_BYTE) begin
+          strb[$urandom_range(hi_lane, lo_lane)] = 1'b1;
+        end else begin
+          for (int lane = lo_lane; lane <= hi_lane; lane++)
+          if ($urandom_range(99) < c.strb_pct) strb[lane] = 1'b1;
+        end
         slot_wdata[s*256+n] = {$urandom, $urandom, $urandom, $urandom};
         slot_wstrb[s*256+n] = strb;
       end

@@ -42,6 +42,10 @@ package ard_tb_pkg;
 
   cmd_t cmdq[NPORT][$];
 
+  // Strobe patterns that a write command can ask for in place of a percentage of lanes
+  localparam int STRB_WORDS = -1;
+  localparam int STRB_BYTE = -2;
+
   // Per-port state shared with the masters
   int outstanding[NPORT];
   int max_outstanding[NPORT];

@@ -1000,6 +1000,7 @@ module tb;
   `include "ard_tb_tests_csr_w1c.svh"
   `include "ard_tb_tests_insert_age.svh"
   `include "ard_tb_tests_sva_rules.svh"
+  `include "ard_tb_tests_rt_hot.svh"
 
   // Select and run the test
   initial begin
@@ -1087,6 +1088,7 @@ module tb;
         if (!known) run_csr_w1c_test(test_name, known);
         if (!known) run_insert_age_test(test_name, known);
         if (!known) run_sva_rules_test(test_name, known);
+        if (!known) run_rt_hot_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
