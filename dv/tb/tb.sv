@@ -1002,6 +1002,7 @@ module tb;
   `include "ard_tb_tests_insert_age.svh"
   `include "ard_tb_tests_sva_rules.svh"
   `include "ard_tb_tests_util_streams.svh"
+  `include "ard_tb_tests_rt_hot.svh"
 
   // Select and run the test
   initial begin
@@ -1091,6 +1092,7 @@ module tb;
         if (!known) run_insert_age_test(test_name, known);
         if (!known) run_sva_rules_test(test_name, known);
         if (!known) run_util_streams_test(test_name, known);
+        if (!known) run_rt_hot_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
