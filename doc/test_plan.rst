@@ -509,6 +509,29 @@ fill was uncorrectable.
        ``phy_init_start`` must rise within set 0's gap of that refresh, and from then on no command may
        break a rule of set 0, counted from the commands before it too. Each round's new MRW value must
        reach rank 0, set 0 must be active at the controller and the device, and later traffic is checked
+   * - ``top_reinit_slow_set2_pb_l1``, ``top_reinit_slow_set2_pb_l0``
+     - One rank, per-bank refresh, REF.LIMIT 1 or 0 and PWR.PD_IDLE 48, so an idle rank pulls in no refresh
+       and its owed count sits at 0 between intervals. Each of 660 rounds switches to set 2 (REFIPB 97), runs
+       a few accesses on four ports, quiesces and writes CTRL with QUIESCE and INIT_START so that its access
+       phase comes from 28 cycles before to 4 cycles after an end of rank 0's interval, one offset per round.
+       The rise of ``phy_init_start`` therefore falls on both sides of an interval end. The PHY answers at
+       once, 20 or 400 cycles after the rise, in turn for each sweep of the offsets. The case counts rank
+       0's intervals at the slot interface from the cycle before the switch's SRX, and the interval in
+       progress at the rise keeps set 2's length. The owed count must stay within max(L, 1) and -L, and at
+       0 or above from PD_IDLE cycles after STATUS.QUIESCED to the end of the quiesce. No interval may end
+       in the cycle of the rise or the three before it, no refresh may be owed at the rise, and no command
+       may come within G of the rise (166 cycles at set 0). The device model must log no violation, each
+       round's MR 1 value must reach rank 0, MRR_DATA must be valid and set 0 must be active
+   * - ``top_reinit_insert``
+     - One rank and no quiesce. On an idle controller port 2 presents a 64 B read and port 5 a 64 B write,
+       both handshaked in one cycle, and CTRL.INIT_START is written with its access phase from 2 cycles
+       before to 12 cycles after that handshake, one offset per round (offset 1 is the cycle after it).
+       The PHY answers at once, 40 or 400 cycles after the rise of ``phy_init_start``. No RD, WR or MWR
+       may be issued from the rise to the last command of the mode-register table, and no command within
+       G of the rise. Both accesses must complete with the data of the reference model, and every written
+       line is read back after a final quiesce has drained the queues. Each round's MR 1 value must reach
+       rank 0, and the device model must log no violation. The case prints for each round whether the read
+       and the write were issued before the rise or after the table
    * - ``top_pwr_states``, ``top_pwr_states_2r``
      - Bursts of traffic with idle gaps, power-down after 24 idle cycles and self-refresh after 400, on
        one rank and on two ranks with per-bank refresh. Every rank enters both states, and the device

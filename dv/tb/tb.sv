@@ -998,6 +998,7 @@ module tb;
   `include "ard_tb_tests_freq_ack.svh"
   `include "ard_tb_tests_reinit.svh"
   `include "ard_tb_tests_reinit_slow.svh"
+  `include "ard_tb_tests_reinit_race.svh"
   `include "ard_tb_tests_csr_w1c.svh"
   `include "ard_tb_tests_insert_age.svh"
   `include "ard_tb_tests_sva_rules.svh"
@@ -1087,6 +1088,7 @@ module tb;
         if (!known) run_freq_ack_test(test_name, known);
         if (!known) run_reinit_test(test_name, known);
         if (!known) run_reinit_slow_test(test_name, known);
+        if (!known) run_reinit_race_test(test_name, known);
         if (!known) run_csr_w1c_test(test_name, known);
         if (!known) run_insert_age_test(test_name, known);
         if (!known) run_sva_rules_test(test_name, known);
