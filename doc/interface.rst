@@ -415,14 +415,14 @@ forced on exit.
 In an initialization after the first, the controller finishes every queued access and every owed refresh,
 with every rank awake, and then stops issuing commands. ``phy_init_start`` rises in the next cycle, and from
 that cycle on every command keeps the timing rules of set 0, counted from the earlier commands too. For
-this, no command is issued within G cycles of the rise, where G is the longest distance of the table in
+this, no command is issued in the G cycles after the rise, where G is the longest distance of the table in
 section "Timing rules" with the values of set 0 and B = 4. For the auto-precharge row that distance is
 max(RAS, WDLAT + B + WR, B + RTP) + RPPB. At the test plan's set 0, G is XSR (166 cycles). After the G
 cycles refresh goes on during the rest of the PHY handshake and between the commands of the mode-register
 table. A refresh that is owed when a command of the table is due is issued before that command. No refresh
 is placed within an entry's gap, which lasts the largest of WAIT, MRW and MRD after the entry's command and,
 for an MRR, at least until its data has returned. No refresh interval ends in the cycle in which
-``phy_init_start`` rises or in the three cycles before it, unless ``REF.EN`` is set in those cycles, so at
+``phy_init_start`` rises or in the three cycles before it, unless ``REF.EN`` is written to 1 in those cycles, so at
 most the interval in progress ends within the G cycles, however short it is. The owed count therefore stays
 within L through the initialization as long as I of set 0 is longer than RPAB + 32 cycles plus the largest
 of G and every entry's gap.
