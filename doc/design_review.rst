@@ -21,8 +21,12 @@ due to a bank that holds a due miss, and a hold of a row just opened for a due e
 another entry. It was done by reading the RTL and working cases by hand, without a run. An eighth review,
 under the same rules, covered aging at the insert arbiters from its written proposal, with the insert wait
 and the refresh count that it adds to the aging bound and the one-cycle longer front end of the real-time
-bound. It worked the cases on paper from the documents. A row of the third to eighth review whose fault is
-still open says so. The last column names the regression case, the formal job, the model of ``make model``
+bound. It worked the cases on paper from the documents. A ninth review, under the same rules, covered two
+changes from their written proposals: due entries that hold a row and bar other writes only once they can
+issue, and a repeated initialization that runs on set 0 from the rise of ``phy_init_start``, with a guard
+against the commands before it. It worked the cases from the documents and the RTL, without a run. A third
+change, the pick order among row misses for sequential reads, had no written proposal when the review was
+held and was not reviewed. A row of the third to ninth review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
 or the bound assertion that covers the row, or says that no such case exists yet.
 
 First review
@@ -791,3 +795,136 @@ Eighth review
      - The flag is registered from the count's next value and cleared with the take.
      - Phases ``insert_age_limits`` and ``insert_age_retake`` of ``unit_qos``, and ``ard_qos_arb_sva``
 
+Ninth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 76
+     - ECC on, eight real-time ports. Ports 1 to 7 read four hot lines whose ECC lines are cached, at
+       DEADLINE 2 to 4, so a due read that can issue is queued in every cycle. Port 0's late read is refused
+       a line because 12 lines are taken and a line past 12 is dirty, and its write-back starts. The
+       write-back writes another line, so it neither blocks a read nor inherits, and the write bar keeps it
+       back as long as some due read can issue. The proposal lifts the bar only during a drain while no due
+       entry can issue, so the read waits as long as the other ports keep reading. The bound's term for a
+       line past 12 takes the write-back within one turnaround, a refresh and ten precharge-activates.
+     - High
+     - An ECC write-back of real-time class, which a real-time read's miss started, passes the write bar
+       as a blocker does and counts as due for its row from the cycle it can issue. Done in ``ard_sch``.
+       The term it adds to every due read (at most the two write-back buffers' WRs with their turnarounds
+       and precharge-activate) is not yet in the design document's table of additions or in the
+       testbench's bound. Open.
+     - Phase rt_wb of ``unit_schbnk``. No top-level case yet with real-time ports on cached hot lines beside
+       a port whose lookups are refused.
+   * - 77
+     - ECC off. A due read waits for write W, which covers only part of its line. W can issue and holds its
+       row as a due hit. Narrow reads of W's bytes are forwarded from W, and each forward locks W for its
+       copy. In each locked cycle W could not issue, so under the proposal its hold drops, and a due miss to
+       another row of the bank, due later than the read, closes W's row. The next forward and the next due
+       miss repeat it without a bound. The read hold after a PHY fault drops every read's hold the same way.
+     - Medium
+     - A due entry counts from the first cycle in which it is due and ready until it issues or stops being
+       due, so a copy lock or the read hold, which both end by themselves, keeps its row and its ban. The
+       column picker counts such a write as available for the direction through a copy lock. Done in
+       ``ard_sch`` and ``ard_sch_col``.
+     - Phases due_hold_lock (a blocker locked three cycles in every six beside arriving due misses) and
+       ban_others (a due read that loses its ready flag keeps its ban) of ``unit_schbnk``
+   * - 78
+     - ECC on, sub-word blocking write. The proposal lifted the write bar for every write during a drain
+       while no due entry could issue. One read then meets such a wait at its fill's lookup, at the fill's
+       ready flags, at the RMW fill's lookup, at the merge and before its own lookup after the merged WR,
+       each costing the commands already chosen and a write-to-read turnaround (25 cycles at 575 MHz), with
+       nothing to stop WRs, PREs and ACTs to the read's bank meanwhile. The proposal gave the term per wait
+       without a count, and neither the bound table nor the testbench's bound held it.
+     - Medium
+     - The drain exception is dropped. The bar keeps its condition (a due read or an inheriting write,
+       whether or not it can issue) and adds the real-time write-back of row 76, so no new term arises.
+       Done in ``ard_sch``.
+     - ``top_rt_hot_lines`` and its rows for seeds 18, 81, 277, 356 (Verilator) and 397, 571, 663
+       (simulator), which stopped the controller before, and phase due_blocked_hold of ``unit_schbnk``
+   * - 79
+     - The design document's real-time bound still says that while a due read waits no PRE or ACT goes to
+       its bank for an entry that is not due, and that a due read whose row is open keeps its bank until
+       its RD. With the change both hold only once the read, or the entry it waits for, can issue. The
+       interface specification's sentence that every due entry ends write mode at once needs the same
+       limit.
+     - Low
+     - State the rules for a due entry that can issue, say once that a due entry that waits holds no row,
+       and give the term of row 76. Open.
+     - None needed beyond the text
+   * - 80
+     - The queue model of the ``fv_sch`` harness makes every write ready and builds no chain, so the
+       deadline-progress proof never meets a due or inheriting entry that cannot issue, which is what the
+       change is about. The bench phases due_ban and ban_others asserted the old rule.
+     - Low
+     - The bench phases now check the new rule. A harness write that waits for an older read of its line
+       is open.
+     - Phases due_ban, ban_others and due_blocked_hold of ``unit_schbnk``. ``fv_sch`` does not cover it
+       yet.
+   * - 81
+     - One rank, per-bank refresh, REF.LIMIT 1, PD_IDLE not zero (no pull-in, so the owed count sits at 0),
+       set 2 active (REFIPB 97). The drain ends in the cycle in which rank 0's interval ends. The next
+       interval takes set 2's length, because set 0 reaches the active copy a few cycles later, and ends
+       inside the guard of about 172 cycles, so the owed count reaches 2 before a refresh can issue.
+     - Medium
+     - ``ard_ref`` flags an interval that ends from the previous cycle to two cycles ahead
+       (``ref_interval_near``), and the sequencer takes the slots only while it is clear. At most the
+       interval in progress then ends in the guard. Done. An interval end that follows REF.EN set in the
+       three cycles before the rise is not flagged, and the specification says so.
+     - Ten rounds of ``unit_seq`` around the end of a 40- to 59-cycle interval at REF.LIMIT 0 and 1 (three
+       reach an owed count of 2 without the flag), and the flag check at every interval end of
+       ``unit_ref``. No top-level case at REF.LIMIT 1.
+   * - 82
+     - The proposal gave the slots back after the guard without saying where ``phy_init_done`` is awaited.
+       With a PHY that answers after the guard, the table could start while ``phy_init_start`` is high.
+     - Low
+     - Drain, take the slots, raise ``phy_init_start`` with the set-0 load, settle, guard, give the slots
+       back, wait for ``phy_init_done`` with the start held, then the refresh wait and the table. Done.
+     - Assertions ``a_table_after_phy`` and ``a_init_fall`` of ``ard_seq_sva`` and the phases of
+       ``unit_seq`` with a PHY that answers at once and one that answers after the guard
+   * - 83
+     - The guard G is taken from a two-stage registered maximum of the active copy. One more stage, or a
+       load one cycle later, latches the previous set's G (115 at set 1 instead of 166), and sums of
+       16-bit fields can wrap.
+     - Low
+     - G is latched in the cycle in which the second stage has seen set 0, and the sums are formed on 18
+       bits and saturated to 16. Done.
+     - Assertion ``a_init_guard`` of ``ard_seq_sva`` (it catches a settle of 3) and the guard check of
+       ``unit_seq``
+   * - 84
+     - CTRL.INIT_START while running, with an AR granted in the same cycle. The drain is judged in the next
+       cycle, while the queue still shows empty, so the read lands after the slots are taken and issues
+       during the PHY handshake, ahead of the mode-register table. The frequency switch waits eight cycles
+       for this, the initialization did not.
+     - Low
+     - The initialization's drain starts with the same eight-cycle settle. Done.
+     - Phase of ``unit_seq`` with an insert that lands after INIT_START. No top-level case.
+   * - 85
+     - The interface specification said that the previous set stays active up to the first command of the
+       table, at least max(RFCAB, XSR) of set 0 after every earlier command, and the design document that
+       set 0 is loaded once ``bnk_quiet`` is set before the table.
+     - Low
+     - Set 0 applies from the rise of ``phy_init_start``, no command is issued within G of it, and the
+       condition on I is that of set 0 (I > RPAB + 32 + the largest of G and every entry's gap). Done in the
+       interface specification, the design document and the test plan.
+     - None needed beyond the text
+   * - 86
+     - Frequency switch from set 2 to set 0: REFAB on set 2, PREA 58 cycles later (RFCAB 56), SRE, the
+       acknowledge, and SRX 115 cycles after the REFAB. Measured with the set active at the later command,
+       set 0's RFCAB of 162 is broken at the SRX, and the device model flagged ``top_freq_switch``,
+       ``top_freq_multi`` and ``top_freq_multi_2r``, which had passed.
+     - Medium
+     - The RTL is unchanged. The interface specification states that the commands before a rank's SRE
+       bind the commands after its SRX only through SR and XSR, because the switch's SRE waits for the old
+       set's rules and the device refreshes itself, and the device model takes the same rule at SRE. A
+       repeated initialization has no SRE, so there set 0's rules reach back across the rise. Done.
+     - ``top_freq_switch``, ``top_freq_multi`` and ``top_freq_multi_2r`` with the device model that measures
+       every rule with the set of the later command, and ``top_reinit_slow_set``,
+       ``top_reinit_slow_set_pb``, ``top_reinit_slow_set2`` and ``top_reinit_slow_set2_pb``
