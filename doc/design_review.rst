@@ -818,9 +818,9 @@ Ninth review
      - High
      - An ECC write-back of real-time class, which a real-time read's miss started, passes the write bar
        as a blocker does and counts as due for its row from the cycle it can issue. Done in ``ard_sch``.
-       The term it adds to every due read (at most the two write-back buffers' WRs with their turnarounds
-       and precharge-activate) is not yet in the design document's table of additions or in the
-       testbench's bound. Open.
+       Every due read adds RTW + 2 x max(B, CCDMW) + (WDLAT + B + WTRL) + 2 x PA for the two write-back
+       buffers (191 cycles at 575 MHz), in the design document's table of additions, the testbench's
+       bound and ``a_due_read_bound``.
      - Phase rt_wb of ``unit_schbnk``. No top-level case yet with real-time ports on cached hot lines beside
        a port whose lookups are refused.
    * - 77
@@ -856,8 +856,9 @@ Ninth review
        interface specification's sentence that every due entry ends write mode at once needs the same
        limit.
      - Low
-     - State the rules for a due entry that can issue, say once that a due entry that waits holds no row,
-       and give the term of row 76. Open.
+     - The rules are stated for a due entry that can issue, the text says once that a due entry that waits
+       holds no row, and the term of row 76 is given. Done in the design document and the interface
+       specification.
      - None needed beyond the text
    * - 80
      - The queue model of the ``fv_sch`` harness makes every write ready and builds no chain, so the
