@@ -881,7 +881,9 @@ Ninth review
        three cycles before the rise is not flagged, and the specification says so.
      - Ten rounds of ``unit_seq`` around the end of a 40- to 59-cycle interval at REF.LIMIT 0 and 1 (three
        reach an owed count of 2 without the flag), and the flag check at every interval end of
-       ``unit_ref``. No top-level case at REF.LIMIT 1.
+       ``unit_ref``. ``top_reinit_slow_set2_pb_l1`` and ``top_reinit_slow_set2_pb_l0`` place INIT_START from
+       28 cycles before to 4 cycles after an interval end of set 2, and fail on the sequencer without the
+       flag.
    * - 82
      - The proposal gave the slots back after the guard without saying where ``phy_init_done`` is awaited.
        With a PHY that answers after the guard, the table could start while ``phy_init_start`` is high.
@@ -906,7 +908,8 @@ Ninth review
        for this, the initialization did not.
      - Low
      - The initialization's drain starts with the same eight-cycle settle. Done.
-     - Phase of ``unit_seq`` with an insert that lands after INIT_START. No top-level case.
+     - Phase of ``unit_seq`` with an insert that lands after INIT_START, and ``top_reinit_insert``, which
+       writes INIT_START from 2 cycles before to 12 cycles after an AR and an AW handshake.
    * - 85
      - The interface specification said that the previous set stays active up to the first command of the
        table, at least max(RFCAB, XSR) of set 0 after every earlier command, and the design document that
