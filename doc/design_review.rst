@@ -882,8 +882,8 @@ Ninth review
      - Ten rounds of ``unit_seq`` around the end of a 40- to 59-cycle interval at REF.LIMIT 0 and 1 (three
        reach an owed count of 2 without the flag), and the flag check at every interval end of
        ``unit_ref``. ``top_reinit_slow_set2_pb_l1`` and ``top_reinit_slow_set2_pb_l0`` place INIT_START from
-       28 cycles before to 4 cycles after an interval end of set 2, and fail on the sequencer without the
-       flag.
+       28 cycles before to 4 cycles after an interval end of set 2, and fail on the sequencer before the
+       guard and the flag.
    * - 82
      - The proposal gave the slots back after the guard without saying where ``phy_init_done`` is awaited.
        With a PHY that answers after the guard, the table could start while ``phy_init_start`` is high.
