@@ -16,6 +16,9 @@ module tb_schbnk;
   localparam int DIST_MAX = 1024;
   localparam int SOLO_LIMIT = 3000;
 
+  // Cycles from a fill's RD to the ready flag of a read that waits for its check bytes
+  localparam int FILL_LAT = 33;
+
   // Pick pipeline and slot term of the real-time bound
   localparam int PICK_BOUND = 4;
 
@@ -146,6 +149,8 @@ module tb_schbnk;
   // Model-side bookkeeping
   int rq_age_full[NRQ];
   int rq_wait_wr[NRQ];
+  int rq_wait_fill[NRQ];
+  bit rq_due_ready[NRQ];
   int rq_unready[NRQ];
   int rq_due_at[NRQ];
   bit rq_issued[NRQ];
@@ -586,6 +591,8 @@ module tb_schbnk;
     rq_issued[i] = 0;
     rq_unready[i] = unready;
     rq_wait_wr[i] = -1;
+    rq_wait_fill[i] = -1;
+    rq_due_ready[i] = 0;
     for (int w = 0; w < n_wq; w++) begin
       if (wq_valid[w] && !wq_issued[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
           wq_row[w*18+:18] == row[17:0] && wq_col[w*6+:6] == col[5:0])
@@ -687,6 +694,12 @@ module tb_schbnk;
       if (rq_due_at[i] >= 0 && rq_age_full[i] - rq_due_at[i] > max_due_wait)
         max_due_wait = rq_age_full[i] - rq_due_at[i];
       for (int w = 0; w < n_wq; w++) if (wq_wait_rd[w] == i) wq_wait_rd[w] = -1;
+      for (int q = 0; q < n_rq; q++) begin
+        if (rq_wait_fill[q] == i) begin
+          rq_wait_fill[q] = -1;
+          rq_unready[q] = FILL_LAT;
+        end
+      end
     end else begin
       if (!bnk_wr_issue_valid) error("WR without a write issue to the data path");
       i = bnk_wr_issue_wbl;
@@ -826,7 +839,7 @@ module tb_schbnk;
         if (rq_valid[q]) begin
           rq_age_full[q]++;
           if (rq_unready[q] > 0) rq_unready[q]--;
-          rq_ready[q] = (rq_unready[q] == 0) && (rq_wait_wr[q] < 0);
+          rq_ready[q] = (rq_unready[q] == 0) && (rq_wait_wr[q] < 0) && (rq_wait_fill[q] < 0);
           if (rq_wait_wr[q] >= 0) begin
             rd_dep_wr = 1;
             wq_blocks[rq_wait_wr[q]] = 1;
@@ -834,7 +847,7 @@ module tb_schbnk;
             rq_dep_idx[q*5+:5] = rq_wait_wr[q][4:0];
           end
           rq_due[q] = ((rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline) ||
-              rq_force_due[q];
+              rq_force_due[q] || (rq_due_ready[q] && rq_ready[q]);
           if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
           if (rq_due[q] && !rq_issued[q] && rq_age_full[q] - rq_due_at[q] > DUE_BOUND &&
               rq_age_full[q] - rq_due_at[q] == DUE_BOUND + 1)
@@ -941,6 +954,8 @@ module tb_schbnk;
     rd_dep_wr = 0;
     for (int q = 0; q < n_rq; q++) begin
       rq_wait_wr[q] = -1;
+      rq_wait_fill[q] = -1;
+      rq_due_ready[q] = 0;
       rq_unready[q] = 0;
       rq_issued[q]  = 0;
       rq_due_at[q]  = -1;
@@ -1029,7 +1044,7 @@ module tb_schbnk;
     for (int q = 0; q < n_rq; q++)
       if (rq_valid[q])
         $display(
-            "  rd %2d r%0d b%2d row %0d hit %0d ready %0d due %0d wait %0d busy %0d",
+            "  rd %2d r%0d b%2d row %0d hit %0d ready %0d due %0d wait %0d fill %0d busy %0d",
             q,
             rq_rank[q],
             rq_bank[q*4+:4],
@@ -1038,6 +1053,7 @@ module tb_schbnk;
             rq_ready[q],
             rq_due[q],
             rq_wait_wr[q],
+            rq_wait_fill[q],
             sch_rq_busy[q]
         );
     for (int w = 0; w < n_wq; w++)
@@ -1800,6 +1816,74 @@ module tb_schbnk;
     finish("ban_others");
   endtask
 
+  // Directed: a write hit inherits a due read's priority but waits for an older read of its line,
+  // which waits for its check bytes from a due fill in another row of the same bank. Two more due
+  // misses wait on that bank, and two write-backs to the fill's row wait behind the due reads. None
+  // of them may keep the bank from the due misses, and every entry must issue.
+  task automatic test_due_blocked_hold();
+    int q, o, w, l, f, m;
+    longint ids[$];
+    longint t0;
+    int left;
+    $display("TEST write that inherits but waits for a read that waits for a due fill of its bank");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 100000;
+    rt_deadline = 1;
+
+    // Open row 66 of bank 7
+    put_read_now(q, 0, 7, 66, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+
+    // Queue the read that will wait for its check bytes, the write of its line and the due read of
+    // that line, and let the write inherit while row 66 is open
+    put_read_now(o, 0, 7, 66, 50, ARD_CLASS_BE);
+    rq_unready[o] = 1000000;
+    rq_due_ready[o] = 1;
+    ids.push_back(rq_id[o]);
+    put_write_now(w, 0, 7, 66, 50, 0);
+    ids.push_back(wq_id[w]);
+    if (wq_wait_rd[w] != o) error("write does not wait for the older read of its line");
+    put_read_now(l, 0, 7, 66, 50, ARD_CLASS_RT);
+    ids.push_back(rq_id[l]);
+    if (rq_wait_wr[l] != w) error("due read does not wait for the write of its line");
+    wait_cycles(10);
+
+    // Make the older read wait for a due fill in another row of the bank
+    put_read_now(f, 0, 7, 57352, 8, ARD_CLASS_RT);
+    ids.push_back(rq_id[f]);
+    rq_wait_fill[o] = f;
+    rq_unready[o] = 0;
+
+    // Add the two due misses and the two write-backs
+    put_read_now(m, 0, 7, 65, 2, ARD_CLASS_RT);
+    ids.push_back(rq_id[m]);
+    put_read_now(m, 0, 7, 67, 4, ARD_CLASS_RT);
+    ids.push_back(rq_id[m]);
+    put_write_now(m, 0, 7, 57352, 16, 0);
+    ids.push_back(wq_id[m]);
+    put_write_now(m, 0, 7, 57352, 24, 0);
+    ids.push_back(wq_id[m]);
+    t0 = cyc;
+
+    // Wait for every entry, well past the bench's due bound
+    left = ids.size();
+    while (left > 0 && cyc - t0 < 4 * DUE_BOUND) begin
+      wait_cycles(1);
+      left = 0;
+      foreach (ids[k]) if (!id_issue_cyc.exists(ids[k])) left++;
+    end
+    if (left > 0) begin
+      error($sformatf("%0d of %0d entries not issued %0d cycles after the last insert", left,
+                      ids.size(), cyc - t0));
+      dump_state();
+    end else begin
+      $display("  all %0d entries issued within %0d cycles, longest due wait %0d", ids.size(),
+               cyc - t0, max_due_wait);
+      drain();
+    end
+    finish("due_blocked_hold");
+  endtask
+
   // Directed: a refresh reaches its limit in the issue cycle of an ACT chosen for one of its banks
   task automatic test_ref_act_race(input bit per_bank);
     int q, k_act, k_ref;
@@ -2321,6 +2405,7 @@ module tb_schbnk;
     if (only == "all" || only == "two_due") test_two_due();
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "ban_others") test_ban_others();
+    if (only == "all" || only == "due_blocked_hold") test_due_blocked_hold();
     if (only == "all" || only == "due_col_hold") test_due_col_hold();
     if (only == "all" || only == "due_hold_rank") test_due_hold_rank();
     if (only == "all" || only == "due_ccd") test_due_ccd();
