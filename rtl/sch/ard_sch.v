@@ -31,6 +31,7 @@ module ard_sch (
     txq_wq_class,
     txq_wq_wbl,
     txq_wq_mask,
+    txq_wq_src,
     txq_wq_blocks_rd,
     txq_wq_ecc_wait,
     txq_rq_dep_valid,
@@ -142,6 +143,7 @@ module ard_sch (
   input [ARD_WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   input [ARD_WQ_N*ARD_WBL_W-1:0] txq_wq_wbl;
   input [ARD_WQ_N*ARD_MASK_W-1:0] txq_wq_mask;
+  input [ARD_WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
   input [ARD_WQ_N-1:0] txq_wq_blocks_rd;
   input [ARD_WQ_N-1:0] txq_wq_ecc_wait;
   input [ARD_RQ_N-1:0] txq_rq_dep_valid;
@@ -290,23 +292,67 @@ module ard_sch (
   // blocker in the pick, because no read is due yet to bar the other writes.
   wire [ARD_WQ_N-1:0] wq_inherit = wq_due_q | wq_pass_q;
   wire [ARD_WQ_N-1:0] wq_hold = wq_inherit & ~txq_wq_ecc_wait;
+
+  // Treat an ECC write-back started for a real-time lookup as a due read's blocker. The refused
+  // lookup waits for it, and other due reads would otherwise keep it behind the write bar.
+  reg [ARD_WQ_N-1:0] wq_rt_wb;
+  always @* begin
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      wq_rt_wb[e] = (txq_wq_src[e*ARD_WSRC_W+:ARD_WSRC_W] == ARD_WSRC_ECCWB) &&
+          (txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT);
+    end
+  end
+  wire [ARD_WQ_N-1:0] wq_prio = wq_hold | wq_rt_wb;
+
+  assign sch_wq_due = wq_inherit;
+
+  // Mark the entry whose issue is reported. It stops counting in that cycle, a cycle before the
+  // queue frees it.
+  reg [ENT_N-1:0] ent_issued;
+  always @* begin
+    ent_issued = {ENT_N{1'b0}};
+    if (bnk_col_issue_valid) ent_issued[{bnk_col_issue_wr, bnk_col_issue_idx}] = 1'b1;
+  end
+
+  // Hold rows and bar writes only for due entries that can issue. An entry counts from the first
+  // cycle in which it is due and ready, and keeps counting until it issues or stops being due,
+  // because after that its ready flag drops only for a forward copy or the read hold after a PHY
+  // fault, and both end by themselves. A due entry that waits for another entry holds nothing, so
+  // whatever it waits for can take its bank.
+  wire [ENT_N-1:0] ent_due_wait = {wq_prio, qos_rq_due} & ent_valid;
+  reg [ENT_N-1:0] ent_live_q;
+  wire [ENT_N-1:0] ent_live = ent_due_wait & (ent_ready | ent_live_q);
+  wire [ENT_N-1:0] ent_due = ent_live & ~ent_issued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_live_q <= {ENT_N{1'b0}};
+    end else begin
+      ent_live_q <= ent_due;
+    end
+  end
+
+  // Bar the other writes while a read is due, a write inherits a late read's priority, or a
+  // real-time write-back can issue
   reg wq_pass_hold_q;
   reg due_rd_any_q;
-  wire due_any = due_rd_any_q || wq_pass_hold_q;
+  reg rt_wb_live_q;
+  wire due_any = due_rd_any_q || wq_pass_hold_q || rt_wb_live_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_pass_hold_q <= 1'b0;
+      rt_wb_live_q <= 1'b0;
     end else begin
       wq_pass_hold_q <= |(wq_pass_q & ~txq_wq_ecc_wait);
+      rt_wb_live_q <= |(ent_due[ENT_N-1:ARD_RQ_N] & wq_rt_wb);
     end
   end
 
-  assign sch_wq_due = wq_inherit;
-
-  // Switch the aged turns of the column picker off while a due entry or an inheriting write has the
-  // priority, and while a late read meets a write drain. Such a drain may be the one for a refused
-  // real-time lookup, whose write-back the bound lets wait for one turnaround into write mode only.
+  // Switch the aged turns of the column picker off while a read is due or a write inherits a late
+  // read's priority, whether or not it can issue, and while a late read meets a write drain. Such a
+  // drain may be the one for a refused real-time lookup, whose write-back the bound lets wait for
+  // one turnaround into write mode only.
   reg late_rd_any_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,17 +361,8 @@ module ard_sch (
       late_rd_any_q <= |(txq_rq_valid & qos_rq_late);
     end
   end
-  wire aged_off = due_any || (|wq_inherit) || (late_rd_any_q && ecc_wb_drain);
+  wire aged_off = due_rd_any_q || wq_pass_hold_q || (|wq_inherit) || (late_rd_any_q && ecc_wb_drain);
 
-  // Count a write that a due read waits for as due, so that a due miss cannot close its row.
-  // An entry stops counting in the cycle its issue is reported, a cycle before the queue frees it.
-  reg [ENT_N-1:0] ent_issued;
-  always @* begin
-    ent_issued = {ENT_N{1'b0}};
-    if (bnk_col_issue_valid) ent_issued[{bnk_col_issue_wr, bnk_col_issue_idx}] = 1'b1;
-  end
-  wire [ENT_N-1:0] ent_due = {wq_hold, qos_rq_due} &
-      ~ent_issued;
   reg [RB_W*ENT_N-1:0] rb_plane;
   always @* begin
     for (e = 0; e < ARD_RQ_N; e = e + 1) begin
@@ -344,6 +381,7 @@ module ard_sch (
   wire [NRB*ENT_PAD-1:0] bank_hit_vec;
   wire [NRB-1:0] bank_due_hit;
   wire [NRB-1:0] bank_due_miss;
+  wire [NRB-1:0] bank_due_wait;
   wire [NRB-1:0] bank_ready_hit;
   wire [NRB-1:0] bank_aged_hit;
   wire [NRB-1:0] bank_pend;
@@ -357,6 +395,7 @@ module ard_sch (
       assign bank_hit_vec[g*ENT_PAD+:ENT_PAD] = {{(ENT_PAD - ENT_N) {1'b0}}, match & ent_hit};
       assign bank_due_hit[g] = |(match & ent_due & ent_hit);
       assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
+      assign bank_due_wait[g] = |(match & ent_due_wait & ~ent_issued);
       assign bank_ready_hit[g] = |(match & ent_hit & ent_ready);
       assign bank_aged_hit[g] = |(match & ent_hit & ent_ready & ent_aged);
       assign bank_pend[g] = |match;
@@ -394,6 +433,7 @@ module ard_sch (
   reg [NRB-1:0] bank_hit_multi_q;
   reg [NRB-1:0] bank_due_hit_q;
   reg [NRB-1:0] bank_due_miss_q;
+  reg [NRB-1:0] bank_due_wait_q;
   reg [NRB-1:0] bank_ready_hit_q;
   reg [NRB-1:0] bank_aged_hit_q;
   reg [NRB-1:0] bank_pend_q;
@@ -403,6 +443,7 @@ module ard_sch (
       bank_hit_multi_q <= {NRB{1'b0}};
       bank_due_hit_q <= {NRB{1'b0}};
       bank_due_miss_q <= {NRB{1'b0}};
+      bank_due_wait_q <= {NRB{1'b0}};
       bank_ready_hit_q <= {NRB{1'b0}};
       bank_aged_hit_q <= {NRB{1'b0}};
       bank_pend_q <= {NRB{1'b0}};
@@ -412,6 +453,7 @@ module ard_sch (
       bank_hit_multi_q <= bank_hit_multi;
       bank_due_hit_q <= bank_due_hit;
       bank_due_miss_q <= bank_due_miss;
+      bank_due_wait_q <= bank_due_wait;
       bank_ready_hit_q <= bank_ready_hit;
       bank_aged_hit_q <= bank_aged_hit;
       bank_pend_q <= bank_pend;
@@ -533,7 +575,7 @@ module ard_sch (
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl(txq_wq_wbl),
       .txq_wq_mask(txq_wq_mask),
-      .txq_wq_blocks_rd(wq_hold),
+      .txq_wq_blocks_rd(wq_prio),
       .txq_rd_dep_wr(txq_rd_dep_wr),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
@@ -552,6 +594,7 @@ module ard_sch (
       .sch_bank_fresh(bank_fresh_q),
       .sch_due_miss(bank_due_miss_q),
       .sch_due_rd_any(due_any),
+      .sch_wq_due_live(ent_live_q[ENT_N-1:ARD_RQ_N]),
       .sch_aged_off(aged_off),
       .sch_col_valid(sch_col_valid),
       .sch_col_wr(sch_col_wr),
@@ -571,7 +614,8 @@ module ard_sch (
   );
 
   // Row sub-controllers, one per rank, so that one rank precharges, activates and refreshes
-  // while the other transfers data (the packet-buffer thesis, section 6.2)
+  // while the other transfers data (the packet-buffer thesis, section 6.2). Their due flags are
+  // those of the entries that can issue, so a due entry that waits neither opens nor closes a row.
   generate
     for (g = 0; g < ARD_NRANK; g = g + 1) begin : g_rank
       ard_sch_row #(
@@ -594,9 +638,9 @@ module ard_sch (
           .txq_wq_bank(txq_wq_bank),
           .txq_wq_row(txq_wq_row),
           .txq_wq_class(txq_wq_class),
-          .txq_wq_blocks_rd(wq_hold),
+          .txq_wq_blocks_rd(ent_live[ENT_N-1:ARD_RQ_N]),
           .qos_rq_age(qos_rq_age),
-          .qos_rq_due(qos_rq_due),
+          .qos_rq_due(ent_live[ARD_RQ_N-1:0]),
           .qos_rq_aged(qos_rq_aged),
           .qos_wq_age(qos_wq_age),
           .qos_wq_aged(qos_wq_aged),
@@ -607,6 +651,7 @@ module ard_sch (
           .bank_aged_hit(bank_aged_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_due_wait(bank_due_wait_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_pend(bank_pend_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_idle_close(bank_idle_close[g*ARD_NBANK+:ARD_NBANK]),
           .bank_fresh(bank_fresh[g*ARD_NBANK+:ARD_NBANK]),

@@ -47,6 +47,7 @@ module ard_sch_col (
     sch_bank_fresh,
     sch_due_miss,
     sch_due_rd_any,
+    sch_wq_due_live,
     sch_aged_off,
     sch_col_valid,
     sch_col_wr,
@@ -132,6 +133,7 @@ module ard_sch_col (
   input [NRB-1:0] sch_bank_fresh;
   input [NRB-1:0] sch_due_miss;
   input sch_due_rd_any;
+  input [ARD_WQ_N-1:0] sch_wq_due_live;
   input sch_aged_off;
 
   output reg sch_col_valid;
@@ -297,8 +299,19 @@ module ard_sch_col (
     end
   end
 
+  // Count a due write that could issue as available for the direction while a forward copy locks
+  // it, so that a run of short locks does not turn the picker back to reads each time
+  reg [ARD_WQ_N-1:0] wq_keep;
+  always @* begin
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      wq_keep[e] = wq_avail[e] ||
+          (txq_wq_valid[e] && sch_wq_due_live[e] && txq_wq_hit[e] && !wq_sel_busy_q[e]);
+    end
+  end
+
   // Summarize the queues
-  wire [ARD_WQ_N-1:0] wq_avail_now = wq_live & (txq_wq_blocks_rd | {ARD_WQ_N{!sch_due_rd_any}});
+  wire [ARD_WQ_N-1:0] wq_avail_now = (wq_live | (wq_keep & txq_wq_blocks_rd)) &
+      (txq_wq_blocks_rd | {ARD_WQ_N{!sch_due_rd_any}});
   wire [ARD_NRANK-1:0] rd_avail_rank = {|(rq_live & txq_rq_rank), |(rq_live & ~txq_rq_rank)};
   wire [ARD_NRANK-1:0] wr_avail_rank = {
     |(wq_avail_now & txq_wq_rank), |(wq_avail_now & ~txq_wq_rank)
@@ -342,7 +355,7 @@ module ard_sch_col (
       rd_avail_rank_q <= rd_avail_rank;
       wr_avail_rank_q <= wr_avail_rank;
       due_rd_avail_rank_q <= due_rd_avail_rank;
-      blocker_avail_q <= |(wq_avail & txq_wq_blocks_rd);
+      blocker_avail_q <= |(wq_keep & txq_wq_blocks_rd);
       aged_rd_q <= |(rq_avail & qos_rq_aged);
       aged_wr_q <= |(wq_avail & qos_wq_aged);
       dep_q <= txq_rd_dep_wr;

@@ -31,6 +31,7 @@ module ard_sch_row (
     bank_aged_hit,
     bank_due_hit,
     bank_due_miss,
+    bank_due_wait,
     bank_pend,
     bank_idle_close,
     bank_fresh,
@@ -107,6 +108,7 @@ module ard_sch_row (
   input [ARD_NBANK-1:0] bank_aged_hit;
   input [ARD_NBANK-1:0] bank_due_hit;
   input [ARD_NBANK-1:0] bank_due_miss;
+  input [ARD_NBANK-1:0] bank_due_wait;
   input [ARD_NBANK-1:0] bank_pend;
   input [ARD_NBANK-1:0] bank_idle_close;
   input [ARD_NBANK-1:0] bank_fresh;
@@ -204,8 +206,8 @@ module ard_sch_row (
   // few cycles, and a stale ban would hold back the activate of the next due read.
   wire [ARD_NBANK-1:0] live_due_hit = bank_due_hit & bank_open;
 
-  // Qualify entries that need a row change in this rank. A due read or its blocker opens its
-  // row even while it waits, because the ban on its bank may hold back the entries it waits for.
+  // Qualify entries that need a row change in this rank. The due flags are those of entries that
+  // can issue, which may open their row in the few cycles of a forward copy or a PHY-fault hold.
   reg [ENT_N-1:0] ent_elig;
   reg [ENT_N*KEY_W-1:0] ent_key;
   reg [ARD_BANK_W-1:0] eb;
@@ -447,7 +449,7 @@ module ard_sch_row (
 
   // Refresh early only where no entry waits, or when the banks are already closed, and never ahead
   // of a due read of its banks unless the refresh is at its postponement limit
-  wire ref_due_wait = |((bank_due_hit | bank_due_miss) & ref_need);
+  wire ref_due_wait = |(bank_due_wait & ref_need);
   wire ref_allowed = ref_req && (ref_urgent || (!ref_due_wait && (!(|(bank_pend & ref_need)) ||
       (!ref_any_open && !(|(r2_grp_hot & grp_ref_need))))));
 
@@ -564,7 +566,7 @@ module ard_sch_row (
   wire cancel_ref = row_act_q && ref_req && ref_urgent && |(row_hot_q & ref_need);
   wire cancel_due = row_entry_cmd_q && (|(row_hot_q & live_due_hit) ||
       (!row_urgent && |(row_hot_q & bank_due_miss)));
-  wire cancel_early = row_early_ref_q && |((bank_due_hit | bank_due_miss) & ref_need);
+  wire cancel_early = row_early_ref_q && |(bank_due_wait & ref_need);
 
   // Withdraw a PDE or SRE while an access of this rank is queued. The power request trails the
   // queue by a cycle and an entry may wait several cycles to become legal, so without this the

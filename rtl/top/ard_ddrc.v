@@ -1039,6 +1039,7 @@ module ard_ddrc (
       .txq_wq_class       (txq_wq_class),
       .txq_wq_wbl         (txq_wq_wbl),
       .txq_wq_mask        (txq_wq_mask),
+      .txq_wq_src         (txq_wq_src),
       .txq_rd_dep_wr      (txq_rd_dep_wr),
       .txq_wq_blocks_rd   (txq_wq_blocks_rd),
       .txq_wq_ecc_wait    (txq_wq_ecc_wait),

@@ -545,6 +545,7 @@ module fv_sch #(
       .txq_wq_class(txq_wq_class),
       .txq_wq_wbl({ARD_WQ_N * ARD_WBL_W{1'b0}}),
       .txq_wq_mask(txq_wq_mask),
+      .txq_wq_src({ARD_WQ_N * ARD_WSRC_W{1'b0}}),
       .txq_wq_blocks_rd(txq_wq_blocks_rd),
       .txq_wq_ecc_wait({ARD_WQ_N{1'b0}}),
       .txq_rq_dep_valid(txq_rq_dep_valid),

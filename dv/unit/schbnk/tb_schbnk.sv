@@ -140,6 +140,8 @@ module tb_schbnk;
   logic [NWQ*6-1:0] wq_col;
   logic [NWQ*2-1:0] wq_class;
   logic [NWQ*7-1:0] wq_wbl;
+  logic [NWQ*2-1:0] wq_src;
+  logic wb_drain;
   logic [NWQ*64-1:0] wq_mask;
   logic [NWQ*8-1:0] wq_age;
   logic rd_dep_wr;
@@ -159,6 +161,7 @@ module tb_schbnk;
   int wq_wait_rd[NWQ];
   int wq_unready[NWQ];
   int wq_lock_left[NWQ];
+  int wq_lock_period[NWQ];
   bit wq_issued[NWQ];
   longint wq_id[NWQ];
   longint inserted, issued, drops;
@@ -171,9 +174,15 @@ module tb_schbnk;
   int late_locks;
   logic [NWQ-1:0] late_next = '0;
   logic [NWQ-1:0] wq_lock_late = '0;
-  wire [NWQ-1:0] wq_lock_all = wq_lock | wq_lock_late;
+  logic [NWQ-1:0] wq_lock_edge = '0;
+  wire [NWQ-1:0] wq_lock_all = wq_lock_edge | wq_lock_late;
 
-  always @(posedge clk) wq_lock_late <= late_next;
+  // Give the bank unit the lock flags on the clock edge, as the queue's flops do, so that a lock that
+  // ends in the middle of a cycle cannot pass the bank unit's check after the bench has logged the slots
+  always @(posedge clk) begin
+    wq_lock_late <= late_next;
+    wq_lock_edge <= wq_lock;
+  end
 
   // Refresh source. The request flags leave flops on the rising edge, as in ard_ref, so that a
   // change reaches the scheduler in the cycle after the decision and not half a cycle early.
@@ -235,7 +244,7 @@ module tb_schbnk;
       .seq_running(seq_running),
       .csr_page_policy(csr_page_policy),
       .csr_page_timer(csr_page_timer),
-      .ecc_wb_drain(1'b0),
+      .ecc_wb_drain(wb_drain),
       .csr_wr_hi(csr_wr_hi),
       .csr_wr_lo(csr_wr_lo),
       .csr_rank_group(csr_rank_group),
@@ -261,6 +270,7 @@ module tb_schbnk;
       .txq_wq_class(wq_class),
       .txq_wq_wbl(wq_wbl),
       .txq_wq_mask(wq_mask),
+      .txq_wq_src(wq_src),
       .txq_wq_blocks_rd(wq_blocks),
       .txq_wq_ecc_wait(32'd0),
       .txq_rq_dep_valid(rq_dep_valid),
@@ -510,30 +520,59 @@ module tb_schbnk;
     return b == rb || (csr_bank_org != ARD_ORG_8B && b == (rb ^ 8));
   endfunction
 
-  // Check one row command against the urgent refresh and the due reads of its bank
+  // A due read keeps its row once it, or the write it waits for, can issue. A read counts from the
+  // cycle it is due and ready, a write from two cycles after it is ready and awaited by a due read
+  // (the inheritance register and the bank summary), or after it is ready as a real-time write-back.
+  // Both keep counting through a later drop of the ready flag.
+  bit rq_live_seen[NRQ];
+  longint wq_live_cyc[NWQ];
+
+  function automatic bit wq_live(input int w);
+    return wq_valid[w] && !wq_issued[w] && wq_live_cyc[w] >= 0 && cyc >= wq_live_cyc[w] + 2;
+  endfunction
+
+  function automatic bit rq_holds(input int q);
+    return rq_valid[q] && !rq_issued[q] && rq_due_at[q] >= 0 &&
+        (rq_live_seen[q] || (rq_wait_wr[q] >= 0 && wq_live(rq_wait_wr[q])));
+  endfunction
+
+  // Check one row command against the urgent refresh and the due entries of its bank that can issue
   task automatic check_row_rules(input int code, input int r, input int b, input int row);
     bit served;
+    bit holds;
+    int eb;
+    int erow;
     if (code == ARD_CMD_ACT && ref_req[r] && ref_urgent[r] && ref_covers(r, b))
       error($sformatf("ACT to rank %0d bank %0d while its refresh is urgent", r, b));
     if (sch_row_urgent[r]) return;
-    for (int q = 0; q < n_rq; q++) begin
-      if (rq_valid[q] && !rq_issued[q] && rq_due_at[q] >= 0 && rq_rank[q] == r[0] &&
-          (rq_bank[q*4+:4] == b[3:0] || code == ARD_CMD_PREA)) begin
-        if ((code == ARD_CMD_PRE || code == ARD_CMD_PREA) &&
-            bnk_open[r*16+rq_bank[q*4+:4]] &&
-            bnk_open_row[(r*16+rq_bank[q*4+:4])*18+:18] == rq_row[q*18+:18])
-          error($sformatf("PRE closes the open row of due read %0d", q));
-        if (code == ARD_CMD_ACT && rq_row[q*18+:18] != row[17:0]) begin
+    for (int e = 0; e < n_rq + n_wq; e++) begin
+      if (e < n_rq) begin
+        holds = rq_holds(e) && rq_rank[e] == r[0];
+        eb = rq_bank[e*4+:4];
+        erow = rq_row[e*18+:18];
+      end else begin
+        holds = wq_live(e - n_rq) && wq_rank[e-n_rq] == r[0];
+        eb = wq_bank[(e-n_rq)*4+:4];
+        erow = wq_row[(e-n_rq)*18+:18];
+      end
+      if (holds && (eb == b || code == ARD_CMD_PREA)) begin
+        if ((code == ARD_CMD_PRE || code == ARD_CMD_PREA) && bnk_open[r*16+eb] &&
+            bnk_open_row[(r*16+eb)*18+:18] == erow)
+          error($sformatf("PRE closes the open row of due %s %0d", e < n_rq ? "read" : "write",
+                          e < n_rq ? e : e - n_rq));
+        if (code == ARD_CMD_ACT && erow != row[17:0]) begin
           served = 0;
           for (int k = 0; k < n_rq; k++)
-          if (rq_valid[k] && rq_due[k] && rq_rank[k] == r[0] && rq_bank[k*4+:4] == b[3:0] &&
+          if (rq_holds(k) && rq_rank[k] == r[0] && rq_bank[k*4+:4] == b[3:0] &&
               rq_row[k*18+:18] == row[17:0])
             served = 1;
           for (int w = 0; w < n_wq; w++)
-          if (wq_valid[w] && wq_blocks[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
+          if (wq_live(w) && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
               wq_row[w*18+:18] == row[17:0])
             served = 1;
-          if (!served) error($sformatf("ACT of another row to the bank of due read %0d", q));
+          if (!served)
+            error($sformatf("ACT of another row to the bank of due %s %0d", e < n_rq ? "read" : "write",
+                            e < n_rq ? e : e - n_rq));
         end
       end
     end
@@ -593,6 +632,7 @@ module tb_schbnk;
     rq_wait_wr[i] = -1;
     rq_wait_fill[i] = -1;
     rq_due_ready[i] = 0;
+    rq_live_seen[i] = 0;
     for (int w = 0; w < n_wq; w++) begin
       if (wq_valid[w] && !wq_issued[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
           wq_row[w*18+:18] == row[17:0] && wq_col[w*6+:6] == col[5:0])
@@ -612,6 +652,9 @@ module tb_schbnk;
     wq_col[i*6+:6] = col[5:0];
     wq_class[i*2+:2] = cls[1:0];
     wq_wbl[i*7+:7] = i[6:0];
+    wq_src[i*2+:2] = ARD_WSRC_PORT;
+    wq_live_cyc[i] = -1;
+    wq_lock_period[i] = 0;
     wq_mask[i*64+:64] = partial ? 64'h0000_0000_FFFF_00FF : {64{1'b1}};
     wq_hit[i] = bank_hit(r, b, row);
     wq_age_full[i] = 0;
@@ -826,6 +869,7 @@ module tb_schbnk;
           !(u_sch.g_rank[0].u_row.ref_allowed && u_sch.g_rank[0].u_row.ref_urgent &&
             u_sch.g_rank[0].u_row.ref_ready)) begin
         rq_force_due[race_due_entry] = 1;
+        rq_unready[race_due_entry] = 0;
         race_cyc = cyc;
         race_due_entry = -1;
       end
@@ -849,6 +893,7 @@ module tb_schbnk;
           rq_due[q] = ((rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline) ||
               rq_force_due[q] || (rq_due_ready[q] && rq_ready[q]);
           if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
+          if (rq_due[q] && rq_ready[q]) rq_live_seen[q] = 1;
           if (rq_due[q] && !rq_issued[q] && rq_age_full[q] - rq_due_at[q] > DUE_BOUND &&
               rq_age_full[q] - rq_due_at[q] == DUE_BOUND + 1)
           begin
@@ -870,7 +915,8 @@ module tb_schbnk;
           if (wq_lock_left[w] > 0) wq_lock_left[w]--;
           else if (lock_rate > 0 && !wq_busy_seen[w] && !wq_issued[w] && rnd(1000) < lock_rate)
             wq_lock_left[w] = 1 + rnd(6);
-          wq_lock[w] = (wq_lock_left[w] > 0);
+          wq_lock[w] = (wq_lock_left[w] > 0) || (wq_lock_period[w] > 0 &&
+              (wq_age_full[w] % wq_lock_period[w]) >= wq_lock_period[w] / 2);
           wq_ready[w] = !wq_lock[w] && (wq_wait_rd[w] < 0);
           wq_aged[w] = wq_age_full[w] >= age_limit;
           wq_age[w*8+:8] = (wq_age_full[w] > 255) ? 8'hff : wq_age_full[w][7:0];
@@ -879,6 +925,15 @@ module tb_schbnk;
           wq_lock[w]  = 0;
           wq_aged[w]  = 0;
         end
+      end
+
+      // Note the cycle from which a write can issue for a due read or as a real-time write-back
+      for (int w = 0; w < n_wq; w++) begin
+        bit prio;
+        prio = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
+        for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) prio = 1;
+        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && prio && wq_live_cyc[w] < 0)
+          wq_live_cyc[w] = cyc;
       end
 
       // Refresh source: one credit per interval, urgent at the limit
@@ -949,6 +1004,8 @@ module tb_schbnk;
     wq_col = '0;
     wq_class = '0;
     wq_wbl = '0;
+    wq_src = '0;
+    wb_drain = 0;
     wq_mask = '0;
     wq_age = '0;
     rd_dep_wr = 0;
@@ -956,6 +1013,7 @@ module tb_schbnk;
       rq_wait_wr[q] = -1;
       rq_wait_fill[q] = -1;
       rq_due_ready[q] = 0;
+      rq_live_seen[q] = 0;
       rq_unready[q] = 0;
       rq_issued[q]  = 0;
       rq_due_at[q]  = -1;
@@ -964,6 +1022,8 @@ module tb_schbnk;
     for (int w = 0; w < n_wq; w++) begin
       wq_wait_rd[w] = -1;
       wq_lock_left[w] = 0;
+      wq_lock_period[w] = 0;
+      wq_live_cyc[w] = -1;
       wq_issued[w] = 0;
     end
   endtask
@@ -1670,39 +1730,39 @@ module tb_schbnk;
     finish("limit_ap");
   endtask
 
-  // Open bank 5's row 10, hold a due read of it on a locked blocking write, and queue six aged misses
-  // to row 20 of the same bank behind it
-  task automatic hold_due_read(output int q, output int d);
-    int w;
+  // Open bank 5's row 10, queue a due read of it behind a blocking write that stays locked for a
+  // number of cycles, and queue six aged misses to row 20 of the same bank behind it
+  task automatic hold_due_read(output int q, output int d, output int w, input int lock);
     start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
     age_limit   = 1;
     rt_deadline = 1;
     put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
     wait_cycles(60);
     put_write_now(w, 0, 5, 10, 4, 0);
-    wq_lock_left[w] = 300;
+    wq_lock_left[w] = lock;
     put_read_now(d, 0, 5, 10, 4, ARD_CLASS_RT);
     for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
   endtask
 
-  // Directed: a due read that waits keeps its row open against aged misses to its bank
+  // Directed: a due read whose blocker cannot issue holds no row, so the aged misses of its bank
+  // go ahead. Once the blocker can issue, the bench's row check keeps the row to the due read's RD.
   task automatic test_due_ban();
-    int q, d;
-    longint t0, id_d;
-    $display("TEST due read keeps its bank while it waits for its blocker");
-    hold_due_read(q, d);
+    int q, d, w, n_before;
+    longint t_free, id_d;
+    $display("TEST due read keeps its bank only once its blocker can issue");
+    hold_due_read(q, d, w, 200);
     id_d = rq_id[d];
-    t0 = cyc;
-    wait_cycles(250);
-    for (int k = 0; k < trace_code.size(); k++) begin
-      if (trace_cyc[k] > t0 && trace_bank[k] == 5 && trace_code[k] == ARD_CMD_PRE &&
-          !id_issue_cyc.exists(
-              id_d
-          ))
-        error("bank of a waiting due read closed for other entries");
-    end
+    while (!wq_ready[w] && cyc < 100000) wait_cycles(1);
+    t_free = cyc;
+    n_before = 0;
+    for (int k = 0; k < trace_code.size(); k++)
+      if (trace_code[k] == ARD_CMD_RD && trace_bank[k] == 5 && trace_row[k] == 20) n_before++;
+    $display("  %0d RDs of the aged misses while the blocker was locked", n_before);
+    if (n_before == 0) error("bank held for a due read whose blocker cannot issue");
+    wait_cycles(B0_575);
+    if (!id_issue_cyc.exists(id_d)) error($sformatf("due read not issued %0d cycles after its blocker was freed", B0_575));
+    else $display("  due read issued %0d cycles after its blocker was freed, bound %0d", id_issue_cyc[id_d] - t_free, B0_575);
     drain();
-    if (!id_issue_cyc.exists(id_d)) error("due read not issued");
     finish("due_ban");
   endtask
 
@@ -1784,17 +1844,33 @@ module tb_schbnk;
     finish("due_hold_rank");
   endtask
 
-  // Directed: aged misses that a waiting due read bans take no part in the row pick, so a younger
-  // read of their group of eight, to another bank, gets its ACT within the pick pipeline
+  // Directed: aged misses that a due read bans take no part in the row pick, so a younger read of
+  // their group of eight, to another bank, gets its ACT within the pick pipeline. The due read could
+  // issue and then lost its ready flag, as under the read hold after a PHY fault, and keeps its ban.
   task automatic test_ban_others();
     int q, d, x;
     int k_act;
     longint t0;
     $display("TEST entries banned by a waiting due read leave the row pick to another bank");
-    hold_due_read(q, d);
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 1;
+    rt_deadline = 1;
+    put_read_now(q, 0, 5, 10, 0, ARD_CLASS_BE);
+    wait_cycles(60);
 
-    // Let the misses age ahead of the new read, which lands in their group
+    // Let the due miss count, then take its ready flag away and queue the misses behind it
+    put_read_now(d, 0, 5, 30, 0, ARD_CLASS_RT);
+    wait_cycles(3);
+    if (!rq_live_seen[d]) error("due read not due and ready");
+    rq_unready[d] = 400;
+    for (int n = 0; n < 6; n++) put_read_now(q, 0, 5, 20, 2 * n + 8, ARD_CLASS_BE);
+    t0 = cyc;
+    while (find_cmd(ARD_CMD_ACT, 0, 5, t0 - 8) < 0 && cyc - t0 < 200) wait_cycles(1);
+    k_act = find_cmd(ARD_CMD_ACT, 0, 5, t0 - 8);
+    if (k_act < 0 || trace_row[k_act] != 30) error("row of the due read not opened first");
     wait_cycles(20);
+
+    // Insert a read of another bank into the group of the banned misses
     put_read_now(x, 0, 12, 30, 0, ARD_CLASS_BE);
     t0 = cyc;
     if (x / 8 != q / 8) error($sformatf("read %0d is not in the group of miss %0d", x, q));
@@ -1812,8 +1888,95 @@ module tb_schbnk;
                PICK_BOUND);
     end
     if (rq_issued[d]) error("due read issued before the check, so the ban was not tested");
+    rq_unready[d] = 0;
     drain();
     finish("ban_others");
+  endtask
+
+  // Directed: a write that inherits and can issue is locked for three cycles in every six, as by
+  // forward copies, while due misses to another row of its bank keep arriving. The write keeps its
+  // row through the locks, and the due read behind it keeps the bench's due bound.
+  task automatic test_due_hold_lock();
+    int q, w, d, m;
+    longint t0, id_w, id_d;
+    int k_pre;
+    $display("TEST inheriting write keeps its row through short locks against due misses");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 100000;
+    rt_deadline = 1;
+    put_read_now(q, 0, 7, 66, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    put_write_now(w, 0, 7, 66, 50, 0);
+    wq_lock_period[w] = 6;
+    id_w = wq_id[w];
+    put_read_now(d, 0, 7, 66, 50, ARD_CLASS_RT);
+    id_d = rq_id[d];
+    t0 = cyc;
+    while (!id_issue_cyc.exists(id_d) && cyc - t0 < DUE_BOUND) begin
+      if ((cyc - t0) % 20 == 2) put_read_now(m, 0, 7, 67 + ((cyc - t0) / 20) % 4, 2, ARD_CLASS_RT);
+      wait_cycles(1);
+    end
+    if (!id_issue_cyc.exists(id_w) || !id_issue_cyc.exists(id_d)) begin
+      error("inheriting write or its due read not issued");
+      dump_state();
+    end else begin
+      k_pre = find_cmd(ARD_CMD_PRE, 0, 7, t0);
+      $display("  WR %0d and RD %0d cycles after the read was queued", id_issue_cyc[id_w] - t0,
+               id_issue_cyc[id_d] - t0);
+      if (k_pre >= 0 && trace_cyc[k_pre] < id_issue_cyc[id_w])
+        error($sformatf("row of the inheriting write closed %0d cycles after the read was queued",
+                        trace_cyc[k_pre] - t0));
+    end
+    wq_lock_period[w] = 0;
+    drain();
+    finish("due_hold_lock");
+  endtask
+
+  // Directed: an ECC write-back of a real-time lookup waits beside a stream of due read hits while
+  // the write drain is raised. It passes the write bar and issues within the pick, the commands
+  // already chosen, the read-to-write turnaround and one precharge-activate.
+  task automatic test_rt_wb();
+    int q, n, wb, bound;
+    longint t0, id_wb;
+    $display("TEST real-time ECC write-back beside a stream of due read hits");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    age_limit   = 100000;
+    rt_deadline = 1;
+    bound = PICK_BOUND + 2 * 4 + tim(ARD_T_RTW) + pa_cost();
+    put_read_now(q, 0, 3, 5, 0, ARD_CLASS_BE);
+    wait_cycles(60);
+    n = 0;
+    repeat (100) begin
+      while ($countones(rq_valid) < 8) begin
+        put_read_now(q, 0, 3, 5, (n % 32) * 2, ARD_CLASS_RT);
+        n++;
+      end
+      wait_cycles(1);
+    end
+    put_write_now(wb, 0, 9, 100, 0, 0);
+    wq_class[wb*2+:2] = ARD_CLASS_RT;
+    wq_src[wb*2+:2] = ARD_WSRC_ECCWB;
+    wb_drain = 1;
+    id_wb = wq_id[wb];
+    t0 = cyc;
+    while (!id_issue_cyc.exists(id_wb) && cyc - t0 < 2000) begin
+      while ($countones(rq_valid) < 8) begin
+        put_read_now(q, 0, 3, 5, (n % 32) * 2, ARD_CLASS_RT);
+        n++;
+      end
+      wait_cycles(1);
+    end
+    wb_drain = 0;
+    if (!id_issue_cyc.exists(id_wb)) begin
+      error("real-time write-back not issued beside the due reads");
+      dump_state();
+    end else begin
+      $display("  write-back issued %0d cycles after its insert, bound %0d", id_issue_cyc[id_wb] - t0, bound);
+      if (id_issue_cyc[id_wb] - t0 > bound) error("real-time write-back over its bound");
+    end
+    drain();
+    $display("  longest due wait %0d", max_due_wait);
+    finish("rt_wb");
   endtask
 
   // Directed: a write hit inherits a due read's priority but waits for an older read of its line,
@@ -2406,6 +2569,8 @@ module tb_schbnk;
     if (only == "all" || only == "due_ban") test_due_ban();
     if (only == "all" || only == "ban_others") test_ban_others();
     if (only == "all" || only == "due_blocked_hold") test_due_blocked_hold();
+    if (only == "all" || only == "due_hold_lock") test_due_hold_lock();
+    if (only == "all" || only == "rt_wb") test_rt_wb();
     if (only == "all" || only == "due_col_hold") test_due_col_hold();
     if (only == "all" || only == "due_hold_rank") test_due_hold_rank();
     if (only == "all" || only == "due_ccd") test_due_ccd();
