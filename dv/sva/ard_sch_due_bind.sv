@@ -18,6 +18,8 @@ bind ard_ddrc ard_sch_due_sva u_sch_due_sva (
     .txq_wq_rank(txq_wq_rank),
     .txq_wq_lock(txq_wq_lock),
     .txq_wq_blocks_rd(txq_wq_blocks_rd),
+    .txq_wq_src(txq_wq_src),
+    .txq_wq_class(txq_wq_class),
     .ref_req(ref_req),
     .bnk_ev_valid(bnk_ev_valid),
     .bnk_ev_rank(bnk_ev_rank),

@@ -29,6 +29,8 @@ module ard_sch_due_sva #(
     txq_wq_rank,
     txq_wq_lock,
     txq_wq_blocks_rd,
+    txq_wq_src,
+    txq_wq_class,
     ref_req,
     bnk_ev_valid,
     bnk_ev_rank,
@@ -62,6 +64,8 @@ module ard_sch_due_sva #(
   input [WQ_N-1:0] txq_wq_rank;
   input [WQ_N-1:0] txq_wq_lock;
   input [WQ_N-1:0] txq_wq_blocks_rd;
+  input [WQ_N*ARD_WSRC_W-1:0] txq_wq_src;
+  input [WQ_N*ARD_CLASS_W-1:0] txq_wq_class;
   input [ARD_NRANK-1:0] ref_req;
   input [1:0] bnk_ev_valid;
   input [1:0] bnk_ev_rank;
@@ -121,6 +125,19 @@ module ard_sch_due_sva #(
   wire [CNT_W-1:0] write_chain = CHAIN_STEPS[CNT_W-1:0] * (12'd1 + mask_slot);
   wire [CNT_W-1:0] blocking = turn + older_reads + write_chain;
 
+  // ECC write-backs of real-time lookups pass the write bar: both buffers' WRs with the turnarounds
+  // and their precharge-activates, for a read that meets one during its wait
+  wire [CNT_W-1:0] rt_wb_term = t_rtw + mask_slot + mask_slot + turn + pre_act + pre_act;
+  reg rt_wb_any;
+  integer wb;
+  always @(*) begin
+    rt_wb_any = 1'b0;
+    for (wb = 0; wb < WQ_N; wb = wb + 1)
+      if (txq_wq_valid[wb] && txq_wq_src[wb*ARD_WSRC_W+:ARD_WSRC_W] == ARD_WSRC_ECCWB &&
+          txq_wq_class[wb*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT)
+        rt_wb_any = 1'b1;
+  end
+
   // Mark the read whose RD is reported this cycle
   reg [RQ_N-1:0] issue_rd;
   always @(*) begin
@@ -176,11 +193,13 @@ module ard_sch_due_sva #(
   reg [CNT_W-1:0] age_q[0:CHK-1];
   reg [CNT_W-1:0] extra_q[0:CHK-1];
   reg [CHK-1:0] blocked_q;
+  reg [CHK-1:0] rt_wb_q;
   reg [CNT_W-1:0] others;
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_q <= {CHK{1'b0}};
+      rt_wb_q <= {CHK{1'b0}};
       for (e = 0; e < CHK; e = e + 1) begin
         age_q[e]   <= {CNT_W{1'b0}};
         extra_q[e] <= {CNT_W{1'b0}};
@@ -192,6 +211,7 @@ module ard_sch_due_sva #(
           age_q[e]   <= 12'd1;
           extra_q[e] <= (others < 12'd32) ? others * per_other : EXTRA_MAX;
           blocked_q[e] <= |txq_wq_blocks_rd;
+          rt_wb_q[e] <= rt_wb_any;
         end else if (wait_q[e]) begin
           if (age_q[e] != CNT_MAX && (txq_rq_ready[e] || !blocker_held))
             age_q[e] <= age_q[e] + 1'b1;
@@ -199,6 +219,7 @@ module ard_sch_due_sva #(
             extra_q[e] <= extra_q[e] + others * per_other;
           else extra_q[e] <= EXTRA_MAX;
           if (|txq_wq_blocks_rd) blocked_q[e] <= 1'b1;
+          if (rt_wb_any) rt_wb_q[e] <= 1'b1;
         end
       end
     end
@@ -214,7 +235,8 @@ module ard_sch_due_sva #(
     late_idx = {ARD_RQ_W{1'b0}};
     late_bound = {1'b0, base};
     for (e = CHK - 1; e >= 0; e = e - 1) begin
-      bound = {1'b0, base} + {1'b0, extra_q[e]} + {1'b0, blocked_q[e] ? blocking : 12'd0};
+      bound = {1'b0, base} + {1'b0, extra_q[e]} + {1'b0, blocked_q[e] ? blocking : 12'd0} +
+          {1'b0, rt_wb_q[e] ? rt_wb_term : 12'd0};
       if (wait_q[e] && {1'b0, age_q[e]} > bound) begin
         late = 1'b1;
         late_idx = e[ARD_RQ_W-1:0];

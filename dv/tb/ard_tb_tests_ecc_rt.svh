@@ -14,7 +14,8 @@
   end
 
   // Return the design document's bound for the programmed burst size and ECC state, or 0 where the
-  // document gives none. With ECC on it adds one ECC fill and one write-back that the fill waits on, and
+  // document gives none. With ECC on it adds one ECC fill, one write-back that the fill waits on and the
+  // write-backs of real-time lookups that pass the write bar, and
   // with a blocking write the RMW fill and merged write of a sub-word blocking write, the older reads of
   // its line and the write-back of a line past the limit, which only inheriting writes can take.
   function automatic int rt_bound_of_mode(input int set, input int deadline, input bit per_bank,
@@ -31,6 +32,7 @@
     int sub_word = 0;
     int older_reads = 0;
     int past_limit = 0;
+    int rt_write_backs;
     int total;
 
     // Leave 32 B bursts unchecked, because the bound is stated for a 64 B read in one burst
@@ -49,7 +51,9 @@
         tset[set][ARD_T_RPPB] + tset[set][ARD_T_FAW] + tset[set][ARD_T_RCD];
     fill = 12 + 4 + precharge_activate + tset[set][ARD_T_RDLAT] + b;
     write_back = precharge_activate + tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL];
-    total += reads * (fill + write_back);
+    rt_write_backs = tset[set][ARD_T_RTW] + 2 * max_int(b, tset[set][ARD_T_CCDMW]) +
+        tset[set][ARD_T_WDLAT] + b + tset[set][ARD_T_WTRL] + 2 * precharge_activate;
+    total += reads * (fill + write_back + rt_write_backs);
 
     // Add the sub-word blocking write: inheritance, RMW fill, merge and the merged write
     if (blocking_write) begin
@@ -66,8 +70,8 @@
       past_limit = rt_past_limit_term(set, per_bank);
       total += reads * (sub_word + older_reads + past_limit);
     end
-    $display("bound terms: ECC fill %0d, write-back %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, each counted %0d times, total with ECC on %0d",
-             fill, write_back, sub_word, older_reads, past_limit, reads, total);
+    $display("bound terms: ECC fill %0d, write-back %0d, real-time write-backs %0d, sub-word blocking write %0d, older reads %0d, line past the limit %0d, each counted %0d times, total with ECC on %0d",
+             fill, write_back, rt_write_backs, sub_word, older_reads, past_limit, reads, total);
     return total;
   endfunction
 

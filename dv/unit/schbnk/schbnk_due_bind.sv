@@ -18,6 +18,8 @@ bind tb_schbnk ard_sch_due_sva u_sch_due_sva (
     .txq_wq_rank(wq_rank),
     .txq_wq_lock(wq_lock),
     .txq_wq_blocks_rd(wq_blocks),
+    .txq_wq_src(wq_src),
+    .txq_wq_class(wq_class),
     .ref_req(ref_req),
     .bnk_ev_valid(bnk_ev_valid),
     .bnk_ev_rank(bnk_ev_rank),
