@@ -444,12 +444,15 @@ written back, or both write-back buffers wait for their WR. Pinned lines are rel
 bytes and written-back lines by their WR. A line with an outstanding write-back is not idle, so it is never
 written back twice at once.
 
-The write-back leaves through the write queue as a low-latency write. A write queue below its high watermark
+The write-back leaves through the write queue as a low-latency write, or as a real-time write when a
+real-time lookup started it. A write queue below its high watermark
 would otherwise keep it waiting while reads go (design review row 4), so the cache counts refused lookups
 from one write-back WR to the next and, once the count reaches ECC_CTRL.DRAIN_AFTER while a write-back is
 outstanding, raises ``ecc_wb_drain``. ``ard_sch`` then hands its column picker write watermarks of 0, which
 enters write mode as soon as a write can issue and keeps it while one can. A refused real-time lookup sets the
-count to its maximum, because the bound allows it one write-back and no more. The response, the count and
+count to its maximum, because the bound allows it one write-back and no more. The scheduler treats a
+real-time write-back like a due read's blocker (section "Real-time read bound"), so due reads of other
+ports do not keep it behind their write bar. The response, the count and
 the request are each registered, so the drain adds no logic in front of the stage-two grant.
 
 A write that holds a late real-time read's priority (``wq_inherit`` in ``ard_txq_ecc``) is looked up with
@@ -917,24 +920,34 @@ Real-time read bound
 
 A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
 other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
-of everything else. While it waits, no new WR is issued except its blocker, no PRE or ACT is issued to its
-bank on behalf of an entry that is not due, no such entry takes a column command on its bank while the
-read misses its row, and a refresh goes ahead of it only at the postponement limit.
+of everything else. While it waits, no new WR is issued except its blocker and the ECC write-backs of
+real-time lookups, and a refresh goes ahead of it only at the postponement limit. Once the read can
+issue, no PRE or ACT is issued to its bank on behalf of an entry that is not due, and no such entry takes a
+column command on its bank while the read misses its row. A due read that waits for another entry holds
+no row, so the entries it waits for, and their ECC fills, can take its bank. Its row is held for it by the
+write it waits for, which inherits its priority, once that write can issue.
 The bound for one 64 B real-time read, from the AR handshake to its last R beat, is the sum below. Each
 term is the worst case of one event, and the events are taken to follow one another, so the sum is an
 upper bound.
 
 These rules hold from the cycle after the read becomes due, which is the cycle after ``qos_rq_due`` is
-first asserted for it. The same holds for every other due entry that the bank summaries of ``ard_sch``
-carry: a due ECC fill or RMW fill (``txq_rq_fill_due``) and a write that inherits a due read's priority.
+first asserted for it, and the row rules from the cycle after it can issue. An entry can issue from the
+first cycle in which it is due and ready, and ``ard_sch`` counts it so until it issues or stops being
+due, because after that its ready flag drops only for a forward copy lock or for the read hold after a PHY
+fault, and both end by themselves. The same holds for every other due entry that the bank summaries of
+``ard_sch`` carry: a due ECC fill or RMW fill (``txq_rq_fill_due``), a write that inherits a due read's
+priority, and an ECC write-back of a real-time lookup. An entry that cannot issue holds no row, because
+what it waits for may need its bank (``unit_schbnk``, phases due_blocked_hold, due_ban, due_hold_lock and
+rt_wb). The column picker counts a due write that could issue as available
+for the direction through a copy lock, so that short locks do not turn the direction back to reads.
 A row sub-controller registers its chosen command one cycle before the bank unit issues it, so the
 choice sees the due summaries and the refresh flags of the cycle before the issue. In the issue cycle the
 command is therefore checked once more against the current state and withdrawn if it is one of the
 following:
 
 - an ACT to a bank that the rank's refresh needs while ``ref_req`` and ``ref_urgent`` are set,
-- a PRE or ACT for an entry to a bank that holds a due hit on its open row, or, for an entry that was
-  not due when chosen, to a bank that holds a due miss,
+- a PRE or ACT for an entry to a bank that holds a due hit that can issue on its open row, or, for an
+  entry that was not due when chosen, to a bank that holds a due miss that can issue,
 - a refresh command below the postponement limit to a bank that holds a due entry.
 
 A withdrawn command is not offered to the bank unit, and the sub-controller chooses again in the same
@@ -948,9 +961,9 @@ by the bank timers and by the open-row rule of the interface specification, sect
 outstanding reads"), and its rank has no refresh and no power-state request, its PRE or ACT is in its
 slot within the 4 cycles of the pick pipeline (``unit_schbnk``, phase ban_others).
 
-The column picker holds every entry that is not due from a bank that holds a due miss (``bank_due_miss``),
-from its first stage in the cycle after the read becomes due. Without the hold, a stream of hits to the
-open row would restart the bank's precharge timer with each RD and push the due read's PRE out again and
+The column picker holds every entry that is not due from a bank that holds a due miss that can issue
+(``bank_due_miss``), from its first stage in the cycle after the read becomes due and ready. Without the
+hold, a stream of hits to the open row would restart the bank's precharge timer with each RD and push the due read's PRE out again and
 again. A column command that the first stage chose in the cycle the read became due, or earlier, still
 issues. Picks are spaced by one burst, so at most one of them issues after that cycle, which the term for
 column commands already in the pipeline counts, and the PRE then waits for at most one write recovery,
@@ -966,8 +979,8 @@ last two cycles (``bank_fresh``), and from the third cycle the ban on a bank wit
 second stage drops a group winner that the first stage picked as an ACT if its bank has opened since,
 instead of sending it as a PRE. No PRE for an entry therefore issues in the four cycles after an ACT to its
 bank. Without this, such a PRE could close a row just opened for a due read before its hit was seen, and
-two due reads of one bank could take the bank from each other without end. Of two due reads of one bank,
-the first whose row is opened keeps it until its RD.
+two due reads of one bank could take the bank from each other without end. Of two due reads of one bank
+that can issue, the first whose row is opened keeps it until its RD.
 
 A row command that issues in the cycle the read becomes due was chosen before, and the bound takes the
 bank as that command leaves it. Each such state needs at most one precharge-activate. A hit whose row is
@@ -1097,7 +1110,12 @@ one cycle later. They are looked up as real-time reads, the ECC fill of their li
 and they are due once their check bytes are valid. With ECC on, a write that inherits and waits for its RMW merge passes the priority on to its RMW
 fill. The fill is then looked up as a real-time read, the ECC fill of its line inherits the deadline as for
 a late read, and the fill is due once its check bytes are valid. The write itself counts as due only once
-it has its ECC line and its merge, so it never holds its bank against the fills it waits for.
+it has its ECC line and its merge, and it holds its row only once it can issue, after the older reads of
+its line. It therefore never holds its bank against the fills that it or those reads wait for. From the
+entry that first needs the row after such a wait, the chain holds the row hand to hand: the next entry is
+ready one cycle after the issue it waits for, the withdrawal in the issue cycle sees it, and B + RTP or
+WDLAT + B + WR after a RD or WR keeps any PRE out meanwhile. A row that an entry which could not issue
+left open, and which others closed, is opened again once, which the precharge-activate term counts.
 
 Further terms are added for the cases below.
 
@@ -1155,16 +1173,29 @@ Further terms are added for the cases below.
      - 527
      - 527
      - 527
+   * - ECC on: ECC write-backs of real-time lookups (the two write-back buffers)
+     - RTW + 2 x max(B, CCDMW) + (WDLAT + B + WTRL) + 2 x PA
+     - 191
+     - 149
+     - 103
 
-A due read whose row is open keeps its bank against every other due read until its RD, so a further
-read of the same bank waits for the whole service of the read ahead of it. That includes the read's own
+An ECC write-back of a real-time lookup passes the write bar of due reads and counts as due for its row,
+so that the refused lookup is not kept waiting by the due reads of other ports. A due read can therefore
+wait for the WRs of both write-back buffers, with one read-to-write and one write-to-read turnaround, and
+the precharge-activate of each where it misses in the read's bank, which the row for real-time
+write-backs counts. The testbench's bound checkers add it to every read with ECC on.
+
+A due read that can issue and whose row is open keeps its bank against every other due read until its
+RD, so a further read of the same bank waits for the whole service of the read ahead of it. That includes the read's own
 additions (its blocking write, the older reads of its line, a write chain, and with ECC on its fill and
 sub-word terms), and then the write recovery or the rest of RAS, RPPB, a FAW wait for ACTs to other banks,
 which are not held, and RCD. The bound checker of the testbench adds this term: for each further
 outstanding real-time read one precharge-activate and that read's own additions, and where a case cannot
 tell which of its reads are ahead, it takes each of them to carry the additions of the read it checks.
 The formal harness still adds only RAS + RPPB for each other due read, which is tighter than this term.
-The four-entry queues of the harness cannot hold a blocking chain ahead of a due read.
+The four-entry queues of the harness cannot hold a blocking chain ahead of a due read, but a write of
+the harness can wait for one older read of its line, so the proof meets a due read whose blocker cannot
+issue until that read, marked due through the blocker, has issued.
 
 The ECC fill term counts 12 cycles of pipeline around the fill (the lookup request, two lookup stages,
 the internal request register, the insert arbiter and the insert, then the fill beat register, the cache

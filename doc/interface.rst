@@ -648,15 +648,15 @@ holding the cap wait for.
 The cache counts refused lookups from one write-back WR to the next. A refused real-time lookup sets
 the count to its maximum. While the count is at least ECC_CTRL.DRAIN_AFTER and a write-back is
 outstanding, the scheduler takes both write watermarks as 0, so it enters write mode as soon as a
-write can issue and stays in it while one can, and a write-back (low-latency) goes ahead of the
-best-effort writes. It does the same while a write that a write held at insert waits for (rule 5 of
+write can issue and stays in it while one can, and a write-back (low-latency, or real-time for a
+real-time lookup) goes ahead of the best-effort writes. It does the same while a write that a write held at insert waits for (rule 5 of
 "Same-address outcomes") is ready to issue, that is, it waits for no older read of its line and, with ECC
 on, holds its ECC line. That write is picked as an aged write. A held write therefore waits for the older
 reads of that write's line, for its ECC line and RMW merge, and then for one write turnaround and the
 aged writes ahead of it, and never for the write queue to reach its high watermark. Those reads and the
 RMW fill get read mode through aging (section "Aging and outstanding reads") while the drain keeps write
 mode. Every due entry (a due real-time read, a due ECC fill or a due RMW fill) still ends write mode at
-once.
+once, unless a write that a due read waits for or a real-time write-back can issue.
 
 The worst wait of a read with ECC on, from its AR handshake to its first R beat, is given below. It
 holds for a burst whose first access is its port's only outstanding read access, with RREADY high,
@@ -885,7 +885,11 @@ sub-word write also passes the priority on to its RMW fill. An inheriting read o
 line as a real-time read, so it may take one of the four cache lines kept for real-time reads and its pin
 does not count as a taken line. The ECC fill of its line inherits the deadline, and the read itself is due
 once its check bytes are valid (with ECC off, at once). The write counts as due once it has its ECC line
-and its merge. The design
+and its merge. A due read or an inheriting write keeps its row against other entries only from the first
+cycle in which it can issue (it is ready, which for the write also means that the older reads and writes of
+its line have issued) until it issues. An entry that waits for another entry keeps no row, so whatever it
+waits for can take its bank. An ECC write-back started for a real-time lookup is a real-time write, and
+due reads do not hold it back. The design
 document derives the bound that these rules give, in its section "Real-time read bound".
 
 ``QOS_CFG.CLASS`` and ``QOS_DEADLINE`` are read in every cycle for every queued read of the port, so a
@@ -905,7 +909,8 @@ write enters write mode once read mode has lasted 64 cycles. While such an entry
 waits, the direction is kept until it has lasted 64 cycles, against the write watermarks, the write
 drains and a read that waits for a write. A turn that began because the direction left had no ready entry
 on an open row counts as 64 cycles long at once. A direction with no ready entry on an open row is still
-left at once, and a due entry still ends write mode at once. A change of direction takes effect after
+left at once, and a due entry still ends write mode at once unless a write that a due read waits for or a
+real-time write-back can issue. A change of direction takes effect after
 the column commands already chosen. These rules are off while an entry is due, while a write holds a
 late read's priority, and while a real-time read is late and a write drain (section "Waiting for a
 line") is raised.
