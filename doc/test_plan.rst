@@ -395,7 +395,7 @@ fill was uncorrectable.
        both latencies are printed. ``top_rt_due_hit_stream`` posts D1 and D2 while the hits
        go on and stops them 100 cycles after D2 has passed its bound. The FAW wait of the review's case is
        not arranged, because only bank 0 is activated in the window
-   * - ``top_rt_hot_lines``, ``top_rt_hot_lines_s18`` and five more rows named after their seed
+   * - ``top_rt_hot_lines``, ``top_rt_hot_lines_s81`` and four more rows named after their seed
      - ECC on, one rank, all-bank refresh, 575 MHz and the other registers at their reset values. All eight
        ports are real-time, with deadlines of 10, 14, 11, 2, 3, 10, 10 and 4 cycles, and send 120 bursts in
        all, two reads to one write, with up to six bursts waiting or outstanding on each port. Bursts are 1
@@ -410,9 +410,9 @@ fill was uncorrectable.
        in that wait. The wait of a burst is counted once fewer than four older bursts of its port are open,
        because it stays in the AR FIFO until a slot of the burst table is free. The case ends at the first
        read past its bound, and otherwise flushes the ECC cache and compares the check bytes of the window
-       with their data. The rows named after a seed run that seed alone. Seeds 18, 81 and 277 stop the
-       controller's column commands in Verilator and seeds 397, 571 and 663 in the simulator, whose random
-       sequences differ
+       with their data. The rows named after a seed run that seed alone. Seeds 81, 90 and 112 stop the
+       controller's column commands in Verilator and seeds 221 and 232 in the simulator, whose random
+       sequences differ, on the scheduler that held a row for an entry that could not issue
    * - ``top_ecc_poison_flip``
      - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
        data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is
