@@ -30,6 +30,8 @@ module fv_sch #(
     fv_wr_ins_bank,
     fv_wr_ins_row,
     fv_wr_ins_full,
+    fv_wr_ins_war,
+    fv_wr_ins_war_idx,
     fv_rd_ins_class,
     fv_wr_ins_ll,
     fv_rd_aged_set,
@@ -62,6 +64,8 @@ module fv_sch #(
   input [1:0] fv_wr_ins_bank;
   input fv_wr_ins_row;
   input fv_wr_ins_full;
+  input fv_wr_ins_war;
+  input [1:0] fv_wr_ins_war_idx;
   input [1:0] fv_rd_ins_class;
   input fv_wr_ins_ll;
   input [QN-1:0] fv_rd_aged_set;
@@ -282,6 +286,8 @@ module fv_sch #(
   reg [1:0] wq_bank_q[0:QN-1];
   reg [QN-1:0] wq_row_q;
   reg [QN-1:0] wq_full_q;
+  reg [QN-1:0] wq_war_q;
+  reg [1:0] wq_war_idx_q[0:QN-1];
   reg [QN-1:0] wq_ll_q;
   reg [QN-1:0] wq_aged_q;
   reg [7:0] wq_age_q[0:QN-1];
@@ -331,6 +337,18 @@ module fv_sch #(
   wire [1:0] rd_ins_bank = rd_ins_dep ? wq_bank_q[fv_rd_ins_dep_idx] : fv_rd_ins_bank;
   wire rd_ins_row = rd_ins_dep ? wq_row_q[fv_rd_ins_dep_idx] : fv_rd_ins_row;
 
+  // Let a new write wait for an older queued read of its line, one link of a same-line chain, which
+  // keeps it from issuing until that read's RD. A read that waits for a write is never the one
+  // waited for, so the link cannot close a loop. The read is marked due in the cycle after the write
+  // inherits a due read's priority, as the queue marks it with ECC off.
+  wire rd_issue_now = bnk_col_issue_valid && !bnk_col_issue_wr;
+  wire wr_ins_war = DEP_ON != 0 && fv_wr_ins_war && fv_wr_ins_war_idx < QN &&
+      rq_valid_q[fv_wr_ins_war_idx] && !rq_dep_q[fv_wr_ins_war_idx] &&
+      !(rd_issue_now && bnk_col_issue_idx == {4'd0, fv_wr_ins_war_idx});
+  wire [1:0] wr_ins_bank = wr_ins_war ? rq_bank_q[fv_wr_ins_war_idx] : fv_wr_ins_bank;
+  wire wr_ins_row = wr_ins_war ? rq_row_q[fv_wr_ins_war_idx] : fv_wr_ins_row;
+  wire [ARD_WQ_N-1:0] sch_wq_due;
+
   // Let only real-time reads fall due, at most DUE_N at a time
   reg [QN-1:0] rq_rt;
   reg [3:0] due_cnt;
@@ -353,6 +371,7 @@ module fv_sch #(
       rq_dep_seen_q <= {QN{1'b0}};
       wq_valid_q <= {QN{1'b0}};
       wq_blocks_q <= {QN{1'b0}};
+      wq_war_q   <= {QN{1'b0}};
       wq_hit_q   <= {QN{1'b0}};
       wq_aged_q  <= {QN{1'b0}};
       for (e = 0; e < QN; e = e + 1) begin
@@ -378,6 +397,10 @@ module fv_sch #(
           wq_blocks_q[e] <= 1'b0;
         end
         if (wr_issue_now && bnk_col_issue_idx == {4'd0, rq_dep_idx_q[e]}) rq_dep_q[e] <= 1'b0;
+        if (rd_issue_now && bnk_col_issue_idx == {4'd0, wq_war_idx_q[e]}) wq_war_q[e] <= 1'b0;
+        if (wq_valid_q[e] && wq_war_q[e] && sch_wq_due[e] && rq_valid_q[wq_war_idx_q[e]] &&
+            !(rd_issue_now && bnk_col_issue_idx == {4'd0, wq_war_idx_q[e]}))
+          rq_due_q[wq_war_idx_q[e]] <= 1'b1;
       end
       if (rd_ins_ok) begin
         rq_valid_q[fv_rd_ins_idx] <= 1'b1;
@@ -395,13 +418,15 @@ module fv_sch #(
       end
       if (wr_ins_ok) begin
         wq_valid_q[fv_wr_ins_idx] <= 1'b1;
-        wq_bank_q[fv_wr_ins_idx]  <= fv_wr_ins_bank;
-        wq_row_q[fv_wr_ins_idx]   <= fv_wr_ins_row;
+        wq_bank_q[fv_wr_ins_idx]  <= wr_ins_bank;
+        wq_row_q[fv_wr_ins_idx]   <= wr_ins_row;
+        wq_war_q[fv_wr_ins_idx]   <= wr_ins_war;
+        wq_war_idx_q[fv_wr_ins_idx] <= fv_wr_ins_war_idx;
         wq_full_q[fv_wr_ins_idx]  <= fv_wr_ins_full;
         wq_ll_q[fv_wr_ins_idx]    <= (REF_ON != 0) && fv_wr_ins_ll;
         wq_aged_q[fv_wr_ins_idx]  <= 1'b0;
         wq_age_q[fv_wr_ins_idx]   <= 8'd0;
-        wq_hit_q[fv_wr_ins_idx]   <= hit_at_insert(fv_wr_ins_bank, fv_wr_ins_row);
+        wq_hit_q[fv_wr_ins_idx]   <= hit_at_insert(wr_ins_bank, wr_ins_row);
       end
     end
   end
@@ -443,6 +468,7 @@ module fv_sch #(
   wire [ARD_RQ_N-1:0] txq_rq_hit = {{(ARD_RQ_N - QN) {1'b0}}, rq_hit_q};
   wire [ARD_RQ_N-1:0] qos_rq_due = {{(ARD_RQ_N - QN) {1'b0}}, rq_due_q};
   wire [ARD_WQ_N-1:0] txq_wq_valid = {{(ARD_WQ_N - QN) {1'b0}}, wq_valid_q};
+  wire [ARD_WQ_N-1:0] txq_wq_ready = {{(ARD_WQ_N - QN) {1'b0}}, wq_valid_q & ~wq_war_q};
   wire [ARD_WQ_N-1:0] txq_wq_hit = {{(ARD_WQ_N - QN) {1'b0}}, wq_hit_q};
   wire [ARD_RQ_N-1:0] qos_rq_aged = {{(ARD_RQ_N - QN) {1'b0}}, rq_aged_q};
   wire [ARD_WQ_N-1:0] qos_wq_aged = {{(ARD_WQ_N - QN) {1'b0}}, wq_aged_q};
@@ -536,7 +562,7 @@ module fv_sch #(
       .txq_rq_class(txq_rq_class),
       .txq_rq_rbl({ARD_RQ_N * ARD_RBL_W{1'b0}}),
       .txq_wq_valid(txq_wq_valid),
-      .txq_wq_ready(txq_wq_valid),
+      .txq_wq_ready(txq_wq_ready),
       .txq_wq_hit(txq_wq_hit),
       .txq_wq_rank({ARD_WQ_N{1'b0}}),
       .txq_wq_bank(txq_wq_bank),
@@ -604,7 +630,7 @@ module fv_sch #(
       .sch_row_urgent(sch_row_urgent),
       .sch_rq_busy(sch_rq_busy),
       .sch_wq_busy(sch_wq_busy),
-      .sch_wq_due(),
+      .sch_wq_due(sch_wq_due),
       .sch_pipe_busy(sch_pipe_busy)
   );
 
@@ -705,14 +731,15 @@ module fv_sch #(
         end
       end
     end else begin : g_bound
-      // Real-time read bound and the refresh rule, the checker the simulator also runs. The queue
-      // model's writes are always ready and build no chain, so a blocking write adds one turnaround.
+      // Real-time read bound and the refresh rule, the checker the simulator also runs. A blocking
+      // write can wait for one older read of its line, so it adds one turnaround, that read's RD and
+      // a read-to-write turnaround.
       ard_sch_due_sva #(
           .RQ_N(ARD_RQ_N),
           .WQ_N(ARD_WQ_N),
           .CHK(QN),
           .REF_RULE(REF_RULE),
-          .OLDER_K(0),
+          .OLDER_K(DEP_ON != 0 ? 1 : 0),
           .CHAIN_N(0)
       ) u_due (
           .clk(clk),
@@ -728,10 +755,12 @@ module fv_sch #(
           .txq_rq_bank(txq_rq_bank),
           .qos_rq_due(qos_rq_due),
           .txq_wq_valid(txq_wq_valid),
-          .txq_wq_ready(txq_wq_valid),
+          .txq_wq_ready(txq_wq_ready),
           .txq_wq_rank({ARD_WQ_N{1'b0}}),
           .txq_wq_lock({ARD_WQ_N{1'b0}}),
           .txq_wq_blocks_rd(txq_wq_blocks_rd),
+          .txq_wq_src({ARD_WQ_N * ARD_WSRC_W{1'b0}}),
+          .txq_wq_class({ARD_WQ_N * ARD_CLASS_W{1'b0}}),
           .ref_req({1'b0, ref_req_q}),
           .bnk_ev_valid(bnk_ev_valid),
           .bnk_ev_rank(bnk_ev_rank),
@@ -749,7 +778,8 @@ module fv_sch #(
         if (rst_n && SHORT_SET != 0) begin
           a_bound_terms :
           assert (u_due.base == bound_one && u_due.per_other == BOUND_OTHER &&
-                  u_due.turn == bound_turn && u_due.blocking == bound_turn);
+                  u_due.turn == bound_turn &&
+                  u_due.blocking == bound_turn + ((DEP_ON != 0) ? 12'd1 + RT_RTW : 12'd0));
         end
       end
 
@@ -789,8 +819,15 @@ module fv_sch #(
         end
       end
 
-      // Reach two due reads, an urgent refresh during a wait, a due read that waited for a write, and a
-      // long wait
+      // Note that a write waited for an older read of its line
+      reg wq_war_seen_q;
+      always @(posedge clk) begin
+        if (!rst_n) wq_war_seen_q <= 1'b0;
+        else if (|(wq_valid_q & wq_war_q)) wq_war_seen_q <= 1'b1;
+      end
+
+      // Reach two due reads, an urgent refresh during a wait, a due read that waited for a write, one
+      // whose write waited for an older read, and a long wait
       always @(*) begin
         if (rst_n) begin
           c_two_due : cover (u_due.wait_q[0] && u_due.wait_q[1]);
@@ -799,6 +836,9 @@ module fv_sch #(
           c_blocked_read :
           cover (u_due.wait_q[0] && rq_dep_seen_q[0] && bnk_col_issue_valid && !bnk_col_issue_wr &&
                  bnk_col_issue_idx == 6'd0);
+          c_war_chain :
+          cover (u_due.wait_q[0] && rq_dep_seen_q[0] && wq_war_seen_q && bnk_col_issue_valid &&
+                 !bnk_col_issue_wr && bnk_col_issue_idx == 6'd0);
           c_long_wait :
           cover (u_due.wait_q[1] && bnk_col_issue_valid && !bnk_col_issue_wr &&
                  bnk_col_issue_idx == 6'd1 && u_due.age_q[1] >= LONG_WAIT);
