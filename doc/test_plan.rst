@@ -729,9 +729,17 @@ fill was uncorrectable.
        refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready.
        Aged phases keep a write stream above the low watermark while reads age, keep reads streaming while
        writes age below the high watermark, age both at once, and chain 32 reads of one bank at 200 MHz,
-       and check each entry against the aging bound of the interface specification. Phase ban_others holds
-       a due read on its blocking write beside aged misses of its bank and expects the ACT of a read to
-       another bank of the same group of eight within the 4 cycles of the pick pipeline. Phase
+       and check each entry against the aging bound of the interface specification. Phase ban_others lets a
+       due miss become ready, takes its ready flag away, queues aged misses of its bank and expects the ACT
+       of a read to another bank of the same group of eight within the 4 cycles of the pick pipeline. Phase
+       due_ban locks a due read's blocking write for 200 cycles and expects the aged misses of its bank to
+       read meanwhile, and the due read within B0 of the unlock. Phase due_blocked_hold queues a write hit
+       that inherits but waits for an older read, which waits for a due fill in another row of the bank,
+       beside two due misses, and expects every entry to issue. Phase due_hold_lock locks an inheriting
+       write hit for 3 cycles in every 6 beside due misses of its bank and fails if its row closes before
+       its WR. Phase rt_wb queues a real-time ECC write-back beside a stream of due read hits under a write
+       drain and expects its WR within the pick, the commands already chosen, RTW and one
+       precharge-activate. Phase
        due_col_hold queues 16 hits that are not due to an open row and then a due miss of the same bank,
        and fails if any of those hits takes an RD later than 4 cycles after the read falls due and before
        its PRE. Phase due_hold_rank does the same with two ranks and a rank group of 64, with hits of the
