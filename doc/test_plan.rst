@@ -413,6 +413,27 @@ fill was uncorrectable.
        with their data. The rows named after a seed run that seed alone. Seeds 18, 81 and 277 stop the
        controller's column commands in Verilator and seeds 397, 571 and 663 in the simulator, whose random
        sequences differ
+   * - ``top_rt_wb_bar``
+     - ECC on, one rank, all-bank refresh, 575 MHz and the other registers at their reset values. All eight
+       ports are real-time, port 0 at deadline 2 and ports 1 to 7 at 2, 3, 4, 2, 3, 4 and 2 cycles. Ports 1
+       to 7 read four hot 64 B lines in one row of banks 0 and 1, each line in an ECC line of its own. Each
+       port takes the lines in turn and keeps six 64 B bursts waiting or outstanding with RREADY high, so
+       that a due read that can issue is queued in nearly every cycle and each hot ECC line nearly always
+       has a read queued.
+       Each of eight rounds (``+bar_rounds``) first makes 12 ECC lines dirty with full-line writes from
+       port 0 while nothing else is queued, then starts the hot reads. After 300 cycles port 0 reads four
+       lines, with four reads outstanding, whose ECC lines were flushed from the cache. Twelve lines are then
+       taken and the other four are pinned by real-time reads, so port 0's lookups are refused and only ECC
+       write-backs can free lines for them. The hot reads go on until port 0's reads are done. Port 0's
+       lines, the dirty lines and their ECC lines lie outside banks 0 and 1, so that no due miss meets the
+       hot rows. Every read byte is checked against the reference model. Every read burst is held to the
+       ECC-on bound of the design document at its port's deadline, plus the addition of one further read
+       for each read access of any port in flight at its AR handshake or arriving within its front-end
+       term and deadline, plus the R beats of its port in its wait, counted as in ``top_rt_hot_lines``. The
+       case ends at the first read past its bound. Otherwise every round must issue an ECC write-back, no
+       error may be logged, and after a flush the check bytes of every written line must match their data.
+       The longest wait of a port 0 read and the longest wait from a port 0 AR handshake to the next ECC
+       write-back are printed
    * - ``top_ecc_poison_flip``
      - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
        data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is

@@ -1004,6 +1004,7 @@ module tb;
   `include "ard_tb_tests_sva_rules.svh"
   `include "ard_tb_tests_util_streams.svh"
   `include "ard_tb_tests_rt_hot.svh"
+  `include "ard_tb_tests_rt_wb.svh"
 
   // Select and run the test
   initial begin
@@ -1095,6 +1096,7 @@ module tb;
         if (!known) run_sva_rules_test(test_name, known);
         if (!known) run_util_streams_test(test_name, known);
         if (!known) run_rt_hot_test(test_name, known);
+        if (!known) run_rt_wb_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
