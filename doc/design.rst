@@ -1179,8 +1179,9 @@ Further terms are added for the cases below.
      - 149
      - 103
 
-An ECC write-back of a real-time lookup passes the write bar of due reads and counts as due for its row,
-so that the refused lookup is not kept waiting by the due reads of other ports. A due read can therefore
+An ECC write-back of a real-time lookup passes the write bar of due reads, counts as due for its row and
+turns the column picker to writes as a write that a read depends on does, so that the refused lookup is
+not kept waiting by the due reads of other ports. A due read can therefore
 wait for the WRs of both write-back buffers, with one read-to-write and one write-to-read turnaround, and
 the precharge-activate of each where it misses in the read's bank, which the row for real-time
 write-backs counts. The testbench's bound checkers add it to every read with ECC on.

@@ -817,12 +817,14 @@ Ninth review
        line past 12 takes the write-back within one turnaround, a refresh and ten precharge-activates.
      - High
      - An ECC write-back of real-time class, which a real-time read's miss started, passes the write bar
-       as a blocker does and counts as due for its row from the cycle it can issue. Done in ``ard_sch``.
-       Every due read adds RTW + 2 x max(B, CCDMW) + (WDLAT + B + WTRL) + 2 x PA for the two write-back
+       as a blocker does and counts as due for its row from the cycle it can issue. It also turns the
+       column picker to writes as a write that a read depends on does, because due reads would otherwise
+       keep the picker in read mode while the write-back holds its row against a due miss of its bank.
+       Done in ``ard_sch``. Every due read adds RTW + 2 x max(B, CCDMW) + (WDLAT + B + WTRL) + 2 x PA for the two write-back
        buffers (191 cycles at 575 MHz), in the design document's table of additions, the testbench's
        bound and ``a_due_read_bound``.
-     - Phase rt_wb of ``unit_schbnk``. No top-level case yet with real-time ports on cached hot lines beside
-       a port whose lookups are refused.
+     - Phase rt_wb of ``unit_schbnk``, and ``top_rt_wb_bar``, which fails on the scheduler before the change
+       and also when the write-back passes the bar without turning the picker to writes.
    * - 77
      - ECC off. A due read waits for write W, which covers only part of its line. W can issue and holds its
        row as a due hit. Narrow reads of W's bytes are forwarded from W, and each forward locks W for its

@@ -332,6 +332,11 @@ module ard_sch (
     end
   end
 
+  // Let a real-time write-back that can issue turn the column picker to writes, as a write that a
+  // read depends on does. Due reads would otherwise keep the picker in read mode while the
+  // write-back holds its row, and a due miss of that bank would wait for good.
+  wire rt_wb_live = |(ent_due[ENT_N-1:ARD_RQ_N] & wq_rt_wb);
+
   // Bar the other writes while a read is due, a write inherits a late read's priority, or a
   // real-time write-back can issue
   reg wq_pass_hold_q;
@@ -345,7 +350,7 @@ module ard_sch (
       rt_wb_live_q <= 1'b0;
     end else begin
       wq_pass_hold_q <= |(wq_pass_q & ~txq_wq_ecc_wait);
-      rt_wb_live_q <= |(ent_due[ENT_N-1:ARD_RQ_N] & wq_rt_wb);
+      rt_wb_live_q <= rt_wb_live;
     end
   end
 
@@ -576,7 +581,7 @@ module ard_sch (
       .txq_wq_wbl(txq_wq_wbl),
       .txq_wq_mask(txq_wq_mask),
       .txq_wq_blocks_rd(wq_prio),
-      .txq_rd_dep_wr(txq_rd_dep_wr),
+      .txq_rd_dep_wr(txq_rd_dep_wr || rt_wb_live),
       .qos_rq_age(qos_rq_age),
       .qos_rq_due(qos_rq_due),
       .qos_rq_aged(qos_rq_aged),
