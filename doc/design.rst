@@ -1454,8 +1454,9 @@ counting rank's interval ends from the previous cycle to two cycles ahead. Witho
 end between the take and the cycle in which the active copy holds set 0, and the next one would take the
 previous set's length and could end again within the guard. The timers of the earlier commands ran in
 the previous set, so a repeated initialization then keeps the slots for G, the longest distance of the
-timing rules under set 0 (section "Refresh count" of the interface specification). Two register stages
-form G from the active copy within the four cycles that the load takes to reach ``ard_bnk``. The longest
+timing rules under set 0 (section "Refresh count" of the interface specification). Three register stages
+form G from the active copy, and the sequencer takes G five cycles after the load, once the last stage
+holds the value of set 0. The longest
 distance of one earlier command is never more than G, whichever bank or rank timer counts it, and every
 command after the guard is timed from set 0. The sequencer then gives the slots to refresh for the rest of
 the PHY handshake. After the handshake it waits until no refresh is owed, holds refresh for eight cycles,

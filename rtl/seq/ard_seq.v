@@ -89,8 +89,11 @@ module ard_seq (
 
   // Cycles for a granted insert to land and for the picker and slots to empty
   localparam [GAP_W-1:0] SETTLE = 16'd8;
-  // Cycles for a timing-set load to reach the bank timers and the guard
+  // Cycles for a timing-set load to reach the bank timers
   localparam [GAP_W-1:0] LOAD_SETTLE = 16'd4;
+  // Cycles for the load at the start of an initialization to reach the guard register. The load
+  // pulse, the active copy and the three stages of the guard each take one cycle.
+  localparam [GAP_W-1:0] GUARD_SETTLE = 16'd5;
   // Burst length in cycles that the guard assumes, the longer of BL16 and BL32
   localparam [DIST_W-1:0] GUARD_BURST = 18'd4;
 
@@ -160,6 +163,16 @@ module ard_seq (
   reg seq_first_q;
   reg seq_again_q;
   reg [TOUT_W-1:0] seq_tout_cnt_q;
+  reg [DIST_W-1:0] seq_span_ras_q;
+  reg [DIST_W-1:0] seq_span_rppb_q;
+  reg [DIST_W-1:0] seq_span_wr_pre_q;
+  reg [DIST_W-1:0] seq_span_rd_pre_q;
+  reg [DIST_W-1:0] seq_span_wtr_q;
+  reg [DIST_W-1:0] seq_span_rank_q;
+  reg [DIST_W-1:0] seq_span_column_q;
+  reg [DIST_W-1:0] seq_span_row_q;
+  reg [DIST_W-1:0] seq_span_refresh_q;
+  reg [DIST_W-1:0] seq_span_power_q;
   reg [DIST_W-1:0] seq_dist_col_q;
   reg [DIST_W-1:0] seq_dist_turn_q;
   reg [DIST_W-1:0] seq_dist_row_q;
@@ -271,22 +284,45 @@ module ard_seq (
   );
   wire [DIST_W-1:0] seq_t_power = max2(max2(seq_t_xp, seq_t_sr), max2(seq_t_mrw, seq_t_mrd));
 
-  // Find the longest distance of the timing rules in the active set, in two steps. The
+  // Find the longest distance of the timing rules in the active set, in three steps. The
   // auto-precharge term also covers RPPB, RAS, RTP and the write recovery alone.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_dist_col_q  <= {DIST_W{1'b0}};
-      seq_dist_turn_q <= {DIST_W{1'b0}};
-      seq_dist_row_q  <= {DIST_W{1'b0}};
-      seq_dist_rank_q <= {DIST_W{1'b0}};
-      seq_guard_q     <= {GAP_W{1'b0}};
+      seq_span_ras_q     <= {DIST_W{1'b0}};
+      seq_span_rppb_q    <= {DIST_W{1'b0}};
+      seq_span_wr_pre_q  <= {DIST_W{1'b0}};
+      seq_span_rd_pre_q  <= {DIST_W{1'b0}};
+      seq_span_wtr_q     <= {DIST_W{1'b0}};
+      seq_span_rank_q    <= {DIST_W{1'b0}};
+      seq_span_column_q  <= {DIST_W{1'b0}};
+      seq_span_row_q     <= {DIST_W{1'b0}};
+      seq_span_refresh_q <= {DIST_W{1'b0}};
+      seq_span_power_q   <= {DIST_W{1'b0}};
+      seq_dist_col_q     <= {DIST_W{1'b0}};
+      seq_dist_turn_q    <= {DIST_W{1'b0}};
+      seq_dist_row_q     <= {DIST_W{1'b0}};
+      seq_dist_rank_q    <= {DIST_W{1'b0}};
+      seq_guard_q        <= {GAP_W{1'b0}};
     end else begin
-      seq_dist_col_q <= max2(max2(seq_t_ras, seq_t_wr_pre), seq_t_rd_pre) + seq_t_rppb;
-      seq_dist_turn_q <= max2(max2(seq_t_wtr, seq_t_rank), seq_t_column);
-      seq_dist_row_q <= max2(
+      seq_span_ras_q     <= seq_t_ras;
+      seq_span_rppb_q    <= seq_t_rppb;
+      seq_span_wr_pre_q  <= seq_t_wr_pre;
+      seq_span_rd_pre_q  <= seq_t_rd_pre;
+      seq_span_wtr_q     <= seq_t_wtr;
+      seq_span_rank_q    <= seq_t_rank;
+      seq_span_column_q  <= seq_t_column;
+      seq_span_row_q     <= max2(
           max2(max2(seq_t_rcd, seq_t_rpab), seq_t_rc), max2(max2(seq_t_rrdl, seq_t_rrds), seq_t_faw)
       );
-      seq_dist_rank_q <= max2(seq_t_refresh, seq_t_power);
+      seq_span_refresh_q <= seq_t_refresh;
+      seq_span_power_q   <= seq_t_power;
+
+      seq_dist_col_q <= max2(max2(seq_span_ras_q, seq_span_wr_pre_q), seq_span_rd_pre_q) +
+          seq_span_rppb_q;
+      seq_dist_turn_q <= max2(max2(seq_span_wtr_q, seq_span_rank_q), seq_span_column_q);
+      seq_dist_row_q <= seq_span_row_q;
+      seq_dist_rank_q <= max2(seq_span_refresh_q, seq_span_power_q);
+
       seq_guard_q <= (seq_dist_max > {{(DIST_W - GAP_W) {1'b0}}, {GAP_W{1'b1}}}) ? {GAP_W{1'b1}} :
           seq_dist_max[GAP_W-1:0];
     end
@@ -401,7 +437,7 @@ module ard_seq (
           seq_tim_load <= 1'b1;
           seq_tim_sel <= {ARD_SET_W{1'b0}};
           seq_first_q <= 1'b1;
-          seq_gap_cnt_q <= LOAD_SETTLE;
+          seq_gap_cnt_q <= GUARD_SETTLE;
           seq_state_q <= ST_LOAD;
         end
 
