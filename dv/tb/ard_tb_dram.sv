@@ -295,71 +295,56 @@ module ard_tb_dram (
     if (violations <= 40) $display("DRAM VIOLATION cycle %0d: %s: %s", cyc, rule, msg);
   endfunction
 
+  // Forget a rank's command history, so that no rule counts from its earlier commands
+  function automatic void history_clear(input int r);
+    for (int b = 0; b < NB; b++) begin
+      t_act[r][b] = NEVER;
+      t_rd[r][b] = NEVER;
+      t_wr[r][b] = NEVER;
+      t_mwr[r][b] = NEVER;
+      t_pre[r][b] = NEVER;
+      t_prea[r][b] = NEVER;
+      ap_closed[r][b] = 0;
+      t_ap[r][b] = NEVER;
+      t_refpb_bank[r][b] = NEVER;
+    end
+    for (int g = 0; g < NG; g++) begin
+      last_act_g[r][g] = NEVER;
+      last_rd_g[r][g]  = NEVER;
+      last_wr_g[r][g]  = NEVER;
+    end
+    faw_q[r].delete();
+    last_rd_rank[r] = NEVER;
+    last_wr_rank[r] = NEVER;
+    t_refab[r] = NEVER;
+    last_refpb[r] = NEVER;
+    t_mrw[r] = NEVER;
+  endfunction
+
   // Forget the command history of ranks in self-refresh at a frequency change. The switch's SRE came
   // after every bank timer had run out under the old set, so only SR and XSR reach across the change.
   function automatic void sr_history_clear();
-    for (int r = 0; r < NR; r++) begin
-      if (pstate[r] != 2) continue;
-      for (int b = 0; b < NB; b++) begin
-        t_act[r][b] = NEVER;
-        t_rd[r][b] = NEVER;
-        t_wr[r][b] = NEVER;
-        t_mwr[r][b] = NEVER;
-        t_pre[r][b] = NEVER;
-        t_prea[r][b] = NEVER;
-        ap_closed[r][b] = 0;
-        t_ap[r][b] = NEVER;
-        t_refpb_bank[r][b] = NEVER;
-      end
-      for (int g = 0; g < NG; g++) begin
-        last_act_g[r][g] = NEVER;
-        last_rd_g[r][g]  = NEVER;
-        last_wr_g[r][g]  = NEVER;
-      end
-      faw_q[r].delete();
-      last_rd_rank[r] = NEVER;
-      last_wr_rank[r] = NEVER;
-      t_refab[r] = NEVER;
-      last_refpb[r] = NEVER;
-      t_mrw[r] = NEVER;
-    end
+    for (int r = 0; r < NR; r++) if (pstate[r] == 2) history_clear(r);
   endfunction
 
   // Return the device to its power-up state
   function automatic void device_reset();
     for (int r = 0; r < NR; r++) begin
+      history_clear(r);
       for (int b = 0; b < NB; b++) begin
         open[r][b] = 0;
         ap_pending[r][b] = 0;
-        t_act[r][b] = NEVER;
-        t_rd[r][b] = NEVER;
         b_rd[r][b] = 4;
-        t_wr[r][b] = NEVER;
         b_wr[r][b] = 4;
-        t_mwr[r][b] = NEVER;
-        t_pre[r][b] = NEVER;
-        t_prea[r][b] = NEVER;
-        ap_closed[r][b] = 0;
-        t_ap[r][b] = NEVER;
         ap_write[r][b] = 0;
         ap_beats[r][b] = 4;
-        t_refpb_bank[r][b] = NEVER;
       end
       for (int g = 0; g < NG; g++) begin
-        last_act_g[r][g]  = NEVER;
-        last_rd_g[r][g]   = NEVER;
-        last_wr_g[r][g]   = NEVER;
         last_rd_g_b[r][g] = 4;
         last_wr_g_b[r][g] = 4;
       end
-      faw_q[r].delete();
-      last_rd_rank[r] = NEVER;
-      last_wr_rank[r] = NEVER;
       last_rd_rank_b[r] = 4;
       last_wr_rank_b[r] = 4;
-      t_refab[r] = NEVER;
-      last_refpb[r] = NEVER;
-      t_mrw[r] = NEVER;
       t_sre[r] = NEVER;
       t_srx[r] = NEVER;
       t_pdx[r] = NEVER;
