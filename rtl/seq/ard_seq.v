@@ -170,7 +170,8 @@ module ard_seq (
   reg [DIST_W-1:0] seq_span_wtr_q;
   reg [DIST_W-1:0] seq_span_rank_q;
   reg [DIST_W-1:0] seq_span_column_q;
-  reg [DIST_W-1:0] seq_span_row_q;
+  reg [DIST_W-1:0] seq_span_open_q;
+  reg [DIST_W-1:0] seq_span_act_q;
   reg [DIST_W-1:0] seq_span_refresh_q;
   reg [DIST_W-1:0] seq_span_power_q;
   reg [DIST_W-1:0] seq_dist_col_q;
@@ -295,7 +296,8 @@ module ard_seq (
       seq_span_wtr_q     <= {DIST_W{1'b0}};
       seq_span_rank_q    <= {DIST_W{1'b0}};
       seq_span_column_q  <= {DIST_W{1'b0}};
-      seq_span_row_q     <= {DIST_W{1'b0}};
+      seq_span_open_q    <= {DIST_W{1'b0}};
+      seq_span_act_q     <= {DIST_W{1'b0}};
       seq_span_refresh_q <= {DIST_W{1'b0}};
       seq_span_power_q   <= {DIST_W{1'b0}};
       seq_dist_col_q     <= {DIST_W{1'b0}};
@@ -311,16 +313,15 @@ module ard_seq (
       seq_span_wtr_q     <= seq_t_wtr;
       seq_span_rank_q    <= seq_t_rank;
       seq_span_column_q  <= seq_t_column;
-      seq_span_row_q     <= max2(
-          max2(max2(seq_t_rcd, seq_t_rpab), seq_t_rc), max2(max2(seq_t_rrdl, seq_t_rrds), seq_t_faw)
-      );
+      seq_span_open_q    <= max2(max2(seq_t_rcd, seq_t_rpab), seq_t_rc);
+      seq_span_act_q     <= max2(max2(seq_t_rrdl, seq_t_rrds), seq_t_faw);
       seq_span_refresh_q <= seq_t_refresh;
       seq_span_power_q   <= seq_t_power;
 
       seq_dist_col_q <= max2(max2(seq_span_ras_q, seq_span_wr_pre_q), seq_span_rd_pre_q) +
           seq_span_rppb_q;
       seq_dist_turn_q <= max2(max2(seq_span_wtr_q, seq_span_rank_q), seq_span_column_q);
-      seq_dist_row_q <= seq_span_row_q;
+      seq_dist_row_q <= max2(seq_span_open_q, seq_span_act_q);
       seq_dist_rank_q <= max2(seq_span_refresh_q, seq_span_power_q);
 
       seq_guard_q <= (seq_dist_max > {{(DIST_W - GAP_W) {1'b0}}, {GAP_W{1'b1}}}) ? {GAP_W{1'b1}} :
