@@ -40,7 +40,7 @@ module ard_ref (
   localparam [3:0] LIMIT_MAX = 4'd8;
   localparam ROT_W = 3;
   localparam IDLE_W = 16;
-  // Cycles ahead that an interval end is reported, more than a set load takes to reach the timers
+  // Timer value that raises the near flag, three cycles before the timer expires at 1
   localparam [ARD_TIM_W-1:0] NEAR = 16'd4;
 
   // Power state of a rank
@@ -316,9 +316,9 @@ module ard_ref (
     end
   end
 
-  // Flag an interval that ends from the last cycle to two cycles ahead. The sequencer takes the
-  // slots for an initialization only without one, because an interval that starts before set 0
-  // reaches the active copy keeps the old length.
+  // Flag an interval that ends from the previous cycle to two cycles ahead. The sequencer takes the
+  // slots for an initialization only with the flag clear, because set 0 reaches the active copy
+  // three cycles after the take and an interval that starts before then keeps the old length.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_interval_near <= 1'b0;
