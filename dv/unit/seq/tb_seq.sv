@@ -766,6 +766,14 @@ module tb_seq;
     $display("tb_seq: %s: %0d passed, %0d failed", name, passed, failed);
   endtask
 
+  // Release a quiesce and check that traffic is admitted again
+  task automatic release_quiesce(input string name);
+    @(negedge clk);
+    csr_quiesce_req = 1'b0;
+    repeat (3) @(posedge clk);
+    check(seq_running, {name, ": running after release"});
+  endtask
+
   // Run initialization again a few cycles after a refresh, while quiesced or while running
   task automatic reinit_after_refresh(input string name, input bit quiesced);
     int guard;
@@ -786,12 +794,7 @@ module tb_seq;
     first_rank0 = 1'b1;
     init_and_check(name, 8, 1'b1);
     first_rank0 = 1'b0;
-    if (quiesced) begin
-      @(negedge clk);
-      csr_quiesce_req = 1'b0;
-      repeat (3) @(posedge clk);
-      check(seq_running, {name, ": running after release"});
-    end
+    if (quiesced) release_quiesce(name);
     refresh_off();
   endtask
 
@@ -897,12 +900,7 @@ module tb_seq;
     if (round[2]) check(free_in_phy, {name, ": slots given to refresh before the PHY answered"});
     $display("tb_seq: %s: nearest command across the start %0d cycles apart, set 0 asks for %0d, owed count at most %0d",
              name, sc_nearest, sc_guard, rm_max_owed);
-    if (quiesced) begin
-      @(negedge clk);
-      csr_quiesce_req = 1'b0;
-      repeat (3) @(posedge clk);
-      check(seq_running, {name, ": running after release"});
-    end
+    if (quiesced) release_quiesce(name);
     refresh_off();
     phy_done_hold = 1'b0;
     phy_slow = 0;
