@@ -41,9 +41,10 @@ module ard_bnk_load (
   /* verilator lint_off UNUSEDPARAM */
   `include "ard_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "ard_tim_fn.vh"
 
   localparam CNT_W = 10;
-  localparam SUM_W = 18;
+  localparam SUM_W = ARD_TIM_SUM_W;
   localparam [SUM_W-1:0] CNT_MAX = (1 << CNT_W) - 1;
 
   input clk;
@@ -105,22 +106,14 @@ module ard_bnk_load (
     end
   endfunction
 
-  function [SUM_W-1:0] field;
-    input [ARD_TIM_BUS_W-1:0] tim;
-    input integer pos;
-    begin
-      field = {{(SUM_W - ARD_TIM_W) {1'b0}}, tim[pos*ARD_TIM_W+:ARD_TIM_W]};
-    end
-  endfunction
-
   // Derive the counter loads from the active timing set
   wire [SUM_W-1:0] burst = csr_bl32 ? 18'd4 : 18'd2;
-  wire [SUM_W-1:0] t_ccdl = field(csr_tim_act, ARD_T_CCDL);
-  wire [SUM_W-1:0] t_ccds = field(csr_tim_act, ARD_T_CCDS);
-  wire [SUM_W-1:0] t_wdlat = field(csr_tim_act, ARD_T_WDLAT);
-  wire [CNT_W-1:0] rdpre = gap_load(burst + field(csr_tim_act, ARD_T_RTP));
-  wire [CNT_W-1:0] wrpre = gap_load(t_wdlat + burst + field(csr_tim_act, ARD_T_WR));
-  wire [CNT_W-1:0] rppb_ap = gap_load(field(csr_tim_act, ARD_T_RPPB) + 18'd1);
+  wire [SUM_W-1:0] t_ccdl = ard_tim_field(csr_tim_act, ARD_T_CCDL);
+  wire [SUM_W-1:0] t_ccds = ard_tim_field(csr_tim_act, ARD_T_CCDS);
+  wire [SUM_W-1:0] t_wdlat = ard_tim_field(csr_tim_act, ARD_T_WDLAT);
+  wire [CNT_W-1:0] rdpre = gap_load(burst + ard_tim_field(csr_tim_act, ARD_T_RTP));
+  wire [CNT_W-1:0] wrpre = gap_load(t_wdlat + burst + ard_tim_field(csr_tim_act, ARD_T_WR));
+  wire [CNT_W-1:0] rppb_ap = gap_load(ard_tim_field(csr_tim_act, ARD_T_RPPB) + 18'd1);
 
   // Register the loads. The auto-precharge sums (column-to-precharge plus tRPpb) are kept here,
   // so that the bank timers only select them. The tRPpb load less one is kept in two's complement
@@ -158,33 +151,33 @@ module ard_bnk_load (
       ld_wrap  <= {CNT_W{1'b0}};
       ap_rppb_dec <= {(CNT_W + 1) {1'b0}};
     end else begin
-      ld_rcd   <= gap_load(field(csr_tim_act, ARD_T_RCD));
-      ld_rppb  <= gap_load(field(csr_tim_act, ARD_T_RPPB));
-      ld_rpab  <= gap_load(field(csr_tim_act, ARD_T_RPAB));
-      ld_ras   <= gap_load(field(csr_tim_act, ARD_T_RAS));
-      ld_rc    <= gap_load(field(csr_tim_act, ARD_T_RC));
-      ld_rrdl  <= gap_load(field(csr_tim_act, ARD_T_RRDL));
-      ld_rrds  <= gap_load(field(csr_tim_act, ARD_T_RRDS));
-      ld_faw   <= gap_load(field(csr_tim_act, ARD_T_FAW));
+      ld_rcd   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RCD));
+      ld_rppb  <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RPPB));
+      ld_rpab  <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RPAB));
+      ld_ras   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RAS));
+      ld_rc    <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RC));
+      ld_rrdl  <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RRDL));
+      ld_rrds  <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RRDS));
+      ld_faw   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_FAW));
       ld_ccdl  <= gap_load((t_ccdl > burst) ? t_ccdl : burst);
       ld_ccds  <= gap_load((t_ccds > burst) ? t_ccds : burst);
-      ld_wtrl  <= gap_load(t_wdlat + burst + field(csr_tim_act, ARD_T_WTRL));
-      ld_wtrs  <= gap_load(t_wdlat + burst + field(csr_tim_act, ARD_T_WTRS));
-      ld_rtw   <= gap_load(field(csr_tim_act, ARD_T_RTW));
+      ld_wtrl  <= gap_load(t_wdlat + burst + ard_tim_field(csr_tim_act, ARD_T_WTRL));
+      ld_wtrs  <= gap_load(t_wdlat + burst + ard_tim_field(csr_tim_act, ARD_T_WTRS));
+      ld_rtw   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RTW));
       ld_rdpre <= rdpre;
       ld_wrpre <= wrpre;
-      ld_ccdmw <= gap_load(field(csr_tim_act, ARD_T_CCDMW));
-      ld_rkrd  <= gap_load(burst + field(csr_tim_act, ARD_T_RKRD));
-      ld_rkwr  <= gap_load(burst + field(csr_tim_act, ARD_T_RKWR));
-      ld_rfcab <= gap_load(field(csr_tim_act, ARD_T_RFCAB));
-      ld_rfcpb <= gap_load(field(csr_tim_act, ARD_T_RFCPB));
-      ld_pbr   <= gap_load(field(csr_tim_act, ARD_T_PBR2PBR));
-      ld_rdlat <= gap_load(field(csr_tim_act, ARD_T_RDLAT) + burst);
+      ld_ccdmw <= gap_load(ard_tim_field(csr_tim_act, ARD_T_CCDMW));
+      ld_rkrd  <= gap_load(burst + ard_tim_field(csr_tim_act, ARD_T_RKRD));
+      ld_rkwr  <= gap_load(burst + ard_tim_field(csr_tim_act, ARD_T_RKWR));
+      ld_rfcab <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RFCAB));
+      ld_rfcpb <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RFCPB));
+      ld_pbr   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_PBR2PBR));
+      ld_rdlat <= gap_load(ard_tim_field(csr_tim_act, ARD_T_RDLAT) + burst);
       ld_wrdat <= gap_load(t_wdlat + burst);
       ap_rppb  <= rppb_ap;
-      ld_xp    <= gap_load(field(csr_tim_act, ARD_T_XP));
-      ld_xsr   <= gap_load(field(csr_tim_act, ARD_T_XSR));
-      ld_sr    <= gap_load(field(csr_tim_act, ARD_T_SR));
+      ld_xp    <= gap_load(ard_tim_field(csr_tim_act, ARD_T_XP));
+      ld_xsr   <= gap_load(ard_tim_field(csr_tim_act, ARD_T_XSR));
+      ld_sr    <= gap_load(ard_tim_field(csr_tim_act, ARD_T_SR));
       ld_rdap  <= sum_load(rdpre, rppb_ap);
       ld_wrap  <= sum_load(wrpre, rppb_ap);
       ap_rppb_dec <= {1'b0, rppb_ap} - 1'b1;

@@ -53,13 +53,14 @@ module ard_seq (
   `include "ard_defs.vh"
   `include "ard_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "ard_tim_fn.vh"
 
   localparam COUNT_W = 6;
   localparam IDX_W = 5;
   localparam GAP_W = 16;
   localparam WAIT_W = 8;
   localparam TOUT_W = 16;
-  localparam DIST_W = 18;
+  localparam DIST_W = ARD_TIM_SUM_W;
 
   // Sequencer states
   localparam STATE_W = 5;
@@ -197,14 +198,6 @@ module ard_seq (
   wire seq_tout_hit;
   wire [DIST_W-1:0] seq_dist_max;
 
-  function [DIST_W-1:0] span;
-    input [ARD_TIM_BUS_W-1:0] tim;
-    input integer pos;
-    begin
-      span = {{(DIST_W - ARD_TIM_W) {1'b0}}, tim[pos*ARD_TIM_W+:ARD_TIM_W]};
-    end
-  endfunction
-
   function [DIST_W-1:0] max2;
     input [DIST_W-1:0] first;
     input [DIST_W-1:0] second;
@@ -246,33 +239,33 @@ module ard_seq (
   assign seq_tout_hit = (csr_freq_timeout != {TOUT_W{1'b0}}) && (seq_tout_cnt_q == {TOUT_W{1'b0}});
 
   // Widen the fields of the active set for the sums
-  wire [DIST_W-1:0] seq_t_rcd = span(csr_tim_act, ARD_T_RCD);
-  wire [DIST_W-1:0] seq_t_rppb = span(csr_tim_act, ARD_T_RPPB);
-  wire [DIST_W-1:0] seq_t_rpab = span(csr_tim_act, ARD_T_RPAB);
-  wire [DIST_W-1:0] seq_t_ras = span(csr_tim_act, ARD_T_RAS);
-  wire [DIST_W-1:0] seq_t_rc = span(csr_tim_act, ARD_T_RC);
-  wire [DIST_W-1:0] seq_t_rrdl = span(csr_tim_act, ARD_T_RRDL);
-  wire [DIST_W-1:0] seq_t_rrds = span(csr_tim_act, ARD_T_RRDS);
-  wire [DIST_W-1:0] seq_t_faw = span(csr_tim_act, ARD_T_FAW);
-  wire [DIST_W-1:0] seq_t_ccdl = span(csr_tim_act, ARD_T_CCDL);
-  wire [DIST_W-1:0] seq_t_ccds = span(csr_tim_act, ARD_T_CCDS);
-  wire [DIST_W-1:0] seq_t_wtrl = span(csr_tim_act, ARD_T_WTRL);
-  wire [DIST_W-1:0] seq_t_wtrs = span(csr_tim_act, ARD_T_WTRS);
-  wire [DIST_W-1:0] seq_t_rtw = span(csr_tim_act, ARD_T_RTW);
-  wire [DIST_W-1:0] seq_t_wr = span(csr_tim_act, ARD_T_WR);
-  wire [DIST_W-1:0] seq_t_rtp = span(csr_tim_act, ARD_T_RTP);
-  wire [DIST_W-1:0] seq_t_ccdmw = span(csr_tim_act, ARD_T_CCDMW);
-  wire [DIST_W-1:0] seq_t_rkrd = span(csr_tim_act, ARD_T_RKRD);
-  wire [DIST_W-1:0] seq_t_rkwr = span(csr_tim_act, ARD_T_RKWR);
-  wire [DIST_W-1:0] seq_t_rfcab = span(csr_tim_act, ARD_T_RFCAB);
-  wire [DIST_W-1:0] seq_t_rfcpb = span(csr_tim_act, ARD_T_RFCPB);
-  wire [DIST_W-1:0] seq_t_pbr2pbr = span(csr_tim_act, ARD_T_PBR2PBR);
-  wire [DIST_W-1:0] seq_t_xp = span(csr_tim_act, ARD_T_XP);
-  wire [DIST_W-1:0] seq_t_xsr = span(csr_tim_act, ARD_T_XSR);
-  wire [DIST_W-1:0] seq_t_sr = span(csr_tim_act, ARD_T_SR);
-  wire [DIST_W-1:0] seq_t_mrw = span(csr_tim_act, ARD_T_MRW);
-  wire [DIST_W-1:0] seq_t_mrd = span(csr_tim_act, ARD_T_MRD);
-  wire [DIST_W-1:0] seq_t_wdlat = span(csr_tim_act, ARD_T_WDLAT);
+  wire [DIST_W-1:0] seq_t_rcd = ard_tim_field(csr_tim_act, ARD_T_RCD);
+  wire [DIST_W-1:0] seq_t_rppb = ard_tim_field(csr_tim_act, ARD_T_RPPB);
+  wire [DIST_W-1:0] seq_t_rpab = ard_tim_field(csr_tim_act, ARD_T_RPAB);
+  wire [DIST_W-1:0] seq_t_ras = ard_tim_field(csr_tim_act, ARD_T_RAS);
+  wire [DIST_W-1:0] seq_t_rc = ard_tim_field(csr_tim_act, ARD_T_RC);
+  wire [DIST_W-1:0] seq_t_rrdl = ard_tim_field(csr_tim_act, ARD_T_RRDL);
+  wire [DIST_W-1:0] seq_t_rrds = ard_tim_field(csr_tim_act, ARD_T_RRDS);
+  wire [DIST_W-1:0] seq_t_faw = ard_tim_field(csr_tim_act, ARD_T_FAW);
+  wire [DIST_W-1:0] seq_t_ccdl = ard_tim_field(csr_tim_act, ARD_T_CCDL);
+  wire [DIST_W-1:0] seq_t_ccds = ard_tim_field(csr_tim_act, ARD_T_CCDS);
+  wire [DIST_W-1:0] seq_t_wtrl = ard_tim_field(csr_tim_act, ARD_T_WTRL);
+  wire [DIST_W-1:0] seq_t_wtrs = ard_tim_field(csr_tim_act, ARD_T_WTRS);
+  wire [DIST_W-1:0] seq_t_rtw = ard_tim_field(csr_tim_act, ARD_T_RTW);
+  wire [DIST_W-1:0] seq_t_wr = ard_tim_field(csr_tim_act, ARD_T_WR);
+  wire [DIST_W-1:0] seq_t_rtp = ard_tim_field(csr_tim_act, ARD_T_RTP);
+  wire [DIST_W-1:0] seq_t_ccdmw = ard_tim_field(csr_tim_act, ARD_T_CCDMW);
+  wire [DIST_W-1:0] seq_t_rkrd = ard_tim_field(csr_tim_act, ARD_T_RKRD);
+  wire [DIST_W-1:0] seq_t_rkwr = ard_tim_field(csr_tim_act, ARD_T_RKWR);
+  wire [DIST_W-1:0] seq_t_rfcab = ard_tim_field(csr_tim_act, ARD_T_RFCAB);
+  wire [DIST_W-1:0] seq_t_rfcpb = ard_tim_field(csr_tim_act, ARD_T_RFCPB);
+  wire [DIST_W-1:0] seq_t_pbr2pbr = ard_tim_field(csr_tim_act, ARD_T_PBR2PBR);
+  wire [DIST_W-1:0] seq_t_xp = ard_tim_field(csr_tim_act, ARD_T_XP);
+  wire [DIST_W-1:0] seq_t_xsr = ard_tim_field(csr_tim_act, ARD_T_XSR);
+  wire [DIST_W-1:0] seq_t_sr = ard_tim_field(csr_tim_act, ARD_T_SR);
+  wire [DIST_W-1:0] seq_t_mrw = ard_tim_field(csr_tim_act, ARD_T_MRW);
+  wire [DIST_W-1:0] seq_t_mrd = ard_tim_field(csr_tim_act, ARD_T_MRD);
+  wire [DIST_W-1:0] seq_t_wdlat = ard_tim_field(csr_tim_act, ARD_T_WDLAT);
 
   // Recovery and turnaround sums with the longer burst
   wire [DIST_W-1:0] seq_t_wr_pre = seq_t_wdlat + GUARD_BURST + seq_t_wr;

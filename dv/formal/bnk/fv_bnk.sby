@@ -18,6 +18,7 @@ prep -top fv_bnk
 
 [files]
 ../../../rtl/include/ard_defs.vh
+../../../rtl/include/ard_tim_fn.vh
 ../../../rtl/bnk/ard_bnk_cnt.v
 ../../../rtl/bnk/ard_bnk_tmr.v
 ../../../rtl/bnk/ard_bnk_load.v

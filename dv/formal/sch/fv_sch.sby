@@ -57,6 +57,7 @@ aig: opt -fast -keepdc
 
 [files]
 ../../../rtl/include/ard_defs.vh
+../../../rtl/include/ard_tim_fn.vh
 ../fv_timing.vh
 ../../../rtl/bnk/ard_bnk_cnt.v
 ../../../rtl/bnk/ard_bnk_tmr.v
