@@ -797,7 +797,10 @@ fill was uncorrectable.
        copy ends. The full ``unit_txq`` run includes this case
    * - ``unit_schbnk``
      - ard_sch with ard_bnk against a timing checker written from the specification: direction rules, rank
-       groups, due real-time reads, page policies, refresh, random mixes in every organization. Every row
+       groups, due real-time reads, page policies, refresh, random mixes in every organization. The
+       bench's queue model passes the priority of an inheriting write (``sch_wq_due``) to the older read
+       of its line that the write waits for, as the queue does, and that read is due once its check bytes
+       are valid. Every row
        command is checked against the urgent refresh and the due reads of its bank, and directed cases
        make a refresh urgent, or a read or fill due, in the issue cycle of a chosen ACT or PRE, make a
        refresh urgent just after a due read's ACT, and offer a ready miss against hits that are not ready.

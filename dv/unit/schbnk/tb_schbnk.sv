@@ -218,6 +218,7 @@ module tb_schbnk;
   wire [35:0] sch_row_row;
   wire [63:0] sch_rq_busy;
   wire [31:0] sch_wq_busy;
+  wire [31:0] sch_wq_due;
   wire sch_pipe_busy;
   wire [1:0] bnk_slot_valid, bnk_slot_rank, bnk_slot_ap;
   wire [7:0] bnk_slot_code, bnk_slot_bank;
@@ -330,7 +331,7 @@ module tb_schbnk;
       .sch_row_urgent(sch_row_urgent),
       .sch_rq_busy(sch_rq_busy),
       .sch_wq_busy(sch_wq_busy),
-      .sch_wq_due(),
+      .sch_wq_due(sch_wq_due),
       .sch_pipe_busy(sch_pipe_busy)
   );
 
@@ -511,6 +512,7 @@ module tb_schbnk;
   bit race_due_pre;
   longint race_cyc = -1;
   bit rq_force_due[NRQ];
+  bit [NRQ-1:0] rq_war;
 
   // Banks that a rank's pending refresh covers, as the scheduler sees them
   function automatic bit ref_covers(input int r, input int b);
@@ -874,6 +876,12 @@ module tb_schbnk;
         race_due_entry = -1;
       end
 
+      // Pass the priority of an inheriting write to the older read of its line that it waits for, as
+      // the queue does. That read is due once its check bytes are valid.
+      rq_war = '0;
+      for (int w = 0; w < n_wq; w++)
+        if (wq_valid[w] && sch_wq_due[w] && wq_wait_rd[w] >= 0) rq_war[wq_wait_rd[w]] = 1;
+
       // Age entries and raise due and aged flags
       rd_dep_wr = 0;
       wq_blocks = '0;
@@ -891,7 +899,8 @@ module tb_schbnk;
             rq_dep_idx[q*5+:5] = rq_wait_wr[q][4:0];
           end
           rq_due[q] = ((rq_class[q*2+:2] == ARD_CLASS_RT) && rq_age_full[q] >= rt_deadline) ||
-              rq_force_due[q] || (rq_due_ready[q] && rq_ready[q]);
+              rq_force_due[q] || (rq_due_ready[q] && rq_ready[q]) ||
+              (rq_war[q] && rq_unready[q] == 0 && rq_wait_fill[q] < 0);
           if (rq_due[q] && rq_due_at[q] < 0) rq_due_at[q] = rq_age_full[q];
           if (rq_due[q] && rq_ready[q]) rq_live_seen[q] = 1;
           if (rq_due[q] && !rq_issued[q] && rq_age_full[q] - rq_due_at[q] > DUE_BOUND &&
