@@ -472,6 +472,14 @@ fill was uncorrectable.
        Every read of port 3, from its AR handshake to its last beat, is held to S of section "Aging and
        outstanding reads" plus the cycles in which a real-time read has waited its deadline since its AR,
        and the case ends once the 12 reads are done or a read has passed its bound
+   * - ``top_insert_age_bank_hits``, ``top_insert_age_bank_hits_refi``, ``top_insert_age_bank_misses``,
+       ``top_insert_age_bank_misses_be``
+     - As ``top_insert_age_rd``, but the seven low-latency ports keep twelve 64 B reads of bank 5 in flight
+       each, and every read of port 3 (best-effort) misses that bank. In the hits cases the load reads row
+       7 only, so the bank always holds ready hits, many of them aged, and port 3 reads other rows. In
+       ``top_insert_age_bank_hits_refi`` REFI of set 0 is programmed to 4,000 cycles, so that no refresh at
+       its postponement limit closes the row within S. In the misses cases the load reads random rows of
+       the bank, and in ``top_insert_age_bank_misses_be`` the load ports are best-effort as well
    * - ``top_insert_age_rt_subword``
      - ECC on. Ports 0 to 3 (real-time, deadline 4,095) each keep four 256 B reads of random addresses in
        flight, more accesses than the read entries that the fill reserve leaves. Port 5 writes four bytes of

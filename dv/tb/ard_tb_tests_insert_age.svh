@@ -118,6 +118,31 @@
     end
   endtask
 
+  // Load of the read cases: 256 B reads anywhere, or 64 B reads of one bank on one row or on random rows
+  localparam int AGE_LOAD_SPREAD = 0;
+  localparam int AGE_LOAD_HITS = 1;
+  localparam int AGE_LOAD_MISSES = 2;
+  localparam int AGE_BANK = 5;
+  localparam int AGE_BANK_ROW = 7;
+
+  // Keep 64 B reads of bank AGE_BANK outstanding, on row AGE_BANK_ROW or on random rows
+  task automatic age_bank_reader(input int p, input bit hits);
+    /*verilator no_inline_task*/
+    int k = 0;
+    while (!age_stop) begin
+      post_read(p, hits ? bg_line(AGE_BANK, AGE_BANK_ROW, $urandom_range(31)) : bank_line(AGE_BANK), 3, 4,
+                ARD_AXI_INCR, k % 4);
+      k++;
+    end
+  endtask
+
+  // Pick a line of bank AGE_BANK off row AGE_BANK_ROW, so that it misses the row the hit load keeps open
+  function automatic longint age_bank_miss();
+    longint line;
+    do line = bank_line(AGE_BANK); while ((line >> 15) == AGE_BANK_ROW);
+    return line;
+  endfunction
+
   // A best-effort write among low-latency ports that keep the write insert busy
   task automatic test_insert_age_wr();
     /*verilator no_inline_task*/
@@ -191,7 +216,8 @@
   endtask
 
   // One port reading one line at a time among ports of a higher class that keep the read insert busy
-  task automatic test_insert_age_rd(input int checked_class, input int load_class, input int deadline);
+  task automatic test_insert_age_rd(input int checked_class, input int load_class, input int deadline,
+                                    input int load);
     /*verilator no_inline_task*/
     string class_names[3] = '{"best_effort", "low_latency", "real_time"};
     int classes[NPORT];
@@ -199,10 +225,15 @@
     longint age;
     longint queued;
     longint t_post;
+    int refi;
     if (!$value$plusargs("age_reads=%d", count)) count = 12;
 
     // Allow the checked port another class, as a control
     void'($value$plusargs("age_checked_class=%d", checked_class));
+    void'($value$plusargs("age_load_class=%d", load_class));
+
+    // Allow a longer refresh interval, so that no refresh at its postponement limit closes the bank within S
+    if ($value$plusargs("age_refi=%d", refi)) tset[0][ARD_T_REFI] = refi;
     cfg_page = ARD_PAGE_OPEN;
     bring_up();
     for (int p = 0; p < NPORT; p++) classes[p] = (p == AGE_READER) ? checked_class : load_class;
@@ -210,8 +241,8 @@
     apb_write(ARD_REG_AGE, AGE_READ_AGE);
     bound_aging(age, queued, age_read_bound);
 
-    // Start the load, four 256 B reads in flight on each other port
-    for (int p = 0; p < NPORT; p++) set_knobs(p, 0, 0, 0, 100, 100, 4);
+    // Start the load, four 256 B reads or twelve 64 B reads of one bank in flight on each other port
+    for (int p = 0; p < NPORT; p++) set_knobs(p, 0, 0, 0, 100, 100, (load == AGE_LOAD_SPREAD) ? 4 : 12);
     set_knobs(AGE_READER, 0, 0, 0, 100, 100, 1);
     age_stop = 0;
     age_late_cycles = 0;
@@ -220,12 +251,15 @@
     age_read_worst_late = 0;
     age_read_over = 0;
     age_on = 1;
-    $display("cycle %0d: seven ports keep four 256 B reads in flight each", cycle);
+    if (load == AGE_LOAD_SPREAD) $display("cycle %0d: seven ports keep four 256 B reads in flight each", cycle);
+    else $display("cycle %0d: seven ports keep twelve 64 B reads of bank %0d in flight each, %s", cycle, AGE_BANK,
+                  (load == AGE_LOAD_HITS) ? $sformatf("all on row %0d", AGE_BANK_ROW) : "on random rows");
     for (int p = 0; p < NPORT; p++) begin
       automatic int pp = p;
       if (pp == AGE_READER) continue;
       fork
-        age_burst_reader(pp);
+        if (load == AGE_LOAD_SPREAD) age_burst_reader(pp);
+        else age_bank_reader(pp, load == AGE_LOAD_HITS);
       join_none
     end
     repeat (1000) @(posedge clk);
@@ -235,7 +269,7 @@
              AGE_READER, count, age_read_bound);
     for (int k = 0; k < count; k++) begin
       t_post = cycle;
-      post_read(AGE_READER, random_line(), 3, 4, ARD_AXI_INCR, 0);
+      post_read(AGE_READER, (load == AGE_LOAD_SPREAD) ? random_line() : age_bank_miss(), 3, 4, ARD_AXI_INCR, 0);
       while ((cmdq[AGE_READER].size() != 0 || outstanding[AGE_READER] != 0) &&
              (!age_read_open ? cycle - t_post <= age_read_bound :
               cycle - age_read_ar_t <= age_read_bound + age_late_cycles - age_read_late_at_ar))
@@ -526,8 +560,10 @@
     known = 1;
     case (name)
       "insert_age_wr": test_insert_age_wr();
-      "insert_age_rd": test_insert_age_rd(ARD_CLASS_BE, ARD_CLASS_LL, 256);
-      "insert_age_ll_rt": test_insert_age_rd(ARD_CLASS_LL, ARD_CLASS_RT, 4095);
+      "insert_age_rd": test_insert_age_rd(ARD_CLASS_BE, ARD_CLASS_LL, 256, AGE_LOAD_SPREAD);
+      "insert_age_ll_rt": test_insert_age_rd(ARD_CLASS_LL, ARD_CLASS_RT, 4095, AGE_LOAD_SPREAD);
+      "insert_age_bank_hits": test_insert_age_rd(ARD_CLASS_BE, ARD_CLASS_LL, 256, AGE_LOAD_HITS);
+      "insert_age_bank_misses": test_insert_age_rd(ARD_CLASS_BE, ARD_CLASS_LL, 256, AGE_LOAD_MISSES);
       "insert_age_rt_subword": test_insert_age_rt_subword();
       "insert_age_rt2": test_insert_age_rt2();
       "insert_age_held_wr": test_insert_age_held_wr();
