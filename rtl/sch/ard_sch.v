@@ -538,6 +538,17 @@ module ard_sch (
     end
   end
 
+  // Flag each rank whose row sub-controller had a PRE or ACT issued in the previous cycle
+  reg [ARD_NRANK-1:0] row_taken;
+  always @* begin
+    row_taken = {ARD_NRANK{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      if (bnk_ev_valid[s] && (bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT ||
+                              bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_PRE))
+        row_taken[bnk_ev_rank[s]] = 1'b1;
+    end
+  end
+
   reg [NRB-1:0] bank_fresh_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bank_fresh_q <= {NRB{1'b0}};
@@ -675,6 +686,7 @@ module ard_sch (
           .pwr_code(ref_pwr_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .pwr_down(ref_pwr_down[g]),
           .rank_pending(txq_rank_pending[g]),
+          .row_taken(row_taken[g]),
           .row_valid(sch_row_valid[g]),
           .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),

@@ -50,6 +50,7 @@ module ard_sch_row (
     pwr_code,
     pwr_down,
     rank_pending,
+    row_taken,
     row_valid,
     row_code,
     row_bank,
@@ -128,6 +129,8 @@ module ard_sch_row (
   input [ARD_CMD_W-1:0] pwr_code;
   input pwr_down;
   input rank_pending;
+  // The PRE or ACT offered in the previous cycle was issued
+  input row_taken;
 
   output row_valid;
   output reg [ARD_CMD_W-1:0] row_code;
@@ -236,6 +239,11 @@ module ard_sch_row (
     end
   end
 
+  // Hold entries whose own command is offered or has just issued out of the picks (formed below the
+  // candidate registers)
+  reg [ENT_N-1:0] ent_offered;
+  reg [GRPS_PAD-1:0] grp_drop;
+
   // Pick a winner per group of eight
   wire [GRPS-1:0] r1_valid;
   wire [ENT_N-1:0] r1_hot;
@@ -248,7 +256,7 @@ module ard_sch_row (
           .IDX_W(GRP_W),
           .KEY_W(KEY_W)
       ) u_pick (
-          .req_valid(ent_elig[g*GRP_N+:GRP_N]),
+          .req_valid(ent_elig[g*GRP_N+:GRP_N] & ~ent_offered[g*GRP_N+:GRP_N]),
           .req_key(ent_key[g*GRP_N*KEY_W+:GRP_N*KEY_W]),
           .pick_valid(r1_valid[g]),
           .pick_hot(r1_hot[g*GRP_N+:GRP_N]),
@@ -388,7 +396,7 @@ module ard_sch_row (
       .IDX_W(GSEL_W),
       .KEY_W(KEY_W + 1)
   ) u_final (
-      .req_valid(grp_valid),
+      .req_valid(grp_valid & ~grp_drop),
       .req_key(grp_key),
       .pick_valid(r2_valid),
       .pick_hot(r2_grp_hot),
@@ -557,6 +565,38 @@ module ard_sch_row (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) row_hot_q <= {ARD_NBANK{1'b0}};
     else row_hot_q <= r2_hot;
+  end
+
+  // Keep the entry of the offered PRE or ACT, and of the one issued in the previous cycle, out of the
+  // picks. Both stages see an issue on their inputs one or two cycles late and would offer the command
+  // again in cycles that another entry could use. Only a lowest-class entry (not due, aged or
+  // low-latency) is kept out before its issue is known, so due and aged commands keep their order.
+  reg offer_cmd_q;
+  reg [ENT_W-1:0] offer_entry_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_cmd_q   <= 1'b0;
+      offer_entry_q <= {ENT_W{1'b0}};
+    end else begin
+      offer_cmd_q   <= row_valid && row_entry_cmd_q;
+      offer_entry_q <= row_entry;
+    end
+  end
+
+  wire offered = row_valid_q && row_entry_cmd_q;
+  wire [ENT_N-1:0] ent_plain = ~(ent_due | ent_aged | ent_ll);
+  reg [ENT_W-1:0] grp_entry;
+  always @* begin
+    ent_offered = {ENT_N{1'b0}};
+    for (e = 0; e < ENT_N; e = e + 1) begin
+      ent_offered[e] = offered && (row_entry == e[ENT_W-1:0]) && ent_plain[e];
+    end
+    grp_drop = {GRPS_PAD{1'b0}};
+    for (k = 0; k < GRPS; k = k + 1) begin
+      grp_entry = {k[GSEL_W-1:0], r1_idx_q[k*GRP_W+:GRP_W]};
+      grp_drop[k] = (row_taken && offer_cmd_q && (grp_entry == offer_entry_q)) ||
+          (offered && (grp_entry == row_entry) && (r1_key_q[k*KEY_W+KEY_W-2+:2] == 2'b00));
+    end
   end
 
   // Withdraw the candidate in its issue cycle when the state it was chosen on has moved: an ACT to
