@@ -831,7 +831,14 @@ fill was uncorrectable.
        through the scheduler, a WR-to-PRE with WR 1100 and, with WR 1003, RAS 1000 and RPPB 100, a WR with
        auto-precharge, a RD with auto-precharge after a WR and one after an ACT, and fails unless a
        command lands on a capped bound. Phase ap_limit drives the bank unit alone with two timing sets past
-       the limit and expects the next ACT no earlier than each distance, capped at 1,024 cycles
+       the limit and expects the next ACT no earlier than each distance, capped at 1,024 cycles. Phase util
+       measures sequential reads, the random 2:1 mix and four read streams in their own rows of the same
+       banks, four reads of each queued, so that every read needs its own PRE and ACT, with all-bank
+       refresh and a target of 85%. The offer checker (``dv/sva/ard_sch_offer_sva.sv``), bound into each
+       row sub-controller here and at the top level, fails when an entry's PRE or ACT is offered again two
+       cycles after it issued, or when a command of the lowest class is offered in two cycles in a row, and
+       its cover point ``c_freed_cycle_used`` marks another entry's command offered in the cycle after an
+       issue
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks

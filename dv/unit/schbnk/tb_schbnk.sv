@@ -592,10 +592,14 @@ module tb_schbnk;
   longint wq_issue_cyc[NWQ];
 
   // Traffic generator
-  int gen_mode;  // 0 off, 1 sequential reads, 2 random 2:1, 3 local mix
+  int gen_mode;  // 0 off, 1 sequential reads, 2 random 2:1, 3 local mix, 4 four read streams
   int gen_rows;
   longint gen_count;
   longint seq_addr;
+  longint stream_addr[4];
+  // Reads each stream keeps queued, about what a port with 8 bursts in flight has in the queue at the
+  // top level, where the rest wait for their data or their return
+  localparam int STREAM_DEPTH = 4;
   int rt_percent;
   int raw_percent;
   int ranks;
@@ -684,6 +688,22 @@ module tb_schbnk;
         row = int'(seq_addr / 512) % 16384;
         put_read(i, 0, b, row, col, ARD_CLASS_BE, 0);
         seq_addr++;
+      end
+      return;
+    end
+    if (gen_mode == 4) begin
+      int queued;
+      i = free_rq();
+      r = int'(gen_count % 4);
+      gen_count++;
+      queued = 0;
+      for (int q = 0; q < n_rq; q++) if (rq_valid[q] && !rq_issued[q] && rq_row[q*18+:18] / 1024 == r) queued++;
+      if (i >= 0 && queued < STREAM_DEPTH) begin
+        b   = int'(stream_addr[r] % 16);
+        col = int'((stream_addr[r] / 16) % 32) * 2;
+        row = r * 1024 + int'(stream_addr[r] / 512) % 1024;
+        put_read(i, 0, b, row, col, ARD_CLASS_BE, 0);
+        stream_addr[r]++;
       end
       return;
     end
@@ -1075,6 +1095,7 @@ module tb_schbnk;
     rt_percent = 0;
     raw_percent = 0;
     seq_addr = 0;
+    for (int s = 0; s < 4; s++) stream_addr[s] = 0;
     gen_count = 0;
     trace_code.delete();
     trace_rank.delete();
@@ -2550,6 +2571,14 @@ module tb_schbnk;
     gen_rows   = 16384;
     measure("random 64 B reads and writes 2:1", 2, 6000, 60);
     finish("util_random");
+
+    // Give four read streams rows of their own in the same banks, so that every read needs a PRE and
+    // an ACT of its own
+    $display("TEST data-bus utilization, four read streams sharing the banks, all-bank refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    measure("four streams of 64 B reads", 4, 6000, 85);
+    finish("util_streams");
   endtask
 
   string only;
