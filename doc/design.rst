@@ -915,6 +915,38 @@ reads of one bank otherwise closed each other's row at the 200 MHz set, where RA
 than the write-to-read turnaround and the pick, and neither read issued (``unit_schbnk``, phase
 aged_chain).
 
+Row pick
+--------
+
+Each rank's row sub-controller chooses one PRE or ACT per cycle in two stages. Stage one takes the entry
+with the highest key in each group of eight, and stage two the highest of the group winners. The winner is
+registered and offered to the bank unit in the next cycle. The two stages see the effect of an issued
+command on its bank and on its entry's hit flag only one and two cycles after the issue, so without a
+further rule they offer that command again in the cycles that follow, and the bank unit refuses it. Two
+entries are therefore kept out of the picks:
+
+- the entry whose PRE or ACT issued in the previous cycle, out of stage two, whatever its class
+  (``row_taken``, decoded by ``ard_sch`` from the bank events);
+- the entry whose PRE or ACT is being offered, out of both stages, while it is in the lowest class, which
+  is neither due, aged nor low-latency.
+
+An offered command is usually issued, but it can still be refused, for example an ACT chosen on the
+look-ahead of its bank timers. A refused command of the lowest class loses the next two offers and is
+picked again from the third cycle. An entry that is refused again and again ages within ``AGE`` cycles
+and is then no longer kept out, so it cannot starve. Due and aged entries are never kept out while they
+still need their command, so their order and the pick-pipeline term of the bound below are unchanged, and
+so are the aging bounds of the interface specification (section "Aging and outstanding reads"). A command
+that takes a cycle freed this way passes the same bans and bank checks as in any other cycle, and the
+precharge-activate term already allows a full FAW wait behind other activates.
+
+The rule matters when every read needs a PRE and an ACT of its own, as with four ports that stream through
+the same banks in different rows. The row commands then need 4 cycles per 64 B read, as many as the data
+of the read. Without the rule every issued ACT is offered once more and then leaves an empty cycle, and
+some PREs are offered again or come back as an ACT to the bank just closed, so a read takes about 4.7
+row-command cycles and the data bus cannot reach 85%. ``make test`` measures 95.3% of data-bus cycles in
+both ``top_util_seq_streams_k26`` and ``top_util_seq_streams_k20`` (96.9% outside the RFCAB of the window's
+two refreshes, seed 1, the simulator and Verilator alike).
+
 Real-time read bound
 --------------------
 
