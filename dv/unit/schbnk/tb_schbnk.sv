@@ -135,6 +135,10 @@ module tb_schbnk;
   logic [ NRQ*7-1:0] rq_rbl;
   logic [ NRQ*8-1:0] rq_age;
   logic [NWQ-1:0] wq_valid, wq_ready, wq_hit, wq_rank, wq_aged, wq_lock, wq_blocks;
+  // Older unissued write of the same line, as the queue points each write at it
+  logic [NWQ-1:0] wq_pred_valid;
+  logic [NWQ*5-1:0] wq_pred_idx;
+  bit wq_awaited_q[NWQ];
   logic [NWQ*4-1:0] wq_bank;
   logic [NWQ*18-1:0] wq_row;
   logic [NWQ*6-1:0] wq_col;
@@ -275,8 +279,8 @@ module tb_schbnk;
       .txq_wq_ecc_wait(32'd0),
       .txq_rq_dep_valid(rq_dep_valid),
       .txq_rq_dep_idx(rq_dep_idx),
-      .txq_wq_pred_valid('0),
-      .txq_wq_pred_idx('0),
+      .txq_wq_pred_valid(wq_pred_valid),
+      .txq_wq_pred_idx(wq_pred_idx),
       .txq_rd_dep_wr(rd_dep_wr),
       .qos_rq_age(rq_age),
       .qos_rq_due(rq_due),
@@ -666,6 +670,17 @@ module tb_schbnk;
     wq_unready[i] = 0;
     wq_lock_left[i] = 0;
     wq_wait_rd[i] = -1;
+    wq_pred_valid[i] = 0;
+    wq_pred_idx[i*5+:5] = '0;
+    wq_awaited_q[i] = 0;
+    for (int w = 0; w < n_wq; w++) begin
+      if (w != i && wq_valid[w] && !wq_issued[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
+          wq_row[w*18+:18] == row[17:0] && wq_col[w*6+:6] == col[5:0] &&
+          (!wq_pred_valid[i] || wq_id[w] > wq_id[wq_pred_idx[i*5+:5]])) begin
+        wq_pred_valid[i] = 1;
+        wq_pred_idx[i*5+:5] = w[4:0];
+      end
+    end
     for (int q = 0; q < n_rq; q++) begin
       if (rq_valid[q] && !rq_issued[q] && rq_rank[q] == r[0] && rq_bank[q*4+:4] == b[3:0] &&
           rq_row[q*18+:18] == row[17:0] && rq_col[q*6+:6] == col[5:0])
@@ -779,6 +794,7 @@ module tb_schbnk;
       wq_issue_cyc[i] = cyc;
       id_issue_cyc[wq_id[i]] = cyc;
       for (int q = 0; q < n_rq; q++) if (rq_wait_wr[q] == i) rq_wait_wr[q] = -1;
+      for (int w = 0; w < n_wq; w++) if (wq_pred_valid[w] && wq_pred_idx[w*5+:5] == i[4:0]) wq_pred_valid[w] = 0;
     end
     issued++;
   endtask
@@ -947,13 +963,20 @@ module tb_schbnk;
         end
       end
 
-      // Note the cycle from which a write can issue for a due read or as a real-time write-back
+      // Note the cycle from which a write can issue for a due read or as a real-time write-back. A
+      // write awaited by a due read counts only if it is ready in the cycle after the wait began,
+      // because the scheduler registers the wait.
       for (int w = 0; w < n_wq; w++) begin
-        bit prio;
-        prio = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
-        for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) prio = 1;
-        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && prio && wq_live_cyc[w] < 0)
-          wq_live_cyc[w] = cyc;
+        bit wb;
+        bit awaited;
+        wb = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
+        awaited = 0;
+        for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) awaited = 1;
+        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
+          if (wb) wq_live_cyc[w] = cyc;
+          else if (awaited && wq_awaited_q[w]) wq_live_cyc[w] = cyc - 1;
+        end
+        wq_awaited_q[w] = awaited;
       end
 
       // Refresh source: one credit per interval, urgent at the limit
@@ -1011,6 +1034,8 @@ module tb_schbnk;
     rq_rbl = '0;
     rq_age = '0;
     wq_valid = '0;
+    wq_pred_valid = '0;
+    wq_pred_idx = '0;
     wq_ready = '0;
     wq_hit = '0;
     wq_rank = '0;
