@@ -1259,18 +1259,57 @@ module tb_schbnk;
   endtask
 
   // Measure data-bus use over a window of steady traffic
+  // Count row offers that repeat a PRE or ACT issued for their rank in one of the two cycles before
+  longint row_repeats = 0;
+  int issued_code[2][2];
+  int issued_bank[2][2];
+  int issued_row[2][2];
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) for (int a = 0; a < 2; a++) issued_code[r][a] = ARD_CMD_NOP;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        int code;
+        code = sch_row_code[r*4+:4];
+        if (sch_row_valid[r] && (code == ARD_CMD_ACT || code == ARD_CMD_PRE))
+          for (int a = 0; a < 2; a++)
+            if (issued_code[r][a] == code && issued_bank[r][a] == sch_row_bank[r*4+:4] &&
+                (code == ARD_CMD_PRE || issued_row[r][a] == sch_row_row[r*18+:18]))
+              row_repeats++;
+        issued_code[r][1] = issued_code[r][0];
+        issued_bank[r][1] = issued_bank[r][0];
+        issued_row[r][1] = issued_row[r][0];
+        issued_code[r][0] = ARD_CMD_NOP;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_slot_valid[s] && (bnk_slot_code[s*4+:4] == ARD_CMD_ACT || bnk_slot_code[s*4+:4] == ARD_CMD_PRE)) begin
+          issued_code[bnk_slot_rank[s]][0] = bnk_slot_code[s*4+:4];
+          issued_bank[bnk_slot_rank[s]][0] = bnk_slot_bank[s*4+:4];
+          issued_row[bnk_slot_rank[s]][0] = bnk_slot_row[s*18+:18];
+        end
+      end
+    end
+  end
+
   task automatic measure(input string name, input int mode, input int cycles, input int target);
-    longint rd0, wr0;
+    longint rd0, wr0, rep0;
     real util;
     gen_mode = mode;
     wait_cycles(2000);
     rd0 = u_chk.n_rd;
     wr0 = u_chk.n_wr;
+    rep0 = row_repeats;
     wait_cycles(cycles);
     util = 100.0 * real'((u_chk.n_rd - rd0 + u_chk.n_wr - wr0) * 4) / real'(cycles);
-    $display("  %s: data-bus utilization %0.1f%% (%0d reads, %0d writes, target %0d%%)", name,
-             util, u_chk.n_rd - rd0, u_chk.n_wr - wr0, target);
+    $display("  %s: data-bus utilization %0.1f%% (%0d reads, %0d writes, target %0d%%), %0d repeated row offers",
+             name, util, u_chk.n_rd - rd0, u_chk.n_wr - wr0, target, row_repeats - rep0);
     if (util < target) error($sformatf("%s utilization below %0d%%", name, target));
+    // Streams of best-effort reads have no due, aged or low-latency entry, so an issued PRE or ACT must
+    // not come back in the two offers after its issue. Another read of the row just opened can still
+    // repeat its ACT once before the hit flags show the row, so 1 repeat per 100 reads is allowed.
+    if (mode == 4 && (row_repeats - rep0) * 100 > u_chk.n_rd - rd0)
+      error($sformatf("%s: %0d row offers repeat a command issued in the two cycles before", name,
+                      row_repeats - rep0));
     drain();
   endtask
 
