@@ -919,8 +919,9 @@ Row pick
 --------
 
 Each rank's row sub-controller chooses one PRE or ACT per cycle in two stages. Stage one takes the entry
-with the highest key in each group of eight, and stage two the highest of the group winners. The winner is
-registered and offered to the bank unit in the next cycle. The two stages see the effect of an issued
+with the highest key in each group of eight, and stage two the highest of the group winners. The key ranks
+due entries first, then aged and low-latency entries, then the preferred direction, then age. The winner
+is registered and offered to the bank unit in the next cycle. The two stages see the effect of an issued
 command on its bank and on its entry's hit flag only one and two cycles after the issue, so without a
 further rule they offer that command again in the cycles that follow, and the bank unit refuses it. Two
 entries are therefore kept out of the picks:
@@ -930,22 +931,32 @@ entries are therefore kept out of the picks:
 - the entry whose PRE or ACT is being offered, out of both stages, while it is in the lowest class, which
   is neither due, aged nor low-latency.
 
-An offered command is usually issued, but it can still be refused, for example an ACT chosen on the
-look-ahead of its bank timers. A refused command of the lowest class loses the next two offers and is
-picked again from the third cycle. An entry that is refused again and again ages within ``AGE`` cycles
-and is then no longer kept out, so it cannot starve. Due and aged entries are never kept out while they
-still need their command, so their order and the pick-pipeline term of the bound below are unchanged, and
-so are the aging bounds of the interface specification (section "Aging and outstanding reads"). A command
-that takes a cycle freed this way passes the same bans and bank checks as in any other cycle, and the
-precharge-activate term already allows a full FAW wait behind other activates.
+An offered command can still be refused, most often an ACT chosen on the look-ahead of its bank timers,
+which does not yet show the RRD or RPPB of the command offered just before it. A command that is withdrawn
+in its issue cycle counts as offered too. A refused or withdrawn command of the lowest class loses the
+next two offers and is picked again from the third cycle. An entry that is refused again and again ages
+within ``AGE`` cycles and is then no longer kept out, so it cannot starve. A due or aged entry is kept out
+only in the cycle after its own command issued, so the order of due and aged commands, the pick-pipeline
+term of the bound below and the aging bounds of the interface specification (section "Aging and
+outstanding reads") are unchanged. The one delay is the ACT of a due miss after its own PRE, which is
+offered no earlier than 3 cycles after the PRE. That costs nothing while RPPB is at least 3, as in every
+timing set of the test plan. A command that takes a cycle freed this way passes the same bans and bank
+checks as in any other cycle, and the precharge-activate term already allows a full FAW wait behind
+other activates.
+
+While a read is due, every write other than the ones it waits for is barred from the column picker, and
+the row picks then drop the write preference (``row_wr_pref``). A barred write cannot issue, and ranking
+its row first would starve an older read that the due read's write waits for, because the barred writes
+keep the write queue above its high watermark (``unit_schbnk``, phase random).
 
 The rule matters when every read needs a PRE and an ACT of its own, as with four ports that stream through
-the same banks in different rows. The row commands then need 4 cycles per 64 B read, as many as the data
-of the read. Without the rule every issued ACT is offered once more and then leaves an empty cycle, and
-some PREs are offered again or come back as an ACT to the bank just closed, so a read takes about 4.7
-row-command cycles and the data bus cannot reach 85%. ``make test`` measures 95.3% of data-bus cycles in
-both ``top_util_seq_streams_k26`` and ``top_util_seq_streams_k20`` (96.9% outside the RFCAB of the window's
-two refreshes, seed 1, the simulator and Verilator alike).
+the same banks in different rows. Each 64 B read then needs 2 row-command cycles within the 4 cycles of
+its data. Without the rule every issued ACT is offered once more and then leaves an empty cycle, and some
+PREs are offered again or come back as an ACT to the bank just closed, so the row slot falls behind the
+data bus. ``make test`` measures 94.5% of data-bus cycles in both ``top_util_seq_streams_k26`` and
+``top_util_seq_streams_k20`` (96.1% outside the RFCAB of the window's two refreshes, seed 1, the
+simulator and Verilator alike). In phase util of ``unit_schbnk`` the four streams give 100.0%, and fewer
+than 1 row offer per 100 reads repeats a command issued in the two cycles before.
 
 Real-time read bound
 --------------------
@@ -984,7 +995,8 @@ following:
 
 A withdrawn command is not offered to the bank unit, and the sub-controller chooses again in the same
 cycle with the new state. An urgent refresh therefore waits only for rows opened before ``ref_urgent``
-was set.
+was set. A withdrawn command of the lowest class is kept out of the next two offers, as a refused one is
+(section "Row pick").
 
 An entry held back by a due read's ban is left out of both stages of the row pick, so the rank's row
 command is chosen from the other entries as if the held-back entries were not queued. When an entry of

@@ -934,3 +934,113 @@ Ninth review
      - ``top_freq_switch``, ``top_freq_multi`` and ``top_freq_multi_2r`` with the device model that measures
        every rule with the set of the later command, and ``top_reinit_slow_set``,
        ``top_reinit_slow_set_pb``, ``top_reinit_slow_set2`` and ``top_reinit_slow_set2_pb``
+
+Tenth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 87
+     - ``row_taken`` tied to 0 at the row sub-controller, or any fault of its decode. The offer checker
+       formed its issue flag from ``row_taken`` itself, so its assertion that an issued command is not
+       offered again never had an antecedent, and the four-stream phase still passed at 100.0%. Removing
+       stage one's half of the lowest-class rule also passed every assertion.
+     - Medium
+     - The checker takes an ACT's issue from its bank opening and checks ``row_taken`` against it, checks
+       both stages of the lowest-class rule over the next two offers, checks that stage two drops a due,
+       aged or low-latency winner only for its own issued command, and covers a drop of the best winner in
+       a cycle that still offers a command. Done in ``ard_sch_offer_sva``.
+     - ``unit_schbnk``, which fails through ``a_taken_act`` with ``row_taken`` at 0, and mutant rows M148
+       to M153
+   * - 88
+     - Short timing set with RPPB 1. A due miss's PRE issues in cycle X, and stage two would send its ACT
+       for X + 2. The issued-entry rule drops it, so the ACT is offered in X + 3.
+     - Low
+     - None in the RTL. The design document states the delay and the RPPB of at least 3 that makes it free
+       in every timing set of the test plan.
+     - The scheduler proofs ``rt_bmc`` (depth 28) and ``rt_cover``, run on the change during the review
+   * - 89
+     - The figures of "Row pick" were those of the change before it was placed on the repaired scheduler,
+       a read was said to need 4 row-command cycles, and an offered command was said to be usually
+       issued, while a probe of rank 0's candidate in the window of ``top_util_seq_streams_k26``, made in
+       the review, counted 6,198 refused offers of 15,653.
+     - Medium
+     - The text gives 2 row-command cycles per read, the refusals and the figures that ``make test``
+       measures now. Done.
+     - ``top_util_seq_streams_k26`` and ``top_util_seq_streams_k20`` in both simulators
+   * - 90
+     - Per-bank refresh and ECC on with the stream traffic. A per-bank copy of
+       ``top_util_seq_streams_k26``, run in the review, gives 87.8% with the change against 77.8% before
+       it, with no urgent refresh in the window and early refreshes only in cycles without an entry
+       command. A refused ECC fill of a best-effort read loses two offers, and the reads
+       behind it wait with it.
+     - Low
+     - None. ``top_ecc_util_seq`` gives 71.5% in both simulators with the change and 71.6% before it
+       (seed 1).
+     - ``top_ecc_util_seq`` on the scheduler before and after the change, seed 1
+   * - 91
+     - Two ranks. With a column command in the cycle and both ranks offering a row command, the bank unit
+       issues one of them, and the other rank's lowest-class command loses its next two offers.
+     - Low
+     - Open. No two-rank stream case is measured yet.
+     - None yet
+   * - 92
+     - ``top_util_seq_streams_k26``, rank 0, probed in the review: 6,181 of the 6,198 refused entry offers
+       are lowest-class ACTs,
+       refused for RRD (4,312) or for the bank's own ACT, RPPB or RC timer (1,845). ``bnk_act_soon`` does
+       not yet show the command offered in the cycle before, and each refusal keeps that entry out of two
+       offers. The row slot still has 4,331 empty cycles, so the target is met.
+     - Low
+     - Open. The correction belongs to the bank unit's look-ahead, which this change leaves as it is.
+     - The stream cases, which meet 85% with the refusals
+   * - 93
+     - ``row_taken`` is decoded in ``ard_sch`` from the bank unit's event registers and now reaches stage
+       two, and the decode reads the rank of each slot as one bit.
+     - Low
+     - None in the RTL. The path starts at a register of the bank unit and adds a 4-bit compare before the
+       valid bits of the final pick, and the decode uses the slot and rank layout that ``bank_touch``
+       uses beside it. The timing of ``ard_sch`` at 575 MHz is left to synthesis.
+     - ``make lint``, ``make elab`` and ``unit_schbnk``. Synthesis of ``ard_sch`` was not run.
+   * - 94
+     - A withdrawn lowest-class command counts as offered and loses its next two offers, which "Real-time
+       read bound" did not say. The test plan placed ``c_freed_cycle_used`` in the cycle after an issue,
+       where it is two cycles after.
+     - Low
+     - One sentence each in the design document and the test plan. Done.
+     - None needed beyond the text
+   * - 95
+     - The four-stream phase of ``unit_schbnk`` passed at 85.7% on the scheduler without the change, so
+       it neither showed the fault nor guarded the rule.
+     - Medium
+     - The phase also fails when more than 1 row offer per 100 reads repeats a PRE or ACT issued for its
+       rank in the two cycles before. Done.
+     - Phase util of ``unit_schbnk``, which fails on the scheduler without the change (1,714 repeats in
+       1,286 reads, seed 1) and passes with it (1 repeat in 1,500 reads)
+   * - 96
+     - One rank, timer page. A due real-time read waits for write W0 of its line, and W0 waits for an
+       older best-effort read R of that line, an aged miss. The due read bars every other write, so the
+       write queue stays above its high watermark and the row picks prefer writes. Every aged barred write
+       ranks above R, R is offered once in 4,000 cycles while barred writes open and close its bank, and
+       ``a_due_read_bound`` fires.
+     - High
+     - The row picks drop the write preference while a due read bars the other writes
+       (``row_wr_pref`` in ``ard_sch``). Due reads and the writes they wait for rank above the direction
+       bit, so their order is unchanged. Done.
+     - ``unit_schbnk`` seeds 1, 2, 4 and 7. Without this change seeds 1, 2 and 7 fail, and without the
+       offer rule too, seeds 4 and 7. Mutant row M154
+   * - 97
+     - The scheduler bench tied the write predecessor pointer to 0, so a chain of a due read, a write, an
+       older read and an older write of one line never passed its priority to the older write. It also
+       counted a write awaited by a due read as holding a cycle before the scheduler's registered wait can.
+     - Low
+     - The bench points each write at the older unissued write of its line, as the queue does, and counts
+       an awaited write from the cycle in which it is ready after the wait began. Done.
+     - ``unit_schbnk`` seed 2, which flagged an ACT in the one cycle in which such a write was ready, and
+       seed 12, which stalled on the chain

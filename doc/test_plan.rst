@@ -834,11 +834,16 @@ fill was uncorrectable.
        the limit and expects the next ACT no earlier than each distance, capped at 1,024 cycles. Phase util
        measures sequential reads, the random 2:1 mix and four read streams in their own rows of the same
        banks, four reads of each queued, so that every read needs its own PRE and ACT, with all-bank
-       refresh and a target of 85%. The offer checker (``dv/sva/ard_sch_offer_sva.sv``), bound into each
-       row sub-controller here and at the top level, fails when an entry's PRE or ACT is offered again two
-       cycles after it issued, or when a command of the lowest class is offered in two cycles in a row, and
-       its cover point ``c_freed_cycle_used`` marks another entry's command offered in the cycle after an
-       issue
+       refresh and a target of 85%. In the stream traffic it also fails when more than 1 row offer per 100
+       reads repeats a PRE or ACT issued for its rank in one of the two cycles before. The random phases
+       point each write at the older unissued write of its line, as the queue does. The offer checker
+       (``dv/sva/ard_sch_offer_sva.sv``), bound into each row sub-controller here and at the top level,
+       takes an ACT's issue from its bank opening and fails when ``row_taken`` disagrees with it, when an
+       issued PRE or ACT is offered again two cycles later, when a command of the lowest class is offered
+       again in either of the next two cycles, or when stage two drops a due, aged or low-latency winner
+       whose own command did not issue in the previous cycle. Its cover points mark another entry's command
+       offered two cycles after an issue (``c_freed_cycle_used``) and a drop of the best group winner in a
+       cycle that still offers a command (``c_top_dropped_go``)
    * - ``unit_map``
      - Every map, organization, burst size, rank count and row width against a table-driven decode, with
        round trip and range checks
