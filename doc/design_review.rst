@@ -1044,3 +1044,12 @@ Tenth review
        an awaited write from the cycle in which it is ready after the wait began. Done.
      - ``unit_schbnk`` seed 2, which flagged an ACT in the one cycle in which such a write was ready, and
        seed 12, which stalled on the chain
+   * - 98
+     - One rank, seed 14 of ``unit_schbnk``, phase random. A due real-time read waits for write W0 of its
+       line, W0 waits for an older best-effort read R, an aged miss of bank 4, and bank 4 is open for an
+       aged write hit. The due read bars that write from the column picker, and an aged miss may not close
+       an aged hit, so R is never eligible and ``a_due_read_bound`` fires.
+     - High
+     - Open. A write that the bar holds back would have to stop counting as a ready or aged hit of its
+       bank while the bar lasts.
+     - ``unit_schbnk_s14``, a listed known issue
