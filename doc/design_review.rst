@@ -989,8 +989,11 @@ Tenth review
      - Two ranks. With a column command in the cycle and both ranks offering a row command, the bank unit
        issues one of them, and the other rank's lowest-class command loses its next two offers.
      - Low
-     - Open. No two-rank stream case is measured yet.
-     - None yet
+     - None in the RTL. With the streams split across two ranks each rank has its own row slot, and the
+       bench measures 97.0% with the rule and 96.9% without it (seed 1). No top-level two-rank stream case
+       is run.
+     - Phase util of ``unit_schbnk``, streams on two ranks, which also fails without the rule through its
+       repeated offers (2,091 in 1,454 reads)
    * - 92
      - ``top_util_seq_streams_k26``, rank 0, probed in the review: 6,181 of the 6,198 refused entry offers
        are lowest-class ACTs,

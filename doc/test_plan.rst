@@ -834,7 +834,8 @@ fill was uncorrectable.
        the limit and expects the next ACT no earlier than each distance, capped at 1,024 cycles. Phase util
        measures sequential reads, the random 2:1 mix and four read streams in their own rows of the same
        banks, four reads of each queued, so that every read needs its own PRE and ACT, with all-bank
-       refresh and a target of 85%. In the stream traffic it also fails when more than 1 row offer per 100
+       refresh and a target of 85%, once on one rank and once with the streams split across two. In the
+       stream traffic it also fails when more than 1 row offer per 100
        reads repeats a PRE or ACT issued for its rank in one of the two cycles before. The random phases
        point each write at the older unissued write of its line, as the queue does. The offer checker
        (``dv/sva/ard_sch_offer_sva.sv``), bound into each row sub-controller here and at the top level,

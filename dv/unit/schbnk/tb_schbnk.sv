@@ -717,7 +717,7 @@ module tb_schbnk;
         b   = int'(stream_addr[r] % 16);
         col = int'((stream_addr[r] / 16) % 32) * 2;
         row = r * 1024 + int'(stream_addr[r] / 512) % 1024;
-        put_read(i, 0, b, row, col, ARD_CLASS_BE, 0);
+        put_read(i, (ranks == 2) ? r % 2 : 0, b, row, col, ARD_CLASS_BE, 0);
         stream_addr[r]++;
       end
       return;
@@ -2643,6 +2643,13 @@ module tb_schbnk;
     ref_enable = 1;
     measure("four streams of 64 B reads", 4, 6000, 85);
     finish("util_streams");
+
+    // Split the streams across two ranks, so that both row sub-controllers offer in the same cycles
+    $display("TEST data-bus utilization, four read streams on two ranks, all-bank refresh");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    measure("four streams of 64 B reads on two ranks", 4, 6000, 85);
+    finish("util_streams_2r");
   endtask
 
   string only;
