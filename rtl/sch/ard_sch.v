@@ -538,6 +538,17 @@ module ard_sch (
     end
   end
 
+  // Flag each rank whose row sub-controller had a PRE or ACT issued in the previous cycle
+  reg [ARD_NRANK-1:0] row_taken;
+  always @* begin
+    row_taken = {ARD_NRANK{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      if (bnk_ev_valid[s] && (bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_ACT ||
+                              bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W] == ARD_CMD_PRE))
+        row_taken[bnk_ev_rank[s]] = 1'b1;
+    end
+  end
+
   reg [NRB-1:0] bank_fresh_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bank_fresh_q <= {NRB{1'b0}};
@@ -618,6 +629,10 @@ module ard_sch (
       .sch_wr_pref(wr_pref)
   );
 
+  // Drop the write preference of the row picks while a due read bars the other writes. A barred write
+  // cannot issue, and preferring its row would starve an older read that the due read's write waits for.
+  wire row_wr_pref = wr_pref && !due_any;
+
   // Row sub-controllers, one per rank, so that one rank precharges, activates and refreshes
   // while the other transfers data (the packet-buffer thesis, section 6.2). Their due flags are
   // those of the entries that can issue, so a due entry that waits neither opens nor closes a row.
@@ -650,7 +665,7 @@ module ard_sch (
           .qos_wq_age(qos_wq_age),
           .qos_wq_aged(qos_wq_aged),
           .sch_due_rd_any(due_any),
-          .sch_wr_pref(wr_pref),
+          .sch_wr_pref(row_wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_ready_hit(bank_ready_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_aged_hit(bank_aged_hit_q[g*ARD_NBANK+:ARD_NBANK]),
@@ -675,6 +690,7 @@ module ard_sch (
           .pwr_code(ref_pwr_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .pwr_down(ref_pwr_down[g]),
           .rank_pending(txq_rank_pending[g]),
+          .row_taken(row_taken[g]),
           .row_valid(sch_row_valid[g]),
           .row_code(sch_row_code[g*ARD_CMD_W+:ARD_CMD_W]),
           .row_bank(sch_row_bank[g*ARD_BANK_W+:ARD_BANK_W]),

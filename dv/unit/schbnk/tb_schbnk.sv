@@ -135,6 +135,10 @@ module tb_schbnk;
   logic [ NRQ*7-1:0] rq_rbl;
   logic [ NRQ*8-1:0] rq_age;
   logic [NWQ-1:0] wq_valid, wq_ready, wq_hit, wq_rank, wq_aged, wq_lock, wq_blocks;
+  // Older unissued write of the same line, as the queue points each write at it
+  logic [NWQ-1:0] wq_pred_valid;
+  logic [NWQ*5-1:0] wq_pred_idx;
+  bit wq_awaited_q[NWQ];
   logic [NWQ*4-1:0] wq_bank;
   logic [NWQ*18-1:0] wq_row;
   logic [NWQ*6-1:0] wq_col;
@@ -276,8 +280,8 @@ module tb_schbnk;
       .txq_wq_ecc_wait(32'd0),
       .txq_rq_dep_valid(rq_dep_valid),
       .txq_rq_dep_idx(rq_dep_idx),
-      .txq_wq_pred_valid('0),
-      .txq_wq_pred_idx('0),
+      .txq_wq_pred_valid(wq_pred_valid),
+      .txq_wq_pred_idx(wq_pred_idx),
       .txq_rd_dep_wr(rd_dep_wr),
       .qos_rq_age(rq_age),
       .qos_rq_due(rq_due),
@@ -594,10 +598,14 @@ module tb_schbnk;
   longint wq_issue_cyc[NWQ];
 
   // Traffic generator
-  int gen_mode;  // 0 off, 1 sequential reads, 2 random 2:1, 3 local mix
+  int gen_mode;  // 0 off, 1 sequential reads, 2 random 2:1, 3 local mix, 4 four read streams
   int gen_rows;
   longint gen_count;
   longint seq_addr;
+  longint stream_addr[4];
+  // Reads each stream keeps queued, about what a port with 8 bursts in flight has in the queue at the
+  // top level, where the rest wait for their data or their return
+  localparam int STREAM_DEPTH = 4;
   int rt_percent;
   int raw_percent;
   int ranks;
@@ -664,6 +672,17 @@ module tb_schbnk;
     wq_unready[i] = 0;
     wq_lock_left[i] = 0;
     wq_wait_rd[i] = -1;
+    wq_pred_valid[i] = 0;
+    wq_pred_idx[i*5+:5] = '0;
+    wq_awaited_q[i] = 0;
+    for (int w = 0; w < n_wq; w++) begin
+      if (w != i && wq_valid[w] && !wq_issued[w] && wq_rank[w] == r[0] && wq_bank[w*4+:4] == b[3:0] &&
+          wq_row[w*18+:18] == row[17:0] && wq_col[w*6+:6] == col[5:0] &&
+          (!wq_pred_valid[i] || wq_id[w] > wq_id[wq_pred_idx[i*5+:5]])) begin
+        wq_pred_valid[i] = 1;
+        wq_pred_idx[i*5+:5] = w[4:0];
+      end
+    end
     for (int q = 0; q < n_rq; q++) begin
       if (rq_valid[q] && !rq_issued[q] && rq_rank[q] == r[0] && rq_bank[q*4+:4] == b[3:0] &&
           rq_row[q*18+:18] == row[17:0] && rq_col[q*6+:6] == col[5:0])
@@ -686,6 +705,22 @@ module tb_schbnk;
         row = int'(seq_addr / 512) % 16384;
         put_read(i, 0, b, row, col, ARD_CLASS_BE, 0);
         seq_addr++;
+      end
+      return;
+    end
+    if (gen_mode == 4) begin
+      int queued;
+      i = free_rq();
+      r = int'(gen_count % 4);
+      gen_count++;
+      queued = 0;
+      for (int q = 0; q < n_rq; q++) if (rq_valid[q] && !rq_issued[q] && rq_row[q*18+:18] / 1024 == r) queued++;
+      if (i >= 0 && queued < STREAM_DEPTH) begin
+        b   = int'(stream_addr[r] % 16);
+        col = int'((stream_addr[r] / 16) % 32) * 2;
+        row = r * 1024 + int'(stream_addr[r] / 512) % 1024;
+        put_read(i, (ranks == 2) ? r % 2 : 0, b, row, col, ARD_CLASS_BE, 0);
+        stream_addr[r]++;
       end
       return;
     end
@@ -761,6 +796,7 @@ module tb_schbnk;
       wq_issue_cyc[i] = cyc;
       id_issue_cyc[wq_id[i]] = cyc;
       for (int q = 0; q < n_rq; q++) if (rq_wait_wr[q] == i) rq_wait_wr[q] = -1;
+      for (int w = 0; w < n_wq; w++) if (wq_pred_valid[w] && wq_pred_idx[w*5+:5] == i[4:0]) wq_pred_valid[w] = 0;
     end
     issued++;
   endtask
@@ -936,13 +972,20 @@ module tb_schbnk;
         end
       end
 
-      // Note the cycle from which a write can issue for a due read or as a real-time write-back
+      // Note the cycle from which a write can issue for a due read or as a real-time write-back. A
+      // write awaited by a due read counts only if it is ready in the cycle after the wait began,
+      // because the scheduler registers the wait.
       for (int w = 0; w < n_wq; w++) begin
-        bit prio;
-        prio = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
-        for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) prio = 1;
-        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && prio && wq_live_cyc[w] < 0)
-          wq_live_cyc[w] = cyc;
+        bit wb;
+        bit awaited;
+        wb = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
+        awaited = 0;
+        for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) awaited = 1;
+        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
+          if (wb) wq_live_cyc[w] = cyc;
+          else if (awaited && wq_awaited_q[w]) wq_live_cyc[w] = cyc - 1;
+        end
+        wq_awaited_q[w] = awaited;
       end
 
       // Refresh source: one credit per interval, urgent at the limit
@@ -1000,6 +1043,8 @@ module tb_schbnk;
     rq_rbl = '0;
     rq_age = '0;
     wq_valid = '0;
+    wq_pred_valid = '0;
+    wq_pred_idx = '0;
     wq_ready = '0;
     wq_hit = '0;
     wq_rank = '0;
@@ -1084,6 +1129,7 @@ module tb_schbnk;
     rt_percent = 0;
     raw_percent = 0;
     seq_addr = 0;
+    for (int s = 0; s < 4; s++) stream_addr[s] = 0;
     gen_count = 0;
     trace_code.delete();
     trace_rank.delete();
@@ -1222,18 +1268,57 @@ module tb_schbnk;
   endtask
 
   // Measure data-bus use over a window of steady traffic
+  // Count row offers that repeat a PRE or ACT issued for their rank in one of the two cycles before
+  longint row_repeats = 0;
+  int issued_code[2][2];
+  int issued_bank[2][2];
+  int issued_row[2][2];
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) for (int a = 0; a < 2; a++) issued_code[r][a] = ARD_CMD_NOP;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        int code;
+        code = sch_row_code[r*4+:4];
+        if (sch_row_valid[r] && (code == ARD_CMD_ACT || code == ARD_CMD_PRE))
+          for (int a = 0; a < 2; a++)
+            if (issued_code[r][a] == code && issued_bank[r][a] == sch_row_bank[r*4+:4] &&
+                (code == ARD_CMD_PRE || issued_row[r][a] == sch_row_row[r*18+:18]))
+              row_repeats++;
+        issued_code[r][1] = issued_code[r][0];
+        issued_bank[r][1] = issued_bank[r][0];
+        issued_row[r][1] = issued_row[r][0];
+        issued_code[r][0] = ARD_CMD_NOP;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (bnk_slot_valid[s] && (bnk_slot_code[s*4+:4] == ARD_CMD_ACT || bnk_slot_code[s*4+:4] == ARD_CMD_PRE)) begin
+          issued_code[bnk_slot_rank[s]][0] = bnk_slot_code[s*4+:4];
+          issued_bank[bnk_slot_rank[s]][0] = bnk_slot_bank[s*4+:4];
+          issued_row[bnk_slot_rank[s]][0] = bnk_slot_row[s*18+:18];
+        end
+      end
+    end
+  end
+
   task automatic measure(input string name, input int mode, input int cycles, input int target);
-    longint rd0, wr0;
+    longint rd0, wr0, rep0;
     real util;
     gen_mode = mode;
     wait_cycles(2000);
     rd0 = u_chk.n_rd;
     wr0 = u_chk.n_wr;
+    rep0 = row_repeats;
     wait_cycles(cycles);
     util = 100.0 * real'((u_chk.n_rd - rd0 + u_chk.n_wr - wr0) * 4) / real'(cycles);
-    $display("  %s: data-bus utilization %0.1f%% (%0d reads, %0d writes, target %0d%%)", name,
-             util, u_chk.n_rd - rd0, u_chk.n_wr - wr0, target);
+    $display("  %s: data-bus utilization %0.1f%% (%0d reads, %0d writes, target %0d%%), %0d repeated row offers",
+             name, util, u_chk.n_rd - rd0, u_chk.n_wr - wr0, target, row_repeats - rep0);
     if (util < target) error($sformatf("%s utilization below %0d%%", name, target));
+    // Streams of best-effort reads have no due, aged or low-latency entry, so an issued PRE or ACT must
+    // not come back in the two offers after its issue. Another read of the row just opened can still
+    // repeat its ACT once before the hit flags show the row, so 1 repeat per 100 reads is allowed.
+    if (mode == 4 && (row_repeats - rep0) * 100 > u_chk.n_rd - rd0)
+      error($sformatf("%s: %0d row offers repeat a command issued in the two cycles before", name,
+                      row_repeats - rep0));
     drain();
   endtask
 
@@ -2559,6 +2644,21 @@ module tb_schbnk;
     gen_rows   = 16384;
     measure("random 64 B reads and writes 2:1", 2, 6000, 60);
     finish("util_random");
+
+    // Give four read streams rows of their own in the same banks, so that every read needs a PRE and
+    // an ACT of its own
+    $display("TEST data-bus utilization, four read streams sharing the banks, all-bank refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    measure("four streams of 64 B reads", 4, 6000, 85);
+    finish("util_streams");
+
+    // Split the streams across two ranks, so that both row sub-controllers offer in the same cycles
+    $display("TEST data-bus utilization, four read streams on two ranks, all-bank refresh");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    ref_enable = 1;
+    measure("four streams of 64 B reads on two ranks", 4, 6000, 85);
+    finish("util_streams_2r");
   endtask
 
   string only;
