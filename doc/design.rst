@@ -944,11 +944,6 @@ timing set of the test plan. A command that takes a cycle freed this way passes 
 checks as in any other cycle, and the precharge-activate term already allows a full FAW wait behind
 other activates.
 
-While a read is due, every write other than the ones it waits for is barred from the column picker, and
-the row picks then drop the write preference (``row_wr_pref``). A barred write cannot issue, and ranking
-its row first would starve an older read that the due read's write waits for, because the barred writes
-keep the write queue above its high watermark (``unit_schbnk``, phase random).
-
 The rule matters when every read needs a PRE and an ACT of its own, as with four ports that stream through
 the same banks in different rows. Each 64 B read then needs 2 row-command cycles within the 4 cycles of
 its data. Without the rule every issued ACT is offered once more and then leaves an empty cycle, and some

@@ -1033,11 +1033,13 @@ Tenth review
        ranks above R, R is offered once in 4,000 cycles while barred writes open and close its bank, and
        ``a_due_read_bound`` fires.
      - High
-     - The row picks drop the write preference while a due read bars the other writes
-       (``row_wr_pref`` in ``ard_sch``). Due reads and the writes they wait for rank above the direction
-       bit, so their order is unchanged. Done.
-     - ``unit_schbnk`` seeds 1, 2, 4 and 7. Without this change seeds 1, 2 and 7 fail, and without the
-       offer rule too, seeds 4 and 7. Mutant row M154
+     - No RTL change. In the design R inherits the deadline two cycles after the due read, through the
+       queue's mark of the reads that W waits for, and then ranks above every barred write. The bench's
+       queue model did not pass that mark and now does. Dropping the write preference of the row picks
+       while a due read bars the writes was reviewed as a repair and not taken, because the case does not
+       arise with the mark. Done.
+     - ``unit_schbnk`` seeds 1, 2, 4, 7, 13 and 14, which fail on the bench without the mark, with and
+       without the offer rule
    * - 97
      - The scheduler bench tied the write predecessor pointer to 0, so a chain of a due read, a write, an
        older read and an older write of one line never passed its priority to the older write. It also
@@ -1050,9 +1052,27 @@ Tenth review
    * - 98
      - One rank, seed 14 of ``unit_schbnk``, phase random. A due real-time read waits for write W0 of its
        line, W0 waits for an older best-effort read R, an aged miss of bank 4, and bank 4 is open for an
-       aged write hit. The due read bars that write from the column picker, and an aged miss may not close
-       an aged hit, so R is never eligible and ``a_due_read_bound`` fires.
+       aged write hit that the due read bars from the column picker. An aged miss may not close an aged
+       hit, so R was never eligible in the bench and ``a_due_read_bound`` fired.
      - High
-     - Open. A write that the bar holds back would have to stop counting as a ready or aged hit of its
-       bank while the bar lasts.
-     - ``unit_schbnk_s14``, a listed known issue
+     - No RTL change. As in row 96, R is due in the design two cycles after the due read, and a due miss
+       may close the row. The seed passes with the bench's mark.
+     - ``unit_schbnk`` seed 14
+   * - 99
+     - Any entry that a due read waits for and that is not itself due. A miss that is not due may not close
+       a row that holds an aged ready hit, and a write barred by a due read still counts as a ready hit of
+       its bank, because the bar acts in the column picker only.
+     - Medium
+     - The design holds because every entry of a due read's wait chain is due once it can issue: the
+       blocking write and its chain, the reads that the write waits for, the ECC and RMW fills and the
+       real-time write-backs. Open: the invariant is not asserted in the bench.
+     - ``unit_schbnk`` random phase at seeds 1 to 16 with the bench's mark (passes); no assertion of the
+       invariant
+   * - 100
+     - An aged write miss with the write queue below its high watermark in read mode while aged reads keep
+       arriving. The direction bit of the row pick key ranks above the age, so every aged read goes first.
+     - Low
+     - Open. The bound on writes behind older writes holds only while the row picks prefer writes, in
+       write mode or at the high watermark, so the interface specification's oldest-first order among aged
+       entries does not hold across directions in the row pick.
+     - None

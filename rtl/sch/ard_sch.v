@@ -629,10 +629,6 @@ module ard_sch (
       .sch_wr_pref(wr_pref)
   );
 
-  // Drop the write preference of the row picks while a due read bars the other writes. A barred write
-  // cannot issue, and preferring its row would starve an older read that the due read's write waits for.
-  wire row_wr_pref = wr_pref && !due_any;
-
   // Row sub-controllers, one per rank, so that one rank precharges, activates and refreshes
   // while the other transfers data (the packet-buffer thesis, section 6.2). Their due flags are
   // those of the entries that can issue, so a due entry that waits neither opens nor closes a row.
@@ -665,7 +661,7 @@ module ard_sch (
           .qos_wq_age(qos_wq_age),
           .qos_wq_aged(qos_wq_aged),
           .sch_due_rd_any(due_any),
-          .sch_wr_pref(row_wr_pref),
+          .sch_wr_pref(wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_ready_hit(bank_ready_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_aged_hit(bank_aged_hit_q[g*ARD_NBANK+:ARD_NBANK]),
