@@ -62,16 +62,19 @@
     end
   endfunction
 
-  // Bring the controller up with every register but the timing sets and the mode-register table at reset
-  task automatic stream_bring_up();
+  // Bring the controller up with every register but the timing sets and the mode-register table at reset,
+  // or with the testbench's own QoS classes when usual_qos is set
+  task automatic stream_bring_up(input bit usual_qos = 0);
     /*verilator no_inline_task*/
     apply_reset(20);
     repeat (5) @(posedge clk);
     program_controller();
-    for (int p = 0; p < NPORT; p++) begin
-      apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, 32'h0000_0000);
-      apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_DEADLINE, 32'h0000_0100);
-      apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_TOKEN, 32'h0010_0000);
+    if (!usual_qos) begin
+      for (int p = 0; p < NPORT; p++) begin
+        apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_CFG, 32'h0000_0000);
+        apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_DEADLINE, 32'h0000_0100);
+        apb_write(ARD_REG_QOS_BASE + p * ARD_REG_QOS_STRIDE + ARD_QOS_TOKEN, 32'h0010_0000);
+      end
     end
     start_controller();
   endtask
@@ -87,14 +90,23 @@
     real outside;
     int acts;
     int reads;
+    bit usual_qos;
+    bit line_ids;
+    int rank_of[STREAM_PORTS];
+    int rank_reads[2];
+    int rank_log_start;
 
     if (!$value$plusargs("stream_shift=%d", shift)) begin
       fail("util_seq_streams needs +stream_shift=k");
       return;
     end
     if ($value$plusargs("row_bits=%d", row_bits)) cfg_row_bits = row_bits;
-    cfg_page = ARD_PAGE_OPEN;
-    stream_bring_up();
+    cfg_page = $test$plusargs("stream_page_timer") ? ARD_PAGE_TIMER : ARD_PAGE_OPEN;
+    cfg_ref_pb = $test$plusargs("stream_per_bank");
+    cfg_two_ranks = $test$plusargs("stream_two_ranks");
+    usual_qos = $test$plusargs("stream_qos");
+    line_ids = $test$plusargs("stream_ids");
+    stream_bring_up(usual_qos);
     set_all_knobs(0, 0, 0, 100, 100, STREAM_OUTSTANDING);
     span = longint'(1) << shift;
     if (longint'(STREAM_PORTS - 1) * span >= data_limit) begin
@@ -104,6 +116,17 @@
     end
     $display("cycle %0d: ports 0 to %0d read sequential 64 B lines from p x 0x%0h, %0d row bits", cycle,
              STREAM_PORTS - 1, span, cfg_row_bits);
+    $display("cycle %0d: page policy %0d, per-bank refresh %0d, %0d rank(s), testbench QoS %0d, line IDs %0d",
+             cycle, cfg_page, cfg_ref_pb, cfg_two_ranks ? 2 : 1, usual_qos, line_ids);
+
+    // Decode each stream's first line by the interleaved map with bank groups (row above bit 14,
+    // rank above the row)
+    for (int p = 0; p < STREAM_PORTS; p++) begin
+      longint a = longint'(p) * span;
+      rank_of[p] = cfg_two_ranks ? int'((a >> (15 + cfg_row_bits)) & 1) : 0;
+      $display("port %0d starts at 0x%0h: rank %0d, row %0d", p, a, rank_of[p],
+               (a >> 15) & ((longint'(1) << cfg_row_bits) - 1));
+    end
 
     // Keep every port's stream offered
     stream_stop = 0;
@@ -114,7 +137,7 @@
           longint a = longint'(pp) * span;
           while (!stream_stop) begin
             stream_load(a, 64);
-            post_read(pp, a, 3, 4, ARD_AXI_INCR, 0);
+            post_read(pp, a, 3, 4, ARD_AXI_INCR, line_ids ? int'((a >> 6) % 16) : 0);
             highest[pp] = a;
             a += 64;
           end
@@ -133,6 +156,7 @@
     stream_refreshes = 0;
     acts = u_dram.n_cmd[ARD_CMD_ACT];
     reads = u_dram.n_cmd[ARD_CMD_RD];
+    rank_log_start = u_dram.rd_rank_log.size();
     util_on = 1;
     stream_on = 1;
     $display("cycle %0d: utilization window opens", cycle);
@@ -141,7 +165,13 @@
     stream_on = 0;
     acts = u_dram.n_cmd[ARD_CMD_ACT] - acts;
     reads = u_dram.n_cmd[ARD_CMD_RD] - reads;
-    $display("cycle %0d: window closed, %0d RD and %0d ACT in it", cycle, reads, acts);
+    rank_reads = '{0, 0};
+    for (int i = rank_log_start; i < u_dram.rd_rank_log.size(); i++) rank_reads[u_dram.rd_rank_log[i]]++;
+    $display("cycle %0d: window closed, %0d RD and %0d ACT in it, %0d RD on rank 0 and %0d on rank 1",
+             cycle, reads, acts, rank_reads[0], rank_reads[1]);
+    for (int p = 0; p < STREAM_PORTS; p++)
+      check(rank_reads[rank_of[p]] > 0, $sformatf(
+            "rank %0d of port %0d's stream read in the window", rank_of[p], p));
 
     // Drain, so every read is checked
     stream_stop = 1;
