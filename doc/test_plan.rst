@@ -138,9 +138,10 @@ are set in cycles. RTW is RL + B - WL + 1.
      - 5
      - 4
 
-The utilization targets use one rank in the BG organization with BL32. ``top_util_seq`` and
-``top_util_rand`` use per-bank refresh, and the cases with separate streams keep every register but the
-timing sets and the mode-register table at its reset value, all-bank refresh included.
+The utilization targets use the BG organization with BL32 and one rank, except in
+``top_util_seq_streams_2r_k30``. ``top_util_seq`` and ``top_util_rand`` use per-bank refresh, and the cases
+with separate streams keep every register but the timing sets and the mode-register table at its reset
+value, all-bank refresh included, except for the settings that their plusargs name.
 
 Targets
 -------
@@ -156,7 +157,7 @@ Targets
      - ``make test`` case ``top_lat_idle``
    * - Sequential 64 B reads from four ports, interleaved map
      - at least 85% data-bus utilization
-     - ``make test`` cases ``top_util_seq``, ``top_util_seq_streams_k20`` and ``top_util_seq_streams_k26``
+     - ``make test`` cases ``top_util_seq`` and ``top_util_seq_streams_*``
    * - Random 64 B reads and writes, 2:1, 16 banks, refresh included
      - at least 60% data-bus utilization
      - ``make test`` case ``top_util_rand``
@@ -281,6 +282,18 @@ fill was uncorrectable.
        Every line is given random data in the device model and the reference model before it is read, so
        every read byte is checked. ``+row_bits`` sets the row width, which k = 30 needs to keep port 3
        below the data limit
+   * - ``top_util_seq_streams_qos_k24``, ``top_util_seq_streams_pb_k28``, ``top_util_seq_streams_ids_k30``,
+       ``top_util_seq_streams_qos_pb_k26``, ``top_util_seq_streams_timer_k26``,
+       ``top_util_seq_streams_2r_k30``
+     - The same streams and target, with k as in the name and one or two settings away from the reset
+       values:
+       ``+stream_qos`` keeps the testbench's QoS classes (port 0 real-time with deadline 400, port 1
+       low-latency), ``+stream_per_bank`` selects per-bank refresh, ``+stream_ids`` gives each burst the
+       ID of its line index modulo 16, ``+stream_page_timer`` selects the idle-timer page policy and
+       ``+stream_two_ranks`` two ranks. With two ranks and 16 row bits the rank is ``A[31]``, so at k = 30
+       ports 0 and 1 read rank 0 (rows 0 and 32,768) and ports 2 and 3 read rank 1 in the same rows, and
+       the case fails unless both ranks see RD commands in the window. The start of every stream is
+       printed with its rank and row
    * - ``top_util_rand_held``
      - BL16 and otherwise the reset values. Every port reads 128 B bursts at random addresses with 16
        bursts offered or outstanding, and port 7 holds RREADY low for 15,000 cycles. The reads finished
