@@ -258,7 +258,9 @@ module ard_sch_due_sva #(
         txq_rq_bank[late_idx*ARD_BANK_W+:ARD_BANK_W]
     );
 
-  // Flag a refresh that is not urgent yet goes ahead of a read due for SEEN cycles in its banks
+  // Flag a refresh that is not urgent yet goes ahead of a read due for SEEN cycles in its banks.
+  // Count an entry only while it is still valid, due and not reported issued, because an entry freed
+  // on its issue report can take a new read at once, which must not inherit its predecessor's wait.
   reg early_ref;
   reg [ARD_CMD_W-1:0] code;
   reg [ARD_BANK_W-1:0] ref_bank;
@@ -275,8 +277,8 @@ module ard_sch_due_sva #(
         hit_bank = (code == ARD_CMD_REFAB) || (read_bank == ref_bank) ||
             (csr_bank_org != ARD_ORG_8B && (read_bank ^ 4'd8) == ref_bank);
         if (sch_row_valid[s] && !sch_row_urgent[s] && (code == ARD_CMD_REFAB ||
-            code == ARD_CMD_REFPB) && wait_q[e] && age_q[e] >= SEEN && txq_rq_rank[e] == s[0] &&
-            hit_bank)
+            code == ARD_CMD_REFPB) && wait_q[e] && age_q[e] >= SEEN && txq_rq_valid[e] &&
+            qos_rq_due[e] && !issue_rd[e] && txq_rq_rank[e] == s[0] && hit_bank)
           early_ref = 1'b1;
       end
     end
