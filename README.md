@@ -141,13 +141,19 @@ whole `.ci/run` on a clean clone of commit 199b414.
 |---|---|---|---|
 | Idle page-hit 64 B read, first R beat after the AR handshake, beyond RDLAT | at most 12 cycles | 12 cycles | `top_lat_idle` |
 | Sequential 64 B reads from four ports, interleaved map, utilization | at least 85% | 100.0% | `top_util_seq` |
-| The same with a stream of its own per port, from p x 2^26 or p x 2^20 | at least 85% | 73.0% (74.3% outside refresh), a listed known failure | `top_util_seq_streams_k26`, `top_util_seq_streams_k20` |
-| Random 128 B reads of seven ports while the eighth holds RREADY low, reads finished per port in 15,000 cycles | every read completes, and each of the seven ports finishes one at least every 2,000 cycles | 102 to 103 | `top_util_rand_held` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 64.2% (64.4% in Verilator) | `top_util_rand` |
+| The same with a stream of its own per port, from p x 2^26 or p x 2^20 | at least 85% | 94.5% (96.1% outside refresh) | `top_util_seq_streams_k26`, `top_util_seq_streams_k20` |
+| The same from p x 2^24 with port 0 real-time and port 1 low-latency | at least 85% | 88.6% | `top_util_seq_streams_qos_k24` |
+| The same from p x 2^28 with per-bank refresh | at least 85% | 87.8% | `top_util_seq_streams_pb_k28` |
+| The same from p x 2^30 with the ID of each read its line index modulo 16 | at least 85% | 96.5% | `top_util_seq_streams_ids_k30` |
+| The same from p x 2^26 with the idle-timer page policy | at least 85% | 96.2% | `top_util_seq_streams_timer_k26` |
+| The same from p x 2^30 on two ranks (ports 0 and 1 on rank 0, ports 2 and 3 on rank 1) | at least 85% | 91.2% | `top_util_seq_streams_2r_k30` |
+| The same from p x 2^26 with port 0 real-time, port 1 low-latency and per-bank refresh | at least 85% | 84.2%, a listed known failure | `top_util_seq_streams_qos_pb_k26` |
+| Random 128 B reads of seven ports while the eighth holds RREADY low, reads finished per port in 15,000 cycles | every read completes, and each of the seven ports finishes one at least every 2,000 cycles | 135 to 137 (136 to 138 in Verilator) | `top_util_rand_held` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 69.4% (70.2% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
 | Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,500 cycles, the ECC-on bound in `doc/design.rst` | 594 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
-| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 71.6% | `top_ecc_util_seq` |
+| Sequential 64 B reads from four ports, ECC on, utilization | reported only | 71.5% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.4% | `top_ecc_util_rand` |
 | Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,750 cycles on seed 1) | 7,576 cycles (7,021 on seed 2 in Verilator) | `top_ecc_rand` |
 | The same, every port low-latency | the worst wait of the interface specification | 7,679 cycles (5,639 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
@@ -160,8 +166,8 @@ whole `.ci/run` on a clean clone of commit 199b414.
 | Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 594 cycles | `top_insert_age_rd` |
 | Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 615 cycles | `top_insert_age_ll_rt` |
 | Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 923 cycles | `top_insert_age_held_wr` |
-| Eight real-time ports on hot lines, ECC on, worst read wait from the AR handshake | each read's bound with one further read per access in flight | 1,152 cycles (791 to 1,318 over the seed rows and Verilator) | `top_rt_hot_lines` |
-| Port 0 real-time reads whose lookups are refused while seven real-time ports read hot lines, ECC on | the same | 336 cycles, its write-back 46 cycles after the AR handshake | `top_rt_wb_bar` |
+| Eight real-time ports on hot lines, ECC on, worst read wait from the AR handshake | each read's bound with one further read per access in flight | 1,037 cycles (947 to 1,331 over seeds 1 to 4 in Verilator) | `top_rt_hot_lines` |
+| Port 0 real-time reads whose lookups are refused while seven real-time ports read hot lines, ECC on | the same | 319 cycles, its write-back 46 cycles after the AR handshake | `top_rt_wb_bar` |
 | Commands inside set 0's rules from `phy_init_start` on, repeated initialization after a switch to set 1 or 2 | none | 0 | `top_reinit_slow_set`, `top_reinit_slow_set_pb`, `top_reinit_slow_set2`, `top_reinit_slow_set2_pb` |
 
 The real-time read bound is checked on every read of port 0 while ports 1 to 7 saturate the controller
@@ -297,25 +303,25 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run, on commit 199b414.
+describes the reports. The figures below are those of the last run, on commit d3e67b5.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +5.0 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -103.3 ps (see known issues) |
-| Cells, of which registers | 513,574, of which 83,668 |
-| Cell area, macros included | 76,507 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +11.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -56.9 ps (see known issues) |
+| Cells, of which registers | 516,516, of which 83,684 |
+| Cell area, macros included | 76,899 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 2.1 minutes of synthesis on four threads, at a low priority beside a whole `.ci/run` |
+| Run time | 1.0 minute as the run prints it, on four threads, at a low priority beside unit layouts and simulations |
 
-The worst path of each unit with an ideal clock, in ps: `u_seq` -103.3 (the guard of a repeated
-initialization, from the registered recovery spans into the auto-precharge distance), `u_axi` -70.4 (a write
-port's request count into a write-buffer byte mask), `u_sch` -59.0 (the queue's allocated read index into the
-column picker's stage-one bank register), `u_txq` -46.4 (the scheduler's pass flags into the ECC lookup's held
-count), `u_ecc` -19.1 (the ECC cache's line-valid flags), `u_qos` +35.0, `u_bnk` +45.4, `u_csr` +47.6, and
-every other unit above +150. The two runs before, on commits f054833 and 2beaf4d, gave -54.0 and -81.8 ps in
-`u_seq`, where the guard was formed in two register stages and then in three with a six-way maximum in the
-first, and -5.8 and -106.4 ps in `u_sch`, whose RTL did not change between them.
+The worst path of each unit with an ideal clock, in ps: `u_seq` -56.9 (the guard of a repeated
+initialization, from the registered recovery spans into the column distance), `u_axi` -36.7 (a read port's
+running line into its beat count), `u_sch` -28.0 (the queue's allocated read index into the row picker's
+stage-one bank register of rank 1), `u_qos` -21.5 (the hold register's valid flags into the write insert's
+data), `u_bnk` -0.8 (the column picker's rank into a write timer), `u_txq` +16.6, `u_ecc` +26.2, `u_csr`
++43.1, and every other unit above +170. The three runs before, on commits f054833, 2beaf4d and 199b414,
+gave -54.0, -81.8 and -103.3 ps in `u_seq`, whose logic has been the same since 199b414, and `u_sch` gave
+-5.8, -106.4 and -59.0 ps on RTL that changed only in the row picker's offer rule since.
 
 The synthesis rework changed the paths below. The figures before are from a `make synth` run on the RTL
 before the rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are
@@ -425,10 +431,13 @@ which leaves 14,498 cells of own logic in `ard_ecc_cache`.
 
 Cells are given as synthesized and as placed, with buffers, clock tree and tie cells but without fill and
 tap cells. Slacks are in ps at 1.739 ns. Setup at the fast corner and hold at the slow corner were also
-checked and are positive for every unit. Every row but one comes from one `make pnr PNR_CORES=1
+checked and are positive for every unit. Every row but six comes from one `make pnr PNR_CORES=1
 PNR_PARALLEL=3` over the whole unit list on commit 2beaf4d, with the stock flow, run at a low priority beside
 a `.ci/run` and `make synth` on the same machine, in about 20 minutes of wall time. The `u_seq` row comes from
-`make pnr PNR_UNITS=u_seq` on commit 199b414, whose RTL differs from 2beaf4d only in `ard_seq`. The run times include
+`make pnr PNR_UNITS=u_seq` on commit 199b414, whose RTL differs from 2beaf4d only in `ard_seq`. The five
+rows of `u_sch` come from `make pnr` over those rows on commit d3e67b5, whose RTL differs from 199b414 in the
+row picker and in two modules (`ard_seq`, `ard_bnk_load`) that now share one field function with logic
+proved equal; `make pnr PNR_UNITS="u_seq u_bnk"` on commit 7220567 gave the same figures for those two units. The run times include
 synthesis, the cut and the equivalence proof. No ECO or metal change was made, so no such script exists. A cell count in the own-logic rows leaves out the
 black-box instances.
 
@@ -457,11 +466,11 @@ black-box instances.
 | `ard_txq_dep` | 20,576 / 27,207 | yes | 0 | 54.0 | 0.0 | 20.0 | pass | 2.3 min |
 | `ard_txq_ins` | 22,089 / 29,586 | yes | 0 | 9.1 | 0.0 | 15.0 | pass | 2.8 min |
 | `ard_txq:-ard_txq_ins,-ard_txq_rq,-ard_txq_wq,-ard_txq_ecc` | 296 / 1,173 | yes | 0 | 581.6 | 0.0 | 41.8 | pass | 0.9 min |
-| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.8 min |
-| `ard_sch_col` | 17,432 / 25,857 | yes | 0 | 206.2 | 0.0 | 12.2 | pass | 2.4 min |
-| `ard_sch_row` | 23,662 / 29,463 | yes | 0 | 171.1 | 0.0 | 12.3 | pass | 2.5 min |
-| `ard_sch_row:RANK=1` | 23,749 / 29,509 | yes | 0 | 163.1 | 0.0 | 12.6 | pass | 2.6 min |
-| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 30,286 / 38,063 | yes | 0 | 124.3 | 0.0 | 13.2 | pass | 3.5 min |
+| `ard_sch_any2` | 178 / 307 | yes | 0 | 263.7 | 0.0 | 111.6 | pass | 0.7 min |
+| `ard_sch_col` | 17,432 / 25,857 | yes | 0 | 206.2 | 0.0 | 12.2 | pass | 2.3 min |
+| `ard_sch_row` | 23,585 / 29,440 | yes | 0 | 140.8 | 0.0 | 11.5 | pass | 2.5 min |
+| `ard_sch_row:RANK=1` | 23,590 / 29,543 | yes | 0 | 168.1 | 0.0 | 11.3 | pass | 2.5 min |
+| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 31,045 / 38,543 | yes | 0 | 133.5 | 0.0 | 14.2 | pass | 2.5 min |
 | `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.7 min |
 | `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 1.3 min |
 | `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.0 min |
@@ -501,15 +510,14 @@ control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both 
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
 top-level cases. It is not run in CI. The two default cases ran on the netlist of the `make synth` run on
-commit cd01e05, and were not run on the current RTL, whose scheduler and sequencer have changed since. The
+commit d3e67b5, whose RTL is that of the current commit. The
 three further cases ran with `GATE_CASES` on an earlier netlist, on the RTL before the scheduler's column
 hold and stage-two check, and were not run again.
 
 | Figure (`make gate`) | Value |
 |---|---|
-| Synthesis (`make synth`, four threads) | 7.9 minutes, beside a whole `.ci/run` and `make pnr` |
-| `top_smoke`, seed 1 | pass, 567 checks, 14 s |
-| `top_ecc_smoke`, seed 1 | pass, 569 checks, 17 s |
+| `top_smoke`, seed 1 | pass, 569 checks, 9 s |
+| `top_ecc_smoke`, seed 1 | pass, 571 checks, 8 s |
 | Control outputs 16 cycles after reset, from unknown flops | all known (cycle 37 of both cases) |
 | `top_rand_all`, `top_reset_mid`, `top_lat_idle` (seed 1, with `GATE_CASES`, earlier netlist) | pass, in 41 s, 25 s and 10 s |
 
@@ -520,7 +528,8 @@ the sequencer's state flops.
 ## Release 1.0
 
 Release 1.0 is not made, because the real-time bound is not proved (see the table) and sequential reads
-with a stream per port miss the utilization target (see the known issues). The checks of the requirements
+with a stream per port miss the utilization target when port 0 is real-time, port 1 low-latency and refresh
+is per bank (see the known issues). The checks of the requirements
 were run on commit 199b414, the last RTL, except `make regress`, `make model` and `make gate`, whose last
 runs were on earlier RTL. The table gives each result and its commit.
 
@@ -533,10 +542,10 @@ runs were on earlier RTL. The table gives each result and its commit.
 | Coverage | `make coverage` | pass on 199b414: 99.7% of lines, 99.0% of branch arms, 94 of 94 cover points |
 | Proofs | `make formal` | on 199b414, 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
 | Mutants | `make mutants` | on 199b414: 98 of 114 rows killed, 5 proved equivalent, 1 waived, 9 listed survivors, and M62 survived before it was listed (now 10 listed survivors) |
-| Protocol models | `make model` | not run on the current RTL; 15 passed, 0 failed on 86d61d4 (run outside CI) |
+| Protocol models | `make model` | 15 passed, 0 failed on 7220567 (run outside CI) |
 | Synthesis and timing | `make synth` | on 199b414, layout estimate +5.0 ps; ideal clock -103.3 ps in `u_seq`, -70.4 ps in `u_axi`, -59.0 ps in `u_sch`, -46.4 ps in `u_txq` and -19.1 ps in `u_ecc` (missed, listed) |
-| Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414) at WC and BC, each with its routed netlist proved equal to its RTL |
-| Gate level | `make gate` | not run on the current RTL; on cd01e05, `top_smoke` and `top_ecc_smoke` passed on the netlist, every control output known 16 cycles after reset from unknown flops |
+| Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414, the five rows of `u_sch` on d3e67b5, `u_seq` and `u_bnk` again on 7220567) at WC and BC, each with its routed netlist proved equal to its RTL |
+| Gate level | `make gate` | on d3e67b5, `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
 
 The known-issues list below holds no case of wrong data returned without an error response and no
 transaction that never completes. Every feature of the Features list is exercised by a top-level case, except
@@ -556,21 +565,26 @@ count the case, and that change needs a design review before its RTL.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 8,531,898 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (35,818 cycles with the reset values at 575 MHz). `make test` of the case, seed 1, measured 12 cycles to the B and 644 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+5.0 ps on commit 199b414), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 199b414 misses by -103.3 ps in `u_seq`, -70.4 ps in `u_axi`, -59.0 ps in `u_sch`, -46.4 ps in `u_txq` and -19.1 ps in `u_ecc` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8 and -103.3 ps, so it is listed with its best figure, -54.0 ps on commit f054833. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
-| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+11.0 ps on commit d3e67b5), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit d3e67b5 misses by -56.9 ps in `u_seq`, -36.7 ps in `u_axi`, -28.0 ps in `u_sch`, -21.5 ps in `u_qos` and -0.8 ps in `u_bnk` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8, -103.3 and -56.9 ps, so it is listed with its best figure, -54.0 ps on commit f054833. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
+| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, the five rows of `u_sch` on commit d3e67b5 and `u_seq` and `u_bnk` on commit 7220567, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (1,936 s in the `.ci/run` on commit 199b414, failing `a_due_read_bound`). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72) |
 | Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
 | Lowered refresh limit | The interface specification does not say how soon the owed count must come within REF.LIMIT when the limit is lowered below a rank's count. The top-level refresh checker (`ard_ref_bound_sva`) arms each rank again once its count is within the new limit and sets no time limit for that |
-| Sequential reads with a stream per port | Four ports that each read their own sequential 64 B lines from p x 2^26 or p x 2^20, with 16 bursts open per port, ECC off and the reset values, keep the data bus busy in 73.0% of a 20,000-cycle window (`top_util_seq_streams_k26` and `top_util_seq_streams_k20`, `make test`, listed known failures), against the requirement's 85%. The streams use the same banks in different rows, so nearly every RD needs an ACT, and the row pick orders these misses by wait, which starts at zero for a new entry. `top_util_seq`, whose four ports share one stream, gives 100.0%. A change of the order among row misses has been measured on a copy of the RTL but not yet reviewed or built |
+| Sequential reads with a stream per port and QoS classes | Four ports that each read their own sequential 64 B lines from p x 2^26, with port 0 real-time, port 1 low-latency and per-bank refresh, keep the data bus busy in 84.2% of the window in both simulators, against the requirement's 85% (`top_util_seq_streams_qos_pb_k26`, `make test`, a listed known failure; seeds 2 and 3 and k = 20 gave the same in a run by hand). Each setting alone passes (88.6% and 87.8%). The controller's idle counters of a copy show the QoS classes adding about 1,200 cycles in which an entry with its row open waits for the pick, and per-bank refresh 500 to 900 cycles of refresh. The row pick's offer rule is the change that brought the reset-value streams from 73.0% to 94.5%; two further orders of the row pick were tried on copies against the reset-value and per-bank streams only (leaving out every lowest-class winner of the offered bank: 95.3% and 87.7%; keeping the offered entry out of stage two only: 89.6% and 86.0%), and none was measured on this case, so the miss is listed with its best figure. Most lowest-class ACT offers that are still refused fail on RRD or the bank's own ACT timer (see "Pick look-ahead") |
+| Sequential reads with a stream per port on two ranks | `top_util_seq_streams_2r_k30` passes at 91.2%, where the RTL without the row pick's offer rule gave 92.6% in a run on a copy, and service splits by rank: the two ports of rank 1 finish about 1,575 bursts each and those of rank 0 about 1,075 (mean read latency 114 and 170 cycles), where the RTL without the rule gave 1,344 to 1,350 to each port |
+| Aging behind later aged hits | An aged miss may not close a row that holds an aged ready hit. When other ports keep queuing reads of the open row long enough that some of them are always aged, hits that arrived after the miss keep the row, so a best-effort read of another row of the bank waits until a refresh at its postponement limit closes the row or the load stops. With REFI programmed to 4,000 the read of port 3 completes 21,091 cycles after its AR handshake against S = 20,476 (`top_insert_age_bank_hits_refi`, `make test`, a listed known failure in both simulators); at the reset REFI the refresh at the postponement limit closes the row in time (worst 19,328 cycles against 21,124, `top_insert_age_bank_hits`). The interface specification's premise that at most 63 older entries go ahead does not hold for this rule |
+| Open-row progress checker | The checker `a_due_read_progress` allows 512 cycles from a due read's first due, ready and row-hit cycle to its RD. That figure is the checker's own, not the bound of the design document, which is far larger when more than four due reads share a bank. It also starts on a hit flag that lags a PRE by one cycle and does not restart when the hit drops. `top_rt_hot_lines_s49` fails in Verilator on it (526 cycles, with fifteen due entries of one bank ahead), a listed known failure; the simulator passes, and with the limit raised on a copy no read exceeded the design's bound (worst 1,059 cycles from AR to last beat) |
+| Due wait chain invariant | A miss that is not due may not close a row holding an aged ready hit, and a write barred by a due read still counts as a ready hit of its bank. The design stays live because every entry of a due read's wait chain is itself due once it can issue (design review row 99). The scheduler bench models this chain, but no assertion checks the invariant. The bench's queue model also frees and refills an entry in the cycle of its issue report, one cycle earlier than the queue, which the early-refresh checker now allows for |
+| Aged writes in read mode | The row pick key ranks the direction bit above the age, so in read mode below the high watermark every aged read goes ahead of an aged write miss. The bound on writes behind older writes holds only while the row picks prefer writes (design review row 100) |
 | Repeated initialization | Every initialization after the first keeps the slots for G cycles after `phy_init_start` rises (166 at the test plan's set 0), also when the set does not change, and G is formed with BL32 whatever the burst length. The interface specification does not say when the controller stops admitting accesses after CTRL.INIT_START written without QUIESCE; `top_reinit_insert` shows accesses accepted from two cycles before to one cycle after the write held until after the mode-register table, and later ones served before `phy_init_start` rises |
 | Auto-precharge in the device model | The device model closes a bank with auto-precharge from the auto-precharge command alone, not from every earlier RD or WR of the row as the interface specification states, so it would not flag an ACT that comes too early after an earlier WR's recovery in that case. The scheduler bench's checker does count every such command |
 | Bounds of the hot-line cases | `top_rt_hot_lines` and `top_rt_wb_bar` hold each read to the design's bound plus the addition of one further read for each other read access in flight, because with eight real-time ports every read may be ahead. This catches a stall or a very long wait (bounds of about 12,700 to 180,000 cycles against worst waits of about 1,500), not a small overrun. Writes there have no bound of their own, so a write that never completes is caught by the cycle watchdog |
 | Due hold through a lost ready flag | A due entry keeps its row from its first due and ready cycle until it issues. This relies on a due entry losing its ready flag only to a forward copy lock or the read hold after a PHY fault; a read slot refilled while due (ECC off, deadline 0) could keep the hold for a few cycles. This was reasoned, not tested |
 | Refresh count through a frequency switch | The sequencer's SRE and SRX of a switch do not reach the refresh unit, so its internal count runs on while the ranks are in self-refresh for the handshake and restarts from zero at the exit. This is not seen at the slot interface, where the device model checks the owed count at every SRE |
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index, so the interface specification states the aging bounds only where the queue waits Q and Q_w are at most 16,383 cycles. With one rank and the reset values at 575 MHz Q is 10,501 cycles. With two ranks Q is 19,685 cycles, past the saturation, so no bound is given for a best-effort or low-latency read with two ranks at the reset values. A wider wait count was not built |
-| Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again |
+| Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again. In the four-stream traffic a probe of a copy counted 6,198 refused row offers of rank 0 against 9,455 issued in the 20,000-cycle window of `top_util_seq_streams_k26`, nearly all lowest-class ACTs refused on RRD or the bank's ACT timer. A refused lowest-class command loses its next two offers under the row pick's offer rule |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
 | Surviving mutants | M34, M62, M74, M91, M92, M96, M139, M141, M145 and M146 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All but M62 and M146 are defaults, reset values or loads of fields that are reloaded before they are read. M62 lets a banned entry win the first-stage row pick of its group, which only delays the other entries of the group; phase ban_others of `unit_schbnk` caught it while a held blocking write banned the bank, and now takes its ban from a ready due miss, where no case measures that delay. M146 joins the write drain of an ECC write-back and that of a held port write with AND in place of OR, and no case, in a trial of four ECC-on cases as well as its own test, shows a wait that only one drain ends. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
