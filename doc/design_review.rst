@@ -1076,3 +1076,14 @@ Tenth review
        write mode or at the high watermark, so the interface specification's oldest-first order among aged
        entries does not hold across directions in the row pick.
      - None
+   * - 101
+     - Two ranks, all-bank refresh, seed 13 of ``unit_schbnk``, phase refresh. A due read of rank 1 issues
+       its RD, and in the cycle of its issue report the bench's queue model frees its entry and fills it
+       with a best-effort read of rank 0, while an early REFAB of rank 0 is offered with no due read on
+       rank 0. ``a_refresh_urgent_only`` paired the entry's registered wait with the new read's rank and
+       fired.
+     - Low
+     - The checker counts an entry only while it is valid, due and not reported issued, as the
+       scheduler's bank summaries do. The design was right. Done.
+     - ``unit_schbnk`` seed 13, and on a copy with the early-refresh wait rule removed from the row
+       picker the check still fires in the refresh and random phases
