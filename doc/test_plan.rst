@@ -1103,7 +1103,7 @@ checker next to it, which the unit testbench also runs.
        that wait for a queued write of their line, open, closed and idle-timer page policies, all-bank or
        per-bank refresh within a postponement limit of 0 to 2
      - bounded, depth 28 (job ``rt_bmc``, in ``make formal``, bound only, short timing set, BL16), depth 35
-       (job ``rt_deep``, in ``make formal``, fails at step 29, a known issue); the refresh and service rules
+       (job ``rt_deep``, in ``make formal``, fails at step 28, a known issue); the refresh and service rules
        bounded at depth 16 (job ``rt_ref``, in ``make formal``)
 
 The timer proof takes two free timing sets that stay fixed for the whole trace. Every field that the bank
@@ -1215,14 +1215,14 @@ close chose a PRE to a due read's bank in the cycle of the read's own ACT, befor
 read, and the read never issued. The idle close now leaves a bank activated in the last two cycles open, as
 the entries' PRE already did, and M115 puts the old term back as a deliberate test bug for this job. The
 ``rt_deep`` job runs the same check to depth 35, which holds the whole 28-cycle bound of a read that falls due
-in step 4. It runs in ``make formal`` on the ``abc bmc3`` engine and fails at step 29, a listed known failure.
-Its first failure, at step 28, was a read due in step 5 whose PRE hits that were not due pushed out with RDs in
+in step 4. It runs in ``make formal`` on the ``abc bmc3`` engine and fails at step 28, a listed known failure.
+Its first failure, at step 28 on earlier RTL, was a read due in step 5 whose PRE hits that were not due pushed out with RDs in
 steps 9 to 18, and a run by hand with the bound replaced by a fixed 32 cycles at depth 44 failed at step 36,
 where two due reads of one bank closed each other's row twice. The column hold of a bank with a due miss
 and the check of stage two of the row pick (design document, real-time read bound) close both paths, and
-assertion a_pre_after_act of the harness checks the second. The path left at step 29 is an urgent per-bank
-refresh whose PRE closes a row two cycles after the ACT made for a due read, before the RD passes the pick
-pipeline. The short set's RAS of 1 cycle allows that, while the bound takes the RD to come inside RAS (see
+assertion a_pre_after_act of the harness checks the second. The path left before the row pick's offer rule, at step 29, is an urgent
+per-bank refresh whose PRE closes a row two cycles after the ACT made for a due read, before the RD passes
+the pick pipeline. With the offer rule the job fails at step 28, and that trace has not been read. The short set's RAS of 1 cycle allows that, while the bound takes the RD to come inside RAS (see
 the known issues).
 
 The ``rt_cover`` job reaches two reads due at once, an urgent refresh while a read waits, an RD of a read

@@ -109,24 +109,22 @@ wall and CPU time. It prints the CPU time of the whole run beside its target of 
 cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two cores). The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
 
-The whole `.ci/run` on a clean clone of commit 199b414 with an empty `HOME` ran on an eight-core machine
-that also ran `make synth`, layout runs and scratch simulations, at times more than 30 processes for the
-eight cores. Its tests, coverage and proofs passed, but it failed in two ways. M62 survived `make mutants`
-without being listed; it is now listed as a known survivor (section "Coverage and mutants"). Its CPU time
-was 12,510 s, past the limit of 12,000 s: the test stage took 6,969 s of CPU time, where the run on commit
-cd01e05 took 3,760 s with 420 runs on a less loaded machine. The cases added since add about 600 s of
-simulation. The run was not repeated on an idle machine before this commit, so the CPU time of the run on an
-idle machine is not measured; the last idle run, on commit 8601266, took 6,452 s. Later commits change only
-the mutant table's note on M62, the list of known failures' wording and the README.
+The whole `.ci/run` on a clean clone of commit b04bdba with an empty `HOME` ran on an otherwise idle
+eight-core machine and passed in 1,214 s of wall time. Its CPU time was 9,068 s, 68 s above the target of
+9,000 s and below the limit. The test stage grew with the new utilization, aging and scheduler bench
+runs. The simulator's compile cache of the top-level bench fell back to its slower form after the 33rd
+simulator run, so the later runs of that bench took the slower form (`tools/README.rst` describes this).
+Running that case in the slower form from the start was tried on a copy, and another case then caused the
+fall-back, so nothing was changed. Later commits change only the README.
 
 | Stage | Wall | CPU | Result |
 |---|---|---|---|
-| lint | 109 s | 55 s | pass |
-| elab | 3 s | 1 s | pass |
-| test (`make formal` started beside it) | 1,411 s | 6,969 s | pass: 454 runs passed, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_k26` and `top_util_seq_streams_k20` failed in both simulators as listed |
-| coverage | 7 s | 7 s | pass |
-| formal (its wait; the proofs ran 1,936 s beside the regression) | 405 s | 2,812 s | pass: 11 jobs passed, `rt_deep` failed as listed |
-| mutants | 534 s | 2,661 s | fail: 98 killed, 5 proved equivalent, 1 waived, 9 listed survivors, M62 survived unlisted |
+| lint | 35 s | 34 s | pass |
+| elab | 1 s | 1 s | pass |
+| test (`make formal` started beside it) | 872 s | 7,126 s | pass: 481 runs passed, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_qos_pb_k26`, `top_insert_age_bank_hits_refi` (both simulators) and `top_rt_hot_lines_s49` (Verilator) failed as listed |
+| coverage | 4 s | 5 s | pass: 99.7% of lines, 99.0% of branch arms, 96 of 96 cover points |
+| formal (its wait; the proofs ran 889 s beside the regression) | 1 s | 0 s | pass: 11 jobs passed, `rt_deep` failed as listed |
+| mutants | 300 s | 1,899 s | pass: 104 killed, 5 proved equivalent, 1 waived, 10 listed survivors |
 
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
@@ -135,7 +133,7 @@ The tools that the flow names (simulator, synthesis and layout) are called only 
 
 Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
 test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from the
-whole `.ci/run` on a clean clone of commit 199b414.
+whole `.ci/run` on a clean clone of commit b04bdba.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
@@ -151,21 +149,21 @@ whole `.ci/run` on a clean clone of commit 199b414.
 | Random 128 B reads of seven ports while the eighth holds RREADY low, reads finished per port in 15,000 cycles | every read completes, and each of the seven ports finishes one at least every 2,000 cycles | 135 to 137 (136 to 138 in Verilator) | `top_util_rand_held` |
 | Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 69.4% (70.2% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,500 cycles, the ECC-on bound in `doc/design.rst` | 594 cycles | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,500 cycles, the ECC-on bound in `doc/design.rst` | 597 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 71.5% | `top_ecc_util_seq` |
 | Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.4% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,750 cycles on seed 1) | 7,576 cycles (7,021 on seed 2 in Verilator) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 7,679 cycles (5,639 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
-| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 21,106 cycles | 2,099 best-effort, 1,079 low-latency (4,585 and 4,214 in Verilator) | `top_age_wr_load` |
-| The same with ECC on | S plus the ECC fill wait F, 35,594 cycles | 1,541 best-effort, 1,322 low-latency | `top_age_wr_load_ecc` |
-| Held port write under other ports' write streams, ECC on | reported only | 918 cycles | `top_ecc_wr_stall` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,750 cycles on seed 1) | 8,100 cycles (6,048 on seed 2 in Verilator) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 7,692 cycles (5,450 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
+| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 21,106 cycles | 1,506 best-effort, 1,633 low-latency (4,436 and 3,809 in Verilator) | `top_age_wr_load` |
+| The same with ECC on | S plus the ECC fill wait F, 35,594 cycles | 1,604 best-effort, 1,601 low-latency | `top_age_wr_load_ecc` |
+| Held port write under other ports' write streams, ECC on | reported only | 1,414 cycles | `top_ecc_wr_stall` |
 | Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
-| Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 271 cycles | `top_insert_age_wr` |
-| Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 594 cycles | `top_insert_age_rd` |
-| Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 615 cycles | `top_insert_age_ll_rt` |
-| Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 923 cycles | `top_insert_age_held_wr` |
+| Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 269 cycles | `top_insert_age_wr` |
+| Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 529 cycles | `top_insert_age_rd` |
+| Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 607 cycles | `top_insert_age_ll_rt` |
+| Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 657 cycles | `top_insert_age_held_wr` |
 | Eight real-time ports on hot lines, ECC on, worst read wait from the AR handshake | each read's bound with one further read per access in flight | 1,037 cycles (947 to 1,331 over seeds 1 to 4 in Verilator) | `top_rt_hot_lines` |
 | Port 0 real-time reads whose lookups are refused while seven real-time ports read hot lines, ECC on | the same | 319 cycles, its write-back 46 cycles after the AR handshake | `top_rt_wb_bar` |
 | Commands inside set 0's rules from `phy_init_start` on, repeated initialization after a switch to set 1 or 2 | none | 0 | `top_reinit_slow_set`, `top_reinit_slow_set_pb`, `top_reinit_slow_set2`, `top_reinit_slow_set2_pb` |
@@ -179,7 +177,7 @@ fails on any read that exceeds it. The due-read checker bound into the scheduler
 from the cycle a read falls due. A further real-time read ahead of the checked one adds a
 precharge-activate term and that read's own additions, and where a case cannot tell which reads are ahead,
 each is taken to carry the checked read's additions. The table gives the worst latency from the AR handshake
-to the last R beat in the `make test` run of the `.ci/run` on commit 199b414: seed 1 in the simulator and
+to the last R beat in the `make test` run of the `.ci/run` on commit b04bdba: seed 1 in the simulator and
 seeds 1 to 4 in Verilator in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose seeds 2 and 4 pick
 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms,
 which is why their bounds are far above the ECC-off D + 285 and ECC-on D + 660 of a read with no same-line
@@ -187,46 +185,46 @@ write. The front end of the bound counts 2 + 2k cycles for k ports programmed re
 
 | Case | Settings | Bound (cycles) | Worst, simulator (seed 1) | Worst, Verilator (seeds 1 to 4) |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 285 | 235 | 227 / 244 / 240 / 248 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 399 | 174 | 174 / 178 / 192 / 180 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1224 | 385 | 377 / 368 / 379 / 373 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 428 | 246 | 247 / 253 / 253 / 254 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1860 | 190 | 201 / 175 / 209 / 178 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 281 | 244 | 252 / 244 / 239 / 252 |
-| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 285 | 232 | 254 / 236 / 243 / 238 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 608 | 376 | 391 / 406 / 382 / 370 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 660 | 311 | 328 / 312 / 312 / 326 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1899 | 244 | 247 / 269 / 236 / 239 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2848 | 229 | 249 / 245 / 242 / 258 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 1584 | 314 | 295 / 295 / 302 / 291 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 2082 | 363 | 423 / 434 / 385 / 364 |
-| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 660 | 302 | 299 / 312 / 333 / 313 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 579 (seed 1) / 328 (seed 3) | 230 | 227 / 141 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1942 | 438 | 398 / 436 / 423 / 403 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 2070 | 538 | 527 / 525 / 541 / 528 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1508 | 306 | 306 / 323 / 312 / 317 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1636 | 409 | 454 / 405 / 405 / 415 |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 660 | 155 | 155 / 162 / 164 / 149 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1090 | 278 | 289 / 316 / 302 / 264 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1218 | 434 | 431 / 452 / 447 / 433 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1942 | 156 | 153 / 331 / 313 / 148 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 2070 | 442 | 344 / 343 / 354 / 465 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1942 | 416 | 452 / 386 / 392 / 364 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 2070 | 578 | 564 / 538 / 540 / 546 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1508 | 300 | 308 / 319 / 316 / 304 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1636 | 428 | 432 / 409 / 391 / 425 |
-| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1980 | 326 | 333 / 354 / 408 / 335 |
-| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 962 | 316 | 337 / 317 / 330 / 324 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 285 | 248 | 276 / 252 / 250 / 248 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 399 | 187 | 164 / 172 / 174 / 177 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1224 | 377 | 377 / 378 / 353 / 286 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 428 | 261 | 243 / 248 / 238 / 255 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1860 | 179 | 201 / 189 / 186 / 168 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 281 | 215 | 234 / 249 / 246 / 248 |
+| `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 285 | 251 | 245 / 244 / 250 / 247 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 608 | 399 | 365 / 377 / 377 / 397 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 660 | 305 | 305 / 301 / 313 / 332 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1899 | 236 | 253 / 268 / 220 / 237 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2848 | 227 | 232 / 241 / 223 / 234 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 1584 | 299 | 312 / 330 / 285 / 332 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 2082 | 416 | 409 / 410 / 381 / 440 |
+| `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 660 | 314 | 291 / 291 / 317 / 294 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 579 (seed 1) / 328 (seed 3) | 218 | 230 / 146 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1942 | 421 | 410 / 392 / 384 / 394 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 2070 | 550 | 536 / 547 / 561 / 570 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1508 | 327 | 314 / 295 / 315 / 286 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1636 | 433 | 427 / 438 / 435 / 423 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 660 | 148 | 157 / 156 / 157 / 160 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1090 | 285 | 320 / 301 / 288 / 300 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1218 | 448 | 421 / 445 / 443 / 437 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1942 | 152 | 147 / 149 / 145 / 152 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 2070 | 468 | 448 / 437 / 472 / 469 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1942 | 376 | 413 / 416 / 393 / 444 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 2070 | 555 | 549 / 539 / 565 / 542 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1508 | 305 | 260 / 308 / 323 / 291 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1636 | 420 | 410 / 416 / 421 / 437 |
+| `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1980 | 346 | 343 / 332 / 366 / 343 |
+| `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 962 | 331 | 317 / 320 / 311 / 287 |
 | `top_rt_two_due_chain` D1 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1155 | 182 | 182 |
 | `top_rt_two_due_chain` D2 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1155 | 217 | 217 |
 | `top_rt_two_due_write_chain` D1 | the same with a chain of 9 writes of the line | 1155 | 326 | 326 |
 | `top_rt_two_due_write_chain` D2 | the same with a chain of 9 writes of the line | 1155 | 361 | 361 |
 | `top_rt_due_hit_stream` D1 | the same while a best-effort port keeps reading the open row | 1155 | 186 | 186 |
 | `top_rt_due_hit_stream` D2 | the same while a best-effort port keeps reading the open row | 1155 | 221 | 221 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 7108 | 450 | 408 / 440 / 420 / 439 |
-| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 285 | 235 | 235 / 238 / 235 / 235 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 204 | 153 | 153 / 153 / 151 / 153 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 161 | 134 | 123 / 128 / 125 / 123 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 7108 | 449 | 406 / 404 / 441 / 437 |
+| `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 285 | 235 | 235 / 235 / 235 / 235 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 204 | 153 | 151 / 155 / 151 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 161 | 124 | 122 / 119 / 106 / 126 |
 
 ## Proofs
 
@@ -239,21 +237,21 @@ on smtbmc with bitwuzla, and the other jobs on smtbmc with yices.
 
 | Job | What it proves | Result | Depth | Run time |
 |---|---|---|---|---|
-| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 292 s |
-| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 110 s |
-| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 252 s |
-| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 383 s |
-| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 184 s |
-| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 85 s |
-| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 597 s |
-| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 413 s |
-| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 579 s |
-| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 235 s |
-| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 707 s |
-| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 29) | 1,936 s |
+| `fv_bnk prove` | Every timing rule of the bank unit, for two free timing sets (fields 0 to 7) and a set change in self-refresh, over ACT, RD, WR, PRE, PREA, REFAB, REFPB, PDE, PDX, SRE and SRX | pass | k-induction, 5 | 56 s |
+| `fv_bnk cover` | The commands and the set change are reachable | pass | 18 | 76 s |
+| `fv_ref prove` | The postponement limit and the refresh interval with power-down and self-refresh on and idle times 1 to 4 | pass | unbounded | 46 s |
+| `fv_ref cover` | Entry and exit of both power states with refreshes owed | pass | 42 | 158 s |
+| `fv_txq prove` | Same-line hazard order of the queues (no read ready past an older write, no write past an older read or write of its line), every entry tracked | pass | k-induction, 2 (base case 10) | 156 s |
+| `fv_txq cover` | Forwards, merges and holds are reachable | pass | 16 | 53 s |
+| `fv_sch bmc` | Open-row progress of the scheduler with the bank unit | pass | bounded, 28 | 333 s |
+| `fv_sch cover` | Picks after waits are reachable | pass | 24 | 162 s |
+| `fv_sch rt_ref` | No refresh below the limit ahead of a read due for 3 cycles. On a settled controller, a refresh requested for an idle rank is offered within 4 cycles and a ready due read gets a command within 6 | pass | 16 | 299 s |
+| `fv_sch rt_cover` | Two due reads, an urgent refresh, a due read that waited for a write and an RD after a 6-cycle wait are reachable | pass | 18 (last point reached in step 15) | 206 s |
+| `fv_sch rt_bmc` | The real-time bound of `doc/design.rst` on a short timing set, whole for a read that falls due in step 4 | pass | bounded, 28 | 409 s |
+| `fv_sch rt_deep` | The same bound to its longest form (all-bank refresh, a blocking write, a second due read) | fail, known issue | bounded, 35 (fails at step 28) | 889 s |
 
-The run times are the wall times of the jobs in the `.ci/run` on commit 199b414, eight at a time beside
-the regression on a loaded machine. The whole stage took 2,801 s of processor time. Every job has a deliberate test bug in
+The run times are the wall times of the jobs in the `.ci/run` on commit b04bdba, eight at a time beside
+the regression. The whole stage took 1,698 s of processor time. Every job has a deliberate test bug in
 `dv/mutants/mutants.tsv` (rows M60 to M69, M102 to M105, M115, M132, M133 and M137), which `make mutants`
 applies to a copy and runs against its job, and each is killed with a counterexample. `rt_deep` has none,
 because it fails on the unmodified RTL. M136 and M138, on the column hold of a bank with a due miss, are
@@ -263,9 +261,9 @@ aimed at `fv_sch bmc`, changes only the timing of the row pick and survives as a
 
 ## Coverage and mutants
 
-`make coverage` in the `.ci/run` on commit 199b414 read the Verilator leg of `make test` (291 passing
-runs): 99.7% of the RTL's lines (4,880 of 4,895) and 99.0% of its branch arms (1,942 of 1,962) are hit, and
-all 94 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
+`make coverage` in the `.ci/run` on commit b04bdba read the Verilator leg of `make test` (307 passing
+runs): 99.7% of the RTL's lines (4,897 of 4,912) and 99.0% of its branch arms (1,946 of 1,966) are hit, and
+all 96 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
 the inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE
 and SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
 outstanding-read limit, the cap of eight line lookups full while a sub-word write waits, and the seven
@@ -274,7 +272,7 @@ counter categories) are hit. The testbench files and bound checkers are not coun
 recovery arm of the sequencer's state register, is named in `dv/coverage/exclusions.txt` by the text of its
 lines, and the report fails when that text is found in no place or in more than one.
 
-The mutant table holds 114 rows, M02 to M147, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 120 rows, M02 to M153, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
@@ -282,16 +280,17 @@ included, the longest jobs first, and prints the counts. It fails on a survivor 
 known, on a row that is not run, and when more than two rows are waived. `doc/test_plan.rst` lists the
 rows and how they were drawn.
 
-In the `.ci/run` on commit 199b414, `make mutants` ran all 114 rows in 534 s of wall time and 2,661 s of
-processor time on a loaded machine. It killed 98 rows, among them M147 (the refresh urgency hidden from the row pick, through
-the restored refresh-limit check of `top_rt_race_d0_pb_575_lim1`) and, in earlier runs, among them M116 to M118 (the auto-precharge and distance-limit rules of
-the scheduler bench's timing checker), M120 (the power-down exit wait, through the reads queued after a
-PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of `top_ecc_cap_subword`), M132 and
-M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a bank with a due miss and the
-stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`). eqy proved M09, M20, M37, M100
-and M101 equivalent. M25 is waived, and M34, M74, M91, M92, M96, M139, M141, M145 and M146 survive as
-listed known issues. M62 survived there and was not yet listed, so that run failed its mutant stage; it is
-now listed as a known survivor (see the known issues). A
+In the `.ci/run` on commit b04bdba, `make mutants` ran all 120 rows in 300 s of wall time and 1,899 s of
+processor time. It killed 104 rows, among them M148 to M153 (the row pick's offer rule: the issue flag tied
+off, either half of the rule dropped, an off-by-one entry compare and aged winners dropped, each through the
+offer checker in `unit_schbnk`), M147 (the refresh urgency hidden from the row pick, through the
+refresh-limit check of `top_rt_race_d0_pb_575_lim1`), M116 to M118 (the auto-precharge
+and distance-limit rules of the scheduler bench's timing checker), M120 (the power-down exit wait, through
+the reads queued after a PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of
+`top_ecc_cap_subword`), M132 and M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a
+bank with a due miss and the stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`).
+eqy proved M09, M20, M37, M100 and M101 equivalent. M25 is waived, and M34, M62, M74, M91, M92, M96, M139,
+M141, M145 and M146 survive as listed known issues. A
 row's failure counts as a kill only where the same seed, or the same proof, passes without the fault.
 
 ## Synthesis
@@ -530,20 +529,20 @@ the sequencer's state flops.
 Release 1.0 is not made, because the real-time bound is not proved (see the table) and sequential reads
 with a stream per port miss the utilization target when port 0 is real-time, port 1 low-latency and refresh
 is per bank (see the known issues). The checks of the requirements
-were run on commit 199b414, the last RTL, except `make regress`, `make model` and `make gate`, whose last
-runs were on earlier RTL. The table gives each result and its commit.
+were run on commit b04bdba, whose RTL is the current one, except `make regress`, whose last run was on
+earlier RTL, and the synthesis, layout, gate and model runs, whose commits the table names. The table gives each result and its commit.
 
 | Check | Target | Result |
 |---|---|---|
-| Lint | `make lint` | pass on 199b414 (Verilator `-Wall` and slang, both builds) |
-| Elaboration | `make elab` | pass on 199b414 (no latch, loop, undriven or multiply driven net) |
-| Regression | `make test` | pass on 199b414: 454 runs, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_k26` and `top_util_seq_streams_k20` failed in both simulators as listed |
+| Lint | `make lint` | pass on b04bdba (Verilator `-Wall` and slang, both builds) |
+| Elaboration | `make elab` | pass on b04bdba (no latch, loop, undriven or multiply driven net) |
+| Regression | `make test` | pass on b04bdba: 481 runs, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_qos_pb_k26` and `top_insert_age_bank_hits_refi` failed in both simulators and `top_rt_hot_lines_s49` in Verilator, as listed |
 | Full regression | `make regress` | not run on the current RTL; passed on 86d61d4 with 505 runs |
-| Coverage | `make coverage` | pass on 199b414: 99.7% of lines, 99.0% of branch arms, 94 of 94 cover points |
-| Proofs | `make formal` | on 199b414, 11 jobs pass; `fv_sch rt_deep` fails at step 29 as a listed known issue |
-| Mutants | `make mutants` | on 199b414: 98 of 114 rows killed, 5 proved equivalent, 1 waived, 9 listed survivors, and M62 survived before it was listed (now 10 listed survivors) |
+| Coverage | `make coverage` | pass on b04bdba: 99.7% of lines, 99.0% of branch arms, 96 of 96 cover points |
+| Proofs | `make formal` | on b04bdba, 11 jobs pass; `fv_sch rt_deep` fails at step 28 as a listed known issue |
+| Mutants | `make mutants` | pass on b04bdba: 104 of 120 rows killed, 5 proved equivalent, 1 waived, 10 listed survivors |
 | Protocol models | `make model` | 15 passed, 0 failed on 7220567 (run outside CI) |
-| Synthesis and timing | `make synth` | on 199b414, layout estimate +5.0 ps; ideal clock -103.3 ps in `u_seq`, -70.4 ps in `u_axi`, -59.0 ps in `u_sch`, -46.4 ps in `u_txq` and -19.1 ps in `u_ecc` (missed, listed) |
+| Synthesis and timing | `make synth` | on f7e3db0, layout estimate +11.0 ps; ideal clock -56.9 ps in `u_seq`, -36.7 ps in `u_axi`, -28.0 ps in `u_sch`, -21.5 ps in `u_qos` and -0.8 ps in `u_bnk` (missed, listed) |
 | Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414, the five rows of `u_sch` on f7e3db0, `u_seq` and `u_bnk` again on 7220567) at WC and BC, each with its routed netlist proved equal to its RTL |
 | Gate level | `make gate` | on f7e3db0, `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
 
@@ -567,7 +566,7 @@ count the case, and that change needs a design review before its RTL.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+11.0 ps on commit f7e3db0), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit f7e3db0 misses by -56.9 ps in `u_seq`, -36.7 ps in `u_axi`, -28.0 ps in `u_sch`, -21.5 ps in `u_qos` and -0.8 ps in `u_bnk` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8, -103.3 and -56.9 ps, so it is listed with its best figure, -54.0 ps on commit f054833. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, the five rows of `u_sch` on commit f7e3db0 and `u_seq` and `u_bnk` on commit 7220567, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 29 in `make formal`, where it is listed as a known failure (1,936 s in the `.ci/run` on commit 199b414, failing `a_due_read_bound`). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure (889 s in the `.ci/run` on commit b04bdba, failing `a_due_read_bound`; it failed at step 29 before the row pick's offer rule, and the trace described below is that of the earlier run, the new one was not read). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72) |
 | Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
