@@ -302,7 +302,21 @@ module ard_sch (
           (txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT);
     end
   end
-  wire [ARD_WQ_N-1:0] wq_prio = wq_hold | wq_rt_wb;
+  // Look up the refresh state of each write's bank
+  reg [NRB-1:0] ref_busy_q;
+  reg [NRB-1:0] ref_start;
+  wire [NRB-1:0] ref_block = ref_hold_q | ref_busy_q | ref_start;
+  reg [ARD_WQ_N-1:0] wq_ref_block;
+  always @* begin
+    for (e = 0; e < ARD_WQ_N; e = e + 1) begin
+      wq_ref_block[e] = ref_block[{txq_wq_rank[e], txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W]}];
+    end
+  end
+
+  // Let a real-time write-back count as due, and as a due read's blocker, only while no refresh holds
+  // or occupies its bank. It cannot issue then, and its write bar would hold back every other write
+  // for the whole RFC.
+  wire [ARD_WQ_N-1:0] wq_prio = wq_hold | (wq_rt_wb & ~wq_ref_block);
 
   assign sch_wq_due = wq_inherit;
 
@@ -366,7 +380,8 @@ module ard_sch (
       late_rd_any_q <= |(txq_rq_valid & qos_rq_late);
     end
   end
-  wire aged_off = due_rd_any_q || wq_pass_hold_q || (|wq_inherit) || (late_rd_any_q && ecc_wb_drain);
+  wire aged_off = due_rd_any_q || wq_pass_hold_q || rt_wb_live_q || (|wq_inherit) ||
+      (late_rd_any_q && ecc_wb_drain);
 
   reg [RB_W*ENT_N-1:0] rb_plane;
   always @* begin
@@ -382,13 +397,19 @@ module ard_sch (
     end
   end
 
+  // Mark the entry whose own ACT opened its row, until its column command issues or the row closes.
+  // An aged miss may close a row for any other hit. Two aged entries of one bank then cannot close
+  // each other's row, and hits queued after an aged miss never keep the row against it.
+  reg [ENT_N-1:0] ent_own_q;
+
   // Summarize waiting entries per bank
   wire [NRB*ENT_PAD-1:0] bank_hit_vec;
   wire [NRB-1:0] bank_due_hit;
   wire [NRB-1:0] bank_due_miss;
   wire [NRB-1:0] bank_due_wait;
   wire [NRB-1:0] bank_ready_hit;
-  wire [NRB-1:0] bank_aged_hit;
+  wire [NRB-1:0] bank_aged_own;
+  wire [NRB-1:0] bank_aged_miss;
   wire [NRB-1:0] bank_pend;
   generate
     for (g = 0; g < NRB; g = g + 1) begin : g_bank_sum
@@ -402,7 +423,8 @@ module ard_sch (
       assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
       assign bank_due_wait[g] = |(match & ent_due_wait & ~ent_issued);
       assign bank_ready_hit[g] = |(match & ent_hit & ent_ready);
-      assign bank_aged_hit[g] = |(match & ent_hit & ent_ready & ent_aged);
+      assign bank_aged_own[g] = |(match & ent_hit & ent_ready & ent_aged & ent_own_q);
+      assign bank_aged_miss[g] = |(match & ~ent_hit & ent_ready & ent_aged);
       assign bank_pend[g] = |match;
     end
   endgenerate
@@ -440,7 +462,8 @@ module ard_sch (
   reg [NRB-1:0] bank_due_miss_q;
   reg [NRB-1:0] bank_due_wait_q;
   reg [NRB-1:0] bank_ready_hit_q;
-  reg [NRB-1:0] bank_aged_hit_q;
+  reg [NRB-1:0] bank_aged_own_q;
+  reg [NRB-1:0] bank_aged_miss_q;
   reg [NRB-1:0] bank_pend_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,7 +473,8 @@ module ard_sch (
       bank_due_miss_q <= {NRB{1'b0}};
       bank_due_wait_q <= {NRB{1'b0}};
       bank_ready_hit_q <= {NRB{1'b0}};
-      bank_aged_hit_q <= {NRB{1'b0}};
+      bank_aged_own_q <= {NRB{1'b0}};
+      bank_aged_miss_q <= {NRB{1'b0}};
       bank_pend_q <= {NRB{1'b0}};
       due_rd_any_q <= 1'b0;
     end else begin
@@ -460,7 +484,8 @@ module ard_sch (
       bank_due_miss_q <= bank_due_miss;
       bank_due_wait_q <= bank_due_wait;
       bank_ready_hit_q <= bank_ready_hit;
-      bank_aged_hit_q <= bank_aged_hit;
+      bank_aged_own_q <= bank_aged_own;
+      bank_aged_miss_q <= bank_aged_miss;
       bank_pend_q <= bank_pend;
       due_rd_any_q <= |(txq_rq_valid & qos_rq_due);
     end
@@ -528,6 +553,50 @@ module ard_sch (
         ent_act_hit[row_entry_q[ev_rank*ENT_W+:ENT_W]] = 1'b1;
     end
   end
+  // Keep the owner mark through the cycle in which the queue's hit flag follows the ACT
+  reg [ENT_N-1:0] ent_act_hit_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_act_hit_q <= {ENT_N{1'b0}};
+      ent_own_q <= {ENT_N{1'b0}};
+    end else begin
+      ent_act_hit_q <= ent_act_hit;
+      ent_own_q <= ent_act_hit | (ent_own_q & ent_valid & ~ent_issued & (ent_hit | ent_act_hit_q));
+    end
+  end
+
+  // Flag banks that a refresh occupies, from its REFAB or REFPB until the bank's own ACT timer runs
+  // out. The look-ahead of the timer trails the refresh by a cycle, so it is not read in the cycle
+  // after the refresh.
+  wire pair_org = (csr_bank_org != ARD_ORG_8B);
+  reg [NRB-1:0] ref_start_q;
+  reg [ARD_CMD_W-1:0] ev_code;
+  reg [ARD_BANK_W-1:0] ev_bank;
+  always @* begin
+    ref_start = {NRB{1'b0}};
+    for (s = 0; s < ARD_NRANK; s = s + 1) begin
+      ev_code = bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W];
+      ev_bank = bnk_ev_bank[s*ARD_BANK_W+:ARD_BANK_W];
+      if (bnk_ev_valid[s] && ev_code == ARD_CMD_REFAB) begin
+        for (b = 0; b < ARD_NBANK; b = b + 1) ref_start[{bnk_ev_rank[s], b[ARD_BANK_W-1:0]}] = 1'b1;
+      end
+      if (bnk_ev_valid[s] && ev_code == ARD_CMD_REFPB) begin
+        ref_start[{bnk_ev_rank[s], ev_bank}] = 1'b1;
+        if (pair_org) ref_start[{bnk_ev_rank[s], ev_bank ^ 4'd8}] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_start_q <= {NRB{1'b0}};
+      ref_busy_q  <= {NRB{1'b0}};
+    end else begin
+      ref_start_q <= ref_start;
+      ref_busy_q  <= ref_start | (ref_busy_q & ~(bnk_rowtmr_soon & ~ref_start_q));
+    end
+  end
+
   // Mark banks activated in the last two cycles, whose hit summaries are not yet complete
   reg [NRB-1:0] bank_act_ev;
   always @* begin
@@ -609,6 +678,9 @@ module ard_sch (
       .sch_hit_multi(bank_hit_multi_q),
       .sch_bank_fresh(bank_fresh_q),
       .sch_due_miss(bank_due_miss_q),
+      .sch_aged_miss(bank_aged_miss_q & ~bank_aged_own_q & bnk_open),
+      .sch_rq_own(ent_own_q[ARD_RQ_N-1:0]),
+      .sch_wq_own(ent_own_q[ENT_N-1:ARD_RQ_N]),
       .sch_due_rd_any(due_any),
       .sch_wq_due_live(ent_live_q[ENT_N-1:ARD_RQ_N]),
       .sch_aged_off(aged_off),
@@ -664,7 +736,7 @@ module ard_sch (
           .sch_wr_pref(wr_pref),
           .bank_hit_any(bank_hit_any_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_ready_hit(bank_ready_hit_q[g*ARD_NBANK+:ARD_NBANK]),
-          .bank_aged_hit(bank_aged_hit_q[g*ARD_NBANK+:ARD_NBANK]),
+          .bank_aged_own(bank_aged_own_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_hit(bank_due_hit_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_miss(bank_due_miss_q[g*ARD_NBANK+:ARD_NBANK]),
           .bank_due_wait(bank_due_wait_q[g*ARD_NBANK+:ARD_NBANK]),

@@ -46,6 +46,9 @@ module ard_sch_col (
     sch_hit_multi,
     sch_bank_fresh,
     sch_due_miss,
+    sch_aged_miss,
+    sch_rq_own,
+    sch_wq_own,
     sch_due_rd_any,
     sch_wq_due_live,
     sch_aged_off,
@@ -132,6 +135,9 @@ module ard_sch_col (
   input [NRB-1:0] sch_hit_multi;
   input [NRB-1:0] sch_bank_fresh;
   input [NRB-1:0] sch_due_miss;
+  input [NRB-1:0] sch_aged_miss;
+  input [ARD_RQ_N-1:0] sch_rq_own;
+  input [ARD_WQ_N-1:0] sch_wq_own;
   input sch_due_rd_any;
   input [ARD_WQ_N-1:0] sch_wq_due_live;
   input sch_aged_off;
@@ -193,7 +199,10 @@ module ard_sch_col (
 
   // Qualify read entries. From the cycle after a read falls due, an entry that is not due takes no
   // column command on a bank that holds a due miss, so that a stream of hits cannot keep pushing
-  // out the due read's precharge. Held entries do not count for the direction and rank choice.
+  // out the due read's precharge. An aged miss holds its bank the same way, unless the row was
+  // opened for an aged hit, and the entry whose own ACT opened the row is let through, or a held
+  // owner would lose its row again and again. Held entries do not count for the direction, the rank
+  // or the aged turns.
   reg [ARD_RQ_N-1:0] rq_avail;
   reg [ARD_RQ_N-1:0] rq_live;
   reg [ARD_RQ_N-1:0] rq_elig;
@@ -205,7 +214,8 @@ module ard_sch_col (
       rq_rb = {txq_rq_rank[e], txq_rq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
       rq_rank_ok = !csr_two_ranks || (txq_rq_rank[e] == cur_rank_q);
       rq_avail[e] = txq_rq_valid[e] && txq_rq_ready[e] && txq_rq_hit[e] && !rq_sel_busy_q[e];
-      rq_live[e] = rq_avail[e] && (qos_rq_due[e] || !sch_due_miss[rq_rb]);
+      rq_live[e] = rq_avail[e] && (qos_rq_due[e] || !sch_due_miss[rq_rb]) &&
+          (qos_rq_due[e] || sch_rq_own[e] || !sch_aged_miss[rq_rb]);
       rq_elig[e] = rq_live[e] && !wr_mode_q && rq_rank_ok && bnk_rd_soon[rq_rb];
       rq_key[e*KEY_W+:KEY_W] = {
         qos_rq_due[e],
@@ -227,7 +237,8 @@ module ard_sch_col (
       wq_rb = {txq_wq_rank[e], txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W]};
       wq_rank_ok = !csr_two_ranks || (txq_wq_rank[e] == cur_rank_q);
       wq_avail[e] = txq_wq_valid[e] && txq_wq_ready[e] && txq_wq_hit[e] && !wq_sel_busy_q[e];
-      wq_live[e] = wq_avail[e] && (txq_wq_blocks_rd[e] || !sch_due_miss[wq_rb]);
+      wq_live[e] = wq_avail[e] && (txq_wq_blocks_rd[e] || !sch_due_miss[wq_rb]) &&
+          (txq_wq_blocks_rd[e] || sch_wq_own[e] || !sch_aged_miss[wq_rb]);
       wq_elig[e] = wq_live[e] && wr_mode_q && wq_rank_ok && bnk_wr_soon[wq_rb] &&
           (!sch_due_rd_any || txq_wq_blocks_rd[e]);
       wq_key[e*KEY_W+:KEY_W] = {
@@ -356,8 +367,8 @@ module ard_sch_col (
       wr_avail_rank_q <= wr_avail_rank;
       due_rd_avail_rank_q <= due_rd_avail_rank;
       blocker_avail_q <= |(wq_keep & txq_wq_blocks_rd);
-      aged_rd_q <= |(rq_avail & qos_rq_aged);
-      aged_wr_q <= |(wq_avail & qos_wq_aged);
+      aged_rd_q <= |(rq_live & qos_rq_aged);
+      aged_wr_q <= |(wq_live & qos_wq_aged);
       dep_q <= txq_rd_dep_wr;
       wq_grp_count_q <= wq_grp_count;
     end

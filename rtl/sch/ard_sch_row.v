@@ -28,7 +28,7 @@ module ard_sch_row (
     sch_wr_pref,
     bank_hit_any,
     bank_ready_hit,
-    bank_aged_hit,
+    bank_aged_own,
     bank_due_hit,
     bank_due_miss,
     bank_due_wait,
@@ -106,7 +106,7 @@ module ard_sch_row (
 
   input [ARD_NBANK-1:0] bank_hit_any;
   input [ARD_NBANK-1:0] bank_ready_hit;
-  input [ARD_NBANK-1:0] bank_aged_hit;
+  input [ARD_NBANK-1:0] bank_aged_own;
   input [ARD_NBANK-1:0] bank_due_hit;
   input [ARD_NBANK-1:0] bank_due_miss;
   input [ARD_NBANK-1:0] bank_due_wait;
@@ -223,10 +223,11 @@ module ard_sch_row (
       ent_ban = live_due_hit[eb] || (bank_due_miss[eb] && !ent_due[e]);
       // A bank activated in the last two cycles may have hits that the summary does not show yet.
       // Hits that are not ready keep no row open against a ready miss, because with ECC on they
-      // may wait for the very fill that needs this bank. An aged miss closes ready hits, but not
-      // aged ones, or two aged entries of one bank could close each other's row for good.
+      // may wait for the very fill that needs this bank. An aged miss closes ready hits, but not an
+      // aged hit whose own ACT opened the row, or two aged entries of one bank could close each
+      // other's row for good.
       ent_pre_ok = bank_open[eb] && bank_pre_soon[eb] && !bank_fresh[eb] &&
-          (!bank_ready_hit[eb] || ent_due[e] || (ent_aged[e] && !bank_aged_hit[eb]));
+          (!bank_ready_hit[eb] || ent_due[e] || (ent_aged[e] && !bank_aged_own[eb]));
       ent_act_ok = !bank_open[eb] && bank_act_soon[eb] && !(ref_req && ref_urgent && ref_need[eb]);
       ent_elig[e] = ent_valid[e] && (ent_ready[e] || ent_due[e]) && !ent_hit[e] &&
           (ent_rank[e] == RANK[0]) && !ent_ban && (ent_pre_ok || ent_act_ok);
