@@ -9,9 +9,9 @@ module ard_sch_turn_sva #(
     input            rst_n,
     input            wr_mode_q,
     input            sch_aged_off,
-    input [RQ_N-1:0] rq_avail,
+    input [RQ_N-1:0] rq_live,
     input [RQ_N-1:0] qos_rq_aged,
-    input [WQ_N-1:0] wq_avail,
+    input [WQ_N-1:0] wq_live,
     input [WQ_N-1:0] qos_wq_aged,
     input            wr_avail_any,
     input            rd_avail_any,
@@ -29,8 +29,8 @@ module ard_sch_turn_sva #(
   // entry, so an aged entry can see the other direction for the turn and one more cycle.
   localparam int LIMIT = TURN + 1;
 
-  wire rd_waits = wr_mode_q && |(rq_avail & qos_rq_aged) && !sch_aged_off;
-  wire wr_waits = !wr_mode_q && |(wq_avail & qos_wq_aged) && !sch_aged_off;
+  wire rd_waits = wr_mode_q && |(rq_live & qos_rq_aged) && !sch_aged_off;
+  wire wr_waits = !wr_mode_q && |(wq_live & qos_wq_aged) && !sch_aged_off;
 
   // Count the cycles an aged entry has waited in the other direction
   int rd_run_q;
