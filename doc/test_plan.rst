@@ -625,6 +625,14 @@ fill was uncorrectable.
        ranks with SR_IDLE 159, and one rank with PD_IDLE 65 and SR_IDLE 422. Every rank must enter
        self-refresh, and each PREA must be followed by the SRE of its rank, with only further PREA and
        REFPB commands between
+   * - ``top_sr_idle_2r_pb``
+     - Two ranks with per-bank refresh, REF.LIMIT 3, SR_IDLE 1,154 and open pages. Random traffic runs on
+       both ranks, then four ports keep rank 0 busy while rank 1 goes through six rounds of short bursts and
+       idle. The gaps between the bursts of a round stay below SR_IDLE, so rank 1 pulls refreshes in before
+       it goes idle with rows open. Rank 1 must enter self-refresh in every round and rank 0 never, the owed
+       count must stay within REF.LIMIT, and at least one PREA must close open banks ahead of an SRE, with
+       only further PREA and REFPB commands between. The scheduler checker thus sees the PREA of one rank's
+       self-refresh entry while the other rank requests none
    * - ``top_rt_due_class``
      - Port 7 is real-time with a deadline of 100 cycles, AGE is 1024, and six ports keep the write queue
        above WR_HI with row hits in banks 4 to 15. A read of port 7 falls due on an open row of bank 0, and

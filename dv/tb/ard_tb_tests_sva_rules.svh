@@ -187,6 +187,92 @@
     check(rules_prea_sre > 0, "open banks closed by a PREA before an SRE in per-bank mode");
   endtask
 
+  localparam int RULES_IDLE_ROUNDS = 6;
+  localparam int RULES_IDLE_BURSTS = 6;
+
+  // Random traffic on both ranks, then rank 1 left idle into self-refresh while rank 0 stays busy
+  task automatic test_pwr_rank_idle();
+    /*verilator no_inline_task*/
+    int limit = 8;
+    int sr_idle = 400;
+    int sre[2];
+    longint start;
+    void'($value$plusargs("ref_limit=%d", limit));
+    void'($value$plusargs("sr_idle=%d", sr_idle));
+    cfg_two_ranks = $test$plusargs("two_ranks");
+    cfg_ref_pb = $test$plusargs("per_bank");
+    cfg_page = ARD_PAGE_OPEN;
+    if (!cfg_two_ranks) begin
+      fail("pwr_rank_idle needs +two_ranks");
+      return;
+    end
+    rules_bring_up(limit);
+    apb_write(ARD_REG_PWR, sr_idle << ARD_PWR_SR_IDLE_LSB);
+    rules_start();
+    random_knobs();
+    $display("cycle %0d: REF.LIMIT %0d, %s refresh, SR_IDLE %0d", cycle, limit,
+             cfg_ref_pb ? "per-bank" : "all-bank", sr_idle);
+
+    // Run random traffic on both ranks, odd ports on rank 1
+    for (int p = 0; p < NPORT; p++) begin
+      automatic int pp = p;
+      automatic longint base = (pp % 2) ? capacity / 2 : 0;
+      fork
+        random_traffic(pp, 60, base + 64'h40_0000, base + 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    wait fork;
+    wait_idle(100000, "traffic on both ranks");
+
+    // Keep rank 0 busy while rank 1 goes through rounds of traffic and idle into self-refresh
+    for (int r = 0; r < 2; r++) sre[r] = u_dram.sr_entries[r];
+    traffic_stop = 0;
+    for (int p = 0; p < NPORT; p += 2) begin
+      automatic int pp = p;
+      fork
+        while (!traffic_stop) random_traffic(pp, 1, 64'h40_0000, 64'h100_0000 + pp * 64'h40_0000);
+      join_none
+    end
+    for (int round = 0; round < RULES_IDLE_ROUNDS; round++) begin
+      int entries = u_dram.sr_entries[1];
+
+      // Give rank 1 a few short bursts with gaps below SR_IDLE, in which it pulls refreshes in
+      for (int burst = 0; burst < RULES_IDLE_BURSTS; burst++) begin
+        int p = 1 + 2 * $urandom_range(NPORT / 2 - 1);
+        bit busy = 1;
+        random_traffic(p, $urandom_range(1, 3), capacity / 2 + 64'h40_0000,
+                       capacity / 2 + 64'h100_0000 + p * 64'h40_0000);
+        while (busy) begin
+          @(posedge clk);
+          busy = 0;
+          for (int q = 1; q < NPORT; q += 2) if (cmdq[q].size() != 0 || outstanding[q] != 0) busy = 1;
+        end
+        if (burst < RULES_IDLE_BURSTS - 1) repeat ($urandom_range(sr_idle / 8, sr_idle / 3)) @(posedge clk);
+      end
+      start = cycle;
+      while (u_dram.sr_entries[1] == entries && cycle - start < 4 * sr_idle + 20000) @(posedge clk);
+      $display("cycle %0d: round %0d, rank 1 %s self-refresh %0d cycles after its last response", cycle,
+               round, (u_dram.sr_entries[1] > entries) ? "entered" : "did not enter", cycle - start);
+      check(u_dram.sr_entries[1] > entries, $sformatf("rank 1 entered self-refresh in round %0d", round));
+    end
+    traffic_stop = 1;
+    wait fork;
+    wait_idle(50000, "traffic on rank 0");
+    check(u_dram.sr_entries[0] == sre[0], $sformatf("rank 0 entered self-refresh %0d times under traffic",
+                                                    u_dram.sr_entries[0] - sre[0]));
+
+    // Wake rank 1 with a last burst
+    for (int p = 1; p < NPORT; p += 2)
+      random_traffic(p, 4, capacity / 2 + 64'h40_0000, capacity / 2 + 64'h100_0000 + p * 64'h40_0000);
+    wait_idle(50000, "traffic on rank 1 after self-refresh");
+
+    // Check the owed count and the closing PREA
+    rules_owed_check(limit, "rank 1 idle");
+    $display("rank 1: %0d self-refreshes, PREA in per-bank mode followed by an SRE: %0d",
+             u_dram.sr_entries[1] - sre[1], rules_prea_sre);
+    if (cfg_ref_pb) check(rules_prea_sre > 0, "open banks closed by a PREA before an SRE in per-bank mode");
+  endtask
+
   // A real-time read falls due on an open row while writes drain, and its port then turns best-effort
   localparam int RULES_READER = 7;
 
@@ -280,6 +366,7 @@
       "freq_ref_hold": test_freq_ref_hold();
       "pwr_pd_owed": test_pwr_pd_owed();
       "pwr_sre_prea": test_pwr_sre_prea();
+      "pwr_rank_idle": test_pwr_rank_idle();
       "rt_due_class": test_rt_due_class();
       default: known = 0;
     endcase
