@@ -75,12 +75,13 @@ module ard_sch_sva (
           (sch_row_valid[k] && $past(ref_pwr_down[k])) |-> (code == C_SRX || code == C_PDX));
 
       // Refresh commands follow the programmed mode. A PREA goes ahead of an all-bank refresh, or ahead
-      // of a self-refresh entry in either mode.
-      wire sre_asked = ref_pwr_valid[k] && ref_pwr_code[k*4+:4] == C_SRE;
+      // of a self-refresh entry in either mode. The request is written out inside $past, because in
+      // every iteration of this loop Verilator 5.052 takes $past of a loop wire from the first iteration.
       a_ref_mode :
       assert property (@(posedge clk) disable iff (!rst_n)
           sch_row_valid[k] |-> !(code == C_REFPB && !$past(ref_pb)) && !(code == C_REFAB && $past(ref_pb)) &&
-          !(code == C_PREA && !$past(sre_asked) && !$past(ref_req[k] && !ref_pb)));
+          !(code == C_PREA && !$past(ref_pwr_valid[k] && ref_pwr_code[k*4+:4] == C_SRE) &&
+            !$past(ref_req[k] && !ref_pb)));
       a_ref_requested :
       assert property (@(posedge clk) disable iff (!rst_n)
           (sch_row_valid[k] && (code == C_REFAB || code == C_REFPB)) |-> $past(
