@@ -26,7 +26,10 @@ changes from their written proposals: due entries that hold a row and bar other 
 issue, and a repeated initialization that runs on set 0 from the rise of ``phy_init_start``, with a guard
 against the commands before it. It worked the cases from the documents and the RTL, without a run. A third
 change, the pick order among row misses for sequential reads, had no written proposal when the review was
-held and was not reviewed. A row of the third to ninth review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
+held and was not reviewed. An eleventh review, under the same rules, covered two scheduler rules from a
+written proposal before their RTL was written, an owner lock on the row of an aged hit and a real-time ECC
+write-back that counts as due only while no refresh holds its bank, and worked the cases by hand from the
+documents and the RTL, without a run. A row of the third to ninth review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
 or the bound assertion that covers the row, or says that no such case exists yet.
 
 First review
@@ -1087,3 +1090,163 @@ Tenth review
        scheduler's bank summaries do. The design was right. Done.
      - ``unit_schbnk`` seed 13, and on a copy with the early-refresh wait rule removed from the row
        picker the check still fires in the refresh and random phases
+
+Eleventh review
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 102
+     - One rank, REF.EN 0. Seven ports keep read hits of one open row of a bank queued and an aged read of
+       another row of that bank waits. The column picker issues a RD to the bank every 4 cycles, and each RD
+       puts the bank's earliest PRE B + RTP after it (9, 7 and 6 cycles at the three sets), so the PRE never
+       becomes legal. At 400 and 200 MHz the PRE look-ahead rises for a cycle between RDs and the PRE offered
+       then is refused. With the owner lock alone the aged miss is allowed to close the row but never does,
+       and it waits without a bound.
+     - High
+     - Required of the change. A column hold for an aged ready miss of an open bank without an aged owner
+       hit, registered beside the due-miss summary. Hits of that bank that are neither due nor owners take no
+       column command and do not count for direction and rank, as for a due miss.
+     - ``top_insert_age_bank_flood_noref``
+   * - 103
+     - The same case with all-bank refresh at REFI 3,146. Every refresh is urgent in the flood, and the first
+       comes once the owed count reaches REF.LIMIT (8 x 3,146 = 25,168 cycles). A REFAB closes the bank and the
+       aged read then wins the ACT, so the measured waits of 25,000 to 42,000 cycles are paced by refresh, and
+       the owner lock alone would leave waits of up to about (L + 1) x REFI, above S.
+     - Medium
+     - The hold of row 102. The case should also report the aged read's PRE against the last urgent REFAB, so
+       that a pass paced by refresh shows.
+     - ``top_insert_age_bank_flood``
+   * - 104
+     - The hold of row 102 without an exemption for owners. A low-latency write of the preferred direction
+       opens the bank over the aged read through the direction bit, is not aged, so it does not protect its
+       row, and the hold stops its own WR. After RAS the aged read closes the row, and the write wins the next
+       ACT again. Neither issues until the write ages or the preference turns.
+     - Medium
+     - Required of the change. Owners and due entries are exempt from the hold. An owner's column command comes
+       RCD after its ACT, inside RAS, and the aged read's PRE follows it.
+     - None yet, a phase of ``unit_schbnk`` is needed
+   * - 105
+     - An owner's row is closed under it by a refresh, a due miss or an aged miss while the owner is not aged
+       or not ready. Its own bit stays set, and if another entry reopens the same row the owner keeps a row
+       that was not opened for it.
+     - Low
+     - Required of the change. The own bit is also cleared when the entry's bank is closed.
+     - None yet, an assertion in ``unit_schbnk`` is needed
+   * - 106
+     - Two aged reads of one bank at the 200 MHz set (RAS 9). The ACT issues in T, the own bit is set in T + 2
+       with the queue's hit flag, and the owner summary is registered in T + 3, as the hit summary is now. The
+       bank's recent ACT keeps stage one from a PRE in T + 1 and T + 2. Each row cycle serves its owner, with
+       at most one turn and WTR before the owner's RD.
+     - Low
+     - None in the proposal.
+     - ``unit_schbnk``, phase aged_chain
+   * - 107
+     - An aged write owns the bank of an aged read miss in read mode. The write counts for the aged turn and
+       enters write mode within 65 cycles, then RTW, its WR and the write recovery come before the read's PRE,
+       about 153 cycles at 575 MHz, within the two E of the write and the read. With a due entry the turns are
+       off and a due miss may close the row.
+     - Low
+     - None in the proposal.
+     - None yet
+   * - 108
+     - An owner whose ready flag drops (forward copy lock or PHY-fault hold), and an owner freed and its slot
+       refilled. An ACT is chosen only for a ready or live due entry, so no owner waits for a fill of its bank,
+       and an owner that is not ready does not protect its row. Entries leave only at their issue report, which
+       clears the bit in that cycle, so a refilled slot never inherits it.
+     - Low
+     - None in the proposal.
+     - None yet, ``unit_schbnk`` is the place
+   * - 109
+     - ``top_util_rand``. The hold of row 102 adds a row cycle for every aged miss, and aged entries of both
+       directions wait in most cycles of that case. Held aged hits still count for the aged turns, which can
+       give a turn in which they cannot issue, bounded by one turn.
+     - Medium
+     - Measure the case before and after the change in both simulators and give the figures in the design
+       document. The turn counting may stay as for the refresh hold.
+     - ``top_util_rand``
+   * - 110
+     - Aging bound with the changes of rows 102 to 105. Every row cycle before the aged read's ACT serves an
+       owner that the row pick put ahead of it, and a read owner was already queued when the read aged, so at
+       most 63 reads are ahead, each within E. Two exceptions remain. The direction bit of the row pick ranks
+       above age, and low-latency entries share the aged bit, so while the write queue stays at its high
+       watermark every write miss of the bank wins the ACT over an aged read miss, which cannot turn the
+       direction, and the wait has no bound (row 100 in the other direction). An aged write owner costs a turn
+       and a write recovery, which E absorbs only through its turn term.
+     - Medium
+     - Open. The interface specification should name the first exception as an exception of S.
+     - None yet
+   * - 111
+     - REF.LIMIT 0, one rank. A REFAB is due just as a real-time write-back becomes due. Every refresh is
+       urgent at limit 0, so the refresh hold covers the write-back's bank from the request. The request
+       registers fall two cycles after the REFAB issues and the refresh flag rises from its bank event, so no
+       cycle is left between them.
+     - Low
+     - None in the proposal.
+     - ``top_ecc_rt_wb_refresh``
+   * - 112
+     - Two ranks, the write-back in rank 1 during rank 1's REFAB. Rank 0's writes issue during the refresh.
+       Afterwards the write-back waits for at most the two column commands already chosen and a rank switch (6
+       cycles) instead of the read-to-write turnaround (12) it paid before, and its ACT for a FAW wait inside
+       its precharge-activate term. The write-back terms (191, 149 and 103 cycles) and the line past 12 terms
+       (849, 617 and 358, per-bank 768, 561 and 330) were recomputed and count all of it.
+     - Low
+     - None in the proposal.
+     - ``top_ecc_rt_wb_refresh`` covers one rank, no two-rank case yet
+   * - 113
+     - End of the refresh. Another entry's ACT to the write-back's bank, chosen on the same ACT look-ahead,
+       reaches its issue cycle when the write-back's due miss is in the bank summary, and is withdrawn. The
+       write-back's ACT issues one cycle later than before, inside the 31 cycles of write recovery that its
+       precharge-activate term does not pay after a refresh.
+     - Low
+     - None in the proposal.
+     - ``unit_schbnk``, phase rt_wb, to be extended with an urgent refresh of the write-back's bank
+   * - 114
+     - Two ranks, ECC on, a due read in rank 0 and the write-back a hit in rank 1 when rank 1's refresh turns
+       urgent. The proposed RTL takes the write-back out of the due entries only. It stays a blocker for the
+       column picker, which ignores the refresh hold in its availability, so while the write queue is above
+       its low watermark or a drain is raised the picker stays in write mode with only the held write-back
+       eligible until the PREA, up to 31 cycles and the pick at 575 MHz, while the due read waits. The
+       scheduler does the same now.
+     - Medium
+     - Required of the change. The same mask also takes the write-back out of the blockers that the column
+       picker sees.
+     - None yet, ``unit_schbnk`` is the place
+   * - 115
+     - REF.LIMIT above 0. An early refresh issues in the cycle in which the write-back enters. Neither the
+       early-refresh check nor the refresh hold sees it, and the refresh flag is set two cycles later, so the
+       write-back counts as due for two cycles and can end write mode for nothing.
+     - Low
+     - Also take the write-back out on the decoded refresh event of the cycle, which leaves one cycle.
+     - None yet
+   * - 116
+     - The refresh flag is cleared on the ACT look-ahead, which also waits for RRD, FAW and the power state.
+       The write-back then stays out of the due class a few cycles longer than its bank is held, while no other
+       entry can take the bank either. Per-bank refresh covers the bank pair as the refresh's own bank mask
+       does, and the write-back's pair is refreshed once in its wait.
+     - Low
+     - Clear the flag on the bank's own row timer instead. Safe for the bound either way.
+     - None yet
+   * - 117
+     - A real-time lookup refused before its read is late. No late read meets the drain, so the aged turns stay
+       on while the write-back is live, and an aged read can keep read mode for up to 64 cycles against it,
+       which the write-back terms do not count.
+     - Medium
+     - The proposal's addition of the live write-back to the cases that switch the aged turns off. Its cycles
+       are added to Q as the specification says.
+     - ``top_ecc_rt_wb_refresh``
+   * - 118
+     - Both rules change specified behaviour, and the proposal gives no text for the interface specification or
+       the design document.
+     - Low
+     - "Real-time deadlines" states when the write-back counts as due. "Aging and outstanding reads" states the
+       owner rule, the hold of row 102, the turn-off case of row 117 and the exception of row 110. The design
+       document's "Read and write turns" and "Real-time read bound" follow.
+     - None needed beyond the text
