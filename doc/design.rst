@@ -451,8 +451,8 @@ from one write-back WR to the next and, once the count reaches ECC_CTRL.DRAIN_AF
 outstanding, raises ``ecc_wb_drain``. ``ard_sch`` then hands its column picker write watermarks of 0, which
 enters write mode as soon as a write can issue and keeps it while one can. A refused real-time lookup sets the
 count to its maximum, because the bound allows it one write-back and no more. The scheduler treats a
-real-time write-back like a due read's blocker (section "Real-time read bound"), so due reads of other
-ports do not keep it behind their write bar. The response, the count and
+real-time write-back that can issue like a due read's blocker (section "Real-time read bound"), so due
+reads of other ports do not keep it behind their write bar. The response, the count and
 the request are each registered, so the drain adds no logic in front of the stage-two grant.
 
 A write that holds a late real-time read's priority (``wq_inherit`` in ``ard_txq_ecc``) is looked up with
@@ -906,14 +906,34 @@ turn for each read. ``unit_schbnk`` (phase aged_chain) runs 32 such reads under 
 200 MHz set.
 
 ``ard_sch`` switches the turns off with ``sch_aged_off`` while an entry is due, while a write inherits a
-late read's priority, and while a late read meets a write drain. The last case covers a refused
-real-time lookup. Its write-back may wait for one turnaround into write mode only, and the refusal count
-that marks it is not visible in the scheduler, so every drain with a late read counts.
+late read's priority, while a real-time ECC write-back counts as due, and while a late read meets a write
+drain. The last two cases cover a refused real-time lookup, whose write-back may wait for one turnaround
+into write mode only. A turn kept for an aged read could otherwise hold read mode against that
+write-back for 64 cycles. The refusal count that marks a refused lookup is not visible in the scheduler,
+so every drain with a late read counts. The write-back counts as due only while it can issue (section
+"Real-time read bound"), so a refresh of its bank does not keep the turns off.
 
-An aged miss closes a row with ready hits only if none of them is aged (``bank_aged_hit``). Two aged
-reads of one bank otherwise closed each other's row at the 200 MHz set, where RAS (9 cycles) is shorter
-than the write-to-read turnaround and the pick, and neither read issued (``unit_schbnk``, phase
-aged_chain).
+An aged miss closes a row with ready hits unless the row was opened for one of those hits and that hit
+is aged (``bank_aged_own``). ``ard_sch`` keeps one owner bit per queue entry (``ent_own_q``). The bit is
+set by the entry's own ACT (``ent_act_hit``) and cleared by its column command, when the entry leaves the
+queue, or when the entry stops hitting an open row because a PRE, PREA, REFAB or REFPB closed its bank.
+The bit is set from the ACT's bank event, so it reaches the registered bank summary in the same cycle as
+the entry's hit flag, and ``bank_fresh`` keeps every PRE of the bank out until then. Two aged entries of
+one bank would otherwise close each other's row at the 200 MHz set, where RAS (9 cycles) is shorter than
+the write-to-read turnaround and the pick, and neither would issue (``unit_schbnk``, phase aged_chain).
+Only the owner keeps the row, because when several ports keep reading one open row some of their hits
+are always aged, and those hits would hold the row against the miss for as long as the load lasts. The
+bit is cleared when the row closes, so that an entry never owns a row that another entry reopened.
+
+The column picker holds the hits of a bank that holds an aged miss that can issue, while the bank is open
+and no aged owner hit keeps its row (``bank_aged_miss``), as it does for a due miss (section "Real-time
+read bound"). Every RD to a bank restarts its precharge timer with B + RTP, which is longer than the
+max(B, CCDL) between two RDs, so without the hold the miss's PRE never becomes legal while a stream of
+hits lasts. Due entries, writes that a due read waits for and the row's owner are not held. An owner may
+be an entry that is not aged, for example a low-latency write that the row pick put ahead of the aged
+miss by direction. If its own column command were held, the miss would close its row after RAS and the
+owner would win the next ACT again, over and over. Held entries do not count as available when
+the picker chooses the direction and the rank, as for the due hold.
 
 Row pick
 --------
@@ -959,8 +979,8 @@ Real-time read bound
 A real-time read counts its deadline from its insert into the read queue. Until then it is ordered like any
 other entry. When its age reaches the port's programmed deadline it becomes due. A due read is picked ahead
 of everything else. While it waits, no new WR is issued except its blocker and the ECC write-backs of
-real-time lookups, and a refresh goes ahead of it only at the postponement limit. Once the read can
-issue, no PRE or ACT is issued to its bank on behalf of an entry that is not due, and no such entry takes a
+real-time lookups that can issue, and a refresh goes ahead of it only at the postponement limit. Once
+the read can issue, no PRE or ACT is issued to its bank on behalf of an entry that is not due, and no such entry takes a
 column command on its bank while the read misses its row. A due read that waits for another entry holds
 no row, so the entries it waits for, and their ECC fills, can take its bank. Its row is held for it by the
 write it waits for, which inherits its priority, once that write can issue.
@@ -974,7 +994,8 @@ first cycle in which it is due and ready, and ``ard_sch`` counts it so until it 
 due, because after that its ready flag drops only for a forward copy lock or for the read hold after a PHY
 fault, and both end by themselves. The same holds for every other due entry that the bank summaries of
 ``ard_sch`` carry: a due ECC fill or RMW fill (``txq_rq_fill_due``), a write that inherits a due read's
-priority, and an ECC write-back of a real-time lookup. An entry that cannot issue holds no row, because
+priority, and an ECC write-back of a real-time lookup while no refresh holds or occupies its bank. An
+entry that cannot issue holds no row, because
 what it waits for may need its bank (``unit_schbnk``, phases due_blocked_hold, due_ban, due_hold_lock and
 rt_wb). The column picker counts a due write that could issue as available
 for the direction through a copy lock, so that short locks do not turn the direction back to reads.
@@ -1010,7 +1031,8 @@ which the precharge-activate term takes. Entries held this way do not count as a
 chooses the direction and the rank, so a rank whose only ready hits are held gives way to the other rank.
 Entries held for a refresh at its postponement limit still count, because an aged write among them must
 still turn the direction after 64 cycles (interface specification, section "Aging and outstanding
-reads").
+reads"). The column hold for an aged miss (section "Read and write turns") holds no due entry and no
+write that a due read waits for, so it adds no term.
 
 The hit flags of the queues show a new row two cycles after its ACT reaches the slot, and the registered
 bank summaries one cycle later. The first stage of the row pick takes no PRE for a bank activated in the
@@ -1123,7 +1145,8 @@ the read insert only in the cycle in which it is taken. It does not hold reads w
 hold it.
 
 The turns of aged entries (section "Read and write turns") add no term. They are off while an entry is
-due, while a write inherits a late read's priority, and while a late read meets a write drain, so from
+due, while a real-time write-back counts as due, while a write inherits a late read's priority, and while
+a late read meets a write drain, so from
 the cycle the read is due the direction follows the rules of this section alone. A late read that is not
 yet due waits for its ECC fill, which is due, for a write, which inherits, or for its lookup, whose
 refusal raises the drain. A turn that began earlier leaves at most the column commands already chosen
@@ -1224,6 +1247,24 @@ not kept waiting by the due reads of other ports. A due read can therefore
 wait for the WRs of both write-back buffers, with one read-to-write and one write-to-read turnaround, and
 the precharge-activate of each where it misses in the read's bank, which the row for real-time
 write-backs counts. The testbench's bound checkers add it to every read with ECC on.
+
+The write-back counts as due, and as a due read's blocker, only while it can issue. ``ard_sch`` keeps a
+flag per bank (``ref_busy_q``) that is set by the REFAB or REFPB that covers the bank (every bank of the
+rank, or the bank and its pair bank in the organizations that pair banks) and cleared when the bank's
+own row timers allow an ACT again (``bnk_rowtmr_soon``). A write-back whose bank has this flag or is
+held for an urgent refresh (``ref_hold``) is left out of both. A write-back that cannot
+issue would otherwise bar every other write for the whole refresh and leave the column bus idle. The
+flag is also taken from the refresh command's bank event in the cycle of that event, because the
+registered flag follows a cycle later, and an early refresh issued just as the write-back became due
+would end write mode for nothing. The flag clears on the row timers rather than on the ACT look-ahead,
+which also waits for RRD, FAW and the power state, none of which the refresh sets. The refresh is already
+a term of the bound, in B0 and in the row for a line past 12. When the write-back counts again, at most
+the two column commands already chosen go ahead of it, and with two ranks the picker may be in write mode
+on the other rank, so it pays a rank switch (B + RKWR) in place of the read-to-write turnaround, which is
+shorter at every timing set. An ACT of another entry to its bank chosen in the cycle the flag clears is
+withdrawn in its issue cycle, because the write-back's due miss has reached the bank summaries by then.
+That costs one cycle, within the precharge-activate term, whose write recovery part a refreshed bank does
+not pay. The bound is therefore unchanged.
 
 A due read that can issue and whose row is open keeps its bank against every other due read until its
 RD, so a further read of the same bank waits for the whole service of the read ahead of it. That includes the read's own

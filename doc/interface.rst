@@ -898,9 +898,17 @@ once its check bytes are valid (with ECC off, at once). The write counts as due 
 and its merge. A due read or an inheriting write keeps its row against other entries only from the first
 cycle in which it can issue (it is ready, which for the write also means that the older reads and writes of
 its line have issued) until it issues. An entry that waits for another entry keeps no row, so whatever it
-waits for can take its bank. An ECC write-back started for a real-time lookup is a real-time write, and
-due reads do not hold it back. The design
-document derives the bound that these rules give, in its section "Real-time read bound".
+waits for can take its bank.
+
+An ECC write-back started for a real-time lookup is a real-time write. It counts as due only while it can
+issue, that is, while it is ready and no refresh holds or occupies its bank. A refresh holds a bank that it
+needs once it has reached its postponement limit, and occupies a bank from the REFAB or REFPB that covers
+it until the bank's row timers allow an ACT again. While the write-back counts as due, it is picked as a
+write that a due read waits for, so due reads do not hold it back. The other writes are then barred,
+except those that due reads wait for, and the aged turns are off (section "Aging and outstanding reads").
+While a refresh holds or occupies its bank, the write-back bars nothing, so the other writes can issue
+during the refresh.
+The design document derives the bound that these rules give, in its section "Real-time read bound".
 
 ``QOS_CFG.CLASS`` and ``QOS_DEADLINE`` are read in every cycle for every queued read of the port, so a
 change applies at once to the reads already queued. A read of a port moved away from real-time stops being
@@ -910,8 +918,12 @@ Aging and outstanding reads
 ---------------------------
 
 A queue entry whose age reaches ``AGE`` is aged and is picked ahead of every entry that is neither due nor
-aged, oldest first among the aged. An aged miss may close a row that holds ready hits, unless one of those
-hits is aged too.
+aged, oldest first among the aged. An aged miss may close a row that holds ready hits, unless the row was
+opened for one of those hits and that hit is aged. A row is opened for an entry by the entry's own ACT,
+and it is kept for that entry only until its column command issues or the row is closed. While a bank
+holds an aged miss that can issue and no aged hit that its row was opened for, only due entries and the
+entry that the row was opened for take column commands on that bank, so a stream of hits cannot keep the
+bank's precharge timer from running out.
 
 Aged entries also move the scheduler between reads and writes. An entry counts here when it is aged,
 ready and hits its open row. Such a read ends write mode once write mode has lasted 64 cycles, and such a
@@ -921,9 +933,9 @@ drains and a read that waits for a write. A turn that began because the directio
 on an open row counts as 64 cycles long at once. A direction with no ready entry on an open row is still
 left at once, and a due entry still ends write mode at once unless a write that a due read waits for or a
 real-time write-back can issue. A change of direction takes effect after
-the column commands already chosen. These rules are off while an entry is due, while a write holds a
-late read's priority, and while a real-time read is late and a write drain (section "Waiting for a
-line") is raised.
+the column commands already chosen. These rules are off while an entry is due, while a real-time ECC
+write-back counts as due (section "Real-time deadlines"), while a write holds a late read's priority, and
+while a real-time read is late and a write drain (section "Waiting for a line") is raised.
 
 Requests also age at the two insert arbiters. Each arbiter counts, for every port, the cycles in which the
 port presents a request to it while the controller runs (a read access, or a write access while the port
@@ -936,7 +948,8 @@ class. A read take that only the real-time reserve allows is always a class turn
 registers and internal requests go ahead of both, as before.
 
 A best-effort or low-latency read therefore completes within S = AGE + 2 x Q + 16 cycles, from the AR
-handshake of its burst to its last R beat, whatever the load of the other ports. This holds for a burst
+handshake of its burst to its last R beat, whatever the load of the other ports, except in the case
+given at the end of this section. This holds for a burst
 whose first access is its port's only outstanding read access, with ``s_rready`` high and neither the
 port's regulator nor MAX_RD holding it. The access ages at the insert within AGE cycles. Every entry queued
 at that point leaves within Q, and the access is then taken within 16 takes, because at most seven other
@@ -944,9 +957,13 @@ aged ports are ahead of it and a class turn comes between two aged turns. Q, the
 the last beat, is the least value with Q >= AGE + 64 x E + B0 + (R - 1) x RFC.
 
 B0 is the real-time bound at deadline 0 with ECC off of the design document (section "Real-time read
-bound", one or two ranks). At most 63 older entries can be ahead of the read, and each of them and the
-read itself costs at most E = max(RC, 64) + AT - 64 + 4 cycles: a row cycle of its bank or a turn of the
-other direction, then the column commands already chosen, both turnarounds and the pick.
+bound", one or two ranks). Once the read has aged, a row of its bank is kept against it only for an aged
+entry that the row was opened for, and the column hold described above keeps a stream of other
+hits from delaying its PRE. Hits queued after the read therefore never keep the row, and every row cycle
+of the bank before the read's own ACT serves an entry that the row pick puts ahead of it. At most 63
+older entries can be ahead of the read, and each of them and the read itself costs at most
+E = max(RC, 64) + AT - 64 + 4 cycles: a row cycle of its bank or a turn of the other direction, then the
+column commands already chosen, both turnarounds and the pick.
 AT = 64 + 2 x max(B, CCDL) + (WDLAT + B + WTRL) + RTW is one turn with those commands and turnarounds,
 and B is the burst in cycles (4 with BL32). With two ranks E also holds RANK_GROUP x max(B, CCDL) + B +
 RKRD for the rank group that the entry may wait for. R = N x (L + max(L, 1) + ceil(Q / I)) is the number
@@ -976,6 +993,13 @@ read allocated less than 128 cycles after an aged read can therefore go first, a
 more every such read is already queued when the aged read ages, so the count of 63 entries ahead holds.
 The wait count saturates at 16,383 cycles, where entries are equal again and ordered by entry index, so
 the bounds above hold where Q and Q_w are at most 16,383 cycles.
+
+The row pick ranks the preferred direction above the age field, and a low-latency entry ranks with the
+aged ones. While the row picks prefer writes (in write mode or at the high watermark), every aged or
+low-latency write miss of a bank therefore gets its ACT ahead of an aged read miss of that bank, and
+while they prefer reads every such read miss goes ahead of an aged write miss. A write stream that keeps
+the write queue at its high watermark can hold an aged read miss without a bound, so S and the write
+bound above do not cover that case.
 
 ``QOS_CFG.MAX_RD`` counts the read accesses of a port from their insert into the read queue until their
 last beat is written into the return buffer. While the count equals MAX_RD the port is not offered to the
