@@ -874,7 +874,7 @@ at the low watermark or when no write can issue. Aged entries add turns, whose r
 specification gives (section "Aging and outstanding reads"). ``turn_q`` counts the cycles since the last
 change of direction up to 64, and ``short_q`` marks a turn that began because the direction left had
 nothing to issue, which counts as complete at once. ``aged_rd_q`` and ``aged_wr_q`` show that an aged read
-or write is ready on an open row and not in the picker. They are registered in the same stage as the
+or write is ready on an open row, not in the picker and not held by the column hold of its bank. They are registered in the same stage as the
 other direction summaries, so the turns add no logic in front of the pick.
 
 .. list-table:: Turn rules of the column picker
@@ -933,7 +933,8 @@ hits lasts. Due entries, writes that a due read waits for and the row's owner ar
 be an entry that is not aged, for example a low-latency write that the row pick put ahead of the aged
 miss by direction. If its own column command were held, the miss would close its row after RAS and the
 owner would win the next ACT again, over and over. Held entries do not count as available when
-the picker chooses the direction and the rank, as for the due hold.
+the picker chooses the direction and the rank, as for the due hold, and they do not count for the aged
+turns, which would otherwise turn the direction for an entry that cannot issue.
 
 Row pick
 --------

@@ -926,7 +926,7 @@ entry that the row was opened for take column commands on that bank, so a stream
 bank's precharge timer from running out.
 
 Aged entries also move the scheduler between reads and writes. An entry counts here when it is aged,
-ready and hits its open row. Such a read ends write mode once write mode has lasted 64 cycles, and such a
+ready and hits its open row, and the column hold of a due or aged miss of its bank does not hold it. Such a read ends write mode once write mode has lasted 64 cycles, and such a
 write enters write mode once read mode has lasted 64 cycles. While such an entry of the current direction
 waits, the direction is kept until it has lasted 64 cycles, against the write watermarks, the write
 drains and a read that waits for a write. A turn that began because the direction left had no ready entry
