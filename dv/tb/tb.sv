@@ -1001,6 +1001,7 @@ module tb;
   `include "ard_tb_tests_reinit_race.svh"
   `include "ard_tb_tests_csr_w1c.svh"
   `include "ard_tb_tests_insert_age.svh"
+  `include "ard_tb_tests_age_flood.svh"
   `include "ard_tb_tests_sva_rules.svh"
   `include "ard_tb_tests_util_streams.svh"
   `include "ard_tb_tests_rt_hot.svh"
@@ -1093,6 +1094,7 @@ module tb;
         if (!known) run_reinit_race_test(test_name, known);
         if (!known) run_csr_w1c_test(test_name, known);
         if (!known) run_insert_age_test(test_name, known);
+        if (!known) run_age_flood_test(test_name, known);
         if (!known) run_sva_rules_test(test_name, known);
         if (!known) run_util_streams_test(test_name, known);
         if (!known) run_rt_hot_test(test_name, known);
