@@ -493,6 +493,20 @@ fill was uncorrectable.
        ``top_insert_age_bank_hits_refi`` REFI of set 0 is programmed to 4,000 cycles, so that no refresh at
        its postponement limit closes the row within S. In the misses cases the load reads random rows of
        the bank, and in ``top_insert_age_bank_misses_be`` the load ports are best-effort as well
+   * - ``top_insert_age_bank_flood``, ``top_insert_age_bank_flood_refi4500``,
+       ``top_insert_age_bank_flood_noref``
+     - One rank, interleaved map, BL32, ECC off, all-bank refresh, REF.LIMIT 8, no regulators. AGE, REF and
+       REFI of set 0 are programmed before initialization. From its end the seven ports other than port 4
+       (low-latency) each keep up to 16 single-line reads (IDs 0 to 3) of row 64,083 of one bank offered or
+       outstanding, so the read queue stays full of hits of that row and some of them are always aged.
+       3,000 cycles later port 4 (best-effort) reads one line of row 39,526 of the same bank, its only
+       outstanding read. Its wait from the AR handshake to the last beat is held to S of section "Aging and
+       outstanding reads", computed from the programmed registers and set. The load keeps posting until the
+       read ends or three times S has passed, so the read cannot pass because the load stops, and the wait
+       is printed beside S. ``top_insert_age_bank_flood`` uses four bank groups, bank 14, AGE 169 and REFI
+       3,146, and ``top_insert_age_bank_flood_refi4500`` REFI 4,500. ``top_insert_age_bank_flood_noref``
+       uses 8 banks, bank 6, AGE 146 and REF.EN 0, and it also checks that no refresh is issued. Every other
+       read's data are checked against the reference model
    * - ``top_insert_age_rt_subword``
      - ECC on. Ports 0 to 3 (real-time, deadline 4,095) each keep four 256 B reads of random addresses in
        flight, more accesses than the read entries that the fill reserve leaves. Port 5 writes four bytes of
