@@ -447,6 +447,37 @@ fill was uncorrectable.
        error may be logged, and after a flush the check bytes of every written line must match their data.
        The longest wait of a port 0 read and the longest wait from a port 0 AR handshake to the next ECC
        write-back are printed
+   * - ``top_ecc_rt_wb_refresh``, ``top_ecc_rt_wb_refresh_pb``, ``top_ecc_rt_wb_refresh_rfc237``
+     - ECC on, 575 MHz, eight banks, continuous map, BL16, open page, REF.LIMIT 0, AGE 765 and
+       ECC_CTRL.DRAIN_AFTER 6. Port 6 is real-time at deadline 1,274, ports 1, 3 and 4 are low-latency and the
+       others best-effort. ``top_ecc_rt_wb_refresh`` runs two ranks with all-bank refresh, so the port traffic
+       stays on rank 0 and the ECC region lies on rank 1. ``top_ecc_rt_wb_refresh_pb`` (``+wbr_per_bank``) runs
+       one rank with per-bank refresh. The bench has no random timing sets, so ``top_ecc_rt_wb_refresh_rfc237``
+       (``+wbr_rfcab``) runs the two-rank case with RFCAB raised to 237 cycles in set 0. For 40,000 cycles
+       (``+wbr_cycles``) every port keeps up to six bursts waiting or outstanding, reads and writes alike, of
+       1 to 16 beats, INCR or WRAP, narrow and unaligned, with IDs 0 to 3, anywhere in the first 1 GB (one
+       rank: below the data limit). A third of the writes have random strobes, 15% write whole 64-bit words
+       and 10% one byte per beat. 5% of the bursts start on four hot 64 B lines. RREADY and BREADY of every
+       port change in phases of 50 to 400 cycles between high, slow and held low. A refused lookup of a
+       port 6 read then starts real-time ECC write-backs, some of which fall due while a refresh holds
+       their rank or bank. Every read byte is checked against the reference model, and the assertions of
+       ``dv/sva`` are on, among them the turn rule that an aged write enters write mode within 64 cycles
+       (section "Aging and outstanding reads" of the interface specification). At the slot interface the
+       testbench measures the longest run of cycles with no command on either rank while a write is known
+       to be queued (from its first BVALID cycle until the first WR or MWR of its unit after its AW
+       handshake) to a rank, or with per-bank refresh a bank, that no REFAB or REFPB has covered within
+       RFCAB or RFCPB. The run must not exceed RFC + D + 2 x (64 + 32) + 4 cycles: a refresh elsewhere
+       that the write, an older read of its line or the write-back that frees its ECC line waits for
+       (RFCAB, or RFCPB in per-bank mode), the longest distance of the timing rules outside refresh and
+       power states (D = max(max(RAS, WDLAT + B + WR, B + RTP) + RPPB, RC, WDLAT + B + WTRL, B +
+       max(RKRD, RKWR), RPAB + RCD), 40 cycles here), one rotation of the ECC lookups over the read and
+       then the write entries, and the pick. That gives 398, 317 and 473 cycles. Because the slot
+       interface does not show whether a queued write holds its ECC line, the limit has to allow a wait
+       for a write-back held by a refresh, and the check only catches longer stalls. After the traffic,
+       ECC fills and write-backs must have reached the device, no error may be logged, and after a flush
+       the check bytes of every written line must match their data. The seeds are 9 and 10, 17 and 20,
+       and 1 and 7. On them the turn assertion fires in both simulators while a real-time write-back is
+       due and a refresh keeps it from issuing, so the three cases are listed as known issues
    * - ``top_ecc_poison_flip``
      - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
        data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is

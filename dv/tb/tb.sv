@@ -1005,6 +1005,7 @@ module tb;
   `include "ard_tb_tests_util_streams.svh"
   `include "ard_tb_tests_rt_hot.svh"
   `include "ard_tb_tests_rt_wb.svh"
+  `include "ard_tb_tests_ecc_wb_ref.svh"
 
   // Select and run the test
   initial begin
@@ -1097,6 +1098,7 @@ module tb;
         if (!known) run_util_streams_test(test_name, known);
         if (!known) run_rt_hot_test(test_name, known);
         if (!known) run_rt_wb_test(test_name, known);
+        if (!known) run_ecc_wb_ref_test(test_name, known);
         if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
