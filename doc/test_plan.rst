@@ -476,8 +476,8 @@ fill was uncorrectable.
        for a write-back held by a refresh, and the check only catches longer stalls. After the traffic,
        ECC fills and write-backs must have reached the device, no error may be logged, and after a flush
        the check bytes of every written line must match their data. The seeds are 9 and 10, 17 and 20,
-       and 1 and 7. On them the turn assertion fires in both simulators while a real-time write-back is
-       due and a refresh keeps it from issuing, so the three cases are listed as known issues
+       and 1 and 7, on which a real-time write-back falls due while a refresh holds its rank or bank in
+       both simulators
    * - ``top_ecc_poison_flip``
      - ECC on. A word is poisoned as in ``top_ecc_rmw_dbe`` and flushed to the device. Each of its 64
        data bits and 8 check bits is then flipped in turn in the device, the word is read and the bit is
