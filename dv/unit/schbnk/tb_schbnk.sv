@@ -171,6 +171,8 @@ module tb_schbnk;
   longint inserted, issued, drops;
   int rt_deadline;
   int age_limit;
+  // Cycles per step of the age field in the pick keys, 1 by default, which saturates it at 255 cycles
+  int age_step = 1;
   int max_due_wait;
   int lock_rate;
   logic [NWQ-1:0] wq_busy_seen;
@@ -501,6 +503,12 @@ module tb_schbnk;
     rng_state ^= rng_state >> 17;
     rng_state ^= rng_state << 5;
     return (n <= 1) ? 0 : int'(rng_state % n);
+  endfunction
+
+  function automatic logic [7:0] age_field(input int wait_cycles);
+    int steps;
+    steps = wait_cycles / age_step;
+    return (steps > 255) ? 8'hff : steps[7:0];
   endfunction
 
   task automatic error(input string what);
@@ -946,7 +954,7 @@ module tb_schbnk;
             if (verbose) dump_state();
           end
           rq_aged[q] = rq_age_full[q] >= age_limit;
-          rq_age[q*8+:8] = (rq_age_full[q] > 255) ? 8'hff : rq_age_full[q][7:0];
+          rq_age[q*8+:8] = age_field(rq_age_full[q]);
         end else begin
           rq_ready[q] = 0;
           rq_due[q] = 0;
@@ -964,7 +972,7 @@ module tb_schbnk;
               (wq_age_full[w] % wq_lock_period[w]) >= wq_lock_period[w] / 2);
           wq_ready[w] = !wq_lock[w] && (wq_wait_rd[w] < 0);
           wq_aged[w] = wq_age_full[w] >= age_limit;
-          wq_age[w*8+:8] = (wq_age_full[w] > 255) ? 8'hff : wq_age_full[w][7:0];
+          wq_age[w*8+:8] = age_field(wq_age_full[w]);
         end else begin
           wq_ready[w] = 0;
           wq_lock[w]  = 0;
@@ -1115,6 +1123,7 @@ module tb_schbnk;
     end
     rt_deadline = 64;
     age_limit = 256;
+    age_step = 1;
     max_due_wait = 0;
     lock_rate = 0;
     inserted = 0;
@@ -2556,6 +2565,130 @@ module tb_schbnk;
     finish("aged_chain");
   endtask
 
+  // Age limit, queue level and banks of the flood
+  localparam int FLOOD_AGE = 16;
+  localparam int FLOOD_LEVEL = 12;
+  int flood_banks;
+
+  // Top up the read queue with hits to row 10 of banks 0 to flood_banks - 1 in turn. Bank 0 then holds
+  // aged ready hits at all times, and gets every RD with one bank or every third with three.
+  task automatic keep_flood(inout int n);
+    int q;
+    while ($countones(rq_valid) < FLOOD_LEVEL && free_rq() >= 0) begin
+      q = free_rq();
+      put_read(q, 0, n % flood_banks, 10, ((n / flood_banks) % 32) * 2, ARD_CLASS_BE, 0);
+      n++;
+    end
+  endtask
+
+  function automatic string since(input longint at, input longint from);
+    return (at < 0) ? "none" : $sformatf("+%0d", at - from);
+  endfunction
+
+  // Count the refreshes of rank 0 between two cycles
+  function automatic int ref_count(input longint from, input longint to);
+    int count;
+    count = 0;
+    for (int k = 0; k < trace_code.size(); k++)
+      if (trace_rank[k] == 0 && trace_cyc[k] > from && (to < 0 || trace_cyc[k] <= to) &&
+          (trace_code[k] == ARD_CMD_REFAB || trace_code[k] == ARD_CMD_REFPB))
+        count++;
+    return count;
+  endfunction
+
+  // Cost of those refreshes, leaving out the one that B0 holds unless asked for every one
+  function automatic longint ref_cost(input longint from, input longint to, input bit all);
+    int count;
+    count = ref_count(from, to);
+    if (!all && count > 0) count--;
+    return longint'(count) * tim(ARD_T_RFCAB);
+  endfunction
+
+  // Directed: one read of row 20 of bank 0 while reads of row 10 keep arriving there, some of them
+  // always aged. Hits that did not open the row may not keep it from the aged miss.
+  task automatic test_aged_flood(input bit slow, input bit refresh, input int banks);
+    int m, n, n_ahead, k_close, k_act, slot;
+    longint t_ins, t_aged, id_m, t_close, t_act, t_rd, close_limit, limit;
+    string name;
+    name = $sformatf("aged_flood_%s%0d%s", (banks > 1) ? $sformatf("%0db_", banks) : "", slow ? 200 : 575,
+                     refresh ? "_ref" : "");
+    $display("TEST aged miss under a flood of hits to its bank, %0d bank(s), %0d MHz set, %s", banks,
+             slow ? 200 : 575, refresh ? "all-bank refresh at its limit" : "no refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    set200 = slow;
+    set_timing();
+    age_limit = FLOOD_AGE;
+    age_step = 4;
+    flood_banks = banks;
+    slot = (tim(ARD_T_CCDL) > 4) ? tim(ARD_T_CCDL) : 4;
+
+    // Let the first refresh fall due just before the miss ages
+    ref_enable = refresh;
+    ref_limit = 1;
+    ref_timer[0] = TIM575[ARD_T_REFI] - 300 - FLOOD_AGE / 2;
+    n = 0;
+    while (cyc < 300) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+    put_read_now(m, 0, 0, 20, 0, ARD_CLASS_BE);
+    id_m = rq_id[m];
+    t_ins = cyc;
+    t_aged = t_ins + FLOOD_AGE;
+    while (cyc < t_aged) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+
+    // Count the entries of bank 0 that the pick can put ahead of the miss: older ones, and those in
+    // its step of the age field, which go ahead by index
+    n_ahead = 0;
+    for (int e = 0; e < n_rq; e++)
+      if (e != m && rq_valid[e] && !rq_issued[e] && rq_bank[e*4+:4] == 0 &&
+          rq_age_full[e] > rq_age_full[m] - age_step)
+        n_ahead++;
+
+    // Each entry of bank 0 ahead of the miss, and the miss itself, takes at most one E of the bank,
+    // every other queued entry one column slot, and each refresh past the one in B0 its RFC.
+    close_limit = t_aged + entry_cost();
+    limit = t_aged + (n_ahead + 1) * entry_cost() + FLOOD_LEVEL * slot + (slow ? B0_200 : B0_575);
+    while (!id_issue_cyc.exists(id_m) && cyc < limit + ref_cost(t_ins, cyc, 0) + 4 * entry_cost()) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+
+    // Find the close of row 10, the ACT of row 20 and the RD of the miss
+    k_close = -1;
+    k_act = -1;
+    for (int k = trace_code.size() - 1; k >= 0; k--) begin
+      if (trace_cyc[k] > t_ins && trace_rank[k] == 0 &&
+          ((trace_code[k] == ARD_CMD_PRE && trace_bank[k] == 0) || trace_code[k] == ARD_CMD_PREA))
+        k_close = k;
+      if (trace_cyc[k] > t_ins && trace_code[k] == ARD_CMD_ACT && trace_rank[k] == 0 &&
+          trace_bank[k] == 0 && trace_row[k] == 20)
+        k_act = k;
+    end
+    t_close = (k_close < 0) ? -1 : trace_cyc[k_close];
+    t_act = (k_act < 0) ? -1 : trace_cyc[k_act];
+    t_rd = id_issue_cyc.exists(id_m) ? id_issue_cyc[id_m] : -1;
+    $display("  %0d entries of bank 0 ahead, %0d refreshes, from the insert: close %s (bound %0d), ACT %s, RD %s (bound %0d)",
+             n_ahead, ref_count(t_ins, cyc), since(t_close, t_ins),
+             close_limit + ref_cost(t_ins, t_close, 1) - t_ins, since(t_act, t_ins), since(t_rd, t_ins),
+             limit + ref_cost(t_ins, t_rd, 0) - t_ins);
+
+    // Check each command against its bound
+    if (t_close < 0) error("row 10 of bank 0 not closed for the aged miss");
+    else if (t_close > close_limit + ref_cost(t_ins, t_close, 1)) error("row 10 closed past its bound");
+    if (t_act < 0) error("no ACT of row 20 for the aged miss");
+    else if (t_act > limit + ref_cost(t_ins, t_act, 0)) error("ACT of the aged miss past its bound");
+    if (t_rd < 0) error($sformatf("aged miss not issued %0d cycles after its insert", cyc - t_ins));
+    else if (t_rd > limit + ref_cost(t_ins, t_rd, 0)) error("RD of the aged miss past its bound");
+    if (t_rd < 0 && verbose) dump_state();
+    ref_enable = 0;
+    drain();
+    finish(name);
+  endtask
+
   // Random: with a short age limit both directions hold aged entries most of the time. Each must
   // keep issuing, and due reads keep their bound.
   task automatic test_aged_both();
@@ -2718,6 +2851,14 @@ module tb_schbnk;
       test_aged_turns();
       test_aged_chain();
       test_aged_both();
+    end
+    if (only == "all" || only == "aged" || only == "aged_flood") begin
+      for (int banks = 1; banks <= 3; banks += 2) begin
+        test_aged_flood(0, 0, banks);
+        test_aged_flood(0, 1, banks);
+        test_aged_flood(1, 0, banks);
+        test_aged_flood(1, 1, banks);
+      end
     end
     if (only == "all" || only == "util") test_utilization();
     $display("%0d passed, %0d failed", passed, failed);
