@@ -541,6 +541,18 @@ module tb_schbnk;
   bit rq_live_seen[NRQ];
   longint wq_live_cyc[NWQ];
 
+  // A real-time write-back counts as due only while no refresh holds its bank at the postponement
+  // limit or occupies it. The bench takes a refresh to occupy its banks for its RFC and two cycles
+  // of the bank unit's look-ahead.
+  longint ref_busy_until[2][16];
+
+  function automatic bit wb_ref_blocked(input int w);
+    int r, b;
+    r = wq_rank[w];
+    b = wq_bank[w*4+:4];
+    return (ref_req[r] && ref_urgent[r] && ref_covers(r, b)) || cyc <= ref_busy_until[r][b] + 2;
+  endfunction
+
   function automatic bit wq_live(input int w);
     return wq_valid[w] && !wq_issued[w] && wq_live_cyc[w] >= 0 && cyc >= wq_live_cyc[w] + 2;
   endfunction
@@ -840,6 +852,11 @@ module tb_schbnk;
             col_slot(code, r, b, bnk_slot_row[s*18+:18], bnk_slot_col[s*6+:6], bnk_slot_ap[s],
                      bnk_slot_tag[s*9+:9]);
           if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) begin
+            for (int k = 0; k < 16; k++) begin
+              if (code == ARD_CMD_REFAB ? (csr_bank_org != ARD_ORG_8B || k < 8) :
+                  (k == b || (csr_bank_org != ARD_ORG_8B && k == (b ^ 8))))
+                ref_busy_until[r][k] = cyc + tim(code == ARD_CMD_REFAB ? ARD_T_RFCAB : ARD_T_RFCPB);
+            end
             ref_owed[r]--;
             if (code == ARD_CMD_REFPB && b != ref_bank[r*4+:4]) error("REFPB to the wrong bank");
             if (code == ARD_CMD_REFPB) ref_next_bank[r] = (ref_next_bank[r] + 1) % 8;
@@ -989,7 +1006,8 @@ module tb_schbnk;
         wb = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
         awaited = 0;
         for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) awaited = 1;
-        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
+        if (wb && wb_ref_blocked(w)) wq_live_cyc[w] = -1;
+        else if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
           if (wb) wq_live_cyc[w] = cyc;
           else if (awaited && wq_awaited_q[w]) wq_live_cyc[w] = cyc - 1;
         end
@@ -1117,6 +1135,7 @@ module tb_schbnk;
     ref_limit = 8;
     max_owed = 0;
     for (int r = 0; r < 2; r++) begin
+      for (int b = 0; b < 16; b++) ref_busy_until[r][b] = -10;
       ref_owed[r] = 0;
       ref_timer[r] = (r == 1) ? TIM575[ARD_T_REFI] / 2 : 0;
       ref_next_bank[r] = 0;
@@ -2082,6 +2101,41 @@ module tb_schbnk;
     finish("rt_wb");
   endtask
 
+  // Directed: a real-time ECC write-back of rank 1 waits through an all-bank refresh of its rank while
+  // writes of rank 0 queue. It bars no other write while the refresh holds or occupies its bank, so the
+  // writes of rank 0 issue within the refresh's RFC of their insert.
+  task automatic test_rt_wb_ref();
+    int w, wb, left;
+    longint t0, id_wb;
+    longint ids[$];
+    $display("TEST real-time ECC write-back through a refresh of its bank, writes of the other rank");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    age_limit = 100000;
+    ref_limit = 1;
+    wait_cycles(4);
+    put_write_now(wb, 1, 2, 7, 0, 0);
+    wq_class[wb*2+:2] = ARD_CLASS_RT;
+    wq_src[wb*2+:2] = ARD_WSRC_ECCWB;
+    id_wb = wq_id[wb];
+    ref_owed[1] = ref_limit;
+    for (int n = 0; n < 12; n++) begin
+      put_write_now(w, 0, n % 4, 5, 2 * n, 0);
+      ids.push_back(wq_id[w]);
+    end
+    t0 = cyc;
+    wait_cycles(tim(ARD_T_RFCAB));
+    left = 0;
+    foreach (ids[k]) if (!id_issue_cyc.exists(ids[k])) left++;
+    $display("  %0d of %0d writes of rank 0 issued within RFCAB (%0d cycles), REFAB of rank 1 at +%0d",
+             ids.size() - left, ids.size(), tim(ARD_T_RFCAB), (find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20) < 0) ? -1 :
+             trace_cyc[find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20)] - t0);
+    if (find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20) < 0) error("no REFAB of rank 1 while the write-back waited");
+    if (left > 0) error($sformatf("%0d writes of rank 0 held behind a write-back that cannot issue", left));
+    wait_id(id_wb, 400);
+    drain();
+    finish("rt_wb_ref");
+  endtask
+
   // Directed: a write hit inherits a due read's priority but waits for an older read of its line,
   // which waits for its check bytes from a due fill in another row of the same bank. Two more due
   // misses wait on that bank, and two write-backs to the fill's row wait behind the due reads. None
@@ -2812,7 +2866,10 @@ module tb_schbnk;
     if (only == "all" || only == "ban_others") test_ban_others();
     if (only == "all" || only == "due_blocked_hold") test_due_blocked_hold();
     if (only == "all" || only == "due_hold_lock") test_due_hold_lock();
-    if (only == "all" || only == "rt_wb") test_rt_wb();
+    if (only == "all" || only == "rt_wb") begin
+      test_rt_wb();
+      test_rt_wb_ref();
+    end
     if (only == "all" || only == "due_col_hold") test_due_col_hold();
     if (only == "all" || only == "due_hold_rank") test_due_hold_rank();
     if (only == "all" || only == "due_ccd") test_due_ccd();
