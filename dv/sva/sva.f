@@ -25,6 +25,8 @@ ard_sch_turn_sva.sv
 ard_sch_turn_bind.sv
 ard_sch_offer_sva.sv
 ard_sch_offer_bind.sv
+ard_sch_aged_sva.sv
+ard_sch_aged_bind.sv
 ard_qos_arb_sva.sv
 ard_qos_arb_bind.sv
 ard_txq_order_sva.sv
