@@ -164,13 +164,20 @@ module ard_sch_aged_sva #(
       ref_hold[r*NBANK+:NBANK] = {NBANK{ref_req[r] && ref_urgent[r]}} & ref_need[r*NBANK+:NBANK];
   end
 
-  // A refresh occupies its banks from its issue until each bank's own row timer allows an ACT
+  // A refresh occupies its banks from its issue until each bank's own row timer allows an ACT. A hold
+  // counts from its second cycle, because the scheduler registers it before it reaches the due flags.
   reg [NRB-1:0] ref_busy_q;
+  reg [NRB-1:0] ref_hold_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ref_busy_q <= '0;
-    else ref_busy_q <= (ref_busy_q & ~bnk_rowtmr_soon) | ref_start;
+    if (!rst_n) begin
+      ref_busy_q <= '0;
+      ref_hold_q <= '0;
+    end else begin
+      ref_busy_q <= (ref_busy_q & ~bnk_rowtmr_soon) | ref_start;
+      ref_hold_q <= ref_hold;
+    end
   end
-  wire [NRB-1:0] ref_block = ref_hold | ref_start | ref_busy_q;
+  wire [NRB-1:0] ref_block = (ref_hold & ref_hold_q) | ref_start | ref_busy_q;
 
   // Count the cycles for which each bank's lock and aged-miss hold have lasted
   wire [NRB-1:0] col_hold = bnk_open & aged_miss & ~lock;
@@ -210,9 +217,10 @@ module ard_sch_aged_sva #(
   else $error("PRE offered for rank %0d bank %0d, whose row was opened for an aged ready hit that has not issued",
               lock_rb / NBANK, lock_rb % NBANK);
 
-  // Find a column command that is not due for a bank whose aged-miss hold has settled. An entry that
-  // was due in one of the three cycles of the column pick counts as due, because a read can take a
-  // write's priority for a few cycles only.
+  // Find a column command that is not due for a bank whose aged-miss hold has settled. The entry whose
+  // own ACT opened the row is let through, or a held owner would lose its row again and again. An
+  // entry that was due or owner in one of the three cycles of the column pick counts as such, because
+  // a read can take a write's priority for a few cycles only.
   reg [ENT_N-1:0] due_q1;
   reg [ENT_N-1:0] due_q2;
   reg [ENT_N-1:0] due_q3;
@@ -222,12 +230,12 @@ module ard_sch_aged_sva #(
       due_q2 <= '0;
       due_q3 <= '0;
     end else begin
-      due_q1 <= ent_due;
+      due_q1 <= ent_due | own_q;
       due_q2 <= due_q1;
       due_q3 <= due_q2;
     end
   end
-  wire [ENT_N-1:0] due_recent = ent_due | due_q1 | due_q2 | due_q3;
+  wire [ENT_N-1:0] due_recent = ent_due | own_q | due_q1 | due_q2 | due_q3;
   wire [5:0] col_rb = 6'(32'(sch_col_rank) * NBANK + 32'(sch_col_bank));
   wire col_due = sch_col_wr ? due_recent[RQ_N+32'(sch_col_idx[$clog2(WQ_N)-1:0])] : due_recent[sch_col_idx];
   wire col_in_hold = sch_col_valid && !col_due && 32'(hold_run_q[32'(col_rb)*RUN_W+:RUN_W]) >= SETTLE;
@@ -324,13 +332,14 @@ module ard_sch_aged_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rt_wb_live_q |-> aged_off)
   else $error("aged turn rules on while a real-time write-back counts as due");
 
-  // Mark real-time write-backs queued when a refresh of their bank starts, and cover the issue of one
+  // Mark real-time write-backs that wait while a refresh holds or occupies their bank, and cover the
+  // issue of one
   reg [WQ_N-1:0] wb_ref_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) wb_ref_q <= '0;
     else
       for (int w = 0; w < WQ_N; w++)
-        wb_ref_q[w] <= txq_wq_valid[w] && wq_rt_wb[w] && (wb_ref_q[w] || ref_start[ent_rb[(RQ_N+w)*6+:6]]);
+        wb_ref_q[w] <= txq_wq_valid[w] && wq_rt_wb[w] && (wb_ref_q[w] || ref_block[ent_rb[(RQ_N+w)*6+:6]]);
   end
 
   c_rt_wb_through_refresh :
