@@ -837,7 +837,19 @@ fill was uncorrectable.
        write hit for 3 cycles in every 6 beside due misses of its bank and fails if its row closes before
        its WR. Phase rt_wb queues a real-time ECC write-back beside a stream of due read hits under a write
        drain and expects its WR within the pick, the commands already chosen, RTW and one
-       precharge-activate. Phase
+       precharge-activate. Phase rt_wb_ref queues a real-time ECC write-back on rank 1 while rank 1's
+       refresh is at its limit (REF.LIMIT 1), then 12 writes of rank 0, and fails unless all 12 issue
+       within RFCAB of their insert, because the write-back bars no write while a refresh holds or
+       occupies its bank. The bench's own row check counts such a write-back as due only outside the
+       hold and for RFC after the refresh. Phase aged_flood keeps 12 reads of row 10 queued, all in
+       bank 0 or spread over banks 0 to 2, with AGE 16 cycles and an age field in steps of 4 cycles, so
+       that bank 0 always holds aged ready hits, and queues one read of row 20 of bank 0. It runs at the
+       575 MHz and the 200 MHz sets, each without refresh and with an all-bank refresh at its limit just
+       before the miss ages. It fails unless row 10 closes within E of the miss's aging, and the miss's
+       ACT and RD come within (n + 1) x E + 12 x max(B, CCDL) + B0 of its aging, where n counts the
+       entries of bank 0 ahead of it, plus RFCAB for every refresh past the first (past none for the
+       close). All eight runs failed on the scheduler before the owner lock and the aged-miss column
+       hold. Phase
        due_col_hold queues 16 hits that are not due to an open row and then a due miss of the same bank,
        and fails if any of those hits takes an RD later than 4 cycles after the read falls due and before
        its PRE. Phase due_hold_rank does the same with two ranks and a rank group of 64, with hits of the
@@ -1257,6 +1269,42 @@ when an entry is allocated again and when its read stops being due, as after a w
 data lines, gives an RMW fill the line of its sub-word write, which is allocated in the same cycle, and
 orders the fill ahead of that write. It also checks that every sub-word write brings its fill and that no
 two unissued writes of one line are queued.
+
+The aged row and write-back checker (``dv/sva/ard_sch_aged_sva.sv``) is bound into ``ard_sch`` at the
+top level and in ``unit_schbnk``. It keeps its own owner of each open row, the entry whose own ACT opened
+it, until that entry's column command issues, the entry leaves or the bank closes. A state counts once it
+has held for 5 cycles, the three cycles from a summary to a row offer and two more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Fails when, or marks
+   * - ``a_aged_owner_kept``
+     - A PRE that is not urgent is offered for a bank whose owner is an aged ready hit that has not issued
+   * - ``a_aged_miss_col_hold``
+     - A column command goes to a bank where an aged ready miss waits with no such owner, for an entry
+       that is neither due nor the owner in the three cycles of the column pick
+   * - ``a_aged_miss_pre_offered``
+     - Such a miss, with no due entry in its bank and no urgent refresh, gets no PRE or PREA offer for
+       its bank in 68 cycles in which its PRE is allowed and no rank offers or issues a row command
+       (4 cycles of pick pipeline and 64 for the longest activate window that a refused offer waits for)
+   * - ``a_rt_wb_bar_free``
+     - The write bar (``due_any``, the column picker's ``sch_due_rd_any``) is raised by a real-time
+       write-back alone, and in the cycle before every such write-back had its bank held by an urgent
+       refresh for two cycles or occupied by a refresh from its REFAB or REFPB until the bank's row timer
+       allows an ACT
+   * - ``a_rt_wb_aged_off``
+     - The aged turns are on while a real-time write-back counts as due
+   * - ``c_rt_wb_through_refresh``
+     - The WR of a real-time write-back that waited while a refresh held or occupied its bank
+   * - ``c_aged_owner_kept``
+     - An aged ready miss whose PRE is allowed, kept out of a bank by its aged owner
+
+Before the owner lock and the aged-miss hold, ``a_aged_miss_col_hold`` failed in phase aged_flood and in
+``top_insert_age_bank_hits_refi`` (seed 1), and ``a_aged_miss_pre_offered`` in phase aged_flood with the
+column assertion off. Before the write-back rule, ``a_rt_wb_bar_free`` and ``a_rt_wb_aged_off`` failed
+in phase rt_wb_ref and in ``top_rt_wb_bar`` (seed 1).
 
 Mutants
 -------
