@@ -171,6 +171,8 @@ module tb_schbnk;
   longint inserted, issued, drops;
   int rt_deadline;
   int age_limit;
+  // Cycles per step of the age field in the pick keys, 1 by default, which saturates it at 255 cycles
+  int age_step = 1;
   int max_due_wait;
   int lock_rate;
   logic [NWQ-1:0] wq_busy_seen;
@@ -503,6 +505,12 @@ module tb_schbnk;
     return (n <= 1) ? 0 : int'(rng_state % n);
   endfunction
 
+  function automatic logic [7:0] age_field(input int wait_cycles);
+    int steps;
+    steps = wait_cycles / age_step;
+    return (steps > 255) ? 8'hff : steps[7:0];
+  endfunction
+
   task automatic error(input string what);
     errors++;
     $display("[%0t] ERROR: %s", $time, what);
@@ -532,6 +540,18 @@ module tb_schbnk;
   // Both keep counting through a later drop of the ready flag.
   bit rq_live_seen[NRQ];
   longint wq_live_cyc[NWQ];
+
+  // A real-time write-back counts as due only while no refresh holds its bank at the postponement
+  // limit or occupies it. The bench takes a refresh to occupy its banks for its RFC and two cycles
+  // of the bank unit's look-ahead.
+  longint ref_busy_until[2][16];
+
+  function automatic bit wb_ref_blocked(input int w);
+    int r, b;
+    r = wq_rank[w];
+    b = wq_bank[w*4+:4];
+    return (ref_req[r] && ref_urgent[r] && ref_covers(r, b)) || cyc <= ref_busy_until[r][b] + 2;
+  endfunction
 
   function automatic bit wq_live(input int w);
     return wq_valid[w] && !wq_issued[w] && wq_live_cyc[w] >= 0 && cyc >= wq_live_cyc[w] + 2;
@@ -832,6 +852,11 @@ module tb_schbnk;
             col_slot(code, r, b, bnk_slot_row[s*18+:18], bnk_slot_col[s*6+:6], bnk_slot_ap[s],
                      bnk_slot_tag[s*9+:9]);
           if (code == ARD_CMD_REFAB || code == ARD_CMD_REFPB) begin
+            for (int k = 0; k < 16; k++) begin
+              if (code == ARD_CMD_REFAB ? (csr_bank_org != ARD_ORG_8B || k < 8) :
+                  (k == b || (csr_bank_org != ARD_ORG_8B && k == (b ^ 8))))
+                ref_busy_until[r][k] = cyc + tim(code == ARD_CMD_REFAB ? ARD_T_RFCAB : ARD_T_RFCPB);
+            end
             ref_owed[r]--;
             if (code == ARD_CMD_REFPB && b != ref_bank[r*4+:4]) error("REFPB to the wrong bank");
             if (code == ARD_CMD_REFPB) ref_next_bank[r] = (ref_next_bank[r] + 1) % 8;
@@ -946,7 +971,7 @@ module tb_schbnk;
             if (verbose) dump_state();
           end
           rq_aged[q] = rq_age_full[q] >= age_limit;
-          rq_age[q*8+:8] = (rq_age_full[q] > 255) ? 8'hff : rq_age_full[q][7:0];
+          rq_age[q*8+:8] = age_field(rq_age_full[q]);
         end else begin
           rq_ready[q] = 0;
           rq_due[q] = 0;
@@ -964,7 +989,7 @@ module tb_schbnk;
               (wq_age_full[w] % wq_lock_period[w]) >= wq_lock_period[w] / 2);
           wq_ready[w] = !wq_lock[w] && (wq_wait_rd[w] < 0);
           wq_aged[w] = wq_age_full[w] >= age_limit;
-          wq_age[w*8+:8] = (wq_age_full[w] > 255) ? 8'hff : wq_age_full[w][7:0];
+          wq_age[w*8+:8] = age_field(wq_age_full[w]);
         end else begin
           wq_ready[w] = 0;
           wq_lock[w]  = 0;
@@ -981,7 +1006,8 @@ module tb_schbnk;
         wb = wq_src[w*2+:2] == ARD_WSRC_ECCWB && wq_class[w*2+:2] == ARD_CLASS_RT;
         awaited = 0;
         for (int q = 0; q < n_rq; q++) if (rq_valid[q] && rq_due[q] && rq_wait_wr[q] == w) awaited = 1;
-        if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
+        if (wb && wb_ref_blocked(w)) wq_live_cyc[w] = -1;
+        else if (wq_valid[w] && !wq_issued[w] && wq_ready[w] && wq_live_cyc[w] < 0) begin
           if (wb) wq_live_cyc[w] = cyc;
           else if (awaited && wq_awaited_q[w]) wq_live_cyc[w] = cyc - 1;
         end
@@ -1109,12 +1135,14 @@ module tb_schbnk;
     ref_limit = 8;
     max_owed = 0;
     for (int r = 0; r < 2; r++) begin
+      for (int b = 0; b < 16; b++) ref_busy_until[r][b] = -10;
       ref_owed[r] = 0;
       ref_timer[r] = (r == 1) ? TIM575[ARD_T_REFI] / 2 : 0;
       ref_next_bank[r] = 0;
     end
     rt_deadline = 64;
     age_limit = 256;
+    age_step = 1;
     max_due_wait = 0;
     lock_rate = 0;
     inserted = 0;
@@ -2073,6 +2101,41 @@ module tb_schbnk;
     finish("rt_wb");
   endtask
 
+  // Directed: a real-time ECC write-back of rank 1 waits through an all-bank refresh of its rank while
+  // writes of rank 0 queue. It bars no other write while the refresh holds or occupies its bank, so the
+  // writes of rank 0 issue within the refresh's RFC of their insert.
+  task automatic test_rt_wb_ref();
+    int w, wb, left;
+    longint t0, id_wb;
+    longint ids[$];
+    $display("TEST real-time ECC write-back through a refresh of its bank, writes of the other rank");
+    start(ARD_ORG_BG, 2, ARD_PAGE_OPEN, 0);
+    age_limit = 100000;
+    ref_limit = 1;
+    wait_cycles(4);
+    put_write_now(wb, 1, 2, 7, 0, 0);
+    wq_class[wb*2+:2] = ARD_CLASS_RT;
+    wq_src[wb*2+:2] = ARD_WSRC_ECCWB;
+    id_wb = wq_id[wb];
+    ref_owed[1] = ref_limit;
+    for (int n = 0; n < 12; n++) begin
+      put_write_now(w, 0, n % 4, 5, 2 * n, 0);
+      ids.push_back(wq_id[w]);
+    end
+    t0 = cyc;
+    wait_cycles(tim(ARD_T_RFCAB));
+    left = 0;
+    foreach (ids[k]) if (!id_issue_cyc.exists(ids[k])) left++;
+    $display("  %0d of %0d writes of rank 0 issued within RFCAB (%0d cycles), REFAB of rank 1 at +%0d",
+             ids.size() - left, ids.size(), tim(ARD_T_RFCAB), (find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20) < 0) ? -1 :
+             trace_cyc[find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20)] - t0);
+    if (find_cmd(ARD_CMD_REFAB, 1, 0, t0 - 20) < 0) error("no REFAB of rank 1 while the write-back waited");
+    if (left > 0) error($sformatf("%0d writes of rank 0 held behind a write-back that cannot issue", left));
+    wait_id(id_wb, 400);
+    drain();
+    finish("rt_wb_ref");
+  endtask
+
   // Directed: a write hit inherits a due read's priority but waits for an older read of its line,
   // which waits for its check bytes from a due fill in another row of the same bank. Two more due
   // misses wait on that bank, and two write-backs to the fill's row wait behind the due reads. None
@@ -2556,6 +2619,130 @@ module tb_schbnk;
     finish("aged_chain");
   endtask
 
+  // Age limit, queue level and banks of the flood
+  localparam int FLOOD_AGE = 16;
+  localparam int FLOOD_LEVEL = 12;
+  int flood_banks;
+
+  // Top up the read queue with hits to row 10 of banks 0 to flood_banks - 1 in turn. Bank 0 then holds
+  // aged ready hits at all times, and gets every RD with one bank or every third with three.
+  task automatic keep_flood(inout int n);
+    int q;
+    while ($countones(rq_valid) < FLOOD_LEVEL && free_rq() >= 0) begin
+      q = free_rq();
+      put_read(q, 0, n % flood_banks, 10, ((n / flood_banks) % 32) * 2, ARD_CLASS_BE, 0);
+      n++;
+    end
+  endtask
+
+  function automatic string since(input longint at, input longint from);
+    return (at < 0) ? "none" : $sformatf("+%0d", at - from);
+  endfunction
+
+  // Count the refreshes of rank 0 between two cycles
+  function automatic int ref_count(input longint from, input longint to);
+    int count;
+    count = 0;
+    for (int k = 0; k < trace_code.size(); k++)
+      if (trace_rank[k] == 0 && trace_cyc[k] > from && (to < 0 || trace_cyc[k] <= to) &&
+          (trace_code[k] == ARD_CMD_REFAB || trace_code[k] == ARD_CMD_REFPB))
+        count++;
+    return count;
+  endfunction
+
+  // Cost of those refreshes, leaving out the one that B0 holds unless asked for every one
+  function automatic longint ref_cost(input longint from, input longint to, input bit all);
+    int count;
+    count = ref_count(from, to);
+    if (!all && count > 0) count--;
+    return longint'(count) * tim(ARD_T_RFCAB);
+  endfunction
+
+  // Directed: one read of row 20 of bank 0 while reads of row 10 keep arriving there, some of them
+  // always aged. Hits that did not open the row may not keep it from the aged miss.
+  task automatic test_aged_flood(input bit slow, input bit refresh, input int banks);
+    int m, n, n_ahead, k_close, k_act, slot;
+    longint t_ins, t_aged, id_m, t_close, t_act, t_rd, close_limit, limit;
+    string name;
+    name = $sformatf("aged_flood_%s%0d%s", (banks > 1) ? $sformatf("%0db_", banks) : "", slow ? 200 : 575,
+                     refresh ? "_ref" : "");
+    $display("TEST aged miss under a flood of hits to its bank, %0d bank(s), %0d MHz set, %s", banks,
+             slow ? 200 : 575, refresh ? "all-bank refresh at its limit" : "no refresh");
+    start(ARD_ORG_BG, 1, ARD_PAGE_OPEN, 0);
+    set200 = slow;
+    set_timing();
+    age_limit = FLOOD_AGE;
+    age_step = 4;
+    flood_banks = banks;
+    slot = (tim(ARD_T_CCDL) > 4) ? tim(ARD_T_CCDL) : 4;
+
+    // Let the first refresh fall due just before the miss ages
+    ref_enable = refresh;
+    ref_limit = 1;
+    ref_timer[0] = TIM575[ARD_T_REFI] - 300 - FLOOD_AGE / 2;
+    n = 0;
+    while (cyc < 300) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+    put_read_now(m, 0, 0, 20, 0, ARD_CLASS_BE);
+    id_m = rq_id[m];
+    t_ins = cyc;
+    t_aged = t_ins + FLOOD_AGE;
+    while (cyc < t_aged) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+
+    // Count the entries of bank 0 that the pick can put ahead of the miss: older ones, and those in
+    // its step of the age field, which go ahead by index
+    n_ahead = 0;
+    for (int e = 0; e < n_rq; e++)
+      if (e != m && rq_valid[e] && !rq_issued[e] && rq_bank[e*4+:4] == 0 &&
+          rq_age_full[e] > rq_age_full[m] - age_step)
+        n_ahead++;
+
+    // Each entry of bank 0 ahead of the miss, and the miss itself, takes at most one E of the bank,
+    // every other queued entry one column slot, and each refresh past the one in B0 its RFC.
+    close_limit = t_aged + entry_cost();
+    limit = t_aged + (n_ahead + 1) * entry_cost() + FLOOD_LEVEL * slot + (slow ? B0_200 : B0_575);
+    while (!id_issue_cyc.exists(id_m) && cyc < limit + ref_cost(t_ins, cyc, 0) + 4 * entry_cost()) begin
+      keep_flood(n);
+      wait_cycles(1);
+    end
+
+    // Find the close of row 10, the ACT of row 20 and the RD of the miss
+    k_close = -1;
+    k_act = -1;
+    for (int k = trace_code.size() - 1; k >= 0; k--) begin
+      if (trace_cyc[k] > t_ins && trace_rank[k] == 0 &&
+          ((trace_code[k] == ARD_CMD_PRE && trace_bank[k] == 0) || trace_code[k] == ARD_CMD_PREA))
+        k_close = k;
+      if (trace_cyc[k] > t_ins && trace_code[k] == ARD_CMD_ACT && trace_rank[k] == 0 &&
+          trace_bank[k] == 0 && trace_row[k] == 20)
+        k_act = k;
+    end
+    t_close = (k_close < 0) ? -1 : trace_cyc[k_close];
+    t_act = (k_act < 0) ? -1 : trace_cyc[k_act];
+    t_rd = id_issue_cyc.exists(id_m) ? id_issue_cyc[id_m] : -1;
+    $display("  %0d entries of bank 0 ahead, %0d refreshes, from the insert: close %s (bound %0d), ACT %s, RD %s (bound %0d)",
+             n_ahead, ref_count(t_ins, cyc), since(t_close, t_ins),
+             close_limit + ref_cost(t_ins, t_close, 1) - t_ins, since(t_act, t_ins), since(t_rd, t_ins),
+             limit + ref_cost(t_ins, t_rd, 0) - t_ins);
+
+    // Check each command against its bound
+    if (t_close < 0) error("row 10 of bank 0 not closed for the aged miss");
+    else if (t_close > close_limit + ref_cost(t_ins, t_close, 1)) error("row 10 closed past its bound");
+    if (t_act < 0) error("no ACT of row 20 for the aged miss");
+    else if (t_act > limit + ref_cost(t_ins, t_act, 0)) error("ACT of the aged miss past its bound");
+    if (t_rd < 0) error($sformatf("aged miss not issued %0d cycles after its insert", cyc - t_ins));
+    else if (t_rd > limit + ref_cost(t_ins, t_rd, 0)) error("RD of the aged miss past its bound");
+    if (t_rd < 0 && verbose) dump_state();
+    ref_enable = 0;
+    drain();
+    finish(name);
+  endtask
+
   // Random: with a short age limit both directions hold aged entries most of the time. Each must
   // keep issuing, and due reads keep their bound.
   task automatic test_aged_both();
@@ -2679,7 +2866,10 @@ module tb_schbnk;
     if (only == "all" || only == "ban_others") test_ban_others();
     if (only == "all" || only == "due_blocked_hold") test_due_blocked_hold();
     if (only == "all" || only == "due_hold_lock") test_due_hold_lock();
-    if (only == "all" || only == "rt_wb") test_rt_wb();
+    if (only == "all" || only == "rt_wb") begin
+      test_rt_wb();
+      test_rt_wb_ref();
+    end
     if (only == "all" || only == "due_col_hold") test_due_col_hold();
     if (only == "all" || only == "due_hold_rank") test_due_hold_rank();
     if (only == "all" || only == "due_ccd") test_due_ccd();
@@ -2718,6 +2908,14 @@ module tb_schbnk;
       test_aged_turns();
       test_aged_chain();
       test_aged_both();
+    end
+    if (only == "all" || only == "aged" || only == "aged_flood") begin
+      for (int banks = 1; banks <= 3; banks += 2) begin
+        test_aged_flood(0, 0, banks);
+        test_aged_flood(0, 1, banks);
+        test_aged_flood(1, 0, banks);
+        test_aged_flood(1, 1, banks);
+      end
     end
     if (only == "all" || only == "util") test_utilization();
     $display("%0d passed, %0d failed", passed, failed);
