@@ -29,8 +29,10 @@ change, the pick order among row misses for sequential reads, had no written pro
 held and was not reviewed. An eleventh review, under the same rules, covered two scheduler rules from a
 written proposal before their RTL was written, an owner lock on the row of an aged hit and a real-time ECC
 write-back that counts as due only while no refresh holds its bank, and worked the cases by hand from the
-documents and the RTL, without a run. A row of the third to ninth review whose fault is still open says so. The last column names the regression case, the formal job, the model of ``make model``
-or the bound assertion that covers the row, or says that no such case exists yet.
+documents and the RTL, without a run. Its rows were then brought up to date with the RTL as built and the
+cases, phases and assertions added with it. A row of the third review onward whose fault is still open
+says so. The last column names the regression case or unit bench phase, the formal job, the model of
+``make model`` or the bound assertion that covers the row, or says that none does.
 
 First review
 ------------
@@ -1111,67 +1113,85 @@ Eleventh review
        then is refused. With the owner lock alone the aged miss is allowed to close the row but never does,
        and it waits without a bound.
      - High
-     - Required of the change. A column hold for an aged ready miss of an open bank without an aged owner
-       hit, registered beside the due-miss summary. Hits of that bank that are neither due nor owners take no
-       column command and do not count for direction and rank, as for a due miss.
-     - ``top_insert_age_bank_flood_noref``
+     - Required of the change. The column picker holds the hits of an open bank that holds an aged ready
+       miss while no aged owner hit keeps its row (``bank_aged_miss_q``, registered beside
+       ``bank_due_miss_q`` and masked with ``bank_aged_own_q``). Only due entries, writes that a due read
+       waits for and the row's owner take column commands there, and held entries count neither for
+       direction and rank nor for the aged turns. Done.
+     - ``top_insert_age_bank_flood_noref`` at 575 MHz, phase aged_flood of ``unit_schbnk`` without refresh
+       at the 575 and 200 MHz sets, and ``a_aged_miss_col_hold`` and ``a_aged_miss_pre_offered``. The
+       400 MHz set is not run
    * - 103
      - The same case with all-bank refresh at REFI 3,146. Every refresh is urgent in the flood, and the first
        comes once the owed count reaches REF.LIMIT (8 x 3,146 = 25,168 cycles). A REFAB closes the bank and the
        aged read then wins the ACT, so the measured waits of 25,000 to 42,000 cycles are paced by refresh, and
        the owner lock alone would leave waits of up to about (L + 1) x REFI, above S.
      - Medium
-     - The hold of row 102. The case should also report the aged read's PRE against the last urgent REFAB, so
-       that a pass paced by refresh shows.
-     - ``top_insert_age_bank_flood``
+     - Mended by the hold of row 102. The case prints the read's wait beside S and the number of refreshes,
+       but not the aged read's PRE against the last urgent REFAB. Done.
+     - ``top_insert_age_bank_flood`` and ``top_insert_age_bank_flood_refi4500``, each held to S. That the
+       hold ends the wait without a refresh is shown by ``top_insert_age_bank_flood_noref``
    * - 104
      - The hold of row 102 without an exemption for owners. A low-latency write of the preferred direction
        opens the bank over the aged read through the direction bit, is not aged, so it does not protect its
        row, and the hold stops its own WR. After RAS the aged read closes the row, and the write wins the next
        ACT again. Neither issues until the write ages or the preference turns.
      - Medium
-     - Required of the change. Owners and due entries are exempt from the hold. An owner's column command comes
-       RCD after its ACT, inside RAS, and the aged read's PRE follows it.
-     - None yet, a phase of ``unit_schbnk`` is needed
+     - Required of the change. The row's owner (``ent_own_q``, passed to the column picker as
+       ``sch_rq_own`` and ``sch_wq_own``) is exempt from the hold, as are due entries and writes that a due
+       read waits for. An owner's column command comes RCD after its ACT, inside RAS, and the aged read's
+       PRE follows it. Done.
+     - None. No case is built to open a row for an owner that is not aged while an aged miss waits, and
+       ``a_aged_miss_col_hold`` lets the owner through, so it does not test the exemption
    * - 105
      - An owner's row is closed under it by a refresh, a due miss or an aged miss while the owner is not aged
        or not ready. Its own bit stays set, and if another entry reopens the same row the owner keeps a row
        that was not opened for it.
      - Low
-     - Required of the change. The own bit is also cleared when the entry's bank is closed.
-     - None yet, an assertion in ``unit_schbnk`` is needed
+     - Required of the change. The own bit is kept only while the entry hits its row, or in the cycle
+       after its ACT before the queue's hit flag follows, so it clears when a PRE, PREA, REFAB or REFPB
+       closes the bank. Done.
+     - None. ``ard_sch_aged_sva`` keeps its own owner, cleared when the bank closes, but does not compare
+       it with the scheduler's bit, and no case is built to close an owner's row under it and reopen that
+       row for another entry
    * - 106
      - Two aged reads of one bank at the 200 MHz set (RAS 9). The ACT issues in T, the own bit is set in T + 2
        with the queue's hit flag, and the owner summary is registered in T + 3, as the hit summary is now. The
        bank's recent ACT keeps stage one from a PRE in T + 1 and T + 2. Each row cycle serves its owner, with
        at most one turn and WTR before the owner's RD.
      - Low
-     - None in the proposal.
-     - ``unit_schbnk``, phase aged_chain
+     - None in the RTL. The own bit is set from the ACT's bank event and reaches ``bank_aged_own_q`` in
+       T + 3, and ``bank_fresh`` keeps the bank's PRE out until then. Done.
+     - ``unit_schbnk``, phase aged_chain (32 aged reads of one bank under a write stream at 200 MHz, each
+       held to the aging bound), with ``a_aged_owner_kept`` bound in the bench
    * - 107
      - An aged write owns the bank of an aged read miss in read mode. The write counts for the aged turn and
        enters write mode within 65 cycles, then RTW, its WR and the write recovery come before the read's PRE,
        about 153 cycles at 575 MHz, within the two E of the write and the read. With a due entry the turns are
        off and a due miss may close the row.
      - Low
-     - None in the proposal.
-     - None yet
+     - None in the RTL. The write is the row's owner, so the read miss's column hold lets its WR through,
+       and as an entry that is not held it counts for the aged turn. Done.
+     - None. The aged phases of ``unit_schbnk`` cover the turn, but no case queues an aged write that owns
+       the bank of an aged read miss
    * - 108
      - An owner whose ready flag drops (forward copy lock or PHY-fault hold), and an owner freed and its slot
        refilled. An ACT is chosen only for a ready or live due entry, so no owner waits for a fill of its bank,
        and an owner that is not ready does not protect its row. Entries leave only at their issue report, which
        clears the bit in that cycle, so a refilled slot never inherits it.
      - Low
-     - None in the proposal.
-     - None yet, ``unit_schbnk`` is the place
+     - None in the RTL. The own bit is kept only while the entry is valid and not reported issued, and
+       ``bank_aged_own`` counts only ready entries. Done.
+     - None
    * - 109
      - ``top_util_rand``. The hold of row 102 adds a row cycle for every aged miss, and aged entries of both
-       directions wait in most cycles of that case. Held aged hits still count for the aged turns, which can
-       give a turn in which they cannot issue, bounded by one turn.
+       directions wait in most cycles of that case. In the proposal held aged hits still counted for the
+       aged turns, which could give a turn in which they cannot issue, bounded by one turn.
      - Medium
-     - Measure the case before and after the change in both simulators and give the figures in the design
-       document. The turn counting may stay as for the refresh hold.
-     - ``top_util_rand``
+     - Held entries do not count for the aged turns (``aged_rd_q`` and ``aged_wr_q`` take ``rq_live`` and
+       ``wq_live``), and the turn checker counts the same entries. The design document gives no figures of
+       the case before and after the change. Open.
+     - ``top_util_rand``, against its target of 60% only
    * - 110
      - Aging bound with the changes of rows 102 to 105. Every row cycle before the aged read's ACT serves an
        owner that the row pick put ahead of it, and a read owner was already queued when the read aged, so at
@@ -1181,16 +1201,24 @@ Eleventh review
        direction, and the wait has no bound (row 100 in the other direction). An aged write owner costs a turn
        and a write recovery, which E absorbs only through its turn term.
      - Medium
-     - Open. The interface specification should name the first exception as an exception of S.
-     - None yet
+     - Open. The interface specification names the first exception at the end of section "Aging and
+       outstanding reads", and S does not cover it. No rule lets an aged read miss turn the row pick's
+       direction.
+     - None
    * - 111
      - REF.LIMIT 0, one rank. A REFAB is due just as a real-time write-back becomes due. Every refresh is
        urgent at limit 0, so the refresh hold covers the write-back's bank from the request. The request
        registers fall two cycles after the REFAB issues and the refresh flag rises from its bank event, so no
        cycle is left between them.
      - Low
-     - None in the proposal.
-     - ``top_ecc_rt_wb_refresh``
+     - None in the RTL. The write-back is left out while the registered hold (``ref_hold_q``) is up, in
+       the cycle of the REFAB's bank event, and from the next cycle while ``ref_busy_q`` is set, so no cycle
+       is left between them. The registered hold lets the write-back count as due for one more cycle at the
+       start of a hold. Done.
+     - ``top_ecc_rt_wb_refresh`` and ``top_ecc_rt_wb_refresh_rfc237`` run REF.LIMIT 0 with all-bank refresh
+       on two ranks, with ``a_rt_wb_bar_free``, which fails when a write-back raises the bar in a cycle
+       after its bank was held or occupied. The one-rank case is not run, because the one-rank variant uses
+       per-bank refresh
    * - 112
      - Two ranks, the write-back in rank 1 during rank 1's REFAB. Rank 0's writes issue during the refresh.
        Afterwards the write-back waits for at most the two column commands already chosen and a rank switch (6
@@ -1198,55 +1226,74 @@ Eleventh review
        its precharge-activate term. The write-back terms (191, 149 and 103 cycles) and the line past 12 terms
        (849, 617 and 358, per-bank 768, 561 and 330) were recomputed and count all of it.
      - Low
-     - None in the proposal.
-     - ``top_ecc_rt_wb_refresh`` covers one rank, no two-rank case yet
+     - None in the RTL. The bound terms are unchanged, and section "Real-time read bound" of the design
+       document states the rank switch. Done.
+     - Phase rt_wb_ref of ``unit_schbnk``, in which 12 writes of rank 0 must issue within RFCAB of their insert
+       during rank 1's refresh, and ``top_ecc_rt_wb_refresh`` and ``top_ecc_rt_wb_refresh_rfc237``, with the
+       write-backs on rank 1 and the port traffic on rank 0. No case measures the write-back's own wait
+       after the refresh against its terms
    * - 113
      - End of the refresh. Another entry's ACT to the write-back's bank, chosen on the same ACT look-ahead,
        reaches its issue cycle when the write-back's due miss is in the bank summary, and is withdrawn. The
        write-back's ACT issues one cycle later than before, inside the 31 cycles of write recovery that its
        precharge-activate term does not pay after a refresh.
      - Low
-     - None in the proposal.
-     - ``unit_schbnk``, phase rt_wb, to be extended with an urgent refresh of the write-back's bank
+     - None in the RTL. The design document states the withdrawal and its cycle. Done.
+     - None. Phase rt_wb_ref takes a write-back through an urgent refresh of its bank, but no other entry
+       of that bank is queued, so the withdrawn ACT is not shown
    * - 114
      - Two ranks, ECC on, a due read in rank 0 and the write-back a hit in rank 1 when rank 1's refresh turns
        urgent. The proposed RTL takes the write-back out of the due entries only. It stays a blocker for the
        column picker, which ignores the refresh hold in its availability, so while the write queue is above
        its low watermark or a drain is raised the picker stays in write mode with only the held write-back
        eligible until the PREA, up to 31 cycles and the pick at 575 MHz, while the due read waits. The
-       scheduler does the same now.
+       scheduler before the change did the same.
      - Medium
-     - Required of the change. The same mask also takes the write-back out of the blockers that the column
-       picker sees.
-     - None yet, ``unit_schbnk`` is the place
+     - Required of the change. The same mask takes the write-back out of the blocker flags (``wq_prio``)
+       that the column picker and the bank summaries see, so while a refresh holds or occupies its bank it
+       is neither due nor a due read's blocker. Done.
+     - None. ``top_ecc_rt_wb_refresh`` runs real-time reads on rank 0 and write-backs on rank 1, but it does
+       not show a due read waiting while a held write-back keeps write mode, and no assertion checks the
+       blocker flags
    * - 115
      - REF.LIMIT above 0. An early refresh issues in the cycle in which the write-back enters. Neither the
        early-refresh check nor the refresh hold sees it, and the refresh flag is set two cycles later, so the
        write-back counts as due for two cycles and can end write mode for nothing.
      - Low
-     - Also take the write-back out on the decoded refresh event of the cycle, which leaves one cycle.
-     - None yet
+     - The write-back is also left out in the cycle of the REFAB or REFPB bank event (``ref_start``), which
+       leaves a pulse of one cycle. Done.
+     - None. ``a_rt_wb_bar_free`` would flag a bar raised past that cycle, but no case is built to issue an
+       early refresh in the cycle a write-back enters
    * - 116
-     - The refresh flag is cleared on the ACT look-ahead, which also waits for RRD, FAW and the power state.
-       The write-back then stays out of the due class a few cycles longer than its bank is held, while no other
-       entry can take the bank either. Per-bank refresh covers the bank pair as the refresh's own bank mask
-       does, and the write-back's pair is refreshed once in its wait.
+     - In the proposal the refresh flag is cleared on the ACT look-ahead, which also waits for RRD, FAW and the
+       power state. The write-back then stays out of the due class a few cycles longer than its bank is held,
+       while no other entry can take the bank either. Per-bank refresh covers the bank pair as the refresh's
+       own bank mask does, and the write-back's pair is refreshed once in its wait.
      - Low
-     - Clear the flag on the bank's own row timer instead. Safe for the bound either way.
-     - None yet
+     - ``ref_busy_q`` clears on the bank's own row timers (``bnk_rowtmr_soon``), which are not read in the
+       cycle after the refresh's bank event. A REFPB sets it for its bank and, in the organizations that
+       pair banks, for the pair bank. Done.
+     - None. The checker behind ``a_rt_wb_bar_free`` clears its flag on the same timers, but a write-back
+       left out too long raises no bar, so it would not fail. ``top_ecc_rt_wb_refresh_pb`` runs per-bank refresh with eight banks, which
+       are not paired
    * - 117
      - A real-time lookup refused before its read is late. No late read meets the drain, so the aged turns stay
        on while the write-back is live, and an aged read can keep read mode for up to 64 cycles against it,
        which the write-back terms do not count.
      - Medium
-     - The proposal's addition of the live write-back to the cases that switch the aged turns off. Its cycles
-       are added to Q as the specification says.
-     - ``top_ecc_rt_wb_refresh``
+     - The proposal's addition. ``sch_aged_off`` includes ``rt_wb_live_q``, so the aged turns are off while
+       a real-time write-back counts as due, and those cycles are added to Q as the specification says.
+       Done.
+     - ``a_rt_wb_aged_off`` in every case with the aged row checker. With ``a_rt_wb_bar_free`` it failed
+       in phase rt_wb_ref and in ``top_rt_wb_bar`` (seed 1) before the change. ``top_ecc_rt_wb_refresh`` and its variants run
+       refused real-time lookups with ``a_aged_write_enters_write``, but the row's case, a lookup refused
+       before its read is late while an aged read keeps read mode, is not shown
    * - 118
      - Both rules change specified behaviour, and the proposal gives no text for the interface specification or
        the design document.
      - Low
-     - "Real-time deadlines" states when the write-back counts as due. "Aging and outstanding reads" states the
-       owner rule, the hold of row 102, the turn-off case of row 117 and the exception of row 110. The design
-       document's "Read and write turns" and "Real-time read bound" follow.
-     - None needed beyond the text
+     - "Real-time deadlines" of the interface specification states when the write-back counts as due, and
+       "Aging and outstanding reads" states the owner rule, the hold of row 102, the turn-off case of row 117
+       and the exception of row 110. The design document's "Read and write turns" and "Real-time read
+       bound" follow. Done.
+     - None, the row is text only
