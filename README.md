@@ -583,6 +583,7 @@ count the case, and that change needs a design review before its RTL.
 | Open-row progress checker | The checker `a_due_read_progress` allows 512 cycles from a due read's first due, ready and row-hit cycle to its RD. That figure is the checker's own, not the bound of the design document, which is far larger when more than four due reads share a bank. It also starts on a hit flag that lags a PRE by one cycle and does not restart when the hit drops. `top_rt_hot_lines_s49` fails in Verilator on it (526 cycles, with fifteen due entries of one bank ahead), a listed known failure; the simulator passes, and with the limit raised on a copy no read exceeded the design's bound (worst 1,059 cycles from AR to last beat) |
 | Due wait chain invariant | A miss that is not due may not close a row opened for an aged ready hit that has not issued, an aged miss holds its bank's other hits from column commands, and a write barred by a due read still counts as a ready hit of its bank. The design stays live because every entry of a due read's wait chain is itself due once it can issue (design review row 99). The scheduler bench models this chain, but no assertion checks the invariant. The bench's queue model also frees and refills an entry in the cycle of its issue report, one cycle earlier than the queue, which the early-refresh checker now allows for |
 | Aging order across directions | The row pick key ranks the preferred direction above the age, and a low-latency entry ranks with the aged ones. While the row picks prefer writes (in write mode or at the high watermark) every aged or low-latency write miss of a bank gets its ACT ahead of an aged read miss of that bank, and while they prefer reads every such read miss goes ahead of an aged write miss. A write stream that keeps the write queue at its high watermark can therefore hold an aged read miss without a bound, and the interface specification (section "Aging and outstanding reads") states S and the write bound with this case left out (design review rows 100 and 110). No case drives it |
+| Parts of the aged-miss and write-back rules without a case | The owner's exemption from the aged-miss column hold, the clearing of the owner mark when its row closes, the real-time write-back taken out of the column picker's blocker flags while a refresh holds or occupies its bank, its exclusion in the refresh's own issue cycle, and the per-bank refresh flag of a pair bank are in the RTL, but no case drives them and no assertion checks them (design review rows 104, 105, 114, 115 and 116). The flood cases run at 575 MHz only, the write-back cases do not run one rank with all-bank refresh, and the write-back's own wait after the refresh is not measured against its bound terms (rows 102, 111 and 112) |
 | Repeated initialization | Every initialization after the first keeps the slots for G cycles after `phy_init_start` rises (166 at the test plan's set 0), also when the set does not change, and G is formed with BL32 whatever the burst length. The interface specification does not say when the controller stops admitting accesses after CTRL.INIT_START written without QUIESCE; `top_reinit_insert` shows accesses accepted from two cycles before to one cycle after the write held until after the mode-register table, and later ones served before `phy_init_start` rises |
 | Auto-precharge in the device model | The device model closes a bank with auto-precharge from the auto-precharge command alone, not from every earlier RD or WR of the row as the interface specification states, so it would not flag an ACT that comes too early after an earlier WR's recovery in that case. The scheduler bench's checker does count every such command |
 | Bounds of the hot-line cases | `top_rt_hot_lines` and `top_rt_wb_bar` hold each read to the design's bound plus the addition of one further read for each other read access in flight, because with eight real-time ports every read may be ahead. This catches a stall or a very long wait (bounds of about 12,700 to 180,000 cycles against worst waits of about 1,500), not a small overrun. Writes there have no bound of their own, so a write that never completes is caught by the cycle watchdog |
