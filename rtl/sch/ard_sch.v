@@ -423,7 +423,7 @@ module ard_sch (
       assign bank_due_miss[g] = |(match & ent_due & ~ent_hit);
       assign bank_due_wait[g] = |(match & ent_due_wait & ~ent_issued);
       assign bank_ready_hit[g] = |(match & ent_hit & ent_ready);
-      assign bank_aged_own[g] = |(match & ent_hit & ent_ready & ent_aged & ent_own_q);
+      assign bank_aged_own[g] = |(match & ent_hit & ent_ready & ent_aged & ent_own_q & ~ent_issued);
       assign bank_aged_miss[g] = |(match & ~ent_hit & ent_ready & ent_aged);
       assign bank_pend[g] = |match;
     end
