@@ -30,7 +30,8 @@ held and was not reviewed. An eleventh review, under the same rules, covered two
 written proposal before their RTL was written, an owner lock on the row of an aged hit and a real-time ECC
 write-back that counts as due only while no refresh holds its bank, and worked the cases by hand from the
 documents and the RTL, without a run. Its rows were then brought up to date with the RTL as built and the
-cases, phases and assertions added with it. A row of the third review onward whose fault is still open
+cases, phases and assertions added with it, and one row was added for a gap in the built RTL that a new
+assertion found. A row of the third review onward whose fault is still open
 says so. The last column names the regression case or unit bench phase, the formal job, the model of
 ``make model`` or the bound assertion that covers the row, or says that none does.
 
@@ -1297,3 +1298,14 @@ Eleventh review
        and the exception of row 110. The design document's "Read and write turns" and "Real-time read
        bound" follow. Done.
      - None, the row is text only
+   * - 119
+     - An aged ready owner hit of a bank that also holds an aged miss issues its column command. In the
+       cycle of its issue report the owner still counts in the bank's lock summary, so the registered hold
+       of the aged miss drops for one cycle, and a hit of the bank that is neither due nor owner is picked
+       in that cycle and takes a column command two cycles later. Found by ``a_aged_miss_col_hold`` in
+       ``top_reinit_slow_set`` (seed 1, simulator) and ``top_rt_ecc_dirty_fill`` (seed 2, Verilator).
+     - Low
+     - The lock summary leaves out the entry whose column command is reported issued, as the due summaries
+       do, so the hold has no gap. Done.
+     - ``top_reinit_slow_set`` (seed 1) and ``top_rt_ecc_dirty_fill`` (seed 2, Verilator), with
+       ``a_aged_miss_col_hold``, fail before the change and pass after it
