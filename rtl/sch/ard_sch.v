@@ -302,14 +302,29 @@ module ard_sch (
           (txq_wq_class[e*ARD_CLASS_W+:ARD_CLASS_W] == ARD_CLASS_RT);
     end
   end
-  // Look up the refresh state of each write's bank
+
+  // Look up the refresh state of each write's bank. The refresh command's own bank event is compared
+  // with each entry directly, because it arrives late in the cycle and feeds the picks' inputs.
   reg [NRB-1:0] ref_busy_q;
   reg [NRB-1:0] ref_start;
-  wire [NRB-1:0] ref_block = ref_hold_q | ref_busy_q | ref_start;
+  wire [NRB-1:0] ref_block_q = ref_hold_q | ref_busy_q;
+  wire pair_org = (csr_bank_org != ARD_ORG_8B);
   reg [ARD_WQ_N-1:0] wq_ref_block;
+  reg [ARD_BANK_W-1:0] wq_bank;
+  reg [ARD_BANK_W-1:0] wq_ev_bank;
+  reg [ARD_CMD_W-1:0] wq_ev_code;
   always @* begin
     for (e = 0; e < ARD_WQ_N; e = e + 1) begin
-      wq_ref_block[e] = ref_block[{txq_wq_rank[e], txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W]}];
+      wq_bank = txq_wq_bank[e*ARD_BANK_W+:ARD_BANK_W];
+      wq_ref_block[e] = ref_block_q[{txq_wq_rank[e], wq_bank}];
+      for (s = 0; s < ARD_NRANK; s = s + 1) begin
+        wq_ev_code = bnk_ev_code[s*ARD_CMD_W+:ARD_CMD_W];
+        wq_ev_bank = bnk_ev_bank[s*ARD_BANK_W+:ARD_BANK_W];
+        if (bnk_ev_valid[s] && bnk_ev_rank[s] == txq_wq_rank[e] && (wq_ev_code == ARD_CMD_REFAB ||
+            (wq_ev_code == ARD_CMD_REFPB &&
+             (wq_ev_bank == wq_bank || (pair_org && (wq_ev_bank ^ 4'd8) == wq_bank)))))
+          wq_ref_block[e] = 1'b1;
+      end
     end
   end
 
@@ -568,7 +583,6 @@ module ard_sch (
   // Flag banks that a refresh occupies, from its REFAB or REFPB until the bank's own ACT timer runs
   // out. The look-ahead of the timer trails the refresh by a cycle, so it is not read in the cycle
   // after the refresh.
-  wire pair_org = (csr_bank_org != ARD_ORG_8B);
   reg [NRB-1:0] ref_start_q;
   reg [ARD_CMD_W-1:0] ev_code;
   reg [ARD_BANK_W-1:0] ev_bank;
