@@ -580,10 +580,11 @@ count the case, and that change needs a design review before its RTL.
 | Lowered refresh limit | The interface specification does not say how soon the owed count must come within REF.LIMIT when the limit is lowered below a rank's count. The top-level refresh checker (`ard_ref_bound_sva`) arms each rank again once its count is within the new limit and sets no time limit for that |
 | Sequential reads with a stream per port and QoS classes | Four ports that each read their own sequential 64 B lines from p x 2^26, with port 0 real-time, port 1 low-latency and per-bank refresh, keep the data bus busy in 84.2% of the window in both simulators, against the requirement's 85% (`top_util_seq_streams_qos_pb_k26`, `make test`, a listed known failure; seeds 2 and 3 and k = 20 gave the same in a run by hand). Each setting alone passes (88.6% and 87.8%). The controller's idle counters of a copy show the QoS classes adding about 1,200 cycles in which an entry with its row open waits for the pick, and per-bank refresh 500 to 900 cycles of refresh. The row pick's offer rule is the change that brought the reset-value streams from 73.0% to 94.5%; two further orders of the row pick were tried on copies against the reset-value and per-bank streams only (leaving out every lowest-class winner of the offered bank: 95.3% and 87.7%; keeping the offered entry out of stage two only: 89.6% and 86.0%), and none was measured on this case, so the miss is listed with its best figure. Most lowest-class ACT offers that are still refused fail on RRD or the bank's own ACT timer (see "Pick look-ahead") |
 | Sequential reads with a stream per port on two ranks | `top_util_seq_streams_2r_k30` passes at 91.2%, where the RTL without the row pick's offer rule gave 92.6% in a run on a copy, and service splits by rank: the two ports of rank 1 finish about 1,575 bursts each and those of rank 0 about 1,075 (mean read latency 114 and 170 cycles), where the RTL without the rule gave 1,344 to 1,350 to each port |
-| Open-row progress checker | The checker `a_due_read_progress` allows 512 cycles from a due read's first due, ready and row-hit cycle to its RD. That figure is the checker's own, not the bound of the design document, which is far larger when more than four due reads share a bank. It also starts on a hit flag that lags a PRE by one cycle and does not restart when the hit drops. `top_rt_hot_lines_s49` fails in Verilator on it (526 cycles, with fifteen due entries of one bank ahead), a listed known failure; the simulator passes, and with the limit raised on a copy no read exceeded the design's bound (worst 1,059 cycles from AR to last beat) |
+| Open-row progress checker | The checker `a_due_read_progress` allows 512 cycles from a due read's first due, ready and row-hit cycle to its RD. That figure is the checker's own, not the bound of the design document, which is far larger when more than four due reads share a bank. It also starts on a hit flag that lags a PRE by one cycle and does not restart when the hit drops. `top_rt_hot_lines_s49` failed in Verilator on it on the RTL before the aged-miss hold (526 cycles, with fifteen due entries of one bank ahead), and with the limit raised on a copy no read exceeded the design's bound (worst 1,059 cycles from AR to last beat). On the current RTL the case passes in both simulators, so it is no longer listed as a known failure, but the checker's limit is unchanged |
 | Due wait chain invariant | A miss that is not due may not close a row opened for an aged ready hit that has not issued, an aged miss holds its bank's other hits from column commands, and a write barred by a due read still counts as a ready hit of its bank. The design stays live because every entry of a due read's wait chain is itself due once it can issue (design review row 99). The scheduler bench models this chain, but no assertion checks the invariant. The bench's queue model also frees and refills an entry in the cycle of its issue report, one cycle earlier than the queue, which the early-refresh checker now allows for |
 | Aging order across directions | The row pick key ranks the preferred direction above the age, and a low-latency entry ranks with the aged ones. While the row picks prefer writes (in write mode or at the high watermark) every aged or low-latency write miss of a bank gets its ACT ahead of an aged read miss of that bank, and while they prefer reads every such read miss goes ahead of an aged write miss. A write stream that keeps the write queue at its high watermark can therefore hold an aged read miss without a bound, and the interface specification (section "Aging and outstanding reads") states S and the write bound with this case left out (design review rows 100 and 110). No case drives it |
 | Parts of the aged-miss and write-back rules without a case | The owner's exemption from the aged-miss column hold, the clearing of the owner mark when its row closes, the real-time write-back taken out of the column picker's blocker flags while a refresh holds or occupies its bank, its exclusion in the refresh's own issue cycle, and the per-bank refresh flag of a pair bank are in the RTL, but no case drives them and no assertion checks them (design review rows 104, 105, 114, 115 and 116). The flood cases run at 575 MHz only, the write-back cases do not run one rank with all-bank refresh, and the write-back's own wait after the refresh is not measured against its bound terms (rows 102, 111 and 112) |
+| Silence behind a refreshed rank with ECC on | In `top_ecc_rt_wb_refresh_rfc237` (Verilator, seed 21, a run by hand) no command is placed on either rank for 236 cycles after rank 1's REFAB while a port write to rank 0 is queued, and the two-rank case at RFCAB 162 shows up to 161 cycles. This is within the rules if every queued write waits for an ECC line that only the write-backs to the refreshing rank free, but the testbench sees only the ports, and the design's state in that stretch was not read. The case's own silence limit (RFC plus the turn terms, 473 cycles there) passes |
 | Repeated initialization | Every initialization after the first keeps the slots for G cycles after `phy_init_start` rises (166 at the test plan's set 0), also when the set does not change, and G is formed with BL32 whatever the burst length. The interface specification does not say when the controller stops admitting accesses after CTRL.INIT_START written without QUIESCE; `top_reinit_insert` shows accesses accepted from two cycles before to one cycle after the write held until after the mode-register table, and later ones served before `phy_init_start` rises |
 | Auto-precharge in the device model | The device model closes a bank with auto-precharge from the auto-precharge command alone, not from every earlier RD or WR of the row as the interface specification states, so it would not flag an ACT that comes too early after an earlier WR's recovery in that case. The scheduler bench's checker does count every such command |
 | Bounds of the hot-line cases | `top_rt_hot_lines` and `top_rt_wb_bar` hold each read to the design's bound plus the addition of one further read for each other read access in flight, because with eight real-time ports every read may be ahead. This catches a stall or a very long wait (bounds of about 12,700 to 180,000 cycles against worst waits of about 1,500), not a small overrun. Writes there have no bound of their own, so a write that never completes is caught by the cycle watchdog |
