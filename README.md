@@ -302,29 +302,30 @@ layout flow's ASAP7 platform (`FLOW_HOME`). The constraints are `syn/ard_ddrc.sd
 `syn/ard_ddrc_unplaced.sdc` also leaves out the recovery checks of the reset net, which has no buffer
 tree yet, so only data pins are timed. The run prints the worst slack, the worst path of every unit, the
 cell area and the macro count, and fails when a report is missing or cannot be read. `tools/README.rst`
-describes the reports. The figures below are those of the last run, on commit ab77e82.
+describes the reports. The figures below are those of the last run, on commit 2106cd3.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Worst setup slack, layout estimate of the synthesis tool | +9.0 ps |
-| Worst setup slack, ideal clock and wires by fan-out | -93.4 ps (see known issues) |
-| Cells, of which registers | 521,386, of which 83,972 |
-| Cell area, macros included | 77,462 um2 |
+| Worst setup slack, layout estimate of the synthesis tool | +12.0 ps |
+| Worst setup slack, ideal clock and wires by fan-out | -79.4 ps (see known issues) |
+| Cells, of which registers | 522,317, of which 83,972 |
+| Cell area, macros included | 77,588 um2 |
 | Register-file macros | 16 (4,403 um2) |
-| Run time | 1.4 minutes as the run prints it, on four threads, beside unit layouts and simulations |
+| Run time | 0.9 minutes as the run prints it, on four threads |
 
-The worst path of each unit with an ideal clock, in ps: `u_seq` -93.4 (the guard of a repeated
-initialization, from the registered recovery spans into the column distance), `u_axi` -82.5 (a read split's
-spare FIFO count into the return buffer allocator's port count), `u_bnk` -22.2 (the column picker's
-rank into a write timer), `u_qos` -5.9 (a read split's
-FIFO count into the read insert's `rq_over_q`), `u_txq`
--3.7 (the scheduler's pass flags into the ECC stage's busy flags), `u_sch` +9.8, `u_csr` +26.7, `u_ecc`
-+53.0, and every other unit above +180. The run before, on commit f7e3db0, gave -56.9 in `u_seq`, -36.7
-in `u_axi`, -28.0 in `u_sch`, -21.5 in `u_qos` and -0.8 in `u_bnk`. Between the two runs only the
-scheduler's logic changed (the sequencer and the bank unit's loader now share a field function with logic
-proved equal), so the other units' paths moved by the swing that the last paragraph of this
-section describes. `u_seq` gave -54.0, -81.8, -103.3, -56.9 and -93.4 ps on logic that has been the same
-since commit 199b414.
+The worst path of each unit with an ideal clock, in ps: `u_seq` -79.4 (the guard of a repeated
+initialization, from the registered recovery spans into the column distance), `u_sch` -71.3 (the queue's
+allocated read index into the column picker's stage-one bank register), `u_axi` -50.6 (a read port's
+return request into its line register), `u_txq` -43.6 (the ECC stage's frozen wait flag into the read
+entries' busy flags), `u_qos` -32.6 (the write insert's port into its data register), `u_csr` -9.7 (a
+timing field into the refresh window counter), `u_ecc` +15.1, `u_bnk` +35.9, and every other unit above
++190. The run on commit f7e3db0, before the aged-miss and write-back rules, gave -56.9 in `u_seq`, -36.7
+in `u_axi`, -28.0 in `u_sch`, -21.5 in `u_qos` and -0.8 in `u_bnk`, and two runs during that change gave
+-93.4 and -76.0 in `u_seq` and +9.8 and +5.2 in `u_sch`. Between these runs only the scheduler's logic
+changed (the sequencer and the bank unit's loader now share a field function with logic proved equal), and
+the `u_sch` path above does not pass through the changed logic, so the paths moved by the swing that the
+last paragraph of this section describes. `u_seq` gave -54.0, -81.8, -103.3, -56.9, -93.4, -76.0 and
+-79.4 ps on logic that has been the same since commit 199b414.
 
 The synthesis rework changed the paths below. The figures before are from a `make synth` run on the RTL
 before the rework (worst -28.1 ps) and, in parentheses, from the run before that one. The figures after are
@@ -440,10 +441,12 @@ a `.ci/run` and `make synth` on the same machine, in about 20 minutes of wall ti
 `make pnr PNR_UNITS=u_seq` on commit 199b414, whose RTL differs from 2beaf4d only in `ard_seq`. The
 `ard_sch_any2` row comes from `make pnr` on commit f7e3db0, whose RTL differs from 199b414 in the row picker
 and in two modules (`ard_seq`, `ard_bnk_load`) that now share one field function with logic proved equal;
-`make pnr PNR_UNITS="u_seq u_bnk"` on commit 7220567 gave the same figures for those two units. The other four
-rows of `u_sch` come from `make pnr PNR_PARALLEL=2 PNR_CORES=1` over those rows on commit ab77e82, whose RTL
-is the current one, run beside `make synth` and simulations. The own logic of `ard_sch` passes setup by
-13.4 ps there. The run times include
+`make pnr PNR_UNITS="u_seq u_bnk"` on commit 7220567 gave the same figures for those two units. The rows of
+`ard_sch_col` and both `ard_sch_row` come from `make pnr PNR_PARALLEL=2 PNR_CORES=1` over those rows on
+commit ab77e82, whose RTL of those modules is the current one. The own logic of `ard_sch` comes from `make
+pnr` of that row on commit 2106cd3, whose RTL is the current one. On commit 926c19b the same row missed
+setup by 0.6 ps on a path from the bank events into the column picker's dependency input, and the refresh
+event compare of 2106cd3 shortened it. The run times include
 synthesis, the cut and the equivalence proof. No ECO or metal change was made, so no such script exists. A cell count in the own-logic rows leaves out the
 black-box instances.
 
@@ -476,7 +479,7 @@ black-box instances.
 | `ard_sch_col` | 21,784 / 31,104 | yes | 0 | 126.8 | 0.0 | 13.3 | pass | 2.1 min |
 | `ard_sch_row` | 23,585 / 29,440 | yes | 0 | 140.8 | 0.0 | 11.5 | pass | 2.3 min |
 | `ard_sch_row:RANK=1` | 23,590 / 29,543 | yes | 0 | 168.1 | 0.0 | 11.3 | pass | 2.3 min |
-| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 33,374 / 42,278 | yes | 0 | 13.4 | 0.0 | 14.1 | pass | 3.2 min |
+| `ard_sch:-ard_sch_col,-ard_sch_row,-ard_sch_any2` | 37,489 / 45,857 | yes | 0 | 55.9 | 0.0 | 10.7 | pass | 2.2 min |
 | `ard_ecc_scrub` | 678 / 954 | yes | 0 | 103.7 | 0.0 | 11.1 | pass | 0.7 min |
 | `ard_ecc_chkq` | 10,760 / 11,536 | yes | 0 | 528.3 | 0.0 | 18.9 | pass | 1.3 min |
 | `ard_ecc_cache_wbb` | 4,563 / 5,742 | yes | 0 | 577.9 | 0.0 | 9.8 | pass | 1.0 min |
@@ -516,7 +519,7 @@ control output (every AXI valid and ready, PREADY, PSLVERR, the interrupt, both 
 write data valid and the PHY handshake requests) is unknown 16 cycles after reset. The bound checkers bind
 into RTL internals, so they are left out of this build (`dv/tb/gate.f`). `GATE_CASES=...` runs other
 top-level cases. It is not run in CI. The two default cases ran on the netlist of the `make synth` run on
-commit ab77e82, whose RTL is that of the current commit. The
+commit 2106cd3, whose RTL is that of the current commit. The
 three further cases ran with `GATE_CASES` on an earlier netlist, on the RTL before the scheduler's column
 hold and stage-two check, and were not run again.
 
@@ -549,9 +552,9 @@ earlier RTL, and the synthesis, layout, gate and model runs, whose commits the t
 | Proofs | `make formal` | on b04bdba, 11 jobs pass; `fv_sch rt_deep` fails at step 28 as a listed known issue |
 | Mutants | `make mutants` | pass on b04bdba: 104 of 120 rows killed, 5 proved equivalent, 1 waived, 10 listed survivors |
 | Protocol models | `make model` | 15 passed, 0 failed on 7220567 (run outside CI) |
-| Synthesis and timing | `make synth` | on ab77e82, layout estimate +9.0 ps; ideal clock -93.4 ps in `u_seq`, -82.5 ps in `u_axi`, -22.2 ps in `u_bnk`, -5.9 ps in `u_qos` and -3.7 ps in `u_txq` (missed, listed) |
-| Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414, `ard_sch_any2` on f7e3db0, `u_seq` and `u_bnk` again on 7220567, the other four rows of `u_sch` on ab77e82) at WC and BC, each with its routed netlist proved equal to its RTL |
-| Gate level | `make gate` | on ab77e82, `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
+| Synthesis and timing | `make synth` | on 2106cd3, layout estimate +12.0 ps; ideal clock -79.4 ps in `u_seq`, -71.3 ps in `u_sch`, -50.6 ps in `u_axi`, -43.6 ps in `u_txq`, -32.6 ps in `u_qos` and -9.7 ps in `u_csr` (missed, listed) |
+| Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414, `ard_sch_any2` on f7e3db0, `u_seq` and `u_bnk` again on 7220567, `ard_sch_col` and both `ard_sch_row` on ab77e82, the own logic of `ard_sch` on 2106cd3) at WC and BC, each with its routed netlist proved equal to its RTL |
+| Gate level | `make gate` | on 2106cd3, `top_smoke` and `top_ecc_smoke` pass on the netlist, every control output known 16 cycles after reset from unknown flops |
 
 The known-issues list below holds no case of wrong data returned without an error response and no
 transaction that never completes. Every feature of the Features list is exercised by a top-level case, except
@@ -571,8 +574,8 @@ count the case, and that change needs a design review before its RTL.
 | ECC line waits | A read refused an ECC cache line waits for a write-back, which the controller drains after ECC_CTRL.DRAIN_AFTER refusals, and refused lookups are served in rotation through one waiting lookup. The worst wait that the interface specification states (section "Waiting for a line") is finite but loose: 8,531,898 cycles from the AR handshake to the first beat for a best-effort read at 575 MHz with one rank and the reset values, far beyond the length of any case, so the checks against it in `top_ecc_rand`, `top_ecc_rand_words`, `top_cnt_rand_ecc` and on the other reads of `top_ecc_cap_subword` can only catch a hang. The measured worst waits are in `doc/design.rst` |
 | Cap of eight writes (no wait of its own in the specification) | With ECC on, eight granted writes below the high watermark can fill the cap of eight line lookups, so a later sub-word write is not asked for its line until one of them issues. The aged-write turn bounds this (interface specification, section "Aging and outstanding reads"), but the specification states no wait of its own for a write kept back by the cap. `top_ecc_cap_subword` reaches the cap full while the sub-word write waits (cover point `c_lookup_cap_subword`, hit in 228 cycles of its Verilator run, and also hit by `top_ecc_lookup_cap`), and it holds the B of the sub-word write and the read of its line to S + F, the aging bound plus one ECC fill (35,818 cycles with the reset values at 575 MHz). `make test` of the case, seed 1, measured 12 cycles to the B and 644 cycles to the last beat of the read in both simulators. The bound is loose, so the case catches a fault that keeps the cap full until the read streams stop (M124, no write ages: 17,646 cycles), but not a delay of a few thousand cycles. `unit_txq_lookwait` covers the deadlock of a waiting write locked by a forward copy |
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
-| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+9.0 ps on commit ab77e82), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit ab77e82 misses by -93.4 ps in `u_seq`, -82.5 ps in `u_axi`, -22.2 ps in `u_bnk`, -5.9 ps in `u_qos` and -3.7 ps in `u_txq` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8, -103.3, -56.9 and -93.4 ps, so it is listed with its best figure, -54.0 ps on commit f054833. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
-| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, `ard_sch_any2` on commit f7e3db0, `u_seq` and `u_bnk` on commit 7220567 and the other four rows of `u_sch` on commit ab77e82, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps and the own logic of `ard_sch` by 13.4 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
+| Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+12.0 ps on commit 2106cd3), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 2106cd3 misses by -79.4 ps in `u_seq`, -71.3 ps in `u_sch`, -50.6 ps in `u_axi`, -43.6 ps in `u_txq`, -32.6 ps in `u_qos` and -9.7 ps in `u_csr` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8, -103.3, -56.9, -93.4, -76.0 and -79.4 ps, so it is listed with its best figure, -54.0 ps on commit f054833. The `u_sch` path, from the queue's allocated read index into the column picker's stage-one bank register, gave +9.8, +5.2 and -71.3 ps in the three runs on the RTL of the aged-miss and write-back rules (commits ab77e82, 926c19b and 2106cd3), where only the last change touched a path into the row pick, so it is listed with the -71.3 ps of the current RTL; it was not reworked. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
+| Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, `ard_sch_any2` on commit f7e3db0, `u_seq` and `u_bnk` on commit 7220567, `ard_sch_col` and both `ard_sch_row` on commit ab77e82 and the own logic of `ard_sch` on commit 2106cd3, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
 | Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure (889 s in the `.ci/run` on commit b04bdba, failing `a_due_read_bound`; it failed at step 29 before the row pick's offer rule, and the trace described below is that of the earlier run, the new one was not read). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72) |
