@@ -934,7 +934,9 @@ be an entry that is not aged, for example a low-latency write that the row pick 
 miss by direction. If its own column command were held, the miss would close its row after RAS and the
 owner would win the next ACT again, over and over. Held entries do not count as available when
 the picker chooses the direction and the rank, as for the due hold, and they do not count for the aged
-turns, which would otherwise turn the direction for an entry that cannot issue.
+turns, which would otherwise turn the direction for an entry that cannot issue. ``top_util_rand`` (seed 1, ``make test``
+in the ``.ci/run`` on commit a68da37) gives 70.4% in the simulator and 69.8% in Verilator with the owner
+rule and the hold, against 69.4% and 70.2% on commit b04bdba before them.
 
 Row pick
 --------

@@ -1191,8 +1191,9 @@ Eleventh review
      - Medium
      - Held entries do not count for the aged turns (``aged_rd_q`` and ``aged_wr_q`` take ``rq_live`` and
        ``wq_live``), and the turn checker counts the same entries. The design document gives no figures of
-       the case before and after the change. Open.
-     - ``top_util_rand``, against its target of 60% only
+       the case before and after the change, and it now does (section "Read and write turns"): 70.4% in the
+       simulator and 69.8% in Verilator, against 69.4% and 70.2% before. Done.
+     - ``top_util_rand`` (seed 1, both simulators), against its target of 60%
    * - 110
      - Aging bound with the changes of rows 102 to 105. Every row cycle before the aged read's ACT serves an
        owner that the row pick put ahead of it, and a read owner was already queued when the read aged, so at

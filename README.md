@@ -109,22 +109,22 @@ wall and CPU time. It prints the CPU time of the whole run beside its target of 
 cores), and it fails when the CPU time reaches 12,000 s (100 minutes over two cores). The Verilator leg of
 `make test` is built with coverage, and `make coverage` reads its data rather than running the list again.
 
-The whole `.ci/run` on a clean clone of commit b04bdba with an empty `HOME` ran on an otherwise idle
-eight-core machine and passed in 1,214 s of wall time. Its CPU time was 9,068 s, 68 s above the target of
-9,000 s and below the limit. The test stage grew with the new utilization, aging and scheduler bench
-runs. The simulator's compile cache of the top-level bench fell back to its slower form after the 33rd
-simulator run, so the later runs of that bench took the slower form (`tools/README.rst` describes this).
-Running that case in the slower form from the start was tried on a copy, and another case then caused the
-fall-back, so nothing was changed. Later commits change only the README.
+The whole `.ci/run` on a clean clone of commit a68da37 with an empty `HOME` ran on an otherwise idle
+eight-core machine and passed in 1,433 s of wall time. Its CPU time was 10,545 s, 1,545 s above the target
+of 9,000 s (75 minutes over two cores) and below the limit of 12,000 s, so the target is missed. The mutant
+stage grew from 1,899 s to 3,318 s with the 26 rows on the aged-miss and write-back rules, of which the 12
+listed survivors run every seed of their test, and the test stage grew with the new flood, write-back
+refresh, self-refresh and scheduler bench runs. No run was trimmed to meet the target. Later commits change
+only the README and the documents.
 
 | Stage | Wall | CPU | Result |
 |---|---|---|---|
-| lint | 35 s | 34 s | pass |
+| lint | 31 s | 30 s | pass |
 | elab | 1 s | 1 s | pass |
-| test (`make formal` started beside it) | 872 s | 7,126 s | pass: 481 runs passed, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_qos_pb_k26`, `top_insert_age_bank_hits_refi` (both simulators) and `top_rt_hot_lines_s49` (Verilator) failed as listed |
-| coverage | 4 s | 5 s | pass: 99.7% of lines, 99.0% of branch arms, 96 of 96 cover points |
-| formal (its wait; the proofs ran 889 s beside the regression) | 1 s | 0 s | pass: 11 jobs passed, `rt_deep` failed as listed |
-| mutants | 300 s | 1,899 s | pass: 104 killed, 5 proved equivalent, 1 waived, 10 listed survivors |
+| test (`make formal` started beside it) | 884 s | 7,185 s | pass: 503 runs passed, 0 failed, `top_cnt_idle_ref` and `top_util_seq_streams_qos_pb_k26` failed in both simulators as listed |
+| coverage | 6 s | 5 s | pass: 99.7% of lines, 99.0% of branch arms, 98 of 98 cover points |
+| formal (its wait; the proofs ran 922 s beside the regression) | 0 s | 0 s | pass: 11 jobs passed, `rt_deep` failed at step 28 as listed |
+| mutants | 510 s | 3,318 s | pass: 118 killed, 5 proved equivalent, 1 waived, 22 listed survivors |
 
 The tools that the flow names (simulator, synthesis and layout) are called only through `tools/tools.mk`;
 `tools/README.rst` lists them.
@@ -133,7 +133,7 @@ The tools that the flow names (simulator, synthesis and layout) are called only 
 
 Each figure is printed by the named case of `make test` (seed 1, in the simulator unless noted), with the
 test plan's timing set at 575 MHz and ECC off unless the row says otherwise. The figures are from the
-whole `.ci/run` on a clean clone of commit b04bdba.
+whole `.ci/run` on a clean clone of commit a68da37.
 
 | Target | Limit | Measured | Case |
 |---|---|---|---|
@@ -147,24 +147,27 @@ whole `.ci/run` on a clean clone of commit b04bdba.
 | The same from p x 2^30 on two ranks (ports 0 and 1 on rank 0, ports 2 and 3 on rank 1) | at least 85% | 91.2% | `top_util_seq_streams_2r_k30` |
 | The same from p x 2^26 with port 0 real-time, port 1 low-latency and per-bank refresh | at least 85% | 84.2%, a listed known failure | `top_util_seq_streams_qos_pb_k26` |
 | Random 128 B reads of seven ports while the eighth holds RREADY low, reads finished per port in 15,000 cycles | every read completes, and each of the seven ports finishes one at least every 2,000 cycles | 135 to 137 (136 to 138 in Verilator) | `top_util_rand_held` |
-| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 69.4% (70.2% in Verilator) | `top_util_rand` |
+| Random 64 B reads and writes 2:1 over 16 banks, refresh included, utilization | at least 60% | 70.4% (69.8% in Verilator) | `top_util_rand` |
 | Idle page-hit 64 B read with power-down enabled, beyond RDLAT | 12 cycles plus the wake-up cost XP | 17 cycles (XP is 5) | `top_pwr_latency` |
-| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,500 cycles, the ECC-on bound in `doc/design.rst` | 597 cycles | `top_ecc_rt_reserve` |
+| Real-time 64 B read to its last beat, ECC on, deadline 400, two outstanding | 1,500 cycles, the ECC-on bound in `doc/design.rst` | 584 cycles | `top_ecc_rt_reserve` |
 | Idle page-hit 64 B read with an ECC hit, ECC on, beyond RDLAT | reported only | 17 cycles | `top_ecc_lat_idle` |
 | Sequential 64 B reads from four ports, ECC on, utilization | reported only | 71.5% | `top_ecc_util_seq` |
-| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 47.4% | `top_ecc_util_rand` |
-| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,750 cycles on seed 1) | 8,100 cycles (6,048 on seed 2 in Verilator) | `top_ecc_rand` |
-| The same, every port low-latency | the worst wait of the interface specification | 7,692 cycles (5,450 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
-| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 21,106 cycles | 1,506 best-effort, 1,633 low-latency (4,436 and 3,809 in Verilator) | `top_age_wr_load` |
-| The same with ECC on | S plus the ECC fill wait F, 35,594 cycles | 1,604 best-effort, 1,601 low-latency | `top_age_wr_load_ecc` |
-| Held port write under other ports' write streams, ECC on | reported only | 1,414 cycles | `top_ecc_wr_stall` |
+| Random 64 B reads and writes 2:1, ECC on, utilization | reported only | 48.5% | `top_ecc_util_rand` |
+| Worst read wait with ECC on, AR handshake to first beat, every port best-effort | the worst wait of the interface specification, computed by the case from its setting (46,924,745 cycles on seed 1) | 7,985 cycles (7,251 on seed 2 in Verilator) | `top_ecc_rand` |
+| The same, every port low-latency | the worst wait of the interface specification | 9,647 cycles (6,786 on seed 2 in Verilator) | `top_cnt_rand_ecc` |
+| Worst read wait under three or four write streams, AR handshake to last beat, AGE 200 | the aging bound S of the interface specification, 21,106 cycles | 1,406 best-effort, 1,413 low-latency (4,695 and 6,137 in Verilator) | `top_age_wr_load` |
+| The same with ECC on | S plus the ECC fill wait F, 35,594 cycles | 2,134 best-effort, 2,004 low-latency | `top_age_wr_load_ecc` |
+| Held port write under other ports' write streams, ECC on | reported only | 1,328 cycles | `top_ecc_wr_stall` |
 | Later same-line writes of other ports answered ahead of a held write, ECC on | none | 0 | `top_ecc_hold_overtake` |
 | Single-bit flips of a poisoned word (all 64 data and 8 check bits), ECC on | no OKAY read | 0 OKAY reads of 72 | `top_ecc_poison_flip` |
 | Best-effort 64 B write under four low-latency write streams, AW to B | the write bound of the interface specification, 7,261 cycles | 269 cycles | `top_insert_age_wr` |
 | Best-effort 64 B reads under seven low-latency ports' 256 B read streams, AR to last beat, AGE 206 | S, 21,124 cycles | 529 cycles | `top_insert_age_rd` |
+| Best-effort 64 B read of another row of a bank whose open row seven ports keep reading, AR to last beat, AGE 169, REFI 3,146 | S, 20,689 cycles | 230 cycles | `top_insert_age_bank_flood` |
+| The same with REF.EN 0, 8 banks, AGE 146 | S, 20,944 cycles | 207 cycles | `top_insert_age_bank_flood_noref` |
+| The same with REFI 4,500 | S, 20,365 cycles | 230 cycles | `top_insert_age_bank_flood_refi4500` |
 | Low-latency 64 B reads under real-time read streams, AR to last beat | S, 21,148 cycles | 607 cycles | `top_insert_age_ll_rt` |
 | Best-effort write held behind a sub-word write of its line under low-latency write streams, ECC on, AW to B | the write bound with the hold, 64,848 cycles | 657 cycles | `top_insert_age_held_wr` |
-| Eight real-time ports on hot lines, ECC on, worst read wait from the AR handshake | each read's bound with one further read per access in flight | 1,037 cycles (947 to 1,331 over seeds 1 to 4 in Verilator) | `top_rt_hot_lines` |
+| Eight real-time ports on hot lines, ECC on, worst read wait from the AR handshake | each read's bound with one further read per access in flight | 1,037 cycles (947 to 1,332 over seeds 1 to 4 in Verilator) | `top_rt_hot_lines` |
 | Port 0 real-time reads whose lookups are refused while seven real-time ports read hot lines, ECC on | the same | 319 cycles, its write-back 46 cycles after the AR handshake | `top_rt_wb_bar` |
 | Commands inside set 0's rules from `phy_init_start` on, repeated initialization after a switch to set 1 or 2 | none | 0 | `top_reinit_slow_set`, `top_reinit_slow_set_pb`, `top_reinit_slow_set2`, `top_reinit_slow_set2_pb` |
 
@@ -177,7 +180,7 @@ fails on any read that exceeds it. The due-read checker bound into the scheduler
 from the cycle a read falls due. A further real-time read ahead of the checked one adds a
 precharge-activate term and that read's own additions, and where a case cannot tell which reads are ahead,
 each is taken to carry the checked read's additions. The table gives the worst latency from the AR handshake
-to the last R beat in the `make test` run of the `.ci/run` on commit b04bdba: seed 1 in the simulator and
+to the last R beat in the `make test` run of the `.ci/run` on commit a68da37: seed 1 in the simulator and
 seeds 1 to 4 in Verilator in seed order (seeds 1 and 3 for `top_rt_ecc_modes`, whose seeds 2 and 4 pick
 32 B bursts, for which the document gives no bound). Cases with chain lines carry the blocking-write terms,
 which is why their bounds are far above the ECC-off D + 285 and ECC-on D + 660 of a read with no same-line
@@ -185,34 +188,34 @@ write. The front end of the bound counts 2 + 2k cycles for k ports programmed re
 
 | Case | Settings | Bound (cycles) | Worst, simulator (seed 1) | Worst, Verilator (seeds 1 to 4) |
 |---|---|---|---|---|
-| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 285 | 248 | 276 / 252 / 250 / 248 |
-| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 399 | 187 | 164 / 172 / 174 / 177 |
-| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1224 | 377 | 377 / 378 / 353 / 286 |
-| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 428 | 261 | 243 / 248 / 238 / 255 |
-| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1860 | 179 | 201 / 189 / 186 / 168 |
-| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 281 | 215 | 234 / 249 / 246 / 248 |
+| `top_rt_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 285 | 275 | 239 / 228 / 237 / 262 |
+| `top_rt_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 399 | 193 | 170 / 161 / 175 / 170 |
+| `top_rt_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 1224 | 337 | 380 / 327 / 334 / 315 |
+| `top_rt_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 428 | 237 | 252 / 279 / 246 / 251 |
+| `top_rt_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 1860 | 182 | 201 / 170 / 224 / 185 |
+| `top_rt_mid_pb_400_lim2` | deadline 128, one read, per-bank, refresh limit 2, 400 MHz | 281 | 250 | 241 / 247 / 235 / 244 |
 | `top_rt_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 285 | 251 | 245 / 244 / 250 / 247 |
-| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 608 | 399 | 365 / 377 / 377 / 397 |
-| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 660 | 305 | 305 / 301 / 313 / 332 |
-| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1899 | 236 | 253 / 268 / 220 / 237 |
-| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2848 | 227 | 232 / 241 / 223 / 234 |
-| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 1584 | 299 | 312 / 330 / 285 / 332 |
-| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 2082 | 416 | 409 / 410 / 381 / 440 |
+| `top_rt_mid_4rd_maxrd_575` | deadline 128, four reads, MAX_RD 4, 575 MHz | 608 | 384 | 393 / 375 / 393 / 375 |
+| `top_rt_ecc_d0_ab_575` | deadline 0, one read, one rank, all-bank, 575 MHz | 660 | 309 | 287 / 306 / 334 / 295 |
+| `top_rt_ecc_d0_4rd_pb_575` | deadline 0, four reads, one rank, per-bank, 575 MHz | 1899 | 239 | 260 / 274 / 254 / 247 |
+| `top_rt_ecc_d0_2rd_2r_ab_400` | deadline 0, two reads, two ranks, all-bank, 400 MHz, chain lines | 2848 | 242 | 249 / 272 / 231 / 237 |
+| `top_rt_ecc_mid_4rd_2r_pb_400` | deadline 128, four reads, two ranks, per-bank, 400 MHz | 1584 | 294 | 291 / 323 / 289 / 298 |
+| `top_rt_ecc_mid_2r_ab_575` | deadline 128, one read, two ranks, all-bank, 575 MHz, chain lines | 2082 | 432 | 417 / 409 / 414 / 352 |
 | `top_rt_ecc_d0_rdbg_575` | deadline 0, one read, read-only background, 575 MHz | 660 | 314 | 291 / 291 / 317 / 294 |
-| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 579 (seed 1) / 328 (seed 3) | 218 | 230 / 146 |
-| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1942 | 421 | 410 / 392 / 384 / 394 |
-| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 2070 | 550 | 536 / 547 / 561 / 570 |
-| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1508 | 327 | 314 / 295 / 315 / 286 |
-| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1636 | 433 | 427 / 438 / 435 / 423 |
-| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 660 | 148 | 157 / 156 / 157 / 160 |
-| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1090 | 285 | 320 / 301 / 288 / 300 |
-| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1218 | 448 | 421 / 445 / 443 / 437 |
-| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1942 | 152 | 147 / 149 / 145 / 152 |
-| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 2070 | 468 | 448 / 437 / 472 / 469 |
-| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1942 | 376 | 413 / 416 / 393 / 444 |
-| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 2070 | 555 | 549 / 539 / 565 / 542 |
-| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1508 | 305 | 260 / 308 / 323 / 291 |
-| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1636 | 420 | 410 / 416 / 421 / 437 |
+| `top_rt_ecc_modes` | run-time modes chosen by the seed (bound per seed) | 579 (seed 1) / 328 (seed 3) | 235 | 210 / 145 |
+| `top_rt_ecc_subword` deadline 0 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 1942 | 423 | 434 / 389 / 419 / 400 |
+| `top_rt_ecc_subword` deadline 128 | behind a best-effort sub-word write of its line, deadline 0 and 128 | 2070 | 541 | 538 / 518 / 527 / 524 |
+| `top_rt_ecc_subword_2r` deadline 0 | the same with two ranks | 1508 | 302 | 314 / 309 / 303 / 323 |
+| `top_rt_ecc_subword_2r` deadline 128 | the same with two ranks | 1636 | 404 | 394 / 402 / 410 / 399 |
+| `top_rt_ecc_dirty_fill` deadline 0 | every ECC line dirty below the watermark, then misses, deadline 0 | 660 | 153 | 166 / 156 / 157 / 155 |
+| `top_rt_chain` deadline 0 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1090 | 259 | 304 / 278 / 294 / 263 |
+| `top_rt_chain` deadline 128 | same-line write chains ahead of the read, deadline 0 and 128, 575 MHz | 1218 | 428 | 435 / 457 / 423 / 439 |
+| `top_rt_ecc_chain` deadline 0 | same-line write chains, sub-word writes last, deadline 0 and 128 | 1942 | 285 | 149 / 154 / 299 / 150 |
+| `top_rt_ecc_chain` deadline 128 | same-line write chains, sub-word writes last, deadline 0 and 128 | 2070 | 436 | 413 / 495 / 418 / 472 |
+| `top_rt_ecc_evict_rmw` deadline 0 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 1942 | 370 | 397 / 384 / 396 / 361 |
+| `top_rt_ecc_evict_rmw` deadline 128 | ECC cache pressed between an RMW fill and its merged write, deadline 0 and 128 | 2070 | 511 | 566 / 521 / 543 / 535 |
+| `top_rt_ecc_evict_rmw_2r` deadline 0 | the same with two ranks | 1508 | 296 | 296 / 287 / 329 / 318 |
+| `top_rt_ecc_evict_rmw_2r` deadline 128 | the same with two ranks | 1636 | 438 | 421 / 437 / 419 / 421 |
 | `top_rt_ecc_fills_d0_4rd_575` | ECC fills from every other port, four reads, deadline 0, 575 MHz | 1980 | 346 | 343 / 332 / 366 / 343 |
 | `top_rt_ecc_fills_mid_2rd_400` | the same with two reads, deadline 128, 400 MHz | 962 | 331 | 317 / 320 / 311 / 287 |
 | `top_rt_two_due_chain` D1 | two due reads of one bank, D1 behind 24 older reads and one write of its line, deadline 0, 575 MHz | 1155 | 182 | 182 |
@@ -221,10 +224,10 @@ write. The front end of the bound counts 2 + 2k cycles for k ports programmed re
 | `top_rt_two_due_write_chain` D2 | the same with a chain of 9 writes of the line | 1155 | 361 | 361 |
 | `top_rt_due_hit_stream` D1 | the same while a best-effort port keeps reading the open row | 1155 | 186 | 186 |
 | `top_rt_due_hit_stream` D2 | the same while a best-effort port keeps reading the open row | 1155 | 221 | 221 |
-| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 7108 | 449 | 406 / 404 / 441 / 437 |
+| `top_rt_ecc_inherit_lines` | late reads behind sub-word writes of distinct lines, then misses | 7108 | 425 | 419 / 427 / 488 / 349 |
 | `top_rt_race_d0_ab_575_lim1` | deadline 0, reads and other ports in one bank, refresh limit 1, all-bank, 575 MHz | 285 | 235 | 235 / 235 / 235 / 235 |
-| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 204 | 153 | 151 / 155 / 151 / 153 |
-| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 161 | 124 | 122 / 119 / 106 / 126 |
+| `top_rt_race_d0_pb_575_lim1` | the same with per-bank refresh | 204 | 151 | 151 / 155 / 153 / 153 |
+| `top_rt_race_d8_pb_400` | deadline 8, one bank, per-bank, 400 MHz | 161 | 127 | 121 / 124 / 130 / 118 |
 
 ## Proofs
 
@@ -261,9 +264,9 @@ aimed at `fv_sch bmc`, changes only the timing of the row pick and survives as a
 
 ## Coverage and mutants
 
-`make coverage` in the `.ci/run` on commit b04bdba read the Verilator leg of `make test` (307 passing
-runs): 99.7% of the RTL's lines (4,897 of 4,912) and 99.0% of its branch arms (1,946 of 1,966) are hit, and
-all 96 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
+`make coverage` in the `.ci/run` on commit a68da37 read the Verilator leg of `make test` (321 passing
+runs): 99.7% of the RTL's lines (4,932 of 4,947) and 99.0% of its branch arms (1,958 of 1,978) are hit, and
+all 98 cover points of `dv/sva` (every event of the ECC cache's table, the write-back started by a refusal,
 the inheriting write, the QoS park register, each state and error of the frequency switch, PDE, PDX, SRE
 and SRX per rank, due, late and aged entries, the aged turns, the line hold, an empty token bucket, the
 outstanding-read limit, the cap of eight line lookups full while a sub-word write waits, and the seven
@@ -272,7 +275,7 @@ counter categories) are hit. The testbench files and bound checkers are not coun
 recovery arm of the sequencer's state register, is named in `dv/coverage/exclusions.txt` by the text of its
 lines, and the report fails when that text is found in no place or in more than one.
 
-The mutant table holds 120 rows, M02 to M153, each a deliberate test bug applied to a copy. The table only
+The mutant table holds 146 rows, M02 to M179, each a deliberate test bug applied to a copy. The table only
 grows: seven rows taken out in the past when their lines moved (M01, M07, M13, M15, M21, M26 and M29) are
 back as M106 to M112 with their faults unchanged, and the fault of M44, whose input was removed, is back as
 M113 on the line that now sets the same flag. `make mutants` runs every row, waived and known rows
@@ -280,17 +283,19 @@ included, the longest jobs first, and prints the counts. It fails on a survivor 
 known, on a row that is not run, and when more than two rows are waived. `doc/test_plan.rst` lists the
 rows and how they were drawn.
 
-In the `.ci/run` on commit b04bdba, `make mutants` ran all 120 rows in 300 s of wall time and 1,899 s of
-processor time. It killed 104 rows, among them M148 to M153 (the row pick's offer rule: the issue flag tied
-off, either half of the rule dropped, an off-by-one entry compare and aged winners dropped, each through the
-offer checker in `unit_schbnk`), M147 (the refresh urgency hidden from the row pick, through the
-refresh-limit check of `top_rt_race_d0_pb_575_lim1`), M116 to M118 (the auto-precharge
-and distance-limit rules of the scheduler bench's timing checker), M120 (the power-down exit wait, through
-the reads queued after a PDE in `top_pwr_entry_race`), M124 (no write ages, through the bounds of
-`top_ecc_cap_subword`), M132 and M133 (the queue's hazard-order proof), M136 to M138 (the column hold of a
-bank with a due miss and the stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`).
-eqy proved M09, M20, M37, M100 and M101 equivalent. M25 is waived, and M34, M62, M74, M91, M92, M96, M139,
-M141, M145 and M146 survive as listed known issues. A
+In the `.ci/run` on commit a68da37, `make mutants` ran all 146 rows in 510 s of wall time and 3,318 s of
+processor time. It killed 118 rows, among them M154, M156, M157, M159, M161, M162, M165, M166, M168, M169,
+M171, M172, M174 and M175 (the owner mark, the aged-miss hold and the refresh mask of real-time
+write-backs, through `unit_schbnk`, the flood cases, `top_ecc_rt_wb_refresh_pb`, `top_rt_wb_bar` and
+`top_insert_age_rd`), M148 to M153 (the row pick's offer rule, through the offer checker in
+`unit_schbnk`), M147 (the refresh urgency hidden from the row pick, through the refresh-limit check of
+`top_rt_race_d0_pb_575_lim1`), M116 to M118 (the auto-precharge and distance-limit rules of the scheduler
+bench's timing checker), M120 (the power-down exit wait, through the reads queued after a PDE in
+`top_pwr_entry_race`), M124 (no write ages, through the bounds of `top_ecc_cap_subword`), M132 and M133
+(the queue's hazard-order proof), M136 to M138 (the column hold of a bank with a due miss and the
+stage-two drop of a stale ACT) and M88 (phase first_group of `unit_schbnk`). eqy proved M09, M20, M37,
+M100 and M101 equivalent. M25 is waived, and M34, M62, M74, M91, M92, M96, M139, M141, M145, M146, M155,
+M158, M160, M163, M164, M167, M170, M173 and M176 to M179 survive as listed known issues. A
 row's failure counts as a kill only where the same seed, or the same proof, passes without the fault.
 
 ## Synthesis
@@ -539,18 +544,18 @@ the sequencer's state flops.
 Release 1.0 is not made, because the real-time bound is not proved (see the table) and sequential reads
 with a stream per port miss the utilization target when port 0 is real-time, port 1 low-latency and refresh
 is per bank (see the known issues). The checks of the requirements
-were run on commit b04bdba, whose RTL is the current one, except `make regress`, whose last run was on
+were run on commit a68da37, whose RTL is the current one, except `make regress`, whose last run was on
 earlier RTL, and the synthesis, layout, gate and model runs, whose commits the table names. The table gives each result and its commit.
 
 | Check | Target | Result |
 |---|---|---|
-| Lint | `make lint` | pass on b04bdba (Verilator `-Wall` and slang, both builds) |
-| Elaboration | `make elab` | pass on b04bdba (no latch, loop, undriven or multiply driven net) |
-| Regression | `make test` | pass on b04bdba: 481 runs, 0 failed, `top_cnt_idle_ref`, `top_util_seq_streams_qos_pb_k26` and `top_insert_age_bank_hits_refi` failed in both simulators and `top_rt_hot_lines_s49` in Verilator, as listed |
+| Lint | `make lint` | pass on a68da37 (Verilator `-Wall` and slang, both builds) |
+| Elaboration | `make elab` | pass on a68da37 (no latch, loop, undriven or multiply driven net) |
+| Regression | `make test` | pass on a68da37: 503 runs, 0 failed, `top_cnt_idle_ref` and `top_util_seq_streams_qos_pb_k26` failed in both simulators, as listed |
 | Full regression | `make regress` | not run on the current RTL; passed on 86d61d4 with 505 runs |
-| Coverage | `make coverage` | pass on b04bdba: 99.7% of lines, 99.0% of branch arms, 96 of 96 cover points |
-| Proofs | `make formal` | on b04bdba, 11 jobs pass; `fv_sch rt_deep` fails at step 28 as a listed known issue |
-| Mutants | `make mutants` | pass on b04bdba: 104 of 120 rows killed, 5 proved equivalent, 1 waived, 10 listed survivors |
+| Coverage | `make coverage` | pass on a68da37: 99.7% of lines, 99.0% of branch arms, 98 of 98 cover points |
+| Proofs | `make formal` | on a68da37, 11 jobs pass; `fv_sch rt_deep` fails at step 28 as a listed known issue |
+| Mutants | `make mutants` | pass on a68da37: 118 of 146 rows killed, 5 proved equivalent, 1 waived, 22 listed survivors |
 | Protocol models | `make model` | 15 passed, 0 failed on 7220567 (run outside CI) |
 | Synthesis and timing | `make synth` | on 2106cd3, layout estimate +12.0 ps; ideal clock -79.4 ps in `u_seq`, -71.3 ps in `u_sch`, -50.6 ps in `u_axi`, -43.6 ps in `u_txq`, -32.6 ps in `u_qos` and -9.7 ps in `u_csr` (missed, listed) |
 | Layout and equivalence | `make pnr` | 37 of 37 rows pass on 2beaf4d (`u_seq` again on 199b414, `ard_sch_any2` on f7e3db0, `u_seq` and `u_bnk` again on 7220567, `ard_sch_col` and both `ard_sch_row` on ab77e82, the own logic of `ard_sch` on 2106cd3) at WC and BC, each with its routed netlist proved equal to its RTL |
@@ -576,7 +581,7 @@ count the case, and that change needs a design review before its RTL.
 | Refresh share of the refresh-cause counter case (`top_cnt_idle_ref`) | Refresh is the largest idle cause of the window (24.0%), but the case also asks for a quarter of all cycles, which the window cannot reach while the first eight intervals are postponed to the limit |
 | Timing before placement (`make synth`) | The layout estimate meets 1.739 ns (+12.0 ps on commit 2106cd3), and every unit meets it after layout at both corners (`make pnr`). With an ideal clock and wires by fan-out the run on commit 2106cd3 misses by -79.4 ps in `u_seq`, -71.3 ps in `u_sch`, -50.6 ps in `u_axi`, -43.6 ps in `u_txq`, -32.6 ps in `u_qos` and -9.7 ps in `u_csr` (section "Synthesis"). The `u_seq` path is the guard of a repeated initialization, which forms the longest distance of set 0 from the active timing set. It was pipelined twice (three register stages, then the six-way maximum split) and missed by -54.0, -81.8, -103.3, -56.9, -93.4, -76.0 and -79.4 ps, so it is listed with its best figure, -54.0 ps on commit f054833. The `u_sch` path, from the queue's allocated read index into the column picker's stage-one bank register, gave +9.8, +5.2 and -71.3 ps in the runs on commits ab77e82, 926c19b and 2106cd3, whose scheduler RTL differs only in the owner lock summary and the refresh event compare, neither on that path. It is listed with the figure of the current RTL and was not reworked. Its inputs change only when a timing set is loaded, and the guard is taken five cycles after the load. The best figure of the whole design was -12.5 ps, in the run on the RTL of the synthesis rework, where only `u_bnk` missed. A unit's worst path swings by 75 ps or more between runs when only other units change, because synthesis buffers the wide select nets differently (`u_sch` gave -5.8 and -106.4 ps on two commits with the same scheduler RTL). Each of the other named paths was reworked at least twice (the read split into the AR FIFO, the ECC lookup's retry count, the APB write, the R burst load, the bank timers), and the clock is still missed with an ideal clock, so the miss is listed with its best figure. The write buffer's byte masks and the ECC cache's line-valid flags would need a pipeline stage |
 | Layout and equivalence (`make pnr`) | All 37 rows of one `make pnr` over the whole unit list on commit 2beaf4d, with `u_seq` laid out again on commit 199b414, `ard_sch_any2` on commit f7e3db0, `u_seq` and `u_bnk` on commit 7220567, `ard_sch_col` and both `ard_sch_row` on commit ab77e82 and the own logic of `ard_sch` on commit 2106cd3, pass: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC and a passing equivalence proof, including the own logic of `ard_axi`, `ard_txq`, `ard_sch`, `ard_ecc_cache`, `ard_ecc` and the top level, which is laid out with its submodules cut out and proved with them stitched back as black boxes. `ard_txq_ins` passes setup by 9.1 ps. `u_qos` has 41,582 cells once placed, from 34,605 in synthesis. The unit constraints budget 500 ps at each side of a unit boundary, including the boundaries between a parent's own logic and its submodules, so a path that crosses two units is not timed as a whole, and the units have not been placed together as one top level |
-| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure (889 s in the `.ci/run` on commit b04bdba, failing `a_due_read_bound`; it failed at step 29 before the row pick's offer rule, and the trace described below is that of the earlier run, the new one was not read). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
+| Formal real-time bound | `fv_sch rt_deep` (depth 35, `abc bmc3`) fails at step 28 in `make formal`, where it is listed as a known failure (769 s in the `.ci/run` on commit a68da37, as at step 28 on commit b04bdba, failing `a_due_read_bound`; it failed at step 29 before the row pick's offer rule, and the trace described below is that of the earlier run, the new one was not read). The two paths found before are closed: reads that are not due no longer take column commands on a bank with a due miss, which let hits in steps 9 to 18 push a due read's PRE out to step 21, and the second stage of the row pick no longer turns an ACT pick into a PRE of a bank that has just opened, which let two due reads of bank 0 close each other's row in a run by hand with a fixed 32-cycle bound (`doc/design.rst`, section "Real-time read bound"). The path left comes from the short timing set of the harness, whose RAS of 1 and RC of 2 cycles are shorter than the pick pipeline of a due read's RD. In the failing trace (per-bank refresh, idle-timer policy) a read fell due in step 4 as a miss, its own ACT issued in step 6, the per-bank refresh became urgent in step 7 and its PRE closed the new row in step 8, before the RD could pass the pick pipeline, so the read paid a second precharge-activate and issued its RD in step 28, against a bound of 23 (another read fell due in step 11). The design document counts one precharge-activate because the RD is taken to come inside the row's RAS, which holds at every operating point of the test plan. Runs by hand that also kept a row opened for a due entry from the urgent refresh and from the refresh's column hold for five cycles after its ACT failed at step 29 and step 30 by the same kind of path (the urgent refresh's PRE, offered while its bank still recovered, held the rank's row slot ahead of the due read's ACT). The bound term for a further due read of the same bank is now one precharge-activate plus that read's own additions (design review row 66). The testbench checker now adds that term (`top_rt_two_due_chain` and `top_rt_two_due_write_chain` pass against it); the harness still adds RAS + RPPB per other due read. The run with the fixed 32-cycle bound at depth 44 was not repeated |
 | Formal proof sizes | The hazard-order proof of `ard_txq` is now unbounded (k-induction), but on at most four entries per queue, two lines, ECC off, no RMW fills, no bank events and a scheduler model that picks and issues ready entries. Its induction helpers describe harness state and are not checked at the top level. The timer proof of `ard_bnk` limits every timing field to 0 to 7 cycles (WDLAT 4 to 7), and its checker forgets a rank's bank history at SRE, so rules across self-refresh are checked through SR and XSR only. The refresh proof of `ard_ref` runs with one rank and intervals of 12 to 16 cycles, and assumes that urgent refreshes, picked refreshes and power-state exits are served within 3 cycles. The long-wait cover of `rt_cover` covers an RD after a wait of 6 cycles, not 16. The scheduler's bounded jobs run without the solver's check of the assumptions before each step, so contradictory assumptions would not be reported; M102 and M105 fail at steps 25 and 27, which shows that traces of that length exist |
 | Insert wait with ECC on | The insert wait of a best-effort or low-latency read with ECC on (AGE + W_q + 16, interface specification, section "Waiting for a line") takes RMW fills and scrub reads to use at most 20 of the read entries freed within W_q. They wait at the same threshold as port reads, but their number is limited only by the write traffic and the scrub interval, so the design does not bound it (design review row 72) |
 | Forward copies at the read insert | The read insert also waits while a forwardable read meets a forward copy in flight. The design document counts these cycles in the insert wait but gives no figure for them, and the front-end term of the real-time bound takes the read insert to be free |
@@ -596,7 +601,7 @@ count the case, and that change needs a design review before its RTL.
 | Aging order past 16,383 cycles | Wait counts saturate at 16,383 cycles, where aged entries tie and go by entry index, so the interface specification states the aging bounds only where the queue waits Q and Q_w are at most 16,383 cycles. With one rank and the reset values at 575 MHz Q is 10,501 cycles. With two ranks Q is 19,685 cycles, past the saturation, so no bound is given for a best-effort or low-latency read with two ranks at the reset values. A wider wait count was not built |
 | Pick look-ahead | The bank unit's look-ahead bits lag the last issue by up to three cycles, so about 12% of picks with BL32 random traffic are dropped and picked again. In the four-stream traffic a probe of a copy counted 6,198 refused row offers of rank 0 against 9,455 issued in the 20,000-cycle window of `top_util_seq_streams_k26`, nearly all lowest-class ACTs refused on RRD or the bank's ACT timer. A refused lowest-class command loses its next two offers under the row pick's offer rule |
 | Write data delay | ard_dp supports WDLAT from 4 to 17 cycles; a bound checker flags other values |
-| Surviving mutants | M34, M62, M74, M91, M92, M96, M139, M141, M145 and M146 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All but M62 and M146 are defaults, reset values or loads of fields that are reloaded before they are read. M62 lets a banned entry win the first-stage row pick of its group, which only delays the other entries of the group; phase ban_others of `unit_schbnk` caught it while a held blocking write banned the bank, and now takes its ban from a ready due miss, where no case measures that delay. M146 joins the write drain of an ECC write-back and that of a held port write with AND in place of OR, and no case, in a trial of four ECC-on cases as well as its own test, shows a wait that only one drain ends. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Each row gives its reason in `dv/mutants/mutants.tsv` |
+| Surviving mutants | M34, M62, M74, M91, M92, M96, M139, M141, M145, M146, M155, M158, M160, M163, M164, M167, M170, M173 and M176 to M179 survive their tests and have no tool's proof; M25 is waived, so two waivers are not used up. All but M62 and M146 are defaults, reset values or loads of fields that are reloaded before they are read. M62 lets a banned entry win the first-stage row pick of its group, which only delays the other entries of the group; phase ban_others of `unit_schbnk` caught it while a held blocking write banned the bank, and now takes its ban from a ready due miss, where no case measures that delay. M146 joins the write drain of an ECC write-back and that of a held port write with AND in place of OR, and no case, in a trial of four ECC-on cases as well as its own test, shows a wait that only one drain ends. eqy jobs for M74 (12,129 partitions) and M96 (one of 597 partitions open after 15 minutes) are kept in `dv/mutants/equiv` but do not close, and jobs for M91 and M92, which need the queue joined with the ECC cache or the QoS unit, did not finish. Of the rows on the aged-miss and write-back rules, M155 and M158 are believed equivalent from the queue's behaviour (an entry goes invalid only after its issue report, and the hit flag rises in the cycle the mark is kept for), and the others are test gaps: the aged-miss summary without its ready term, the hold without its owner or open-bank terms, the busy flag without its first-cycle guard, the pair bank of a REFPB, the refresh event cycle, the owner's exemption and the aged turns counted over held entries. Each row gives its reason in `dv/mutants/mutants.tsv` |
 | Bank timing checker of the scheduler bench | `schbnk_timing_chk` now closes a bank after an auto-precharge no earlier than the RD-to-PRE or WR-to-PRE distance of every RD, WR or MWR of the row, so the recovery of an earlier WR without auto-precharge holds the next ACT, and it caps every minimum distance at 1,024 cycles (phases wr_recovery and dist_limit of `unit_schbnk`, mutants M116 to M118). The checker tests minimum distances only. Past the limit the bank unit holds the ACT after a RD with auto-precharge until 1,024 cycles after the RD, which phase dist_limit prints as 17 cycles later than the capped bound of the earlier WR and 11 cycles later than that of the ACT, and which the rules allow |
 | Wake-up after a power-state entry | `top_pwr_entry_race` asserts both rows of the wake-up table of the interface specification. Reads that its probe of the queue marks as queued before the PDE or SRE keep 12 + XP or 12 + XSR + RCD. Reads whose AR handshake falls from 0 to 12 cycles after the entry on the slot interface keep 12 + 2 x XP (22) or 12 + SR + XSR + RCD (198), and took at most 17 and 190 cycles on seed 1 in both simulators. A read whose AR handshake comes up to XP or SR cycles before the entry is held only to the larger bound, because the ports do not show whether it was queued before the entry issued. Such reads took up to 19 cycles before a PDE and 192 before an SRE, which would break the smaller bound if they had been queued in time. The race-window reads of the self-refresh half met no SRE on the slot interface (their worst, 184 cycles, is a wait behind a REFAB), so only the later phase covers an issued SRE. The case runs one rank at set 0 only |
 | Held scrub and initialization writes at the top level | The internal hold register for scrub and initialization writes is checked only by `unit_qos` and `unit_qos_hold`; no top-level case shows such a write held |
